@@ -1,0 +1,41 @@
+# Baikonur-TBR build and test entry points
+
+SHELL := /bin/bash
+ROOT  := $(CURDIR)
+BUILD := $(ROOT)/build
+
+UNIT_TESTS :=
+TOP_TESTS  :=
+CHECKS     :=
+
+-include $(sort $(wildcard dv/unit/*/unit.mk))
+-include dv/tb/top.mk
+-include dv/model/model.mk
+
+ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS)
+
+.PHONY: all lint elab test model formal mutants synth pnr clean list-tests
+
+all: lint test elab
+
+list-tests:
+	@printf '%s\n' $(ALL_TESTS) $(CHECKS)
+
+# Run one simulation test
+test-%:
+	@scripts/vtest.sh $* "$($*_TOP)" "$($*_FILES)" "$($*_ARGS)" "$($*_EXTRA)"
+
+# Run every test and check, then summarize
+test:
+	@rm -rf $(BUILD)/results; mkdir -p $(BUILD)/results
+	-@$(MAKE) --no-print-directory -k -j$${JOBS:-4} $(addprefix test-,$(ALL_TESTS)) $(addprefix check-,$(CHECKS))
+	@scripts/summarize.sh $(ALL_TESTS) $(CHECKS)
+
+lint:
+	@scripts/lint.sh
+
+elab:
+	@scripts/elab.sh
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,513 @@
+Baikonur-TBR interface specification
+====================================
+
+Baikonur-TBR takes post-transform triangles on an AXI4-Stream port, sorts them into per-tile lists in memory, and then renders the render area one tile at a time on chip. For each tile it rasterizes the triangles of the tile's list in submission order, tests depth and stencil, sends quads to the shader array, retires the shaded quads in primitive order into the tile buffer, blends, and writes the finished tile to memory through two AXI4 managers. This document gives everything that is visible at the ports and registers. It is the reference for the reference model and the tests, and it decides wherever another document disagrees.
+
+Work is organized in render passes. Software writes a render-pass descriptor into a ring in memory and advances the ring tail register. The block fetches the descriptor, checks it, loads the pass's state table, and then accepts the pass's triangles on the stream until TLAST. When the pass has been rendered and every tile store has been acknowledged, the pass-done status is raised.
+
+Clock and reset
+---------------
+
+============  =====  ==============================================================
+Port          Dir    Description
+============  =====  ==============================================================
+``i_clk``     in     The only clock. APB, the stream, AXI and the shader ports use it.
+``i_rst_n``   in     Synchronous reset, active low.
+============  =====  ==============================================================
+
+There is one clock domain, so a reset always resets the whole block. While ``i_rst_n`` is low at a rising edge, every valid and ready output of the block is low at the next edge and stays low until reset ends, ``o_irq`` is low, and every register returns to its reset value. Outstanding AXI transactions and quads in the shader array are forgotten, so the system must reset the memory and the shader array together with the block. The first cycle after reset ends accepts an APB access (PREADY high), a stream beat (TREADY high, the beat is held until a pass exists) and AXI responses (BREADY and RREADY high).
+
+APB4 register port
+------------------
+
+==================  =====  =====  ===============================================
+Port                Dir    Width  Description
+==================  =====  =====  ===============================================
+``i_psel``          in     1      Select
+``i_penable``       in     1      Access phase
+``i_pwrite``        in     1      Write
+``i_paddr``         in     12     Byte address, bits [1:0] ignored
+``i_pwdata``        in     32     Write data
+``i_pstrb``         in     4      Write strobes, bytes with a 0 strobe are not written
+``i_pprot``         in     3      Ignored
+``o_prdata``        out    32     Read data, valid in the access phase
+``o_pready``        out    1      Always high outside reset, so every access takes two cycles
+``o_pslverr``       out    1      Error: undefined address, or a refused write
+``o_irq``           out    1      Level interrupt: OR of IRQ_STATUS AND IRQ_ENABLE
+==================  =====  =====  ===============================================
+
+A read of an undefined address returns 0 with PSLVERR. A write to an undefined or read-only address has no effect and returns PSLVERR.
+
+Triangle stream
+---------------
+
+=====================  =====  =====  ==================================================
+Port                   Dir    Width  Description
+=====================  =====  =====  ==================================================
+``i_tri_tvalid``       in     1      Beat valid
+``o_tri_tready``       out    1      Beat accepted when both are high
+``i_tri_tdata``        in     256    Three vertices (below)
+``i_tri_tuser``        in     40     Primitive ID, state ID, end of strip, marker
+``i_tri_tlast``        in     1      Last beat of the pass
+=====================  =====  =====  ==================================================
+
+================  ===========  =====================================================
+Field             Bits         Description
+================  ===========  =====================================================
+v0.x              TDATA[23:0]  Signed 16.8 fixed point, pixels
+v0.y              [47:24]      Signed 16.8, y grows downwards
+v0.z              [79:48]      FP32 depth
+v1.x, v1.y, v1.z  [159:80]     As v0
+v2.x, v2.y, v2.z  [239:160]    As v0
+reserved          [255:240]    Ignored
+prim_id           TUSER[31:0]  Primitive ID, stored in the record block
+state_id          [37:32]      Index into the pass's state table
+end_of_strip      [38]         Last beat of the current strip (strip binning only)
+marker            [39]         The beat carries no triangle
+================  ===========  =====================================================
+
+Each beat is one triangle, in submission order, unless ``marker`` is set. A marker beat exists only to carry ``end_of_strip`` or TLAST, so that an empty strip or an empty pass can be ended. Beats belong to the oldest started pass whose TLAST has not been accepted. TREADY is high while the input buffer has room. Beats wait in the buffer until their pass's descriptor has been checked. The beats of a rejected descriptor are consumed and dropped up to and including TLAST.
+
+In frame binning ``end_of_strip`` is ignored. In strip binning the render area is cut into strips of ``strip_rows`` tile rows, numbered from the top. The vertex stage sends every strip's triangles as one group, in strip order, and ends each group with a beat that has ``end_of_strip`` set, repeating a triangle in every strip that it crosses. The last strip's final beat carries both ``end_of_strip`` and TLAST. If TLAST arrives before the last strip has been ended, the strips that remain are ended empty. An ``end_of_strip`` after the last strip has no effect.
+
+AXI4 managers
+-------------
+
+Two identical AXI4 manager ports, ``m0`` and ``m1``, with the signal names ``o_m0_axi_awvalid``, ``i_m0_axi_awready``, ``o_m0_axi_awid`` and so on for every AXI4 signal of the five channels (AW, W, B, AR, R). ID is 4 bits, address 40 bits, data 256 bits with 32 strobes. AxUSER, WUSER, RUSER, BUSER and AxREGION are absent.
+
+Every burst is INCR with AxSIZE = 5 (32 bytes), AxLEN from 0 to 7, and never crosses a 256-byte boundary. A burst goes to ``m0`` when address bit 8 is 0 and to ``m1`` when it is 1. AxLOCK is 0, AxCACHE is 0b0011 and AxPROT is 0b000. Each manager has at most 32 reads and 16 writes outstanding. BREADY and RREADY are high outside reset, so responses are never stalled. WVALID is never raised for a burst before its AW handshake has completed on that manager.
+
+=====  ================================================================  =====  ============
+ID     Stream                                                            Dir    Default QoS
+=====  ================================================================  =====  ============
+0      Descriptors and state tables                                      read   0
+1      List prefetch: tile headers, list chunks, record blocks           read   8
+2      Tile load: target, depth and scratch reads                        read   4
+8      Binning writes: record blocks, list chunks                        write  0
+9      Flush writes: every binning write of a strip whose end has been   write  12
+       accepted, and every tile header write
+10     Tile store: target, depth and scratch writes                      write  4
+=====  ================================================================  =====  ============
+
+Read data of one ID may come back from the two managers in any order relative to each other. The block puts it back into request order. Write responses are counted per stream. Requests are arbitrated by priority (the QoS value) with aging, so that no stream waits without bound. AxQOS carries the stream's QoS value, which the QOS register can override per stream.
+
+Two writes to one address are never outstanding at once: a chunk or header that is written again waits for the response to its earlier write. A read of a region is never issued while a write to that region is outstanding or still to be issued by an earlier pass, segment or tile (see Ordering between requests).
+
+An SLVERR or DECERR response on either manager sets IRQ_STATUS.BUS_ERROR, records the stream in ERROR_INFO and starts an abort.
+
+Quad dispatch
+-------------
+
+Four dispatch lanes. Lane ``L`` carries the quads whose position class is ``L``, where the class of the quad at quad coordinates (qx, qy) is (qx mod 2) + 2 * (qy mod 2). A quad covers pixels (2qx, 2qy), (2qx+1, 2qy), (2qx, 2qy+1) and (2qx+1, 2qy+1), numbered 0 to 3 in that order.
+
+=========================  =====  ============  =================================================
+Port                       Dir    Width         Description
+=========================  =====  ============  =================================================
+``o_quad_valid[L]``        out    4 x 1         Quad valid on lane L
+``i_quad_ready[L]``        in     4 x 1         Shader array takes the quad
+``o_quad[L]``              out    4 x 53        ``quad_dispatch_t``, below
+=========================  =====  ============  =================================================
+
+=============  =====  =======================================================================
+Field          Width  Description
+=============  =====  =======================================================================
+tag            8      Tag of the quad, unique among the lane's quads in flight
+qx, qy         10     Quad coordinates in the render target
+mask           16     Sample mask, bit 4 * pixel + sample. Samples beyond the pass's count are 0
+prim_slot      8      Primitive slot whose planes the side channel has delivered
+interval       3      Clocks that each returned beat of this quad occupies (1 to 4)
+targets_m1     2      Number of render targets minus 1, so the number of return beats minus 1
+late           1      The depth test runs after shading. Depth and discard returned on the first beat are used
+=============  =====  =======================================================================
+
+A quad is dispatched only with a non-zero mask. Every dispatched quad must be returned exactly once, as ``targets_m1 + 1`` beats on the lane it was dispatched on.
+
+Primitive side channel
+----------------------
+
+==================  =====  =====  ==============================================
+Port                Dir    Width  Description
+==================  =====  =====  ==============================================
+``o_prim_valid``    out    1      Planes valid
+``i_prim_ready``    in     1      Shader array takes them
+``o_prim``          out    --     ``prim_planes_t``: slot, primitive ID, state ID, facing, pass copy, the three vertices (after the orientation swap), the depth plane (c, a, b of the tile) and the tile coordinates
+==================  =====  =====  ==============================================
+
+The handshake of a slot's planes completes before the first quad that names the slot is dispatched on any lane, and a slot is not given new planes until every quad that named it has been returned in full. A primitive that produces quads in several tiles gets a side channel beat per tile.
+
+Quad return
+-----------
+
+================================  =====  ======  ===============================================
+Port                              Dir    Width   Description
+================================  =====  ======  ===============================================
+``i_ret_valid[L]``                in     4 x 1   Beat valid on lane L. There is no ready
+``i_ret[L].tag``                  in     8       Tag of the quad
+``i_ret[L].target``               in     2       Render target of this beat
+``i_ret[L].last``                 in     1       Last beat of the quad
+``i_ret[L].color``                in     4 x 64  Colour per pixel: FP16 RGBA (R in [15:0]), or for R32F red FP32 in [31:0] and alpha FP32 in [63:32]
+``i_ret[L].depth``                in     4 x 32  FP32 depth per pixel, first beat only, used when the state has ``writes_depth``
+``i_ret[L].discard``              in     4       Discard per pixel, first beat only, used when the state has ``may_discard``
+================================  =====  ======  ===============================================
+
+The beats of one quad arrive in increasing target order, starting with target 0. Beats of different quads of a lane may interleave in any order, and quads return in any order. A beat occupies the lane for the quad's interval: after a beat with interval ``n`` the next beat on that lane may arrive ``n`` clocks later at the earliest. The clocks of each lane are grouped in frames of 64 clocks counted from the first clock after reset. No beat arrives in the last 4 clocks of a frame, and no beat's interval reaches into them. The block uses these reserved clocks to retire parked quads. A beat that breaks either rule, names a tag that is not in flight, or repeats a target sets IRQ_STATUS.PROTOCOL_ERROR, is dropped and starts an abort.
+
+The interval of a quad is the number of 256-bit words that one beat reads and writes in the tile buffer, at least 1. For target ``t`` that is 4 x samples x bytes per pixel / 32, rounded up, and it is doubled for an R32F target with blending enabled. For a late quad the depth-stencil words of the quad (4 x samples x 4 / 32, rounded up) also count. The quad's interval is the largest of these over its targets. At 1x and 2x with 32-bit targets and D24S8 it is 1.
+
+Registers
+---------
+
+All registers are 32 bits. Reset values are given in hexadecimal. RW is read-write, RO read-only, W1C write one to clear, WO write-only (reads 0).
+
+==========  ===================  ======  ==========  ===============================================
+Offset      Name                 Access  Reset       Description
+==========  ===================  ======  ==========  ===============================================
+0x000       ID                   RO      424B4E31    Block identifier
+0x004       VERSION              RO      00010000    Major [31:16], minor [15:0]
+0x008       CTRL                 RW      0           [0] ENABLE: fetch descriptors. [1] ABORT (WO, self-clearing): cancel every started pass
+0x00C       STATUS               RO      0           [0] BUSY, [1] BINNING, [2] RENDERING, [3] ABORTING, [4] FETCHING
+0x010       IRQ_STATUS           W1C     0           [0] PASS_DONE, [1] DESC_ERROR, [2] BUS_ERROR, [3] PROTOCOL_ERROR, [4] ABORT_DONE, [5] SEGMENT_DONE, [6] STRIP_DONE
+0x014       IRQ_ENABLE           RW      0           One enable per IRQ_STATUS bit
+0x020       RING_BASE_LO         RW      0           Ring base address [31:8]; bits [7:0] read 0
+0x024       RING_BASE_HI         RW      0           Ring base address [39:32] in bits [7:0]
+0x028       RING_SIZE            RW      1           Number of descriptors in the ring, 1 to 65535 in bits [15:0]
+0x02C       RING_HEAD            RO      0           Index of the next descriptor the block will fetch
+0x030       RING_TAIL            RW      0           Index one past the last descriptor written by software
+0x040       PASS_DONE_COUNT      RO      0           Passes completed, wraps
+0x044       DESC_ERROR_COUNT     RO      0           Descriptors rejected, wraps
+0x048       ABORT_COUNT          RO      0           Descriptors cancelled by an abort, wraps
+0x04C       SEGMENT_COUNT        RO      0           Incremental-render segments ended, wraps
+0x050       LAST_PASS_ID         RO      0           ``pass_id`` of the last completed pass
+0x054       ERROR_INFO           RO      0           [2:0] stream of the first bus error, [8] manager, [17:16] response, [31] valid. Cleared with IRQ_STATUS.BUS_ERROR
+0x060       QOS                  RW      0004C840    AxQOS per stream, 4 bits each: [3:0] ID 0, [7:4] ID 1, [11:8] ID 2, [15:12] ID 8, [19:16] ID 9, [23:20] ID 10
+0x064       QOS_OVERRIDE         RW      0           [5:0] one bit per nibble of QOS: 1 uses the QOS value, 0 the default
+0x080       PERF_TRIANGLES       RO      0           Triangle beats accepted, wraps
+0x084       PERF_CULLED          RO      0           Triangles culled by bin setup, wraps
+0x088       PERF_HITS            RO      0           Triangle-tile hits written to lists, wraps
+0x08C       PERF_QUADS           RO      0           Quads dispatched, wraps
+0x090       PERF_TILES           RO      0           Tiles stored, wraps
+==========  ===================  ======  ==========  ===============================================
+
+Note that the QOS reset value equals the default QoS of each stream, with QOS_OVERRIDE clear. Writes to RING_BASE_LO, RING_BASE_HI and RING_SIZE are refused with PSLVERR while CTRL.ENABLE is 1 or STATUS.BUSY is 1. A RING_TAIL value of RING_SIZE or more is refused with PSLVERR. The block fetches while ENABLE is 1 and RING_HEAD differs from RING_TAIL. RING_HEAD advances, modulo RING_SIZE, once a descriptor and its state table have been read, so software may then reuse that ring entry. Clearing ENABLE stops further fetches and lets started passes finish. A write that changes QOS or QOS_OVERRIDE applies to bursts arbitrated after the write. The performance counters count while the block runs and are reset only by ``i_rst_n``.
+
+Render-pass descriptor
+----------------------
+
+A descriptor is 256 bytes, at ring base + 256 x index, read as one burst. It is a sequence of 64 little-endian 32-bit words. Reserved bits must be 0. Addresses are byte addresses of 40 bits, given as a low word and a high word (bits [7:0]).
+
+======  =======  =================================================================================
+Word    Bits     Field
+======  =======  =================================================================================
+0       [1:0]    ``tile_size``: 0 is 16x16, 1 is 32x16 (width x height), 2 is 32x32
+0       [3:2]    ``samples``: 0 is 1x, 1 is 2x, 2 is 4x
+0       [5:4]    ``targets_m1``: number of colour targets minus 1
+0       [7:6]    ``depth_format``: 0 none, 1 D24S8, 2 D32F_S8X24
+0       [9:8]    ``tile_order``: 0 raster, 1 strip, 2 Morton
+0       [10]     ``strip_mode``: 0 frame binning, 1 strip binning
+0       [23:16]  ``strip_rows``: tile rows per strip, 1 to 255
+1       [11:0]   ``width`` minus 1, in pixels (render area width 1 to 2048)
+1       [27:16]  ``height`` minus 1
+2       [11:0]   ``scissor_x0``, first pixel column inside the scissor
+2       [27:16]  ``scissor_y0``
+3       [12:0]   ``scissor_x1``, first pixel column past the scissor (exclusive)
+3       [28:16]  ``scissor_y1``
+4       [3:0]    ``color_load``: bit t is 1 to load target t at tile start, 0 to clear it
+4       [11:8]   ``color_discard``: bit t is 1 to discard target t at tile end, 0 to store it
+4       [16]     ``depth_load``
+4       [17]     ``depth_discard``
+5       [15:0]   ``large_threshold``: tile count above which a triangle goes to the large list, 0 disables
+6, 7             ``state_base``, 64-byte aligned
+7       [14:8]   ``state_count`` minus 1 (1 to 64 states)
+8, 9             ``pool_base``, 512-byte aligned
+10      [31:0]   ``pool_bytes``, a multiple of 512, at least 8192
+11, 12           ``header_base``, 256-byte aligned
+13      [31:0]   ``header_bytes``
+14, 15           ``scratch_base``, 256-byte aligned
+16      [31:0]   ``scratch_bytes``
+17, 18           ``depth_base``, 256-byte aligned
+19      [23:0]   ``depth_pitch`` in bytes, a multiple of 256
+20      [31:0]   ``depth_clear``, FP32
+21      [7:0]    ``stencil_clear``
+22      [31:0]   ``pass_id``, copied to LAST_PASS_ID when the pass completes
+24+4t            target t: ``base`` low word, 256-byte aligned
+25+4t   [7:0]    target t: ``base`` high bits. [9:8] ``format``: 0 RGBA8, 1 RGB10A2, 2 RGBA16F, 3 R32F
+26+4t   [23:0]   target t: ``pitch`` in bytes, a multiple of 256
+27+4t            reserved
+40+2t            target t: clear value, low word, packed in the target's format
+41+2t            target t: clear value, high word (RGBA16F only)
+======  =======  =================================================================================
+
+Words 23, 48 to 63 and the words of targets beyond ``targets_m1`` are reserved.
+
+The descriptor check
+^^^^^^^^^^^^^^^^^^^^
+
+A descriptor is rejected when any of the following holds:
+
+- an encoding marked illegal above: ``tile_size``, ``samples``, ``depth_format`` or ``tile_order`` equal to 3;
+- ``strip_mode`` is 1 and ``strip_rows`` is 0;
+- the scissor is empty after clipping to the render area;
+- a base address is not aligned as stated, a pitch is not a multiple of 256, a pitch is smaller than width x bytes per pixel, ``pool_bytes`` is not a multiple of 512 or is below 8192;
+- the colour footprint exceeds 65,536 bytes: tile pixels x samples x the sum of the targets' bytes per pixel (4 for RGBA8, RGB10A2 and R32F, 8 for RGBA16F);
+- the depth-stencil footprint exceeds 16,384 bytes: tile pixels x samples x 4 for D24S8 or 8 for D32F_S8X24;
+- ``header_bytes`` is smaller than the header area that the pass needs, or ``scratch_bytes`` smaller than the scratch area (see Memory formats).
+
+A rejected descriptor sets IRQ_STATUS.DESC_ERROR, increments DESC_ERROR_COUNT and is consumed: RING_HEAD advances, its stream beats are dropped up to TLAST, and nothing of it is written to memory. The next descriptor then starts.
+
+Software must give two passes that can run at once (consecutive descriptors) pool, header and scratch regions that do not overlap. The block does not check this.
+
+State record
+------------
+
+The state table has ``state_count`` records of 64 bytes (16 words) at ``state_base``. A triangle whose ``state_id`` is beyond ``state_count`` uses state 0.
+
+======  =======  ============================================================================
+Word    Bits     Field
+======  =======  ============================================================================
+0       [1:0]    ``cull``: 0 none, 1 cull front faces, 2 cull back faces, 3 reserved (none)
+0       [2]      ``front_negative``: 0 when A > 0 is front-facing, 1 when A < 0 is
+0       [3]      ``depth_enable``: 0 makes the depth test pass without writing
+0       [6:4]    ``depth_func``
+0       [7]      ``depth_write``
+0       [8]      ``stencil_enable``
+0       [9]      ``writes_depth``: the shader returns depth
+0       [10]     ``may_discard``: the shader can discard pixels
+1       [2:0]    front stencil ``func``
+1       [5:3]    front ``fail_op``
+1       [8:6]    front ``depth_fail_op``
+1       [11:9]   front ``pass_op``
+1       [23:16]  front ``reference``
+2       [7:0]    front ``read_mask``
+2       [15:8]   front ``write_mask``
+3, 4             back stencil state, laid out as words 1 and 2
+5+t     [0]      target t: blend ``enable``
+5+t     [4:1]    ``src_color`` factor
+5+t     [8:5]    ``dst_color`` factor
+5+t     [11:9]   ``color_equation``
+5+t     [15:12]  ``src_alpha`` factor
+5+t     [19:16]  ``dst_alpha`` factor
+5+t     [22:20]  ``alpha_equation``
+5+t     [27:24]  colour write mask: [24] R, [25] G, [26] B, [27] A
+9 to 12          blend constant R, G, B, A as FP32
+13-15            reserved
+======  =======  ============================================================================
+
+A factor or equation encoding beyond the ones listed in Arithmetic is treated as ZERO or ADD.
+
+Memory formats
+--------------
+
+Pool
+^^^^
+
+The pool is a ring of 512-byte units in ``[pool_base, pool_base + pool_bytes)``. The list writer takes units in ring order. A unit holds either one record block or four list chunks. Within an ordering domain (a strip in strip binning, a segment in frame binning) record blocks are allocated in submission order, so the distance of a record's block from the domain's first block, in units and modulo the pool size, orders records.
+
+Primitive record and record block
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A record is 32 bytes (256 bits, little-endian, bit 0 is bit 0 of byte 0):
+
+===========  ===========================================================
+Bits         Field
+===========  ===========================================================
+[23:0]       v0.x
+[47:24]      v0.y
+[79:48]      v0.z after the clamp of bin setup
+[159:80]     v1 as v0
+[239:160]    v2 as v0
+[245:240]    state_id
+[246]        front: 1 when the triangle is front-facing
+[255:247]    0
+===========  ===========================================================
+
+The vertices are stored after the orientation swap, so their double area is positive. A record block is 512 bytes: records 0 to 13 at byte 32 x slot, then the 14 primitive IDs as 32-bit words at byte 448 + 4 x slot, then 8 bytes of 0. A block that is closed before it is full has 0 in its unused slots. A record is written when its triangle's first tile hit is taken.
+
+List entry, chunk and header
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A list entry is a 32-bit word: [3:0] slot within the record block, [27:4] block index (byte offset of the block from ``pool_base`` divided by 512), [31:28] 0.
+
+A chunk is 128 bytes: 31 entries at byte 4 x i, then a next pointer at byte 124. A pointer is [30:0] chunk index (byte offset of the chunk from ``pool_base`` divided by 128) and [31] valid. The last chunk of a list has a pointer of 0. Entries that follow the last entry of a list are undefined.
+
+A tile header is 8 bytes: [31:0] the pointer to the list's first chunk (0 when the list is empty) and [63:32] the entry count.
+
+A header area holds the large-primitive list's header at byte 0, 24 bytes of 0, and then one header per tile of the domain at byte 32 + 8 x i, in raster order of the tiles that the domain covers. In frame binning the header area of the pass is at ``header_base`` and covers every tile. In strip binning strip ``s`` has its own area at ``header_base + s x stride``, covering the tiles of its rows, where stride is 32 + 8 x tiles_x x strip_rows rounded up to a multiple of 256. ``header_bytes`` must cover every area. The headers are written after every entry of the domain, and the domain is complete when every write of it has been acknowledged.
+
+Target and depth layouts
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+A target is linear: pixel (x, y) is at base + y x pitch + x x bytes per pixel, and only pixels inside the render area are written. RGBA8 packs R in bits [7:0] to A in [31:24]. RGB10A2 packs R in [9:0], G in [19:10], B in [29:20] and A in [31:30]. RGBA16F packs four FP16 values with R in [15:0]. R32F is one FP32 value. A stored target holds the resolved pixel. A loaded target gives every sample of a pixel the stored value.
+
+The depth buffer is linear with ``depth_pitch``. D24S8 is 4 bytes per pixel: depth in [23:0], stencil in [31:24]. D32F_S8X24 is 8 bytes: FP32 depth in the low word, stencil in bits [39:32], 0 above. A stored depth buffer holds sample 0 of each pixel. A loaded one gives every sample the stored values.
+
+Scratch layout
+^^^^^^^^^^^^^^
+
+An incremental render stores every sample of each rendered tile, unresolved, to scratch. Tile ``i`` (raster index) has an area at ``scratch_base + i x stride``, where stride is the colour footprint plus the depth-stencil footprint, rounded up to a multiple of 256. Inside it, target ``t`` starts at the sum of the footprints of the targets before it, and its sample ``s`` of tile pixel (x, y) is at ((s x tile_height + y) x tile_width + x) x bytes per pixel. The depth-stencil area follows the colour area, laid out the same way with the depth format's bytes per sample. ``scratch_bytes`` must hold the stride times the tile count.
+
+Binning
+-------
+
+Bin setup takes a triangle and works in 1/256 pixel units. It clamps z (see Arithmetic), computes the double area A, and culls the triangle, counting it in PERF_CULLED, when any of the following holds:
+
+- A is 0;
+- the state's ``cull`` names the triangle's facing (front-facing when A > 0 with ``front_negative`` 0, or A < 0 with ``front_negative`` 1);
+- its pixel box misses the clip rectangle;
+- for every sample index of the pass, either no sample x position or no sample y position of that index lies within the vertex bounding box.
+
+The vertex bounding box is [minX, maxX] x [minY, maxY] over the three vertices. The pixel box is columns floor(minX / 256) to floor(maxX / 256) and rows floor(minY / 256) to floor(maxY / 256), both inclusive. The clip rectangle is the render area intersected with the scissor and, in strip binning, with the current strip's pixel rows. Sample positions are given in Arithmetic.
+
+The tile box is the pixel box intersected with the clip rectangle, divided by the tile size (rounding down). A triangle whose tile box holds more tiles than ``large_threshold`` (when that is non-zero) goes once to the domain's large-primitive list and to no tile list. Every other triangle goes to the list of every tile of its tile box that passes the tile test, in submission order. A tile at pixel rectangle [X0, X1) x [Y0, Y1) passes when, for each of the three edges, E(P) >= 0 at the corner P of the closed rectangle with x in {256 X0, 256 X1} and y in {256 Y0, 256 Y1} that maximizes E. This test is conservative, so a tile can be listed and receive no sample.
+
+Every triangle-tile hit appears exactly once in its tile's list, and the entries of a list are in submission order. The large list holds its triangles in submission order.
+
+Rendering
+---------
+
+Tiles are visited in the pass's tile order: raster order, strip order (strips from the top, then tile columns from the left, then rows within the strip) or Morton order (tiles sorted by the interleaved bits of tile x and y, x in the even bits, skipping codes outside the tile grid). Visit order affects only timing and the order of writes to memory.
+
+For each tile, every sample of every target starts as the clear value or as the loaded value, and depth and stencil likewise. Then the triangles of the tile's list and of the large list are processed in submission order. A triangle covers the samples given by Arithmetic. For each covered sample, in submission order of the triangles:
+
+1. The stencil and depth tests of Arithmetic run, with the interpolated depth, or for a state with ``writes_depth`` the depth returned by the shader.
+2. A state with ``may_discard`` removes every sample of a pixel whose discard bit the shader set. The discard applies before the depth and stencil tests, so a discarded sample changes nothing.
+3. The surviving samples are blended into each target with the state of that target.
+
+The result equals processing every sample strictly in submission order, whatever the order in which the shader array returns quads. At the end of the tile each target with a store end action is resolved (Arithmetic) and written to memory, and depth-stencil with a store end action is written as sample 0. Pixels outside the render area are neither stored nor loaded. The pass completes when every tile has been stored and every write acknowledged.
+
+Ordering between requests
+-------------------------
+
+==========================================  ===================================================================================
+Requests that meet                          Outcome
+==========================================  ===================================================================================
+Two quads at one quad position              Applied in primitive order. A later quad that returns first is parked until the earlier one retires.
+An early and a late test at one position    An early test that finds a late quad pending at its position is run late instead, so the order is kept.
+Two beats of one multi-target quad          A beat goes to retire only if no earlier beat of its quad is parked. Otherwise it parks behind it.
+A chunk or header written twice             The second write waits for the first one's response, so memory ends with the second.
+A store and a later load of one region      The load is issued after the store has been acknowledged.
+Two passes writing one region               If a target or depth buffer of pass N+1 overlaps one written by pass N, no tile of pass N+1 is loaded and no store of pass N+1 is issued until every store of pass N has been acknowledged. Otherwise their writes are independent.
+APB write to RING_BASE or RING_SIZE         Refused with PSLVERR while ENABLE or BUSY is 1.
+APB write of ABORT while idle               Raises ABORT_DONE with ABORT_COUNT unchanged.
+Two passes in flight                        Every piece of work carries the copy of the pass state it belongs to. A pass never reads a live register.
+Interrupt set and W1C clear in one clock    The set wins, so no event is lost.
+==========================================  ===================================================================================
+
+Return timing and parking
+-------------------------
+
+A quad that finds no earlier quad pending at its position when it is dispatched takes no parking credit. It reaches the tile buffer within 10 cycles of its last beat's return. A quad that finds an earlier quad pending takes one parking credit per render target from a pool of 128, and dispatch stalls while the pool is short. Its beats are parked until the earlier quad has retired. A parked quad whose predecessor has retired retires in reserved or idle clocks, oldest ready first, within the bound stated in the ordering model document.
+
+Incremental render
+------------------
+
+When the pool has no unit left for a list write and no domain is waiting to be released, the list writer ends the segment. The segment's tiles (every tile with entries, and every tile inside the union of the tile boxes of the segment's large primitives) are rendered and every sample of their targets and depth-stencil is stored unresolved to scratch. A tile rendered in an earlier segment is loaded from scratch before rendering, and a tile not rendered before starts from its clear or load value. Binning then resumes with the interrupted hit, and the interrupted triangle's record is written again in the new segment. The final segment renders and stores every tile. The final image equals that of an unbroken pass bit for bit. IRQ_STATUS.SEGMENT_DONE is set and SEGMENT_COUNT incremented at each segment end.
+
+Abort
+-----
+
+Writing CTRL.ABORT cancels every pass that the block has started. Fetch and dispatch stop, stream beats are consumed and dropped up to the TLAST of the newest started pass, every AXI transaction already issued completes, every dispatched quad's return is accepted and dropped, and no further target data is written. Each cancelled descriptor is consumed from the ring and counted in ABORT_COUNT, and ABORT_DONE is raised. A bus error or a return protocol violation runs the same sequence.
+
+
+Arithmetic
+----------
+
+Every operation below is given exactly, so that the reference model reproduces the block bit for bit. FP32 and FP16 are IEEE 754 binary32 and binary16 with subnormals, and every rounding is round to nearest, ties to even (RNE). ``f32_add``, ``f32_sub``, ``f32_mul``, ``f32_div``, ``f16_add``, ``f16_sub``, ``f16_mul``, ``f32_to_f16`` and ``f16_lt`` are the IEEE operations of those names (as in Berkeley SoftFloat), each rounded once. No operation is fused unless this section says so.
+
+Coordinates and samples
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Vertex coordinates are signed 16.8 fixed point (24 bits, range -32768 to 32767.99609375 pixels). Internally a coordinate is an integer in units of 1/256 pixel. Pixel (px, py) covers [px, px+1) x [py, py+1) with y pointing down, and its centre is at (256*px + 128, 256*py + 128). Sample positions are offsets from the pixel centre in 1/256 pixel:
+
+============  ======================================================
+Samples       Offsets (x, y) in 1/256 pixel, in sample index order
+============  ======================================================
+1             (0, 0)
+2             (64, 64), (-64, -64)
+4             (-32, -96), (96, -32), (-96, 32), (32, 96)
+============  ======================================================
+
+These are the standard positions (4, 4) and (-4, -4), and (-2, -6), (6, -2), (-6, 2), (2, 6) in sixteenths of a pixel.
+
+Edge functions and the fill rule
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+With vertices V0, V1, V2 at integer coordinates (Xi, Yi), the double area is
+
+    A = (X1 - X0) * (Y2 - Y0) - (X2 - X0) * (Y1 - Y0)
+
+computed exactly (at most 51 bits signed). A = 0 culls the triangle. The facing is taken from the sign of A (see the state record). If A < 0, V1 and V2 are swapped and A negated before anything else, so every later step sees A > 0.
+
+For the edge from Va to Vb (edges V0->V1, V1->V2, V2->V0) and a sample point P = (Px, Py):
+
+    E(P) = (Xb - Xa) * (Py - Ya) - (Yb - Ya) * (Px - Xa)
+
+computed exactly. The edge is a top-left edge when (Yb - Ya) < 0, or when (Yb - Ya) = 0 and (Xb - Xa) > 0. A sample is inside the edge when E(P) > 0, or E(P) = 0 and the edge is top-left. A sample is covered when it is inside all three edges, lies inside the render area, the scissor and (in strip mode) the current strip. Two triangles that share an edge traverse it in opposite directions, so a sample on the shared edge is covered by exactly one of them.
+
+Depth plane
+-----------
+
+Bin setup replaces a vertex z that is NaN by +0, and clamps z to [+0, 1.0] (-0 becomes +0). Triangle setup then computes, after the swap above,
+
+    d1 = f32_sub(z1, z0)
+    d2 = f32_sub(z2, z0)
+    nx = RNE32( d1 * (Y2 - Y0) - d2 * (Y1 - Y0) )
+    ny = RNE32( d2 * (X1 - X0) - d1 * (X2 - X0) )
+    r  = f32_div(1.0, RNE32(A))
+    a  = f32_mul(nx, r)
+    b  = f32_mul(ny, r)
+
+where RNE32(expr) is the exact value of the expression rounded once to FP32. The gradients a and b are in depth units per 1/256 pixel. For a tile whose top-left corner is at (TX, TY) in 1/256 pixel (TX = 256 * tile_x * tile_width),
+
+    c = RNE32( z0 + a * (TX - X0) + b * (TY - Y0) )
+
+with the sum and products exact and one rounding. For D24S8, setup scales first:
+
+    z0' = f32_mul(z0, 16777215.0)
+    a'  = f32_mul(a, 16777215.0)
+    b'  = f32_mul(b, 16777215.0)
+    c'  = RNE32( z0' + a' * (TX - X0) + b' * (TY - Y0) )
+
+Depth interpolation
+-------------------
+
+For a sample at (SX, SY) in 1/256 pixel, with DX = SX - TX and DY = SY - TY (both in [32, 8160]):
+
+- D32F: z = RNE32( c + a * DX + b * DY ), exact sum, one rounding, then clamped to [+0, 1.0] (a -0 result becomes +0).
+- D24: z = RNI( c' + a' * DX + b' * DY ), exact sum rounded once to the nearest integer with ties to even, then clamped to [0, 16777215].
+
+This fused sum of products is the only depth interpolation. The early and the late test use it alike.
+
+A depth written by the shader (FP32, one per pixel, used for every sample of the pixel) is converted as follows. NaN becomes +0, the value is clamped to [+0, 1.0]. For D32F that is the depth. For D24 it is RNI(z * 16777215) computed exactly.
+
+Depth and stencil tests
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Compare functions are encoded NEVER=0, LESS=1, EQUAL=2, LEQUAL=3, GREATER=4, NOTEQUAL=5, GEQUAL=6, ALWAYS=7. The depth test passes when (incoming FUNC stored), for example incoming < stored for LESS. D32F values are compared as numbers (both are in [+0, 1.0], so the unsigned bit patterns order the same way). D24 values are compared as unsigned integers.
+
+The stencil test passes when ((ref & read_mask) FUNC (stored & read_mask)). Stencil operations are KEEP=0, ZERO=1, REPLACE=2, INCR_SAT=3, DECR_SAT=4, INVERT=5, INCR_WRAP=6, DECR_WRAP=7 on 8-bit values. Per sample, the stencil test runs first. If it fails, the fail operation is applied and the sample is killed. Otherwise the depth test runs: on failure the depth-fail operation is applied and the sample is killed, on success the pass operation is applied and, if depth writes are enabled, the incoming depth is written. The result of an operation is written through the write mask: new = (old & ~write_mask) | (result & write_mask). A disabled stencil test passes and writes nothing. Front-facing triangles use the front stencil state, back-facing ones the back state. Without a depth attachment every sample passes and nothing is written.
+
+Colour conversion
+-----------------
+
+- UNORM n bits to FP16: the FP16 value nearest to u / (2^n - 1), RNE. The exact quotient never falls on a tie except for u = 0 and u = 2^n - 1, which give 0.0 and 1.0.
+- FP16 to UNORM n bits: NaN becomes 0, the value is clamped to [0, 1.0], and u = RNI(f * (2^n - 1)) computed exactly, ties to even.
+- The canonical FP16 NaN is 0x7E00 and the canonical FP32 NaN is 0x7FC00000. Every NaN that blend or resolve would write is replaced by the canonical NaN.
+
+Blend
+-----
+
+RGBA8 and RGB10A2 targets blend in FP16 after converting the destination from UNORM. For these UNORM targets the source colour and the blend constant are clamped to [0, 1.0] (NaN becomes 0) before blending. RGBA16F blends in FP16 with no clamping. R32F blends in FP32 on two channels, red and alpha, where the source alpha is the upper FP32 word of the shader colour, the constant alpha is the constant's alpha, and the destination alpha is 1.0. Only red is stored.
+
+Factors are encoded ZERO=0, ONE=1, SRC_COLOR=2, ONE_MINUS_SRC_COLOR=3, DST_COLOR=4, ONE_MINUS_DST_COLOR=5, SRC_ALPHA=6, ONE_MINUS_SRC_ALPHA=7, DST_ALPHA=8, ONE_MINUS_DST_ALPHA=9, CONSTANT_COLOR=10, ONE_MINUS_CONSTANT_COLOR=11, CONSTANT_ALPHA=12, ONE_MINUS_CONSTANT_ALPHA=13, SRC_ALPHA_SATURATE=14. A ONE_MINUS factor is sub(1.0, x). SRC_ALPHA_SATURATE is min(As, sub(1.0, Ad)) for the colour channels and 1.0 for alpha. Equations are encoded ADD=0, SUBTRACT=1, REVERSE_SUBTRACT=2, MIN=3, MAX=4:
+
+- ADD: add(mul(S, Fs), mul(D, Fd))
+- SUBTRACT: sub(mul(S, Fs), mul(D, Fd))
+- REVERSE_SUBTRACT: sub(mul(D, Fd), mul(S, Fs))
+- MIN: min(S, D), MAX: max(S, D), with the factors ignored
+
+where add, sub and mul are the FP16 (or for R32F the FP32) operations, each rounded once, and min(x, y) = lt(y, x) ? y : x, max(x, y) = lt(x, y) ? y : x. The colour channels use the colour factors and equation, alpha uses the alpha factors and equation. With blending disabled the result is S. The result is then converted to the target format (UNORM targets clamp and convert as above). A channel whose write-mask bit is 0 keeps its stored bits. The blend constant is held as four FP32 values in the state record. The FP16 path uses f32_to_f16 of each.
+
+Resolve
+-------
+
+Resolve averages the samples of a pixel. For UNORM channels the stored integers are summed and divided with rounding half up: (sum + n/2) >> log2(n). For RGBA16F, 2x gives f16_mul(f16_add(s0, s1), 0.5) and 4x gives f16_mul(f16_add(f16_add(s0, s1), f16_add(s2, s3)), 0.25). R32F uses the same sequence in FP32. At 1x the sample is stored unchanged. A resolved store of depth writes sample 0 of each pixel.

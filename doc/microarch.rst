@@ -1,0 +1,88 @@
+Baikonur-TBR microarchitecture
+==============================
+
+The block is a binning front end and a rendering back end that meet only in memory, plus a command queue that feeds both with pass state. All units run on ``i_clk`` and reset together. Shared types are in ``bkn_pkg``. RAMs, FIFOs, skid buffers and arbiters come from ``rtl/common``.
+
+Units
+-----
+
+=====================  ==========================================================================================
+Unit                   Job
+=====================  ==========================================================================================
+``bkn_regs``           APB4 registers, interrupt status and enables, ring pointers, QoS values, counters
+``bkn_cmdq``           Descriptor fetch and check, state table load, one binning copy and two rendering copies of the pass state, pass sequencing, pass-done
+``bkn_bin_setup``      Stream input buffer, z clamp, double area, orientation swap, culls, tile box, large-primitive decision
+``bkn_tile_overlap``   Walk of the tile box in 4x4-tile blocks, one block per clock, conservative tile test, up to four hits per clock
+``bkn_list_writer``    Record blocks, list chunks, tail table, write-combining buffer, pool allocator, flush and headers, domain completion
+``bkn_mem_port``       Two AXI4 managers, stream arbitration with aging, read reorder per stream, write acknowledgement routing
+``bkn_tile_sched``     Tile visit order, tile slot allocation by footprint, domain sequencing, store bookkeeping per slot
+``bkn_list_reader``    Header, chunk and record prefetch for up to 16 tiles, merge with the large list, pool release
+``bkn_tri_setup``      Edge coefficients at the tile origin, top-left bias, depth plane, pixel box in the tile
+``bkn_raster``         8x8-block tests, quads into four lane queues, sample masks, depth interpolation
+``bkn_zs``             Early and late depth and stencil tests against the tile buffer
+``bkn_quad_dispatch``  Tags, issue tickets, parking credits, primitive slots and the side channel
+``bkn_quad_order``     Return intake, parking, retire tickets, in-order retire, tile completion per slot
+``bkn_blend``          Blend per lane, read-modify-write of the colour words
+``bkn_tile_buffer``    Colour, depth and stencil RAMs per lane and bank, fast-clear flags, port arbitration
+``bkn_resolve_store``  Resolve, format packing and write-out of a finished slot
+``bkn_tile_load``      Clear or load of a slot before it renders
+=====================  ==========================================================================================
+
+Channels
+--------
+
+Every channel is valid/ready with the payload type of ``bkn_pkg`` unless it is marked as a pulse. A producer names its ports ``o_<channel>_valid``, ``i_<channel>_ready`` and ``o_<channel>``; the consumer names them ``i_<channel>_valid``, ``o_<channel>_ready`` and ``i_<channel>``. Per-lane channels are packed arrays indexed by lane. The top level connects the channels by these names.
+
+==================  =======================  ========================  =================  =================================================
+Channel             Producer                 Consumer                  Payload            Notes
+==================  =======================  ========================  =================  =================================================
+``state_write``     cmdq                     bin_setup, zs, blend,     ``state_write_t``  Pulse (valid only). One state record per beat, tagged with the copy it belongs to
+                                             quad_dispatch
+``bin_tri``         bin_setup                tile_overlap              ``bin_tri_t``      Triangles and end-of-strip and end-of-pass tokens
+``bin_hits``        tile_overlap             list_writer               ``bin_hits_t``     Up to four hits per beat. ``first`` on the triangle's first beat
+``domain``          list_writer              tile_sched                ``domain_t``       A strip or segment whose writes are all acknowledged
+``release``         list_reader              list_writer               ``release_t``      Pulse. Pool units up to ``pool_end`` may be reused
+``job``             tile_sched               list_reader               ``tile_job_t``     Tiles in visit order, each with its slot
+``prep``            tile_sched               tile_load                 ``tile_job_t``     Clear or load of the slot
+``store_job``       tile_sched               resolve_store             ``tile_job_t``     Job of a slot, given when the slot opens
+``pair``            list_reader              tri_setup                 ``pair_t``         Triangles of a tile in submission order, between tile start and tile end tokens
+``setup``           tri_setup                raster                    ``setup_t``        One triangle-tile pair per clock
+``raster_quad``     raster                   zs                        ``raster_quad_t``  Per lane. Tile start and end tokens appear on every lane
+``prim_token``      raster                   quad_dispatch             ``prim_token_t``   One per triangle-tile pair that produced a quad, in order
+``zs_quad``         zs                       quad_dispatch             ``zs_quad_t``      Per lane, after the early test. Killed quads are not forwarded
+``issue``           quad_dispatch            quad_order                ``issue_t``        Pulse per lane. Written into the tag table at dispatch
+``retire``          quad_order               quad_dispatch             ``retire_t``       Pulse per lane. Frees the tag, credits and primitive reference
+``retire_beat``     quad_order               blend                     ``retire_beat_t``  Pulse per lane, from the retire pipeline
+``slot_done``       quad_order               resolve_store             ``tile_slot_t``    Pulse. Every quad of the slot has retired and the tile end has passed
+``slot_free``       resolve_store            tile_sched                ``tile_slot_t``    Pulse. The slot's store has been issued and read out of the buffer
+``pass_stored``     resolve_store            cmdq                      ``copy_t``         Pulse. Every store of the pass copy is acknowledged
+``slot_ready``      tile_load                zs, quad_order            32-bit mask        Level. Slot prepared (cleared or loaded)
+==================  =======================  ========================  =================  =================================================
+
+Pass state reaches the units as levels: ``o_bin_pass`` (``pass_t``) with ``o_bin_valid`` and ``o_bin_copy`` for the binning side, and ``o_rnd_pass[2]`` with ``o_rnd_valid[2]`` for the two rendering copies. A unit takes the copy named by the work it holds and never a live register.
+
+Memory clients
+^^^^^^^^^^^^^^
+
+Read clients (``cmd``, ``list``, ``load``) have ``o_<client>_rd_req_valid``, ``i_<client>_rd_req_ready``, ``o_<client>_rd_req`` (``mem_req_t``) and the data channel ``i_<client>_rd_data_valid``, ``o_<client>_rd_data_ready``, ``i_<client>_rd_data`` (``mem_rdata_t``). Data returns in request order, one beat per clock at most, with ``last`` on each burst's final beat. Write clients (``bin``, ``store``) have the request channel (``mem_wreq_t``), the data channel ``o_<client>_wr_data_*`` (``mem_wdata_t``) in request order, and the pulse ``i_<client>_wr_ack_valid`` with ``i_<client>_wr_ack_tag``, one per acknowledged burst, in any order. A request must not cross a 256-byte boundary or exceed eight beats.
+
+Tile buffer
+-----------
+
+Each lane owns one colour RAM of 1,024 words, one depth RAM of 256 words and one stencil RAM of 64 words (256-bit words, 1R1W). The upper half of each RAM is bank 1. A pass cuts each bank into slots by its footprint, at most 16 per bank, and slot ``s`` lies in bank ``s[4]``.
+
+Within a slot, a lane's quads of the tile are numbered in raster order of the lane's quad positions. Quad ``q`` of the lane holds, for each target ``t``, ``W_t`` consecutive words, where ``W_t`` is 4 x samples x bytes per pixel / 32 rounded up. Within those words pixel ``p`` and sample ``s`` sit at byte offset (p x samples + s) x bytes per pixel. Depth uses the same scheme with 4 bytes per sample in the depth RAM, and D32F keeps stencil at one byte per sample in the stencil RAM. Each RAM port has one requester with priority (retire) and the others wait for a grant.
+
+Budgets
+-------
+
+=============================  ===========================================================  =================================================
+Target                         Figure                                                       Where it is met
+=============================  ===========================================================  =================================================
+Binning rate                   1 triangle per clock, up to 2 tiles each                      one block test per clock, four hits per clock
+Raster rate                    85% of 16 px/clk at 1x and 2x, of 8 px/clk at 4x              setup every clock, per-lane quad queues, deep prefetch
+Strip latency                  320 cycles from a strip's last triangle to its lists acked    capped dirty lines, flush priority with aging
+Retire latency                 10 cycles from return to the tile buffer (unparked)           one retire pipeline per lane
+Store start                    40 cycles from a tile's last retire                           slot moves to store at its last retire
+Clock                          320 MHz on ASAP7                                              two chained 32-bit adds or one 16x16 multiply per stage
+=============================  ===========================================================  =================================================
