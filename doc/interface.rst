@@ -181,9 +181,9 @@ Offset      Name                 Access  Reset       Description
 0x054       ERROR_INFO           RO      0           [2:0] stream of the first bus error, [8] manager, [17:16] response, [31] valid. Cleared with IRQ_STATUS.BUS_ERROR
 0x060       QOS                  RW      0004C840    AxQOS per stream, 4 bits each: [3:0] ID 0, [7:4] ID 1, [11:8] ID 2, [15:12] ID 8, [19:16] ID 9, [23:20] ID 10
 0x064       QOS_OVERRIDE         RW      0           [5:0] one bit per nibble of QOS: 1 uses the QOS value, 0 the default
-0x080       PERF_TRIANGLES       RO      0           Triangle beats accepted, wraps
+0x080       PERF_TRIANGLES       RO      0           Triangle beats accepted (marker beats excluded), wraps
 0x084       PERF_CULLED          RO      0           Triangles culled by bin setup, wraps
-0x088       PERF_HITS            RO      0           Triangle-tile hits written to lists, wraps
+0x088       PERF_HITS            RO      0           Entries written to tile lists and large lists, wraps
 0x08C       PERF_QUADS           RO      0           Quads dispatched, wraps
 0x090       PERF_TILES           RO      0           Tiles stored, wraps
 ==========  ===================  ======  ==========  ===============================================
@@ -217,7 +217,7 @@ Word    Bits     Field
 4       [17]     ``depth_discard``
 5       [15:0]   ``large_threshold``: tile count above which a triangle goes to the large list, 0 disables
 6, 7             ``state_base``, 64-byte aligned
-7       [14:8]   ``state_count`` minus 1 (1 to 64 states)
+7       [13:8]   ``state_count`` minus 1 (1 to 64 states)
 8, 9             ``pool_base``, 512-byte aligned
 10      [31:0]   ``pool_bytes``, a multiple of 512, at least 8192
 11, 12           ``header_base``, 256-byte aligned
@@ -226,7 +226,7 @@ Word    Bits     Field
 16      [31:0]   ``scratch_bytes``
 17, 18           ``depth_base``, 256-byte aligned
 19      [23:0]   ``depth_pitch`` in bytes, a multiple of 256
-20      [31:0]   ``depth_clear``, FP32
+20      [31:0]   ``depth_clear``, FP32, converted like a shader depth (see Arithmetic)
 21      [7:0]    ``stencil_clear``
 22      [31:0]   ``pass_id``, copied to LAST_PASS_ID when the pass completes
 24+4t            target t: ``base`` low word, 256-byte aligned
@@ -247,7 +247,7 @@ A descriptor is rejected when any of the following holds:
 - an encoding marked illegal above: ``tile_size``, ``samples``, ``depth_format`` or ``tile_order`` equal to 3;
 - ``strip_mode`` is 1 and ``strip_rows`` is 0;
 - the scissor is empty after clipping to the render area;
-- a base address is not aligned as stated, a pitch is not a multiple of 256, a pitch is smaller than width x bytes per pixel, ``pool_bytes`` is not a multiple of 512 or is below 8192;
+- a base address of a target in use, or of the depth buffer when ``depth_format`` is not none, is not aligned as stated, a pitch is not a multiple of 256, a pitch is smaller than width x bytes per pixel, ``pool_bytes`` is not a multiple of 512 or is below 8192;
 - the colour footprint exceeds 65,536 bytes: tile pixels x samples x the sum of the targets' bytes per pixel (4 for RGBA8, RGB10A2 and R32F, 8 for RGBA16F);
 - the depth-stencil footprint exceeds 16,384 bytes: tile pixels x samples x 4 for D24S8 or 8 for D32F_S8X24;
 - ``header_bytes`` is smaller than the header area that the pass needs, or ``scratch_bytes`` smaller than the scratch area (see Memory formats).
@@ -259,7 +259,7 @@ Software must give two passes that can run at once (consecutive descriptors) poo
 State record
 ------------
 
-The state table has ``state_count`` records of 64 bytes (16 words) at ``state_base``. A triangle whose ``state_id`` is beyond ``state_count`` uses state 0.
+The state table has ``state_count`` records of 64 bytes (16 words) at ``state_base``. A triangle whose ``state_id`` is ``state_count`` or more is processed with state 0, and its record holds state ID 0.
 
 ======  =======  ============================================================================
 Word    Bits     Field
@@ -320,7 +320,7 @@ Bits         Field
 [255:247]    0
 ===========  ===========================================================
 
-The vertices are stored after the orientation swap, so their double area is positive. A record block is 512 bytes: records 0 to 13 at byte 32 x slot, then the 14 primitive IDs as 32-bit words at byte 448 + 4 x slot, then 8 bytes of 0. A block that is closed before it is full has 0 in its unused slots. A record is written when its triangle's first tile hit is taken.
+The vertices are stored after the orientation swap, so their double area is positive. A record block is 512 bytes: records 0 to 13 at byte 32 x slot, then the 14 primitive IDs as 32-bit words at byte 448 + 4 x slot, then 8 bytes of 0. A block that is closed before it is full has 0 in its unused slots. A record is written when its triangle's first tile hit is taken, or for a large primitive when it enters the large list.
 
 List entry, chunk and header
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -331,14 +331,14 @@ A chunk is 128 bytes: 31 entries at byte 4 x i, then a next pointer at byte 124.
 
 A tile header is 8 bytes: [31:0] the pointer to the list's first chunk (0 when the list is empty) and [63:32] the entry count.
 
-A header area holds the large-primitive list's header at byte 0, 24 bytes of 0, and then one header per tile of the domain at byte 32 + 8 x i, in raster order of the tiles that the domain covers. In frame binning the header area of the pass is at ``header_base`` and covers every tile. In strip binning strip ``s`` has its own area at ``header_base + s x stride``, covering the tiles of its rows, where stride is 32 + 8 x tiles_x x strip_rows rounded up to a multiple of 256. ``header_bytes`` must cover every area. The headers are written after every entry of the domain, and the domain is complete when every write of it has been acknowledged.
+A header area holds the large-primitive list's header at byte 0, 24 bytes of 0, and then one header per tile of the domain at byte 32 + 8 x i, in raster order of the tiles that the domain covers. In frame binning the header area of the pass is at ``header_base`` and covers every tile. In strip binning strip ``s`` has its own area at ``header_base + s x stride``, covering the tiles of its rows, where stride is 32 + 8 x tiles_x x strip_rows rounded up to a multiple of 256. ``header_bytes`` must reach the end of the last area: (strips - 1) x stride + 32 + 8 x tiles_x x (tile rows of the last strip) in strip binning, 32 + 8 x tiles in frame binning. The headers are written after every entry of the domain, and the domain is complete when every write of it has been acknowledged.
 
 Target and depth layouts
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
 A target is linear: pixel (x, y) is at base + y x pitch + x x bytes per pixel, and only pixels inside the render area are written. RGBA8 packs R in bits [7:0] to A in [31:24]. RGB10A2 packs R in [9:0], G in [19:10], B in [29:20] and A in [31:30]. RGBA16F packs four FP16 values with R in [15:0]. R32F is one FP32 value. A stored target holds the resolved pixel. A loaded target gives every sample of a pixel the stored value.
 
-The depth buffer is linear with ``depth_pitch``. D24S8 is 4 bytes per pixel: depth in [23:0], stencil in [31:24]. D32F_S8X24 is 8 bytes: FP32 depth in the low word, stencil in bits [39:32], 0 above. A stored depth buffer holds sample 0 of each pixel. A loaded one gives every sample the stored values.
+The depth buffer is linear with ``depth_pitch``. D24S8 is 4 bytes per pixel: depth in [23:0], stencil in [31:24]. D32F_S8X24 is 8 bytes: FP32 depth in the low word, stencil in bits [39:32], 0 above. A stored depth buffer holds sample 0 of each pixel. A loaded one gives every sample the stored values, without a clamp.
 
 Scratch layout
 ^^^^^^^^^^^^^^
@@ -353,7 +353,7 @@ Bin setup takes a triangle and works in 1/256 pixel units. It clamps z (see Arit
 - A is 0;
 - the state's ``cull`` names the triangle's facing (front-facing when A > 0 with ``front_negative`` 0, or A < 0 with ``front_negative`` 1);
 - its pixel box misses the clip rectangle;
-- for every sample index of the pass, either no sample x position or no sample y position of that index lies within the vertex bounding box.
+- for every sample index of the pass, either no sample x position or no sample y position of that index lies within the vertex bounding box (closed, and sample positions are taken anywhere on the screen, not only inside the clip rectangle).
 
 The vertex bounding box is [minX, maxX] x [minY, maxY] over the three vertices. The pixel box is columns floor(minX / 256) to floor(maxX / 256) and rows floor(minY / 256) to floor(maxY / 256), both inclusive. The clip rectangle is the render area intersected with the scissor and, in strip binning, with the current strip's pixel rows. Sample positions are given in Arithmetic.
 
@@ -368,11 +368,16 @@ Tiles are visited in the pass's tile order: raster order, strip order (strips fr
 
 For each tile, every sample of every target starts as the clear value or as the loaded value, and depth and stencil likewise. Then the triangles of the tile's list and of the large list are processed in submission order. A triangle covers the samples given by Arithmetic. For each covered sample, in submission order of the triangles:
 
-1. The stencil and depth tests of Arithmetic run, with the interpolated depth, or for a state with ``writes_depth`` the depth returned by the shader.
-2. A state with ``may_discard`` removes every sample of a pixel whose discard bit the shader set. The discard applies before the depth and stencil tests, so a discarded sample changes nothing.
+1. A state with ``may_discard`` removes every sample of a pixel whose discard bit the shader set. A discarded sample changes nothing.
+2. The stencil and depth tests of Arithmetic run, with the interpolated depth, or for a state with ``writes_depth`` the depth returned by the shader.
 3. The surviving samples are blended into each target with the state of that target.
 
 The result equals processing every sample strictly in submission order, whatever the order in which the shader array returns quads. At the end of the tile each target with a store end action is resolved (Arithmetic) and written to memory, and depth-stencil with a store end action is written as sample 0. Pixels outside the render area are neither stored nor loaded. The pass completes when every tile has been stored and every write acknowledged.
+
+Hierarchical Z
+^^^^^^^^^^^^^^
+
+Hierarchical Z never changes the image. It keeps a conservative minimum and maximum depth per 8x8 pixel block of a tile slot and rejects a block for a triangle only when the depth function is LESS, LEQUAL, GREATER or GEQUAL, no stencil operation of the state can write, and no quad that could still move the block's range is in flight between the block's acceptance and its range update. The last condition covers quads in the lane queues, quads waiting for a late test, and quads of a state with ALWAYS or NOTEQUAL that write depth. A clear sets the range to the clear value and a load sets it to the full range.
 
 Ordering between requests
 -------------------------
@@ -435,7 +440,7 @@ With vertices V0, V1, V2 at integer coordinates (Xi, Yi), the double area is
 
     A = (X1 - X0) * (Y2 - Y0) - (X2 - X0) * (Y1 - Y0)
 
-computed exactly (at most 51 bits signed). A = 0 culls the triangle. The facing is taken from the sign of A (see the state record). If A < 0, V1 and V2 are swapped and A negated before anything else, so every later step sees A > 0.
+computed exactly (at most 51 bits signed). Wherever a result is an exact zero it is +0. A = 0 culls the triangle. The facing is taken from the sign of A (see the state record). If A < 0, V1 and V2 are swapped and A negated before anything else, so every later step sees A > 0.
 
 For the edge from Va to Vb (edges V0->V1, V1->V2, V2->V0) and a sample point P = (Px, Py):
 
@@ -444,7 +449,7 @@ For the edge from Va to Vb (edges V0->V1, V1->V2, V2->V0) and a sample point P =
 computed exactly. The edge is a top-left edge when (Yb - Ya) < 0, or when (Yb - Ya) = 0 and (Xb - Xa) > 0. A sample is inside the edge when E(P) > 0, or E(P) = 0 and the edge is top-left. A sample is covered when it is inside all three edges, lies inside the render area, the scissor and (in strip mode) the current strip. Two triangles that share an edge traverse it in opposite directions, so a sample on the shared edge is covered by exactly one of them.
 
 Depth plane
------------
+^^^^^^^^^^^
 
 Bin setup replaces a vertex z that is NaN by +0, and clamps z to [+0, 1.0] (-0 becomes +0). Triangle setup then computes, after the swap above,
 
@@ -468,7 +473,7 @@ with the sum and products exact and one rounding. For D24S8, setup scales first:
     c'  = RNE32( z0' + a' * (TX - X0) + b' * (TY - Y0) )
 
 Depth interpolation
--------------------
+^^^^^^^^^^^^^^^^^^^
 
 For a sample at (SX, SY) in 1/256 pixel, with DX = SX - TX and DY = SY - TY (both in [32, 8160]):
 
@@ -487,16 +492,16 @@ Compare functions are encoded NEVER=0, LESS=1, EQUAL=2, LEQUAL=3, GREATER=4, NOT
 The stencil test passes when ((ref & read_mask) FUNC (stored & read_mask)). Stencil operations are KEEP=0, ZERO=1, REPLACE=2, INCR_SAT=3, DECR_SAT=4, INVERT=5, INCR_WRAP=6, DECR_WRAP=7 on 8-bit values. Per sample, the stencil test runs first. If it fails, the fail operation is applied and the sample is killed. Otherwise the depth test runs: on failure the depth-fail operation is applied and the sample is killed, on success the pass operation is applied and, if depth writes are enabled, the incoming depth is written. The result of an operation is written through the write mask: new = (old & ~write_mask) | (result & write_mask). A disabled stencil test passes and writes nothing. Front-facing triangles use the front stencil state, back-facing ones the back state. Without a depth attachment every sample passes and nothing is written.
 
 Colour conversion
------------------
+^^^^^^^^^^^^^^^^^
 
 - UNORM n bits to FP16: the FP16 value nearest to u / (2^n - 1), RNE. The exact quotient never falls on a tie except for u = 0 and u = 2^n - 1, which give 0.0 and 1.0.
 - FP16 to UNORM n bits: NaN becomes 0, the value is clamped to [0, 1.0], and u = RNI(f * (2^n - 1)) computed exactly, ties to even.
 - The canonical FP16 NaN is 0x7E00 and the canonical FP32 NaN is 0x7FC00000. Every NaN that blend or resolve would write is replaced by the canonical NaN.
 
 Blend
------
+^^^^^
 
-RGBA8 and RGB10A2 targets blend in FP16 after converting the destination from UNORM. For these UNORM targets the source colour and the blend constant are clamped to [0, 1.0] (NaN becomes 0) before blending. RGBA16F blends in FP16 with no clamping. R32F blends in FP32 on two channels, red and alpha, where the source alpha is the upper FP32 word of the shader colour, the constant alpha is the constant's alpha, and the destination alpha is 1.0. Only red is stored.
+RGBA8 and RGB10A2 targets blend in FP16 after converting the destination from UNORM. For these UNORM targets the source colour and the blend constant are clamped to [0, 1.0] (NaN becomes 0) before blending. RGBA16F blends in FP16 with no clamping. R32F blends in FP32 on two channels, red and alpha, where the source alpha is the upper FP32 word of the shader colour, the constant alpha is the constant's alpha, and the destination alpha is 1.0. Only red is stored, and write-mask bit R alone decides whether it is written.
 
 Factors are encoded ZERO=0, ONE=1, SRC_COLOR=2, ONE_MINUS_SRC_COLOR=3, DST_COLOR=4, ONE_MINUS_DST_COLOR=5, SRC_ALPHA=6, ONE_MINUS_SRC_ALPHA=7, DST_ALPHA=8, ONE_MINUS_DST_ALPHA=9, CONSTANT_COLOR=10, ONE_MINUS_CONSTANT_COLOR=11, CONSTANT_ALPHA=12, ONE_MINUS_CONSTANT_ALPHA=13, SRC_ALPHA_SATURATE=14. A ONE_MINUS factor is sub(1.0, x). SRC_ALPHA_SATURATE is min(As, sub(1.0, Ad)) for the colour channels and 1.0 for alpha. Equations are encoded ADD=0, SUBTRACT=1, REVERSE_SUBTRACT=2, MIN=3, MAX=4:
 
@@ -508,6 +513,6 @@ Factors are encoded ZERO=0, ONE=1, SRC_COLOR=2, ONE_MINUS_SRC_COLOR=3, DST_COLOR
 where add, sub and mul are the FP16 (or for R32F the FP32) operations, each rounded once, and min(x, y) = lt(y, x) ? y : x, max(x, y) = lt(x, y) ? y : x. The colour channels use the colour factors and equation, alpha uses the alpha factors and equation. With blending disabled the result is S. The result is then converted to the target format (UNORM targets clamp and convert as above). A channel whose write-mask bit is 0 keeps its stored bits. The blend constant is held as four FP32 values in the state record. The FP16 path uses f32_to_f16 of each.
 
 Resolve
--------
+^^^^^^^
 
 Resolve averages the samples of a pixel. For UNORM channels the stored integers are summed and divided with rounding half up: (sum + n/2) >> log2(n). For RGBA16F, 2x gives f16_mul(f16_add(s0, s1), 0.5) and 4x gives f16_mul(f16_add(f16_add(s0, s1), f16_add(s2, s3)), 0.25). R32F uses the same sequence in FP32. At 1x the sample is stored unchanged. A resolved store of depth writes sample 0 of each pixel.
