@@ -252,7 +252,7 @@ uint32_t bkn_decode_desc(const uint32_t words[BKN_DESC_WORDS], bkn_desc *desc)
   desc->depth_discard = field(words[4], 17, 1);
   desc->large_threshold = field(words[5], 0, 16);
   desc->state_base = address_of(words, 6);
-  desc->state_count = field(words[7], 8, 7) + 1;
+  desc->state_count = field(words[7], 8, 6) + 1;
   desc->pool_base = address_of(words, 8);
   desc->pool_bytes = words[10];
   desc->header_base = address_of(words, 11);
