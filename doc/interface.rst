@@ -170,7 +170,7 @@ Offset      Name                 Access  Reset       Description
 0x014       IRQ_ENABLE           RW      0           One enable per IRQ_STATUS bit
 0x020       RING_BASE_LO         RW      0           Ring base address [31:8]; bits [7:0] read 0
 0x024       RING_BASE_HI         RW      0           Ring base address [39:32] in bits [7:0]
-0x028       RING_SIZE            RW      1           Number of descriptors in the ring, 1 to 65535 in bits [15:0]
+0x028       RING_SIZE            RW      1           Number of descriptors in the ring, 1 to 65535 in bits [15:0]. A write of 0 is refused with PSLVERR
 0x02C       RING_HEAD            RO      0           Index of the next descriptor the block will fetch
 0x030       RING_TAIL            RW      0           Index one past the last descriptor written by software
 0x040       PASS_DONE_COUNT      RO      0           Passes completed, wraps
@@ -179,7 +179,7 @@ Offset      Name                 Access  Reset       Description
 0x04C       SEGMENT_COUNT        RO      0           Incremental-render segments ended, wraps
 0x050       LAST_PASS_ID         RO      0           ``pass_id`` of the last completed pass
 0x054       ERROR_INFO           RO      0           [2:0] stream of the first bus error, [8] manager, [17:16] response, [31] valid. Cleared with IRQ_STATUS.BUS_ERROR
-0x060       QOS                  RW      0004C840    AxQOS per stream, 4 bits each: [3:0] ID 0, [7:4] ID 1, [11:8] ID 2, [15:12] ID 8, [19:16] ID 9, [23:20] ID 10
+0x060       QOS                  RW      004C0480    AxQOS per stream, 4 bits each: [3:0] ID 0, [7:4] ID 1, [11:8] ID 2, [15:12] ID 8, [19:16] ID 9, [23:20] ID 10
 0x064       QOS_OVERRIDE         RW      0           [5:0] one bit per nibble of QOS: 1 uses the QOS value, 0 the default
 0x080       PERF_TRIANGLES       RO      0           Triangle beats accepted (marker beats excluded), wraps
 0x084       PERF_CULLED          RO      0           Triangles culled by bin setup, wraps

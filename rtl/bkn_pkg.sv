@@ -1,5 +1,7 @@
 // Baikonur-TBR shared types
 
+// The package publishes every constant of the block, and a build of one unit uses only some of them
+/* verilator lint_off UNUSEDPARAM */
 package bkn_pkg;
 
   // Top-level sizes
@@ -280,7 +282,10 @@ package bkn_pkg;
     stencil_op_e fail_op;
     stencil_op_e depth_fail_op;
     stencil_op_e pass_op;
+    // Keep the field name of the stencil state, a keyword only in other languages
+    /* verilator lint_off SYMRSVDWORD */
     logic [7:0]  reference;
+    /* verilator lint_on SYMRSVDWORD */
     logic [7:0]  read_mask;
     logic [7:0]  write_mask;
   } stencil_state_t;
@@ -652,6 +657,7 @@ package bkn_pkg;
   localparam logic [11:0] REG_PERF_QUADS = 12'h08C;
   localparam logic [11:0] REG_PERF_TILES = 12'h090;
 
+  localparam logic [31:0] QOS_RESET = {8'd0, QOS_STORE, QOS_FLUSH, QOS_BIN, QOS_LOAD, QOS_LIST, QOS_CMD};
   localparam logic [31:0] BKN_ID_VALUE = 32'h424B_4E31;
   localparam logic [31:0] BKN_VERSION_VALUE = 32'h0001_0000;
 
@@ -689,8 +695,11 @@ package bkn_pkg;
   endfunction
 
   // Quad position class selects the lane
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [1:0] lane_of(quad_coord_t qx, quad_coord_t qy);
     return {qy[0], qx[0]};
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage
+/* verilator lint_on UNUSEDPARAM */

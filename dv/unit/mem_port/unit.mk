@@ -1,0 +1,24 @@
+MEM_PORT_FILES := rtl/bkn_pkg.sv rtl/common/bkn_ram_1r1w.sv rtl/common/bkn_fifo.sv \
+	rtl/common/bkn_arb_rr.sv rtl/common/bkn_arb_age.sv dv/unit/mem_port/tb_mem_pkg.sv \
+	rtl/bkn_mem_port_read.sv rtl/bkn_mem_port_write.sv rtl/bkn_mem_port.sv \
+	dv/unit/mem_port/tb_axi_mem.sv dv/unit/mem_port/tb_mem_port.sv
+
+UNIT_TESTS += mem_port_random
+mem_port_random_TOP   := tb_mem_port
+mem_port_random_FILES := $(MEM_PORT_FILES)
+mem_port_random_ARGS  := +seed_name=mixed_traffic +mode=random
+
+UNIT_TESTS += mem_port_errors
+mem_port_errors_TOP   := tb_mem_port
+mem_port_errors_FILES := $(MEM_PORT_FILES)
+mem_port_errors_ARGS  := +seed_name=error_storm +mode=errors
+
+UNIT_TESTS += mem_port_qos
+mem_port_qos_TOP   := tb_mem_port
+mem_port_qos_FILES := $(MEM_PORT_FILES)
+mem_port_qos_ARGS  := +seed_name=three_way_contention +mode=qos +cycles=60000
+
+UNIT_TESTS += mem_port_throughput
+mem_port_throughput_TOP   := tb_mem_port
+mem_port_throughput_FILES := $(MEM_PORT_FILES)
+mem_port_throughput_ARGS  := +seed_name=long_latency +mode=throughput
