@@ -68,7 +68,7 @@ marker            [39]         The beat carries no triangle
 
 Each beat is one triangle, in submission order, unless ``marker`` is set. A marker beat exists only to carry ``end_of_strip`` or TLAST, so that an empty strip or an empty pass can be ended. Beats belong to the oldest started pass whose TLAST has not been accepted. TREADY is high while the input buffer has room. Beats wait in the buffer until their pass's descriptor has been checked. The beats of a rejected descriptor are consumed and dropped up to and including TLAST.
 
-In frame binning ``end_of_strip`` is ignored. In strip binning the render area is cut into strips of ``strip_rows`` tile rows, numbered from the top. The vertex stage sends every strip's triangles as one group, in strip order, and ends each group with a beat that has ``end_of_strip`` set, repeating a triangle in every strip that it crosses. The last strip's final beat carries both ``end_of_strip`` and TLAST. If TLAST arrives before the last strip has been ended, the strips that remain are ended empty. An ``end_of_strip`` after the last strip has no effect.
+In frame binning ``end_of_strip`` is ignored. In strip binning the render area is cut into strips of ``strip_rows`` tile rows, numbered from the top. The vertex stage sends every strip's triangles as one group, in strip order, and ends each group with a beat that has ``end_of_strip`` set, repeating a triangle in every strip that it crosses. The last strip's final beat carries both ``end_of_strip`` and TLAST. If TLAST arrives before the last strip has been ended, the strips that remain are ended empty. An ``end_of_strip`` after the last strip has no effect, and triangles that follow the end of the last strip are culled.
 
 AXI4 managers
 -------------
@@ -181,7 +181,7 @@ Offset      Name                 Access  Reset       Description
 0x054       ERROR_INFO           RO      0           [2:0] stream of the first bus error, [8] manager, [17:16] response, [31] valid. Cleared with IRQ_STATUS.BUS_ERROR
 0x060       QOS                  RW      004C0480    AxQOS per stream, 4 bits each: [3:0] ID 0, [7:4] ID 1, [11:8] ID 2, [15:12] ID 8, [19:16] ID 9, [23:20] ID 10
 0x064       QOS_OVERRIDE         RW      0           [5:0] one bit per nibble of QOS: 1 uses the QOS value, 0 the default
-0x080       PERF_TRIANGLES       RO      0           Triangle beats accepted (marker beats excluded), wraps
+0x080       PERF_TRIANGLES       RO      0           Triangle beats accepted, also those dropped for a rejected descriptor (marker beats excluded), wraps
 0x084       PERF_CULLED          RO      0           Triangles culled by bin setup, wraps
 0x088       PERF_HITS            RO      0           Entries written to tile lists and large lists, wraps
 0x08C       PERF_QUADS           RO      0           Quads dispatched, wraps

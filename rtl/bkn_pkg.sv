@@ -166,6 +166,7 @@ package bkn_pkg;
     logic [63:0]   clear;
   } target_desc_t;
 
+  // Sizes and counts hold their real values (width 1 to 2048, state_count 1 to 64)
   typedef struct packed {
     tile_size_e                tile_size;
     samples_e                  samples;

@@ -47,6 +47,7 @@ struct bkn_model {
   bkn_desc desc;
   bkn_state state[BKN_STATES];
   uint32_t strip;
+  int last_strip_ended;
   uint32_t counter[BKN_COUNTERS];
 
   bkn_triangle *triangle;
@@ -476,6 +477,7 @@ static void free_pass(bkn_model *model)
   model->tlast_seen = 0;
   model->finished = 0;
   model->strip = 0;
+  model->last_strip_ended = 0;
 }
 
 void bkn_model_destroy(bkn_model *model)
@@ -790,6 +792,12 @@ static int bin_triangle(bkn_model *model, const uint32_t tdata[8], uint64_t tuse
   }
   model->counter[BKN_COUNT_TRIANGLES]++;
 
+  /* Cull triangles that follow the end of the last strip */
+  if (desc->strip_mode && model->last_strip_ended) {
+    model->counter[BKN_COUNT_CULLED]++;
+    return BKN_BEAT_CULLED;
+  }
+
   /* Area and facing */
   const bkn_state *state = &model->state[triangle.state_id];
   int64_t area = bkn_double_area(triangle.x, triangle.y);
@@ -904,8 +912,14 @@ int bkn_model_push_beat(bkn_model *model, const uint32_t tdata[8], uint64_t tuse
   model->counter[BKN_COUNT_BEATS]++;
   if (!marker) result = bin_triangle(model, tdata, tuser);
 
-  /* The last strip ends only with TLAST */
-  if (model->desc.strip_mode && end_of_strip && model->strip + 1 < model->desc.strips) model->strip++;
+  /* Step to the next strip, or close the last one */
+  if (model->desc.strip_mode && end_of_strip) {
+    if (model->strip + 1 < model->desc.strips) {
+      model->strip++;
+    } else {
+      model->last_strip_ended = 1;
+    }
+  }
   if (tlast) model->tlast_seen = 1;
   return result;
 }

@@ -1,0 +1,796 @@
+// Bin setup unit testbench
+
+`timescale 1ns / 1ps
+
+import bkn_pkg::*;
+import tb_bin_model_pkg::*;
+
+// Stimulus and expected results of one run between resets
+class tb_setup_scenario;
+  tb_rng rng;
+  tb_beat stream_q[$];
+  tb_pass pass_q[$];
+  bin_tri_t expect_q[$];
+  string expect_note_q[$];
+  int expect_triangles;
+  int expect_culled;
+  int errors;
+  int reasons[string];
+  int kept_large;
+  int strip_tokens;
+  int dropped_passes;
+  int strip_percent;
+
+  function new(tb_rng generator);
+    rng = generator;
+    errors = 0;
+    expect_triangles = 0;
+    expect_culled = 0;
+    kept_large = 0;
+    strip_tokens = 0;
+    dropped_passes = 0;
+    if (!$value$plusargs("strip_percent=%d", strip_percent)) strip_percent = 40;
+  endfunction
+
+  function void fail(string message);
+    $display("ERROR: %s", message);
+    errors++;
+  endfunction
+
+  // Expected output of one pass from the Binning rules
+  function void expect_pass(tb_pass p, tb_beat beats[$]);
+    int strip;
+    strip = 0;
+    if (p.drop) begin
+      // Rejected beats are counted as accepted triangles and nothing else
+      foreach (beats[i]) if (!beats[i].marker) expect_triangles++;
+      dropped_passes++;
+      return;
+    end
+    foreach (beats[i]) begin
+      tb_beat b;
+      b = beats[i];
+      if (!b.marker) begin
+        tb_binned r;
+        r = bin_triangle(p, b, strip);
+        expect_triangles++;
+        if (r.culled) begin
+          expect_culled++;
+          reasons[r.reason]++;
+        end else begin
+          if (r.large_prim) kept_large++;
+          expect_q.push_back(binned_beat(r));
+          expect_note_q.push_back($sformatf("triangle %08x", b.prim_id));
+        end
+      end
+      if (p.strip_mode && (b.end_of_strip || b.last) && strip < p.strips()) begin
+        expect_q.push_back(token_beat(BIN_END_STRIP));
+        expect_note_q.push_back($sformatf("end of strip %0d", strip));
+        strip_tokens++;
+        strip++;
+      end
+      if (p.strip_mode && b.last) begin
+        while (strip < p.strips()) begin
+          expect_q.push_back(token_beat(BIN_END_STRIP));
+          expect_note_q.push_back($sformatf("end of empty strip %0d", strip));
+          strip_tokens++;
+          strip++;
+        end
+      end
+      if (b.last) begin
+        expect_q.push_back(token_beat(BIN_END_PASS));
+        expect_note_q.push_back("end of pass");
+      end
+    end
+  endfunction
+
+  function void add_pass(tb_pass p, tb_beat beats[$]);
+    pass_q.push_back(p);
+    foreach (beats[i]) stream_q.push_back(beats[i]);
+    expect_pass(p, beats);
+  endfunction
+
+  // Random beats of one pass in frame or strip binning
+  function void random_pass_beats(tb_pass p, int most, ref tb_beat beats[$]);
+    beats = {};
+    if (!p.strip_mode || p.drop) begin
+      int count;
+      count = rng.below(most + 1);
+      for (int i = 0; i < count; i++) begin
+        tb_beat b;
+        b = random_triangle(rng, p, 0, p.height);
+        b.end_of_strip = rng.chance(10);
+        beats.push_back(b);
+        if (rng.chance(5)) beats.push_back(marker_beat(rng.chance(50), 1'b0));
+      end
+      if (beats.size() > 0 && rng.chance(60)) beats[$].last = 1'b1;
+      else beats.push_back(marker_beat(rng.chance(30), 1'b1));
+    end else begin
+      int strips, stop;
+      bit closed;
+      strips = p.strips();
+      stop   = rng.chance(15) ? rng.below(strips) : strips;
+      if (stop > 12) stop = 12;
+      closed = 0;
+      for (int s = 0; s < stop && !closed; s++) begin
+        longint row0, row1;
+        int count;
+        bit final_strip;
+        row0 = longint'(s) * p.strip_rows * p.tile_h;
+        row1 = row0 + p.strip_rows * p.tile_h;
+        count = rng.below(most / 4 + 2);
+        final_strip = s == strips - 1;
+        for (int i = 0; i < count; i++) beats.push_back(random_triangle(rng, p, row0, row1));
+        if (count > 0 && rng.chance(50)) begin
+          beats[$].end_of_strip = 1'b1;
+          if (final_strip && rng.chance(70)) begin
+            beats[$].last = 1'b1;
+            closed = 1;
+          end
+        end else begin
+          beats.push_back(marker_beat(1'b1, final_strip && rng.chance(70)));
+          closed = beats[$].last;
+        end
+      end
+      if (!closed) begin
+        if (rng.chance(25)) beats.push_back(marker_beat(1'b1, 1'b0));
+        if (rng.chance(30)) begin
+          tb_beat b;
+          b = random_triangle(rng, p, 0, p.height);
+          b.end_of_strip = rng.chance(50);
+          b.last = 1'b1;
+          beats.push_back(b);
+        end else begin
+          beats.push_back(marker_beat(rng.chance(50), 1'b1));
+        end
+      end
+    end
+  endfunction
+
+  function tb_pass plain_pass();
+    tb_pass p;
+    p = new;
+    p.tile_w = 16;
+    p.tile_h = 16;
+    p.samples = 1;
+    p.width = 2048;
+    p.height = 2048;
+    p.scissor_x0 = 0;
+    p.scissor_y0 = 0;
+    p.scissor_x1 = 8191;
+    p.scissor_y1 = 8191;
+    p.strip_mode = 0;
+    p.strip_rows = 1;
+    p.large_threshold = 0;
+    p.state_count = 64;
+    p.drop = 0;
+    for (int s = 0; s < STATES; s++) begin
+      p.cull[s] = 0;
+      p.front_negative[s] = 0;
+    end
+    return p;
+  endfunction
+
+  function tb_beat make_triangle(longint x0, longint y0, longint x1, longint y1, longint x2,
+                                 longint y2, int state_id);
+    tb_beat b;
+    b = new;
+    b.x[0] = x0;
+    b.y[0] = y0;
+    b.x[1] = x1;
+    b.y[1] = y1;
+    b.x[2] = x2;
+    b.y[2] = y2;
+    for (int v = 0; v < 3; v++) b.z[v] = 32'h3F00_0000;
+    b.prim_id  = 32'(rng.next64());
+    b.state_id = state_id;
+    return b;
+  endfunction
+
+  // Directed triangle whose verdict is stated by hand and must match the model
+  function void directed(tb_pass p, ref tb_beat beats[$], input tb_beat b, int strip, bit culled,
+                         string name);
+    tb_binned r;
+    r = bin_triangle(p, b, strip);
+    if (r.culled != culled) begin
+      fail($sformatf("model disagrees with the stated verdict of '%s' (model%s)", name, r.reason));
+    end
+    beats.push_back(b);
+  endfunction
+
+  function void build_directed();
+    tb_pass p;
+    tb_beat beats[$];
+    tb_beat b;
+    longint lim;
+    lim = 64'sd1 <<< 23;
+
+    // Coordinate limits, windings, zero area, facing, sample cull at 1x
+    p = plain_pass();
+    p.state_count = 4;
+    p.cull[1] = 2;
+    p.cull[2] = 1;
+    p.cull[3] = 2;
+    p.front_negative[3] = 1;
+    p.cull[0] = 0;
+    beats = {};
+    directed(p, beats, make_triangle(-lim, -lim, lim - 1, -lim, 0, lim - 1, 0), 0, 0,
+             "coordinate limits");
+    directed(p, beats, make_triangle(-lim, -lim, 0, lim - 1, lim - 1, -lim, 0), 0, 0,
+             "coordinate limits, other winding");
+    directed(p, beats, make_triangle(lim - 1, lim - 1, -lim, lim - 1, lim - 1, -lim, 0), 0, 0,
+             "coordinate limits, far corner");
+    directed(p, beats, make_triangle(0, 0, 256, 256, 512, 512, 0), 0, 1, "collinear");
+    directed(p, beats, make_triangle(700, 700, 700, 700, 700, 700, 0), 0, 1, "one point");
+    directed(p, beats, make_triangle(-lim, -lim, lim - 1, lim - 1, 0, 0, 0), 0, 1,
+             "collinear across the range");
+    directed(p, beats, make_triangle(0, 0, 4096, 0, 0, 4096, 1), 0, 0, "front, back culled");
+    directed(p, beats, make_triangle(0, 0, 0, 4096, 4096, 0, 1), 0, 1, "back, back culled");
+    directed(p, beats, make_triangle(0, 0, 4096, 0, 0, 4096, 2), 0, 1, "front, front culled");
+    directed(p, beats, make_triangle(0, 0, 0, 4096, 4096, 0, 2), 0, 0, "back, front culled");
+    directed(p, beats, make_triangle(0, 0, 4096, 0, 0, 4096, 3), 0, 1,
+             "positive area is back when front_negative");
+    directed(p, beats, make_triangle(0, 0, 0, 4096, 4096, 0, 3), 0, 0,
+             "negative area is front when front_negative");
+    directed(p, beats, make_triangle(0, 0, 0, 4096, 4096, 0, 9), 0, 0,
+             "state beyond the table uses state 0");
+    directed(p, beats, make_triangle(0, 0, 100, 0, 0, 100, 0), 0, 1, "inside pixel, no centre");
+    directed(p, beats, make_triangle(100, 100, 140, 100, 100, 140, 0), 0, 0,
+             "box holds the centre");
+    directed(p, beats, make_triangle(128, 128, 129, 128, 128, 129, 0), 0, 0,
+             "corner on the centre");
+    directed(p, beats, make_triangle(130, 0, 380, 0, 130, 500, 0), 0, 1,
+             "between two centre columns");
+    directed(p, beats, make_triangle(-9000, 0, -5000, 0, -5000, 9000, 0), 0, 1, "left of area");
+    directed(p, beats, make_triangle(2048 * 256, 0, 2100 * 256, 0, 2048 * 256, 900, 0), 0, 1,
+             "right of area");
+    directed(p, beats, make_triangle(
+             2047 * 256 + 100, 0, 2048 * 256 + 5000, 0, 2047 * 256 + 100, 900, 0), 0, 0,
+             "last column");
+    b = make_triangle(0, 0, 4096, 0, 0, 4096, 0);
+    b.z[0] = 32'h7FC0_0001;
+    b.z[1] = 32'h8000_0000;
+    b.z[2] = 32'h7F80_0000;
+    directed(p, beats, b, 0, 0, "depth NaN, -0 and infinity");
+    b = make_triangle(0, 0, 0, 4096, 4096, 0, 0);
+    b.z[0] = 32'hBF80_0000;
+    b.z[1] = 32'h3F80_0000;
+    b.z[2] = 32'h0000_0003;
+    directed(p, beats, b, 0, 0, "depth -1, 1 and a subnormal, swapped");
+    beats.push_back(marker_beat(1'b1, 1'b0));
+    beats[$-1].last = 1'b0;
+    beats.push_back(marker_beat(1'b0, 1'b1));
+    add_pass(p, beats);
+
+    // Scissor and the sample cull at 2x
+    p = plain_pass();
+    p.samples = 2;
+    p.width = 100;
+    p.height = 100;
+    p.scissor_x0 = 10;
+    p.scissor_y0 = 10;
+    p.scissor_x1 = 50;
+    p.scissor_y1 = 60;
+    beats = {};
+    directed(p, beats, make_triangle(
+             20 * 256 + 70,
+             20 * 256 + 70,
+             20 * 256 + 180,
+             20 * 256 + 70,
+             20 * 256 + 70,
+             20 * 256 + 180,
+             0
+             ), 0, 1, "2x, between both sample positions");
+    directed(p, beats, make_triangle(
+             20 * 256 + 60,
+             20 * 256 + 190,
+             20 * 256 + 70,
+             20 * 256 + 190,
+             20 * 256 + 60,
+             20 * 256 + 200,
+             0
+             ), 0, 1, "2x, column of one sample and row of the other");
+    directed(
+        p, beats, make_triangle(
+        20 * 256 + 60, 20 * 256 + 60, 20 * 256 + 70, 20 * 256 + 60, 20 * 256 + 60, 20 * 256 + 70, 0
+        ), 0, 0, "2x, second sample");
+    directed(p, beats, make_triangle(50 * 256, 20 * 256, 51 * 256, 20 * 256, 50 * 256, 30 * 256, 0),
+             0, 1, "first column past the scissor");
+    directed(p, beats, make_triangle(49 * 256, 20 * 256, 51 * 256, 20 * 256, 49 * 256, 30 * 256, 0),
+             0, 0, "last column of the scissor");
+    directed(p, beats, make_triangle(20 * 256, 60 * 256, 30 * 256, 60 * 256, 20 * 256, 70 * 256, 0),
+             0, 1, "first row past the scissor");
+    directed(p, beats, make_triangle(20 * 256, 9 * 256, 30 * 256, 9 * 256, 20 * 256, 10 * 256 - 1, 0
+             ), 0, 1, "row above the scissor");
+    directed(p, beats, make_triangle(0, 0, 200 * 256, 0, 0, 200 * 256, 0), 0, 0,
+             "covers the scissor");
+    beats[$].last = 1'b1;
+    add_pass(p, beats);
+
+    // Strip clipping and empty strips at TLAST, 4x sample cull
+    p = plain_pass();
+    p.samples = 4;
+    p.tile_w = 32;
+    p.tile_h = 32;
+    p.width = 90;
+    p.height = 100;
+    p.strip_mode = 1;
+    p.strip_rows = 1;
+    p.large_threshold = 1;
+    beats = {};
+    directed(p, beats, make_triangle(0, 0, 80 * 256, 0, 0, 40 * 256, 0), 0, 0, "strip 0 part");
+    directed(p, beats, make_triangle(0, 40 * 256, 80 * 256, 40 * 256, 0, 50 * 256, 0), 0, 1,
+             "below strip 0");
+    directed(p, beats, make_triangle(90, 90, 100, 90, 90, 100, 0), 0, 1,
+             "4x, column of one sample and row of another");
+    directed(p, beats, make_triangle(90, 25, 100, 25, 90, 40, 0), 0, 0, "4x, first sample");
+    beats[$].end_of_strip = 1'b1;
+    directed(p, beats, make_triangle(0, 0, 80 * 256, 0, 0, 40 * 256, 0), 1, 0, "strip 1 part");
+    directed(p, beats, make_triangle(0, 0, 80 * 256, 0, 0, 31 * 256, 0), 1, 1, "above strip 1");
+    directed(p, beats, make_triangle(40 * 256, 32 * 256, 41 * 256, 32 * 256, 40 * 256, 33 * 256, 0),
+             1, 0, "small, strip 1");
+    beats[$].last = 1'b1;
+    add_pass(p, beats);
+
+    // A rejected descriptor: every beat is dropped
+    p = plain_pass();
+    p.drop = 1;
+    beats = {};
+    for (int i = 0; i < 6; i++) beats.push_back(make_triangle(0, 0, 4096, 0, 0, 4096, 0));
+    beats.push_back(marker_beat(1'b1, 1'b0));
+    beats[$].last = 1'b1;
+    add_pass(p, beats);
+
+    // Empty pass
+    p = plain_pass();
+    beats = {};
+    beats.push_back(marker_beat(1'b0, 1'b1));
+    add_pass(p, beats);
+
+    // Strip ends after the last strip have no effect
+    p = plain_pass();
+    p.height = 40;
+    p.strip_mode = 1;
+    p.strip_rows = 2;
+    p.tile_h = 16;
+    p.tile_w = 32;
+    beats = {};
+    directed(p, beats, make_triangle(0, 0, 4096, 0, 0, 4096, 0), 0, 0, "strip 0 of 2");
+    beats.push_back(marker_beat(1'b1, 1'b0));
+    directed(p, beats, make_triangle(0, 0, 4096, 0, 0, 40 * 256, 0), 1, 0, "strip 1 of 2");
+    beats[$].end_of_strip = 1'b1;
+    beats.push_back(marker_beat(1'b1, 1'b0));
+    directed(p, beats, make_triangle(0, 0, 4096, 0, 0, 40 * 256, 0), 2, 1, "after the last strip");
+    beats.push_back(marker_beat(1'b1, 1'b1));
+    add_pass(p, beats);
+
+    // Large-primitive threshold
+    p = plain_pass();
+    p.large_threshold = 4;
+    beats = {};
+    directed(p, beats, make_triangle(0, 0, 40 * 256, 0, 0, 20 * 256, 0), 0, 0, "3x2 tiles");
+    directed(p, beats, make_triangle(0, 0, 20 * 256, 0, 0, 20 * 256, 0), 0, 0, "2x2 tiles");
+    beats[$].last = 1'b1;
+    add_pass(p, beats);
+  endfunction
+
+  function void build_random(int passes, int most);
+    for (int i = 0; i < passes; i++) begin
+      tb_pass p;
+      tb_beat beats[$];
+      p = random_pass(rng, strip_percent, 10);
+      random_pass_beats(p, most, beats);
+      add_pass(p, beats);
+    end
+  endfunction
+
+  function void build_rate(int count);
+    tb_pass p;
+    tb_beat beats[$];
+    p = plain_pass();
+    beats = {};
+    for (int i = 0; i < count; i++) begin
+      longint x, y;
+      x = rng.range(0, 2000) * 256;
+      y = rng.range(0, 2000) * 256;
+      beats.push_back(make_triangle(x, y, x + 2048, y, x, y + 2048, 0));
+    end
+    beats[$].last = 1'b1;
+    add_pass(p, beats);
+  endfunction
+
+  function state_write_t state_record(tb_pass p, int index, bit bin_copy);
+    state_write_t w;
+    logic [64*NOISE_WORDS-1:0] noise;
+    noise = noise_bits(rng);
+    w = noise[$bits(state_write_t)-1:0];
+    w.bin_copy = bin_copy;
+    w.index = STATE_ID_WIDTH'(index);
+    if (bin_copy) begin
+      w.state.cull = cull_e'(p.cull[index]);
+      w.state.front_negative = p.front_negative[index];
+    end
+    return w;
+  endfunction
+endclass
+
+module tb_bin_setup;
+
+  localparam int unsigned WATCHDOG_CYCLES = 400000;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n;
+  always #5 clk = ~clk;
+
+  // Design under test
+  logic tri_tvalid, tri_tready, tri_tlast;
+  logic [TRI_TDATA_WIDTH-1:0] tri_tdata;
+  logic [TRI_TUSER_WIDTH-1:0] tri_tuser;
+  logic bin_valid, bin_drop, bin_pass_end;
+  copy_t bin_copy;
+  pass_t bin_pass;
+  logic state_write_valid;
+  state_write_t state_write;
+  logic bin_tri_valid, bin_tri_ready;
+  bin_tri_t bin_tri;
+  logic perf_triangle, perf_culled;
+
+  bkn_bin_setup dut (
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_tri_tvalid       (tri_tvalid),
+      .o_tri_tready       (tri_tready),
+      .i_tri_tdata        (tri_tdata),
+      .i_tri_tuser        (tri_tuser),
+      .i_tri_tlast        (tri_tlast),
+      .i_bin_valid        (bin_valid),
+      .i_bin_copy         (bin_copy),
+      .i_bin_pass         (bin_pass),
+      .i_bin_drop         (bin_drop),
+      .o_bin_pass_end     (bin_pass_end),
+      .i_state_write_valid(state_write_valid),
+      .i_state_write      (state_write),
+      .o_bin_tri_valid    (bin_tri_valid),
+      .i_bin_tri_ready    (bin_tri_ready),
+      .o_bin_tri          (bin_tri),
+      .o_perf_triangle    (perf_triangle),
+      .o_perf_culled      (perf_culled)
+  );
+
+  //--------------------------------------------------------------------------
+  // Testbench state
+  //--------------------------------------------------------------------------
+  typedef enum int {
+    CTL_GAP,
+    CTL_WRITE,
+    CTL_OPEN,
+    CTL_CLOSE,
+    CTL_DONE
+  } control_e;
+
+  tb_rng rng;
+  tb_setup_scenario scn;
+  string seed_name, mode;
+  int unsigned cycle;
+  int errors;
+  event ticked;
+
+  bit holding;
+  int gap_percent, stall_percent;
+  control_e control;
+  int control_wait, write_index, passes_ended;
+  tb_pass open_pass;
+  int seen_triangles, seen_culled, seen_outputs;
+  bit in_reset, check_first_ready;
+  int first_beat_cycle, first_out_cycle, last_out_cycle, accepted_beats;
+
+  function automatic void fail(string message);
+    $display("ERROR at cycle %0d: %s", cycle, message);
+    errors++;
+    if (errors > 10) begin
+      $display("TEST FAILED: %s", message);
+      $fatal(1, "too many errors");
+    end
+  endfunction
+
+  //--------------------------------------------------------------------------
+  // Drive the inputs of one cycle
+  //--------------------------------------------------------------------------
+  function automatic void drive();
+    // Stream, holding a beat until it is taken
+    if (!holding) begin
+      if (scn.stream_q.size() > 0 && !rng.chance(gap_percent)) begin
+        tri_tvalid = 1'b1;
+        tri_tdata  = scn.stream_q[0].tdata();
+        tri_tuser  = scn.stream_q[0].tuser();
+        tri_tlast  = scn.stream_q[0].last;
+      end else begin
+        tri_tvalid = 1'b0;
+        tri_tdata  = {8{32'(rng.next64())}};
+        tri_tuser  = 40'(rng.next64());
+        tri_tlast  = rng.chance(50);
+      end
+    end
+
+    // Output backpressure
+    bin_tri_ready = !rng.chance(stall_percent);
+
+    // Pass state and the state table
+    state_write_valid = 1'b0;
+    state_write = scn.state_record(scn.plain_pass(), 0, 1'b0);
+    case (control)
+      CTL_GAP: begin
+        if (control_wait > 0) control_wait--;
+        else if (scn.pass_q.size() == 0) control = CTL_DONE;
+        else begin
+          open_pass = scn.pass_q.pop_front();
+          bin_pass = pass_state(open_pass, rng);
+          write_index = 0;
+          control = open_pass.drop ? CTL_OPEN : CTL_WRITE;
+        end
+      end
+      CTL_WRITE: begin
+        state_write_valid = 1'b1;
+        if (rng.chance(20)) begin
+          // A rendering copy's record, which bin setup must ignore
+          state_write = scn.state_record(scn.plain_pass(), rng.below(STATES), 1'b0);
+        end else begin
+          state_write = scn.state_record(open_pass, write_index, 1'b1);
+          write_index++;
+        end
+        if (write_index == STATES) control = CTL_OPEN;
+        if (control == CTL_OPEN) begin
+          // Open the pass on the clock after the last record
+          bin_valid = 1'b0;
+          bin_drop  = 1'b0;
+          return;
+        end
+      end
+      CTL_CLOSE: begin
+        if (control_wait > 0) control_wait--;
+        else begin
+          control = CTL_GAP;
+          control_wait = rng.below(4);
+        end
+      end
+      default: ;
+    endcase
+    if (control == CTL_OPEN || control == CTL_CLOSE) begin
+      bin_valid = !open_pass.drop || rng.chance(50);
+      bin_drop  = open_pass.drop;
+      if (!state_write_valid && rng.chance(10)) begin
+        state_write_valid = 1'b1;
+        state_write = scn.state_record(scn.plain_pass(), rng.below(STATES), 1'b0);
+      end
+    end else begin
+      bin_valid = 1'b0;
+      bin_drop  = 1'b0;
+    end
+    bin_copy = copy_t'(rng.below(2));
+  endfunction
+
+  //--------------------------------------------------------------------------
+  // Check the outputs of one cycle
+  //--------------------------------------------------------------------------
+  function automatic void observe();
+    // Reset behaviour
+    if (in_reset) begin
+      if (tri_tready || bin_tri_valid || bin_pass_end || perf_triangle || perf_culled)
+        fail("an output is active during reset");
+      return;
+    end
+    if (check_first_ready) begin
+      if (!tri_tready) fail("TREADY is low in the first cycle after reset");
+      check_first_ready = 0;
+    end
+
+    // Stream handshake
+    if (tri_tvalid && tri_tready) begin
+      if (first_beat_cycle < 0) first_beat_cycle = int'(cycle);
+      accepted_beats++;
+      void'(scn.stream_q.pop_front());
+      holding = 0;
+    end else begin
+      holding = tri_tvalid;
+    end
+
+    // Output comparison
+    if (bin_tri_valid && bin_tri_ready) begin
+      seen_outputs++;
+      if (first_out_cycle < 0) first_out_cycle = int'(cycle);
+      last_out_cycle = int'(cycle);
+      if (scn.expect_q.size() == 0) begin
+        fail($sformatf("unexpected output kind %0d prim %08x", bin_tri.kind, bin_tri.prim_id));
+      end else begin
+        bin_tri_t expected;
+        string note;
+        expected = scn.expect_q.pop_front();
+        note = scn.expect_note_q.pop_front();
+        if (bin_tri !== expected)
+          fail($sformatf(
+               "%s:\n  got      %s\n  expected %s",
+               note,
+               bin_tri_text(
+                   bin_tri
+               ),
+               bin_tri_text(
+                   expected
+               )
+               ));
+      end
+    end
+
+    // Pass end and performance pulses
+    if (bin_pass_end) begin
+      if (control != CTL_OPEN) fail("pass end while no pass is open");
+      else begin
+        passes_ended++;
+        control = CTL_CLOSE;
+        control_wait = rng.below(3);
+      end
+    end
+    if (perf_triangle) seen_triangles++;
+    if (perf_culled) seen_culled++;
+  endfunction
+
+  // One process drives at the falling edge and checks just after it
+  always @(negedge clk) begin
+    if (!in_reset) drive();
+    #1;
+    observe();
+    cycle++;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("TEST FAILED: watchdog after %0d cycles", cycle);
+      $fatal(1, "watchdog");
+    end
+    ->ticked;
+  end
+
+  //--------------------------------------------------------------------------
+  // Test sequence
+  //--------------------------------------------------------------------------
+  task automatic start_epoch();
+    scn = new(rng);
+    seen_triangles = 0;
+    seen_culled = 0;
+    seen_outputs = 0;
+    passes_ended = 0;
+    control = CTL_GAP;
+    control_wait = rng.below(3);
+    first_beat_cycle = -1;
+    first_out_cycle = -1;
+    last_out_cycle = -1;
+    accepted_beats = 0;
+  endtask
+
+  // Run until every beat and pass is done, or stop early to reset in mid-traffic
+  task automatic run_epoch(string name, int stop_after);
+    int passes, start, idle;
+    passes = scn.pass_q.size();
+    start  = int'(cycle);
+    idle   = 0;
+    while (idle < 30) begin
+      @(ticked);
+      if (stop_after > 0 && int'(cycle) - start >= stop_after) begin
+        $display("[%0d] %s: reset in mid-traffic after %0d outputs, %0d beats left", cycle, name,
+                 seen_outputs, scn.stream_q.size());
+        return;
+      end
+      if (control == CTL_DONE && scn.stream_q.size() == 0 && scn.expect_q.size() == 0) idle++;
+    end
+    if (passes_ended != passes)
+      fail($sformatf("%0d pass ends for %0d passes", passes_ended, passes));
+    if (seen_triangles != scn.expect_triangles)
+      fail($sformatf("%0d triangle pulses, expected %0d", seen_triangles, scn.expect_triangles));
+    if (seen_culled != scn.expect_culled)
+      fail($sformatf("%0d cull pulses, expected %0d", seen_culled, scn.expect_culled));
+    $display(
+        "[%0d] %s: %0d passes (%0d rejected), %0d triangles, %0d culled, %0d outputs checked (%0d large, %0d strip ends)",
+        cycle, name, passes, scn.dropped_passes, scn.expect_triangles, scn.expect_culled,
+        seen_outputs, scn.kept_large, scn.strip_tokens);
+    foreach (scn.reasons[reason]) $display("    culled for%s: %0d", reason, scn.reasons[reason]);
+  endtask
+
+  // Reset for some edges, then release with the first beat offered at once
+  task automatic apply_reset(int edges);
+    in_reset = 1;
+    rst_n = 1'b0;
+    tri_tvalid = 1'b0;
+    bin_valid = 1'b0;
+    bin_drop = 1'b0;
+    state_write_valid = 1'b0;
+    bin_tri_ready = 1'b1;
+    holding = 0;
+    repeat (edges) @(ticked);
+    rst_n = 1'b1;
+    in_reset = 0;
+    check_first_ready = 1;
+  endtask
+
+  initial begin
+    int count;
+    if (!$value$plusargs("seed_name=%s", seed_name)) seed_name = "bin_setup";
+    if (!$value$plusargs("mode=%s", mode)) mode = "random";
+    rng = new(seed_name);
+    errors = 0;
+    cycle = 0;
+    gap_percent = 20;
+    stall_percent = 25;
+    in_reset = 1;
+    check_first_ready = 0;
+    $display("bin setup test, mode %s, seed %s", mode, seed_name);
+
+    rst_n = 1'b0;
+    tri_tvalid = 1'b0;
+    tri_tdata = '0;
+    tri_tuser = '0;
+    tri_tlast = 1'b0;
+    bin_valid = 1'b0;
+    bin_drop = 1'b0;
+    bin_copy = '0;
+    bin_pass = '0;
+    state_write_valid = 1'b0;
+    state_write = '0;
+    bin_tri_ready = 1'b0;
+
+    start_epoch();
+    case (mode)
+      "directed": begin
+        scn.build_directed();
+        apply_reset(4);
+        run_epoch("directed", 0);
+        gap_percent   = 0;
+        stall_percent = 0;
+        start_epoch();
+        scn.build_directed();
+        run_epoch("directed, no gaps or stalls", 0);
+      end
+      "random": begin
+        scn.build_random(12, 40);
+        apply_reset(3);
+        run_epoch("random 1", 0);
+        for (int epoch = 2; epoch <= 6; epoch++) begin
+          start_epoch();
+          gap_percent   = rng.below(60);
+          stall_percent = rng.below(70);
+          scn.build_random(10, 60);
+          if (epoch == 3 || epoch == 5) begin
+            run_epoch($sformatf("random %0d", epoch), 100 + rng.below(400));
+            apply_reset(2 + rng.below(4));
+            start_epoch();
+            scn.build_random(10, 60);
+          end
+          run_epoch($sformatf("random %0d", epoch), 0);
+        end
+      end
+      "rate": begin
+        count = 3000;
+        gap_percent = 0;
+        stall_percent = 0;
+        scn.build_rate(count);
+        apply_reset(3);
+        run_epoch("rate", 0);
+        if (seen_outputs != count + 1) fail("rate run lost triangles");
+        else begin
+          real rate;
+          rate = real'(count + 1) / real'(last_out_cycle - first_out_cycle + 1);
+          $display(
+              "bin setup rate: %0d triangles and the pass end in %0d cycles from first to last output, %.4f per clock (no stalls, TVALID always high)",
+              count, last_out_cycle - first_out_cycle + 1, rate);
+          if (rate < 0.99) fail($sformatf("rate %.4f is below one triangle per clock", rate));
+        end
+      end
+      default: fail($sformatf("unknown mode %s", mode));
+    endcase
+
+    errors += scn.errors;
+    if (errors != 0) begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1, "errors");
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

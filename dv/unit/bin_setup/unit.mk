@@ -1,0 +1,22 @@
+BIN_SETUP_FILES := rtl/bkn_pkg.sv rtl/common/bkn_fifo.sv rtl/bkn_bin_cross.sv rtl/bkn_bin_setup.sv \
+  dv/unit/bin_setup/tb_bin_model_pkg.sv dv/unit/bin_setup/tb_bin_setup.sv
+
+UNIT_TESTS += bin_setup_directed
+bin_setup_directed_TOP   := tb_bin_setup
+bin_setup_directed_FILES := $(BIN_SETUP_FILES)
+bin_setup_directed_ARGS  := +seed_name=setup_directed +mode=directed
+
+UNIT_TESTS += bin_setup_random
+bin_setup_random_TOP   := tb_bin_setup
+bin_setup_random_FILES := $(BIN_SETUP_FILES)
+bin_setup_random_ARGS  := +seed_name=setup_mixed_passes +mode=random
+
+UNIT_TESTS += bin_setup_random_strips
+bin_setup_random_strips_TOP   := tb_bin_setup
+bin_setup_random_strips_FILES := $(BIN_SETUP_FILES)
+bin_setup_random_strips_ARGS  := +seed_name=setup_strip_storm +mode=random +strip_percent=90
+
+UNIT_TESTS += bin_setup_rate
+bin_setup_rate_TOP   := tb_bin_setup
+bin_setup_rate_FILES := $(BIN_SETUP_FILES)
+bin_setup_rate_ARGS  := +seed_name=setup_full_rate +mode=rate
