@@ -1,0 +1,169 @@
+// Rasterizer
+
+module bkn_raster
+  import bkn_pkg::*;
+  import bkn_raster_pkg::*;
+#(
+    parameter int unsigned LANE_QUEUE_DEPTH = 8,
+    parameter int unsigned TOKEN_DEPTH = 4,
+    parameter int unsigned OUTPUT_DEPTH = 6
+) (
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic                           i_setup_valid,
+    output logic                           o_setup_ready,
+    input  setup_t                         i_setup,
+    output logic         [      LANES-1:0] o_raster_quad_valid,
+    input  logic         [      LANES-1:0] i_raster_quad_ready,
+    output raster_quad_t [      LANES-1:0] o_raster_quad,
+    output logic                           o_prim_token_valid,
+    input  logic                           i_prim_token_ready,
+    output prim_token_t                    o_prim_token,
+    input  logic         [PASS_COPIES-1:0] i_rnd_valid,
+    input  pass_t        [PASS_COPIES-1:0] i_rnd_pass
+);
+
+  localparam int unsigned QUEUE_COUNT_WIDTH = $clog2(LANE_QUEUE_DEPTH + 1);
+  localparam int unsigned TOKEN_COUNT_WIDTH = $clog2(TOKEN_DEPTH + 1);
+
+  // Walk windows while every queue has room for the windows in flight
+  logic                            window_valid;
+  window_t                         window;
+  logic                            cover_valid;
+  logic                            issue_allow;
+  logic    [                  1:0] inflight;
+  logic    [            LANES-1:0] lane_room;
+  logic                            token_room;
+  logic    [QUEUE_COUNT_WIDTH-1:0] queue_count  [LANES];
+  logic    [TOKEN_COUNT_WIDTH-1:0] token_count;
+
+  assign inflight = 2'(window_valid) + 2'(cover_valid);
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_room[lane] = (32'(queue_count[lane]) + 32'(inflight)) < LANE_QUEUE_DEPTH;
+    end
+  end
+
+  assign token_room  = (32'(token_count) + 32'(inflight)) < TOKEN_DEPTH;
+  assign issue_allow = (lane_room == '1) && token_room;
+
+  bkn_raster_walk u_walk (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_setup_valid (i_setup_valid),
+      .o_setup_ready (o_setup_ready),
+      .i_setup       (i_setup),
+      .i_rnd_pass    (i_rnd_pass),
+      .i_issue_allow (issue_allow),
+      .o_window_valid(window_valid),
+      .o_window      (window)
+  );
+
+  // Cover samples and deal quads to the lanes
+  logic        [LANES-1:0] lane_push;
+  lane_entry_t [LANES-1:0] lane_entry;
+  logic                    token_push;
+  prim_token_t             token;
+
+  bkn_raster_cover u_cover (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_window_valid(window_valid),
+      .i_window      (window),
+      .o_valid       (cover_valid),
+      .o_lane_push   (lane_push),
+      .o_lane_entry  (lane_entry),
+      .o_token_push  (token_push),
+      .o_token       (token)
+  );
+
+  // Queue primitive tokens in pair order
+  logic       token_push_ready;
+  logic [7:0] tokens_sent_r;
+
+  bkn_fifo #(
+      .WIDTH($bits(prim_token_t)),
+      .DEPTH(TOKEN_DEPTH)
+  ) u_token (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(token_push),
+      .o_push_ready(token_push_ready),
+      .i_push_data (token),
+      .o_pop_valid (o_prim_token_valid),
+      .i_pop_ready (i_prim_token_ready),
+      .o_pop_data  (o_prim_token),
+      .o_count     (token_count)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tokens_sent_r <= '0;
+    end else if (o_prim_token_valid && i_prim_token_ready) begin
+      tokens_sent_r <= tokens_sent_r + 8'd1;
+    end
+  end
+
+  // Queue each lane's windows and issue its quads
+  logic [LANES-1:0] queue_push_ready;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    logic        entry_valid;
+    logic        entry_pop;
+    lane_entry_t entry;
+
+    bkn_fifo #(
+        .WIDTH($bits(lane_entry_t)),
+        .DEPTH(LANE_QUEUE_DEPTH)
+    ) u_queue (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_push_valid(lane_push[lane]),
+        .o_push_ready(queue_push_ready[lane]),
+        .i_push_data (lane_entry[lane]),
+        .o_pop_valid (entry_valid),
+        .i_pop_ready (entry_pop),
+        .o_pop_data  (entry),
+        .o_count     (queue_count[lane])
+    );
+
+    bkn_raster_lane #(
+        .OUTPUT_DEPTH(OUTPUT_DEPTH)
+    ) u_lane (
+        .i_clk              (i_clk),
+        .i_rst_n            (i_rst_n),
+        .i_entry_valid      (entry_valid),
+        .o_entry_pop        (entry_pop),
+        .i_entry            (entry),
+        .i_tokens_sent      (tokens_sent_r),
+        .o_raster_quad_valid(o_raster_quad_valid[lane]),
+        .i_raster_quad_ready(i_raster_quad_ready[lane]),
+        .o_raster_quad      (o_raster_quad[lane])
+    );
+  end
+
+`ifdef BKN_ASSERT
+  // Queues never overflow
+  a_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (lane_push & ~queue_push_ready) == '0);
+  a_token_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) token_push |-> token_push_ready);
+
+  // Handshake rules
+  a_token_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_prim_token_valid && !i_prim_token_ready
+      |=> o_prim_token_valid && $stable(
+      o_prim_token
+  ));
+  a_setup_ready_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_setup_ready);
+
+  // Work names a live pass copy
+  a_copy_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_setup_valid && o_setup_ready |-> i_rnd_valid[i_setup.job.copy]);
+`endif
+
+endmodule
