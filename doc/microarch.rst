@@ -61,6 +61,15 @@ Channel             Producer                 Consumer                  Payload  
 
 Pass state reaches the units as levels: ``o_bin_pass`` (``pass_t``) with ``o_bin_valid`` and ``o_bin_copy`` for the binning side, and ``o_rnd_pass[2]`` with ``o_rnd_valid[2]`` for the two rendering copies. A unit takes the copy named by the work it holds and never a live register.
 
+Payload conventions
+^^^^^^^^^^^^^^^^^^^
+
+- The command queue raises ``o_bin_valid`` only after every state record of the pass has been written, and holds ``o_bin_pass`` steady while the pass is open. A rejected descriptor is shown as ``o_bin_drop`` high with ``o_bin_valid`` low, held until bin setup reports the pass's TLAST. Both drop for at least one clock between passes. Records with ``bin_copy`` set arrive only while no binning pass is open.
+- ``o_rnd_pass[c]`` is valid only after its state records are written. Sizes and counts in ``desc_t`` hold real values. ``tile_slot_stride`` is 65,536 divided by ``slots_per_bank``, in colour bytes.
+- ``bin_hits.hit_tile`` is the pass-wide raster tile index. A triangle with no hits produces no beat, and its last beat may carry no hits. Tokens and large primitives are one beat each, with ``first`` and ``last`` set.
+- ``edge_t.origin`` is the exact edge value at the first sample reference of the tile (the centre of its first pixel). ``step_x`` and ``step_y`` are per 1/256 pixel, so a pixel step is the step shifted left by 8. The pixel box of ``setup_t`` is inclusive, in tile pixel coordinates, and an empty box has x0 greater than x1. For D24 passes the planes carry the scaled plane. ``planes.slot`` is assigned by dispatch.
+- ``prim_sequence`` counts primitive tokens from 0 after reset and wraps. The rasterizer holds a quad until its token's handshake has completed in an earlier clock, so dispatch always sees a primitive's token before its quads.
+
 Memory clients
 ^^^^^^^^^^^^^^
 
