@@ -14,7 +14,7 @@ CHECKS     :=
 
 ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS)
 
-.PHONY: all lint elab test model formal mutants synth pnr clean list-tests
+.PHONY: all lint elab test model model-neg formal mutants synth pnr clean list-tests
 
 all: lint test elab
 
@@ -33,6 +33,15 @@ test:
 
 lint:
 	@scripts/lint.sh
+
+mutants:
+	@dv/mutants/run.sh
+
+model:
+	@$(MAKE) --no-print-directory -C dv/murphi
+
+model-neg:
+	@$(MAKE) --no-print-directory -C dv/murphi neg
 
 elab:
 	@scripts/elab.sh

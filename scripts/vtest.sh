@@ -8,9 +8,8 @@ files=$3
 args=$4
 extra=${5:-}
 root=$(cd "$(dirname "$0")/.." && pwd)
-out=$root/build/test/$name
 log=$root/build/results/$name.log
-mkdir -p "$out" "$root/build/results"
+mkdir -p "$root/build/results"
 rm -f "$root/build/results/$name.result"
 
 # Derive a numeric seed from the seed name
@@ -19,13 +18,59 @@ seed_name=$(printf '%s\n' $args | sed -n 's/^+seed_name=//p' | head -n 1)
 seed=$(printf '%s' "$seed_name" | cksum | cut -d' ' -f1)
 seed=$((seed % 2147483647 + 1))
 
-echo "[$name] building (top $top)"
+# Every source file of a build, so that tests with the same sources share one build
+sources() {
+  local expect_list=0
+  local token
+  for token in $files $extra; do
+    if [ $expect_list -eq 1 ]; then
+      grep -v '^\s*\(#\|//\|$\)' "$token" | grep -v '^\s*[-+]'
+      expect_list=0
+      continue
+    fi
+    case $token in
+      -f) expect_list=1 ;;
+      -I*) ls "${token#-I}"/*.svh 2>/dev/null ;;
+      -*) ;;
+      *) echo "$token" ;;
+    esac
+  done
+}
+
 cd "$root"
-# shellcheck disable=SC2086
-if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    +define+BKN_ASSERT -x-initial unique -x-assign unique \
-    -CFLAGS "-O1" -O2 --top-module "$top" -Mdir "$out" -o "V$name" \
-    $files $extra >"$out/build.log" 2>&1; then
+key=$(printf '%s|%s|%s' "$top" "$files" "$extra" | cksum | cut -d' ' -f1)
+out=$root/build/test/shared/$key
+mkdir -p "$out"
+# shellcheck disable=SC2046
+digest=$({ printf '%s|%s|%s\n' "$top" "$files" "$extra"; cat $(sources) 2>&1; } | cksum | cut -d' ' -f1)
+
+# One test builds while the others with the same sources wait for it, and a build
+# that failed while a test waited is not tried again by that test
+waiting_since=$(date +%s)
+exec 9>"$out/lock"
+flock 9
+if [ "$(cat "$out/failed" 2>/dev/null)" = "$digest" ] &&
+    [ "$(stat -c %Y "$out/failed")" -ge "$waiting_since" ]; then
+  echo "[$name] build of these sources already failed (see $out/build.log)"
+elif [ "$(cat "$out/digest" 2>/dev/null)" != "$digest" ] || [ ! -x "$out/Vsim" ]; then
+  echo "[$name] building (top $top)"
+  rm -f "$out/digest" "$out/failed"
+  # shellcheck disable=SC2086
+  if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+      +define+BKN_ASSERT -x-initial unique -x-assign unique \
+      -CFLAGS "-O1" -O2 --top-module "$top" -Mdir "$out" -o Vsim \
+      $files $extra >"$out/build.log" 2>&1; then
+    echo "$digest" >"$out/digest"
+  else
+    echo "$digest" >"$out/failed"
+  fi
+else
+  echo "[$name] sharing the build of top $top"
+fi
+flock -u 9
+exec 9>&-
+
+if [ "$(cat "$out/digest" 2>/dev/null)" != "$digest" ]; then
   tail -n 40 "$out/build.log"
   echo "TEST FAILED: build error" >"$log"
   echo "FAIL" >"$root/build/results/$name.result"
@@ -36,7 +81,7 @@ fi
 echo "[$name] running (seed $seed_name = $seed)"
 limit=${VTEST_TIMEOUT:-600}
 # shellcheck disable=SC2086
-timeout "$limit" "$out/V$name" +verilator+rand+reset+2 +verilator+seed+$seed $args >"$log" 2>&1
+timeout "$limit" "$out/Vsim" +verilator+rand+reset+2 +verilator+seed+$seed $args >"$log" 2>&1
 rc=$?
 last=$(grep -E '^(TEST PASSED|TEST FAILED)' "$log" | tail -n 1)
 if [ $rc -eq 0 ] && [ "$last" = "TEST PASSED" ]; then

@@ -1,0 +1,289 @@
+Verification
+============
+
+Baikonur-TBR is verified at two levels. Each hard unit has its own testbench under ``dv/unit/``. The whole block is verified by the top-level testbench in ``dv/tb/``, which drives every port of ``bkn_top`` with models of the vertex stage, the shader array, two AXI memories and an APB manager, and checks every result against the C reference model of ``dv/model/`` over DPI-C. Expected values never come from the design. This document describes the top-level testbench, its tests and what they cover.
+
+Testbench
+---------
+
+The testbench is plain SystemVerilog run in Verilator. Each component is a module or a package of its own:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - File
+     - Job
+   * - ``bkn_tb_vertex.sv``
+     - Vertex stage: AXI4-Stream driver with random gaps, fed beat by beat from a scene
+   * - ``bkn_tb_shader.sv``
+     - Shader array: four lanes, programmable latency (64 to 256 clocks by default), return in random, oldest-first or newest-first order, a hold switch, colour, depth and discard from the test shader, the primitive side channel, each quad's interval and the 64-clock frame rule with its last 4 clocks reserved
+   * - ``bkn_tb_axi_mem.sv``
+     - AXI4 subordinate, one per manager, on one shared sparse memory: random latency, random READY on AW, W and AR, random gaps on B and R, reordering across IDs, and error responses on request
+   * - ``bkn_tb_apb.sv``
+     - APB4 manager
+   * - ``bkn_tb_reset_check.sv``
+     - Handshake outputs during and right after reset
+   * - ``bkn_tb_watchdog.sv``
+     - Cycle limit and progress limit of every test
+   * - ``bkn_tb_scoreboard_pkg.sv``
+     - Tile lists, large lists, stored targets and depth against the model
+   * - ``bkn_tb_scene_pkg.sv``
+     - Generated scenes (random triangles, two-tile triangles, tile-aligned meshes)
+   * - ``bkn_tb_pass_pkg.sv``
+     - Memory map, descriptor, state table and buffer preload of a pass
+   * - ``tb_top.sv``
+     - The block with every model, and the test steps
+
+The testbench checks these protocol rules as the tests run, and a violation fails the test:
+
+- AXI: AxSIZE 5, INCR, at most 8 beats, no 256-byte boundary crossed, address bit 8 selecting the manager, AxLOCK, AxCACHE and AxPROT values, AxQOS equal to the stream's default, IDs of the stream table, WVALID only after the AW handshake of its burst, WLAST on the last beat, VALID held with a stable payload until READY, and at most 32 reads and 16 writes outstanding per manager.
+- Memory order: two writes to overlapping bytes are never in flight together, and no read overlaps a write in flight, on either manager.
+- Quad dispatch: the lane matches the position class, the mask is not empty and has no sample beyond the pass's count, the tag is not in flight on its lane, the slot's planes were delivered on an earlier clock, the quad lies in the tile of its planes, ``targets_m1`` matches the pass, ``late`` is set for a state with ``writes_depth`` or ``may_discard``, and the interval equals the specification's formula.
+- Side channel: a slot gets new planes only when none of its quads is in flight.
+- Reset: every valid and ready output and ``o_irq`` are low in each cycle after an edge that sampled reset, PREADY, BREADY and RREADY are high outside reset, and TREADY is high in the first cycle after reset.
+
+Every test prints its progress and measured figures and ends with ``TEST PASSED`` or ``TEST FAILED: <reason>``. A test stops at 40 errors.
+
+Running the tests
+-----------------
+
+``make test`` runs every test, and ``make test-<name>`` runs one. Each test has a named seed (``+seed_name=``), which ``scripts/vtest.sh`` hashes into the Verilator seed and which every component hashes into its own random stream, so a run can be repeated exactly. Simulations start from random register contents (``+verilator+rand+reset+2``). Tests with the same sources share one build.
+
+Directed scenes are text files in ``dv/tests/cases/``, one beat per line::
+
+   tri PRIM STATE X0 Y0 Z0 X1 Y1 Z1 X2 Y2 Z2 [eos] [last]
+   marker [eos] [last]
+
+Coordinates are pixels with at most eight fractional bits (``-32768`` to ``32767.99609375``) and depths are FP32 in hexadecimal. A coordinate that is not an exact 16.8 value is refused.
+
+Checking a pass
+^^^^^^^^^^^^^^^
+
+A test step writes the descriptor into the ring and the state table into memory, fills every target and depth buffer with noise, mirrors all of it into the model's memory image and opens the pass in the model. Every beat that the block accepts is passed to the model in the same clock. Once binning writes have stopped and all are acknowledged, the scoreboard follows each tile header, chunk pointer and list entry in memory and compares every entry's primitive ID and 32-byte record with the model's list. It also checks that no chunk serves two lists, that no pool unit holds both chunks and records, and that each list ends with a null pointer. After PASS_DONE it compares every word of every target and depth buffer with the model's image, over the whole pitch, so a write outside the render area is caught too.
+
+Tests
+-----
+
+The component self-tests run now. The top-level tests need ``rtl/bkn_top.f`` and an elaborating ``bkn_top``, which are not there yet, so they fail with a build error until then. They have been compiled only against a copy of the top's port list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 67 15
+
+   * - Test
+     - What it checks
+     - Status
+   * - tb_axi_mem
+     - Memory model against an AXI driver: 4,000 random transfers on both managers checked against an independent copy, reordering, backpressure, latency floor, injected SLVERR and DECERR, and each AXI rule above reported when broken
+     - passes
+   * - tb_shader
+     - Shader model against a dispatch driver: every beat against the model's C shader function, beat spacing, the frame rule, target order, 64 quads at one position returned newest first, and each dispatch rule reported when broken
+     - passes
+   * - tb_stream_apb
+     - Vertex stage against a receiver (order, VALID held, rate, reset), the scene parser on exact limits, the APB driver against a register file with wait states
+     - passes
+   * - tb_scoreboard
+     - List walker and image check against list images built from the model's lists in the specification's formats, and six corruptions each reported
+     - passes
+   * - top_regs
+     - Reset value of every register, read 0 with PSLVERR on undefined addresses, refused writes to read-only registers, field widths, PSTRB, RING_TAIL and the ring locks, ABORT while idle, W1C and ``o_irq``
+     - not runnable
+   * - top_reset_traffic
+     - Reset 300 and 4,000 clocks into a pass, outputs low during reset, an APB access, a stream beat and ready response channels right after it, then a clean pass
+     - not runnable
+   * - top_bin_limits
+     - Triangles with vertices at the coordinate limits over a 2048 x 2048 area, listed in every tile, then in the large list, and a triangle that hits no tile
+     - not runnable
+   * - top_bin_edges
+     - Fans around tile corners, slivers 1/256 pixel thick on tile boundaries, vertices on tile corners and a zero-area triangle, at 16x16 and 32x16
+     - not runnable
+   * - top_bin_large
+     - Large primitives at the threshold and one tile column over it, between small ones
+     - not runnable
+   * - top_bin_random
+     - 1,500 random triangles with cull modes, the front-face flip, a scissor and the large list
+     - not runnable
+   * - top_bin_rate
+     - Binning rate with triangles on at most two tiles and 100-clock memory, and write bursts per triangle
+     - not runnable
+   * - top_pass_directed
+     - A depth-tested scene with clamped depths, then an additive mesh on tile boundaries in which any sample hit twice or missed changes the image
+     - not runnable
+   * - top_pass_random
+     - 600 random triangles with depth functions, stencil operations and masks
+     - not runnable
+   * - top_pass_blend
+     - 64 states over every blend factor and equation, write masks and a loaded target
+     - not runnable
+   * - top_pass_discard
+     - A tile whose every fragment is discarded, next to tiles with sparse discards
+     - not runnable
+   * - top_raster_rate
+     - Raster throughput with the shader at 64 to 256 clocks, out of order
+     - not runnable
+   * - top_retire_store
+     - Last return of each tile to its first store burst
+     - not runnable
+
+Measured figures
+^^^^^^^^^^^^^^^^
+
+No figure of the block has been measured yet, because the top does not elaborate. The tests print these, each with its conditions:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 43 35
+
+   * - Figure
+     - Conditions
+     - Pass mark
+   * - Binning rate
+     - At most two tiles per triangle, 100-clock memory, no backpressure, 4,000 triangles
+     - 0.99 triangles per clock from beat 64
+   * - Write bursts per triangle
+     - The same run
+     - Printed only
+   * - Raster rate
+     - 1x, RGBA8, D24S8, 32x32 tiles, 16- to 1,024-pixel triangles, shader 64 to 256 clocks out of order
+     - 13.6 pixels per clock, four per quad
+   * - Covered samples per clock
+     - The same run
+     - Printed only
+   * - Return to store start
+     - One RGBA8 target, D24S8, 20-clock memory
+     - 50 clocks, the 10-clock retire and 40-clock store budgets together
+
+Retire latency and store start cannot be told apart at the ports, so the top level measures their sum, from the last beat returned for a tile to the first store burst of that tile.
+
+Cover points
+------------
+
+Functional coverage is not collected yet. These are the conditions that the tests are written to reach. Where a test counts one and fails when it is not reached, the table says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Cover point
+     - Where
+   * - Responses reordered across IDs on each manager
+     - tb_axi_mem (counted, must be non-zero)
+   * - Backpressure on the AXI request channels
+     - tb_axi_mem (counted)
+   * - Beats of every interval, 1 to 4
+     - tb_shader (counted)
+   * - A beat ending on the last open clock of a frame
+     - tb_shader (dense interval-1 run), not counted
+   * - Quads returned out of order on one lane
+     - tb_shader (counted), top-level passes (not counted)
+   * - 64 quads at one position returned in reverse order
+     - tb_shader; no top-level test yet
+   * - Every cull reason
+     - top_bin_random and top_bin_edges, not counted
+   * - A triangle with no tile hit
+     - top_bin_limits
+   * - Large list at the threshold and one over
+     - top_bin_large
+   * - Every blend factor and equation
+     - top_pass_blend, by construction of its states
+   * - Every stencil operation and compare function
+     - top_pass_random, random choice, not counted
+   * - Every fragment of a tile discarded
+     - top_pass_discard
+   * - Reset during binning and during rendering
+     - top_reset_traffic
+
+Corner cases of the requirements
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Corner case
+     - Test
+   * - A triangle with vertices at the coordinate limits, covering every tile
+     - top_bin_limits
+   * - Slivers and fans sharing edges on tile boundaries, with no sample hit twice or missed
+     - top_bin_edges (lists), top_pass_directed (image of an additive mesh)
+   * - Pool exhaustion in the middle of a triangle's tile hits
+     - No test yet
+   * - 64 quads at one position, returned in reverse order
+     - No top-level test yet (tb_shader shows that the shader model can do it)
+   * - A pass changing modes while the previous one stores
+     - No test yet
+   * - A tile whose every fragment is discarded
+     - top_pass_discard
+
+Design review findings
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Case
+     - Test
+   * - DR-01
+     - No test yet. The shader model checks each quad's interval against the quad's own pass, so a pass-change test will catch a wrong interval.
+   * - DR-02
+     - No test yet (D32F and 2x are in no top-level test).
+   * - DR-03
+     - No test yet (two targets with a late stencil test).
+   * - DR-04
+     - No test yet (strip binning).
+   * - DR-05
+     - No test yet at the top level. The shader model keeps the reserved clocks (tb_shader).
+   * - DR-06
+     - No test yet (incremental render).
+   * - DR-07
+     - No test yet (incremental render with a large primitive).
+   * - DR-08
+     - No test yet. The memory model reports a read that overlaps a write in flight.
+   * - DR-09
+     - No test yet (abort with two passes).
+   * - DR-10
+     - top_raster_rate
+   * - DR-11
+     - top_raster_rate
+   * - DR-12
+     - top_raster_rate
+   * - DR-13
+     - top_bin_rate (write bursts per triangle)
+   * - DR-14
+     - top_retire_store (retire and store start together)
+   * - DR-15
+     - No test yet (strip binning with stores).
+   * - R2-1
+     - No test yet (two targets with parking).
+   * - R2-2
+     - No test yet (hierarchical Z).
+   * - R2-3
+     - No test yet (overlapping passes).
+   * - R2-4
+     - No test yet at the top level. The shader model keeps the last 4 clocks of each frame free.
+   * - R2-5
+     - No test yet (strip binning).
+   * - R2-6
+     - top_retire_store reports the worst tile.
+
+Readings of the specification
+-----------------------------
+
+The testbench takes these readings where the specification leaves room:
+
+- The return frame starts in the first cycle whose inputs the block samples out of reset, that is the cycle after the first rising edge with ``i_rst_n`` high.
+- The interval of a late quad is the largest of each target's words and the depth-stencil words, and depth-stencil words count only when the pass has a depth attachment.
+- Register bits outside the fields of the register table are not checked.
+- Binning writes are over when no write of IDs 8 and 9 has been issued for 500 clocks and none is in flight. The lists are read then, before PASS_DONE, so the binning tests do not depend on the back end.
+
+CI
+--
+
+``.ci/run`` installs what is missing, runs ``make lint``, ``make test`` and ``make elab``, then the mutants of every unit listed in ``dv/mutants/units.txt`` whose own tests all passed, and ends with one line ``N passed, N failed``. Lint and elaboration count as one check each, every test and check of ``make test`` as one, and every mutant as one, which passes when it is killed. Tests listed in ``dv/known_failures.txt`` are reported but do not fail the run.
+
+Mutants
+-------
+
+``dv/mutants/draw.py --count N`` draws N lines of the units that have a unit testbench, with ``shuf`` on a fixed random source, half of them control lines. It gives each line one fault from a fixed list (flip ``==`` and ``!=``, make a comparison strict or loose, swap ``&&`` and ``||``, invert an ``if``, add one to a sized constant, swap ``_nxt`` and ``_r`` on the right-hand side, drop a reset, swap ``+`` and ``-``, swap ``&`` and ``|``) and appends the rows to ``dv/mutants/mutants.tsv``, with the unit's first test as the catching test. Later draws only add rows. ``dv/mutants/run.sh [UNIT...]`` applies each row to a copy of the tree, runs its test and reports it killed, survived, not built or stale. A build error is not a kill, and a failing test, the cycle watchdog included, is. A row whose test column starts with ``waived:`` is not run, and at most two may be. The table has no rows yet.

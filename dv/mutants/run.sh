@@ -1,0 +1,113 @@
+#!/usr/bin/env bash
+# Apply each mutant of the given units to a copy of the tree and run its catching test
+# usage: run.sh [UNIT...]   (default: the units listed in units.txt)
+set -u
+root=$(cd "$(dirname "$0")/../.." && pwd)
+cd "$root"
+table=dv/mutants/mutants.tsv
+out=$root/build/mutants
+jobs=${JOBS:-$(nproc)}
+max_waived=2
+
+units=("$@")
+if [ ${#units[@]} -eq 0 ] && [ -f dv/mutants/units.txt ]; then
+  while read -r unit _; do
+    [ -z "$unit" ] || [ "${unit:0:1}" = "#" ] && continue
+    units+=("$unit")
+  done <dv/mutants/units.txt
+fi
+if [ ! -f "$table" ]; then
+  echo "mutants: $table missing"
+  exit 1
+fi
+mkdir -p "$out"
+rm -f "$out/summary.tsv" "$out"/*.outcome
+
+# Rows of the chosen units
+rows=$out/rows.tsv
+: >"$rows"
+while IFS=$'\t' read -r id file line old new test; do
+  case $id in '#'* | id | '') continue ;; esac
+  unit=$(python3 dv/mutants/draw.py --unit-of "$file")
+  for wanted in "${units[@]}"; do
+    if [ "$unit" = "$wanted" ]; then
+      printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$file" "$line" "$old" "$new" "$test" >>"$rows"
+    fi
+  done
+done <"$table"
+count=$(wc -l <"$rows")
+echo "mutants: $count rows for units ${units[*]:-(none)}, $jobs at a time"
+
+# One mutant: copy, apply, build and run its test
+run_one() {
+  local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
+  local tree=$out/$id
+  local outcome
+  if [[ $test == waived* ]]; then
+    outcome=waived
+  else
+    rm -rf "$tree"
+    mkdir -p "$tree"
+    cp -r Makefile rtl dv scripts "$tree"/
+    [ -d sw ] && cp -r sw "$tree"/
+    if ! python3 dv/mutants/draw.py --apply "$tree/$file" "$line" "$old" "$new"; then
+      outcome=stale
+    else
+      (cd "$tree" && VTEST_TIMEOUT=${VTEST_TIMEOUT:-300} make --no-print-directory "test-$test") \
+        >"$out/$id.log" 2>&1
+      local result
+      result=$(cat "$tree/build/results/$test.result" 2>/dev/null || echo MISSING)
+      if [ "$result" = PASS ]; then
+        outcome=survived
+      elif grep -q '^TEST FAILED: build error' "$tree/build/results/$test.log" 2>/dev/null ||
+          [ "$result" = MISSING ]; then
+        outcome=build-error
+      else
+        outcome=killed
+      fi
+    fi
+    rm -rf "$tree"
+  fi
+  printf '%s\t%s\t%s\t%s\n' "$id" "$unit" "$outcome" "$test" >"$out/$id.outcome"
+  case $outcome in
+    killed) echo "[$id] killed by $test ($file:$line)" ;;
+    waived) echo "[$id] ${test}" ;;
+    stale) echo "[$id] STALE: $file:$line no longer reads as in the table" ;;
+    build-error) echo "[$id] NOT KILLED: build error, see build/mutants/$id.log ($file:$line)" ;;
+    *) echo "[$id] SURVIVED $test ($file:$line: $old => $new)" ;;
+  esac
+}
+export -f run_one
+export out
+
+# shellcheck disable=SC2016
+tr '\t\n' '\0\0' <"$rows" | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _
+
+# Summary in table order
+killed=0
+survived=0
+waived=0
+other=0
+while IFS=$'\t' read -r id _; do
+  if [ ! -f "$out/$id.outcome" ]; then
+    printf '%s\t-\tmissing\t-\n' "$id" >>"$out/summary.tsv"
+    other=$((other + 1))
+    continue
+  fi
+  outcome=$(cut -f3 "$out/$id.outcome")
+  if [ "$outcome" = waived ] && [ $waived -ge $max_waived ]; then
+    echo "mutants: $id is waived, but at most $max_waived rows may be"
+    outcome=waived-over-limit
+  fi
+  printf '%s\t%s\t%s\t%s\n' "$id" "$(cut -f2 "$out/$id.outcome")" "$outcome" \
+    "$(cut -f4 "$out/$id.outcome")" >>"$out/summary.tsv"
+  case $outcome in
+    killed) killed=$((killed + 1)) ;;
+    survived) survived=$((survived + 1)) ;;
+    waived) waived=$((waived + 1)) ;;
+    *) other=$((other + 1)) ;;
+  esac
+done <"$rows"
+touch "$out/summary.tsv"
+echo "mutants: $killed killed, $survived survived, $other not run or not built, $waived waived"
+[ $survived -eq 0 ] && [ $other -eq 0 ]

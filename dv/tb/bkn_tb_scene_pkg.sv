@@ -1,0 +1,135 @@
+// Generated scenes
+
+package bkn_tb_scene_pkg;
+
+  import bkn_pkg::*;
+  import bkn_tb_pkg::*;
+
+  localparam int signed PIXEL = 256;
+
+  // Kept in a class so that Verilator compiles each generator once
+  class scene_builder;
+    // Depth in [0.25, 1.0) with an occasional value that the clamps must handle
+    static function logic [31:0] random_depth(random_source random);
+      case (random.range(
+          0, 31
+      ))
+        0: return 32'h7fc0_0000;
+        1: return 32'hbf00_0000;
+        2: return 32'h3f80_0001;
+        default: return 32'h3e80_0000 + (random.next() & 32'h00ff_ffff);
+      endcase
+    endfunction
+
+    // A triangle of about the given pixel area inside [0, width) x [0, height)
+    static function triangle_t random_triangle(
+        random_source random, int unsigned width, int unsigned height, int unsigned min_area,
+        int unsigned max_area, logic [31:0] prim_id, int unsigned state_count);
+      triangle_t   triangle;
+      int unsigned area = random.range(min_area, max_area);
+      int signed   size = 1;
+      int signed   center_x;
+      int signed   center_y;
+      while (size * size < 2 * area) size++;
+      center_x = random.signed_range(0, width * PIXEL - 1);
+      center_y = random.signed_range(0, height * PIXEL - 1);
+      for (int v = 0; v < 3; v++) begin
+        triangle.x[v] = center_x + random.signed_range(-size * PIXEL / 2, size * PIXEL / 2);
+        triangle.y[v] = center_y + random.signed_range(-size * PIXEL / 2, size * PIXEL / 2);
+        triangle.z[v] = random_depth(random);
+      end
+      triangle.prim_id  = prim_id;
+      triangle.state_id = random.range(0, state_count - 1);
+      return triangle;
+    endfunction
+
+    static function void random_scene(random_source random, int unsigned count, int unsigned width,
+                                      int unsigned height, int unsigned min_area,
+                                      int unsigned max_area, int unsigned state_count,
+                                      ref stream_beat_t beats[$]);
+      for (int i = 0; i < count; i++) begin
+        triangle_t triangle = random_triangle(
+            random, width, height, min_area, max_area, beats.size(), state_count
+        );
+        beats.push_back(triangle_beat(triangle, 0, i == count - 1));
+      end
+    endfunction
+
+    // Small triangles, each inside one tile or across one vertical tile edge
+    static function void two_tile_scene(
+        random_source random, int unsigned count, int unsigned tiles_x, int unsigned tiles_y,
+        int unsigned tile_width, int unsigned tile_height, ref stream_beat_t beats[$]);
+      for (int i = 0; i < count; i++) begin
+        triangle_t triangle;
+        int signed left = random.range(0, tiles_x * tile_width - 9) * PIXEL;
+        int signed top = (random.range(
+            0, tiles_y - 1
+        ) * tile_height + random.range(
+            0, tile_height - 8
+        )) * PIXEL;
+        triangle.x[0] = left;
+        triangle.y[0] = top;
+        triangle.x[1] = left + 7 * PIXEL;
+        triangle.y[1] = top + random.range(0, 7 * PIXEL);
+        triangle.x[2] = left + random.range(0, 7 * PIXEL);
+        triangle.y[2] = top + 7 * PIXEL;
+        for (int v = 0; v < 3; v++) triangle.z[v] = 32'h3f00_0000;
+        triangle.prim_id  = beats.size();
+        triangle.state_id = 0;
+        beats.push_back(triangle_beat(triangle, 0, i == count - 1));
+      end
+    endfunction
+
+    // Squares of one tile split along a diagonal, so every shared edge lies on a tile boundary
+    static function void tile_mesh_scene(int unsigned columns, int unsigned rows,
+                                         int unsigned tile_width, int unsigned tile_height,
+                                         bit last, ref stream_beat_t beats[$]);
+      for (int row = 0; row < rows; row++) begin
+        for (int column = 0; column < columns; column++) begin
+          triangle_t upper;
+          triangle_t lower;
+          int signed x0 = column * tile_width * PIXEL;
+          int signed y0 = row * tile_height * PIXEL;
+          int signed x1 = x0 + tile_width * PIXEL;
+          int signed y1 = y0 + tile_height * PIXEL;
+          upper.x = '{x0, x1, x1};
+          upper.y = '{y0, y0, y1};
+          lower.x = '{x0, x1, x0};
+          lower.y = '{y0, y1, y1};
+          for (int v = 0; v < 3; v++) begin
+            upper.z[v] = 32'h3f00_0000;
+            lower.z[v] = 32'h3f00_0000;
+          end
+          upper.prim_id  = beats.size();
+          upper.state_id = 0;
+          beats.push_back(triangle_beat(upper, 0, 0));
+          lower.prim_id  = beats.size();
+          lower.state_id = 0;
+          beats.push_back(triangle_beat(lower, 0, last && row == rows - 1 && column == columns - 1
+                          ));
+        end
+      end
+    endfunction
+  endclass
+
+  function automatic void random_scene(random_source random, int unsigned count, int unsigned width,
+                                       int unsigned height, int unsigned min_area,
+                                       int unsigned max_area, int unsigned state_count,
+                                       ref stream_beat_t beats[$]);
+    scene_builder::random_scene(random, count, width, height, min_area, max_area, state_count,
+                                beats);
+  endfunction
+
+  function automatic void two_tile_scene(
+      random_source random, int unsigned count, int unsigned tiles_x, int unsigned tiles_y,
+      int unsigned tile_width, int unsigned tile_height, ref stream_beat_t beats[$]);
+    scene_builder::two_tile_scene(random, count, tiles_x, tiles_y, tile_width, tile_height, beats);
+  endfunction
+
+  function automatic void tile_mesh_scene(int unsigned columns, int unsigned rows,
+                                          int unsigned tile_width, int unsigned tile_height,
+                                          bit last, ref stream_beat_t beats[$]);
+    scene_builder::tile_mesh_scene(columns, rows, tile_width, tile_height, last, beats);
+  endfunction
+
+endpackage
