@@ -41,7 +41,7 @@ model:
 	@$(MAKE) --no-print-directory -C dv/murphi
 
 model-neg:
-	@$(MAKE) --no-print-directory -C dv/murphi neg
+	@$(MAKE) --no-print-directory -C dv/murphi model-neg
 
 elab:
 	@scripts/elab.sh
