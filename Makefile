@@ -46,5 +46,13 @@ model-neg:
 elab:
 	@scripts/elab.sh
 
+# Lay out one unit with the OpenROAD flow (ASAP7), for example
+# make pnr PNR_TOP=bkn_depth_sum PNR_LIST=rtl/common.f
+PNR_TOP  ?= bkn_depth_sum
+PNR_LIST ?= rtl/common.f
+
+pnr:
+	@syn/pnr.sh $(PNR_TOP) $(PNR_LIST) finish
+
 clean:
 	rm -rf $(BUILD)

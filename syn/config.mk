@@ -1,0 +1,17 @@
+# OpenROAD flow configuration, one design per run (DESIGN_NAME and VERILOG_FILES from syn/pnr.sh)
+export PLATFORM = asap7
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+export SDC_FILE = $(BKN_ROOT)/syn/constraint.sdc
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export VERILOG_DEFINES = -D SYNTHESIS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+export ADDER_MAP_FILE :=
+export CORE_UTILIZATION ?= 45
+export PLACE_DENSITY ?= 0.60
+export SKIP_LAST_GASP = 1

@@ -1,0 +1,12 @@
+# Baikonur-TBR timing constraints
+
+set clk_period 3125
+set clk_port [get_ports i_clk]
+create_clock -name core_clock -period $clk_period $clk_port
+
+# Set port delays as a share of the period
+set inputs [delete_from_list [all_inputs] $clk_port]
+set_input_delay -max [expr $clk_period * 0.30] -clock core_clock $inputs
+set_input_delay -min [expr $clk_period * 0.05] -clock core_clock $inputs
+set_output_delay -max [expr $clk_period * 0.30] -clock core_clock [all_outputs]
+set_output_delay -min [expr $clk_period * 0.05] -clock core_clock [all_outputs]
