@@ -39,7 +39,6 @@ module bkn_regs
 );
 
   // Matches the default QoS of every stream, so QOS_OVERRIDE alone decides
-  localparam logic [23:0] QOS_RESET = {QOS_STORE, QOS_FLUSH, QOS_BIN, QOS_LOAD, QOS_LIST, QOS_CMD};
   localparam int unsigned STATUS_BUSY_BIT = 0;
   localparam int unsigned ERROR_VALID_BIT = 31;
 
@@ -221,7 +220,7 @@ module bkn_regs
       ring_base_hi_r <= '0;
       ring_size_r    <= 16'd1;
       ring_tail_r    <= '0;
-      qos_r          <= QOS_RESET;
+      qos_r          <= QOS_RESET[23:0];
       qos_override_r <= '0;
       irq_r          <= 1'b0;
     end else begin

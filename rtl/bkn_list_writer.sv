@@ -1,0 +1,711 @@
+// Tile list writer
+
+module bkn_list_writer
+  import bkn_pkg::*;
+  import bkn_list_writer_pkg::*;
+#(
+    parameter int unsigned TILES = MAX_TILES,
+    parameter int unsigned WAYS = 64,
+    parameter int unsigned LINES = 80,
+    parameter int unsigned RETIRE_ENTRIES = 8,
+    parameter int unsigned WRITE_TAGS = MAX_WRITE_TAGS,
+    parameter int unsigned DIRTY_CAP = 10,
+    parameter int unsigned FRAME_RESERVE = 8
+) (
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    // Binning pass
+    input  logic             i_bin_valid,
+    input  copy_t            i_bin_copy,
+    input  pass_t            i_bin_pass,
+    // Tile hits from tile overlap
+    input  logic             i_bin_hits_valid,
+    output logic             o_bin_hits_ready,
+    input  bin_hits_t        i_bin_hits,
+    // Memory write client
+    output logic             o_bin_wr_req_valid,
+    input  logic             i_bin_wr_req_ready,
+    output mem_wreq_t        o_bin_wr_req,
+    output logic             o_bin_wr_data_valid,
+    input  logic             i_bin_wr_data_ready,
+    output mem_wdata_t       o_bin_wr_data,
+    input  logic             i_bin_wr_ack_valid,
+    input  logic       [7:0] i_bin_wr_ack_tag,
+    // Completed domains
+    output logic             o_domain_valid,
+    input  logic             i_domain_ready,
+    output domain_t          o_domain,
+    // Pool release from the list reader
+    input  logic             i_release_valid,
+    input  release_t         i_release,
+    // Pass end and status
+    output logic             o_bin_done,
+    output logic             o_pool_exhausted,
+    output logic       [2:0] o_perf_hits
+);
+
+  localparam int unsigned IN_DEPTH = 2;
+  localparam int unsigned HITS = 4;
+  localparam int unsigned POOL_UNIT_SHIFT = $clog2(POOL_UNIT_BYTES);
+
+  typedef enum logic [2:0] {
+    DOMAIN_IDLE    = 3'd0,
+    DOMAIN_BINNING = 3'd1,
+    DOMAIN_ENDED   = 3'd2,
+    DOMAIN_HEADERS = 3'd3,
+    DOMAIN_WAIT    = 3'd4,
+    DOMAIN_DONE    = 3'd5
+  } domain_state_e;
+
+  typedef logic [7:0] strip_t;
+
+  // Check the sizes against the package's index widths
+  if (WAYS > MAX_WAYS || LINES > MAX_LINES || WRITE_TAGS > MAX_WRITE_TAGS) begin : g_size_check
+    $error("bkn_list_writer: WAYS, LINES or WRITE_TAGS above the package index widths");
+  end
+  if (LINES < WAYS + RETIRE_ENTRIES + HIT_LANES + 1) begin : g_line_check
+    $error("bkn_list_writer: LINES must cover every way, retired chunk, spare and the launcher");
+  end
+  if (TILES < TAIL_BANKS || (TILES & (TILES - 1)) != 0) begin : g_tile_check
+    $error("bkn_list_writer: TILES must be a power of two of at least four");
+  end
+
+  // Track up to four domains: strips, or the whole pass in frame binning
+  domain_state_e [DOMAIN_SLOTS-1:0] dom_state_r;
+  strip_t [DOMAIN_SLOTS-1:0] dom_index_r;
+  gen_t [DOMAIN_SLOTS-1:0] dom_gen_r;
+  tile_index_t [DOMAIN_SLOTS-1:0] dom_first_r;
+  tile_count_t [DOMAIN_SLOTS-1:0] dom_tiles_r;
+  addr_t [DOMAIN_SLOTS-1:0] dom_area_r;
+  unit_t [DOMAIN_SLOTS-1:0] dom_start_r, dom_end_r;
+  logic [DOMAIN_SLOTS-1:0] dom_final_r;
+  logic [DOMAIN_SLOTS-1:0] dom_ended;
+  logic [DOMAIN_SLOTS-1:0] dom_flush;
+
+  dslot_t cur_slot_r, hdr_slot_r, out_slot_r;
+  strip_t cur_strip_r;
+  logic cur_live_r;
+
+  // -------------------------------------------------------------------------
+  // Take the pass state at its first beat
+
+  logic pass_active_r;
+  logic s0_stop_r;
+  copy_t copy_r;
+  addr_t pool_base_r;
+  logic strip_mode_r;
+  strip_t strips_r;
+  tile_count_t tiles_r;
+  tile_count_t strip_tiles_r;
+  logic [31:0] stride_r;
+  logic start;
+  logic tail_ready;
+
+  logic head_valid, head_pop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // A triangle's last beat needs no action, because records go out at the first hit
+  bin_hits_t head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The input buffer's fill level is not needed
+  logic [$clog2(IN_DEPTH+1)-1:0] in_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Count strip ends as they enter the unit. Beats after the pass's end wait
+  // outside until the pass is done.
+  logic in_ready, in_push;
+  strip_t in_ends_r;
+  logic   in_pass_end_r;
+
+  assign o_bin_hits_ready = in_ready && !in_pass_end_r;
+  assign in_push = i_bin_hits_valid && o_bin_hits_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || o_bin_done) begin
+      in_ends_r     <= '0;
+      in_pass_end_r <= 1'b0;
+    end else if (in_push) begin
+      if (i_bin_hits.kind == BIN_END_STRIP && in_ends_r != '1) in_ends_r <= in_ends_r + 1'b1;
+      if (i_bin_hits.kind == BIN_END_PASS) in_pass_end_r <= 1'b1;
+    end
+  end
+
+  bkn_fifo #(
+      .WIDTH($bits(bin_hits_t)),
+      .DEPTH(IN_DEPTH)
+  ) u_in_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(in_push),
+      .o_push_ready(in_ready),
+      .i_push_data (i_bin_hits),
+      .o_pop_valid (head_valid),
+      .i_pop_ready (head_pop),
+      .o_pop_data  (head),
+      .o_count     (in_count)
+  );
+
+  assign start = !pass_active_r && tail_ready && head_valid && i_bin_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (start) begin
+      copy_r        <= i_bin_copy;
+      pool_base_r   <= i_bin_pass.desc.pool_base;
+      strip_mode_r  <= i_bin_pass.desc.strip_mode;
+      strips_r      <= strip_t'(i_bin_pass.derived.strips);
+      tiles_r       <= i_bin_pass.derived.tiles;
+      strip_tiles_r <= tile_count_t'(i_bin_pass.desc.strip_rows * i_bin_pass.derived.tiles_x);
+      stride_r      <= i_bin_pass.derived.strip_header_stride;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Cut beats into slices of up to two hits
+
+  logic s0_part_r;
+  logic tri_open_r;
+  record_t record_r;
+  prim_id_t prim_id_r;
+  dslot_t s0_slot_r;
+  strip_t s0_strip_r;
+  logic s0_live_r;
+
+  logic slice_valid, slice_ready, slice_fire, slice_last, slot_open;
+  slice_t slice;
+  tile_index_t [HITS-1:0] packed_tile;
+  logic [2:0] hit_count;
+  logic beat_empty;
+
+  always_comb begin
+    int unsigned n;
+    n           = 0;
+    packed_tile = '0;
+    for (int j = 0; j < HITS; j++) begin
+      if (head.hit_valid[j]) begin
+        packed_tile[n] = head.hit_tile[j];
+        n++;
+      end
+    end
+    hit_count = 3'(n);
+  end
+
+  assign beat_empty = head.kind == BIN_TRIANGLE && !head.large_prim && hit_count == '0;
+  assign slice_last = head.kind != BIN_TRIANGLE || head.large_prim || hit_count <= 3'd2 || s0_part_r;
+
+  always_comb begin
+    slice               = '0;
+    slice.kind          = head.kind;
+    slice.domain        = s0_slot_r;
+    slice.prim_id       = head.first ? head.prim_id : prim_id_r;
+    slice.record        = head.first ? head.record : record_r;
+    slice.assign_record = head.kind == BIN_TRIANGLE && !s0_part_r && (head.first || tri_open_r);
+    if (head.kind == BIN_TRIANGLE) begin
+      // Each domain has its own large list, so that a later strip never joins an ended one
+      if (head.large_prim) begin
+        slice.valid[0]         = 1'b1;
+        slice.list[0].is_large = 1'b1;
+        slice.list[0].tile     = tile_index_t'(s0_slot_r);
+      end else begin
+        for (int k = 0; k < HIT_LANES; k++) begin
+          slice.valid[k]     = 3'(2 * s0_part_r + k) < hit_count;
+          slice.list[k].tile = packed_tile[2*s0_part_r+k];
+        end
+      end
+    end
+  end
+
+  // Hits of a new strip wait until its domain slot is free, because the slot
+  // names the domain in every way and write from here on
+  assign slot_open   = head.kind != BIN_TRIANGLE || dom_state_r[s0_slot_r] == DOMAIN_IDLE ||
+      (s0_slot_r == cur_slot_r && dom_state_r[s0_slot_r] == DOMAIN_BINNING);
+  assign slice_valid = pass_active_r && !s0_stop_r && head_valid && !beat_empty && slot_open;
+  assign slice_fire = slice_valid && slice_ready;
+  assign head_pop    = pass_active_r && !s0_stop_r && head_valid && slot_open && (beat_empty || (slice_fire && slice_last));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s0_part_r  <= 1'b0;
+      tri_open_r <= 1'b0;
+      s0_stop_r  <= 1'b0;
+      s0_slot_r  <= '0;
+      s0_strip_r <= '0;
+      s0_live_r  <= 1'b0;
+    end else if (start) begin
+      s0_part_r  <= 1'b0;
+      tri_open_r <= 1'b0;
+      s0_stop_r  <= 1'b0;
+      s0_slot_r  <= '0;
+      s0_strip_r <= '0;
+      s0_live_r  <= 1'b1;
+    end else begin
+      if (slice_fire) s0_part_r <= !slice_last;
+      if (head_pop && head.kind == BIN_TRIANGLE) begin
+        if (beat_empty && head.first) tri_open_r <= 1'b1;
+        else if (slice_fire) tri_open_r <= 1'b0;
+      end else if (slice_fire && slice.assign_record) begin
+        tri_open_r <= 1'b0;
+      end
+      if (slice_fire && head.kind == BIN_END_PASS) s0_stop_r <= 1'b1;
+      if (slice_fire && head.kind == BIN_END_STRIP && strip_mode_r && s0_live_r) begin
+        s0_slot_r  <= s0_slot_r + 1'b1;
+        s0_strip_r <= s0_strip_r + 1'b1;
+        s0_live_r  <= s0_strip_r + 1'b1 < strips_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (head_valid && head.first && head_pop) begin
+      record_r  <= head.record;
+      prim_id_r <= head.prim_id;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Sequence the domains
+
+  // Step tokens at the update stage
+  logic token_valid;
+  bin_kind_e token_kind;
+  dslot_t token_domain;
+  logic close_now, next_starts, token_step, token_consume, token_close;
+  dslot_t next_slot;
+  tile_index_t next_first;
+  tile_count_t next_left;
+  gen_t next_gen;
+  logic [DOMAIN_SLOTS-1:0] domain_clear;
+
+  // Report from the other blocks
+  unit_t bump;
+  logic pool_ok, pool_waiting;
+  logic [DOMAIN_SLOTS-1:0] cache_busy, rec_pending, domain_idle;
+  tail_t [DOMAIN_SLOTS-1:0] large_tail;
+  logic hdr_done;
+  logic domain_fire;
+
+  // A strip's writes take flush priority once its end has entered the unit,
+  // which can be well before the update stage reaches the end token
+  always_comb begin
+    for (int d = 0; d < DOMAIN_SLOTS; d++) begin
+      dom_ended[d] = dom_state_r[d] != DOMAIN_IDLE && dom_state_r[d] != DOMAIN_BINNING;
+      dom_flush[d] = dom_ended[d] ||
+          (dom_state_r[d] == DOMAIN_BINNING && (dom_index_r[d] < in_ends_r || in_pass_end_r));
+    end
+  end
+
+  assign next_slot = cur_slot_r + 1'b1;
+  assign close_now   = cur_live_r && (token_kind == BIN_END_PASS || (token_kind == BIN_END_STRIP && strip_mode_r));
+  assign next_starts = close_now && strip_mode_r && cur_strip_r + 1'b1 < strips_r;
+  assign token_step = token_valid && (!next_starts || dom_state_r[next_slot] == DOMAIN_IDLE);
+  assign token_consume = token_kind == BIN_END_STRIP || !next_starts;
+  assign token_close = token_step && close_now;
+  assign next_first = dom_first_r[cur_slot_r] + tile_index_t'(strip_tiles_r);
+  assign next_left = tiles_r - tile_count_t'(next_first);
+  assign next_gen = (dom_gen_r[cur_slot_r] == gen_t'(3)) ? gen_t'(1) : dom_gen_r[cur_slot_r] + 1'b1;
+
+  assign domain_fire = o_domain_valid && i_domain_ready;
+
+  // A slot's large list is cleared when the slot frees, because the next
+  // domain's hits can look it up before the update stage starts that domain
+  always_comb begin
+    domain_clear = start ? '1 : '0;
+    if (domain_fire) domain_clear[out_slot_r] = 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pass_active_r <= 1'b0;
+      dom_state_r   <= {DOMAIN_SLOTS{DOMAIN_IDLE}};
+      cur_slot_r    <= '0;
+      hdr_slot_r    <= '0;
+      out_slot_r    <= '0;
+      cur_strip_r   <= '0;
+      cur_live_r    <= 1'b0;
+    end else if (start) begin
+      pass_active_r  <= 1'b1;
+      dom_state_r[0] <= DOMAIN_BINNING;
+      cur_slot_r     <= '0;
+      hdr_slot_r     <= '0;
+      out_slot_r     <= '0;
+      cur_strip_r    <= '0;
+      cur_live_r     <= 1'b1;
+    end else begin
+      if (token_close) begin
+        dom_state_r[cur_slot_r] <= DOMAIN_ENDED;
+        cur_slot_r              <= next_slot;
+        cur_strip_r             <= cur_strip_r + 1'b1;
+        if (next_starts) dom_state_r[next_slot] <= DOMAIN_BINNING;
+        else cur_live_r <= 1'b0;
+      end
+
+      // Start headers once every other write of the domain has been launched
+      if (dom_state_r[hdr_slot_r] == DOMAIN_ENDED && !cache_busy[hdr_slot_r] && !rec_pending[hdr_slot_r])
+        dom_state_r[hdr_slot_r] <= DOMAIN_HEADERS;
+      if (hdr_done) begin
+        dom_state_r[hdr_slot_r] <= DOMAIN_WAIT;
+        hdr_slot_r              <= hdr_slot_r + 1'b1;
+      end
+
+      // Complete a domain once every write has been acknowledged
+      for (int d = 0; d < DOMAIN_SLOTS; d++) begin
+        if (dom_state_r[d] == DOMAIN_WAIT && domain_idle[d]) dom_state_r[d] <= DOMAIN_DONE;
+      end
+
+      if (domain_fire) begin
+        dom_state_r[out_slot_r] <= DOMAIN_IDLE;
+        out_slot_r              <= out_slot_r + 1'b1;
+        if (dom_final_r[out_slot_r]) pass_active_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (start) begin
+      dom_index_r[0] <= '0;
+      dom_gen_r[0] <= gen_t'(1);
+      dom_first_r[0] <= '0;
+      dom_tiles_r[0] <= i_bin_pass.desc.strip_mode ?
+          tile_count_t'(i_bin_pass.desc.strip_rows * i_bin_pass.derived.tiles_x) : i_bin_pass.derived.tiles;
+      if (i_bin_pass.desc.strip_mode &&
+          tile_count_t'(i_bin_pass.desc.strip_rows * i_bin_pass.derived.tiles_x) > i_bin_pass.derived.tiles)
+        dom_tiles_r[0] <= i_bin_pass.derived.tiles;
+      dom_area_r[0]  <= i_bin_pass.desc.header_base;
+      dom_start_r[0] <= '0;
+      dom_final_r[0] <= 1'b0;
+    end else if (token_close) begin
+      dom_end_r[cur_slot_r]   <= bump;
+      dom_final_r[cur_slot_r] <= !next_starts;
+      if (next_starts) begin
+        dom_index_r[next_slot] <= cur_strip_r + 1'b1;
+        dom_gen_r[next_slot]   <= next_gen;
+        dom_first_r[next_slot] <= next_first;
+        dom_tiles_r[next_slot] <= (next_left < strip_tiles_r) ? next_left : strip_tiles_r;
+        dom_area_r[next_slot]  <= dom_area_r[cur_slot_r] + addr_t'(stride_r);
+        dom_start_r[next_slot] <= bump;
+        dom_final_r[next_slot] <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    o_domain_valid         = pass_active_r && dom_state_r[out_slot_r] == DOMAIN_DONE;
+    o_domain               = '0;
+    o_domain.copy          = copy_r;
+    o_domain.index         = (TILE_COORD_WIDTH + 1)'(dom_index_r[out_slot_r]);
+    o_domain.strip         = strip_mode_r;
+    o_domain.final_segment = dom_final_r[out_slot_r];
+    o_domain.pool_start    = 32'(dom_start_r[out_slot_r]);
+    o_domain.pool_end      = 32'(dom_end_r[out_slot_r]);
+  end
+
+  assign o_bin_done = domain_fire && dom_final_r[out_slot_r];
+
+  // -------------------------------------------------------------------------
+  // Connect the blocks
+
+  logic tail_read_valid, tail_write_valid;
+  tile_index_t tail_read_tile, tail_write_tile;
+  tail_t tail_read_data, tail_write_data;
+  logic walk_valid, walk_busy;
+  tile_index_t [TAIL_BANKS-1:0] walk_tile, clear_tile;
+  tail_t [TAIL_BANKS-1:0] walk_data;
+  logic [TAIL_BANKS-1:0] clear_valid;
+
+  logic [HIT_LANES-1:0] image_write_valid;
+  line_t [HIT_LANES-1:0] image_write_line;
+  fill_t [HIT_LANES-1:0] image_write_slot;
+  list_entry_t [HIT_LANES-1:0] image_write_entry;
+  logic image_read_valid;
+  line_t image_read_line;
+  logic [1:0] image_read_beat;
+  logic [BEAT_ENTRIES-1:0][31:0] image_read_data;
+
+  logic alloc_commit;
+  logic [HIT_LANES-1:0] alloc_need, alloc_class;
+  chunk_t [HIT_LANES-1:0] alloc_chunk;
+  unit_t record_unit;
+
+  logic record_assign, record_need_unit, record_ready;
+  record_t record;
+  prim_id_t record_prim_id;
+  dslot_t record_domain;
+  list_entry_t record_entry;
+  logic rec_job_valid, rec_job_buffer, rec_job_half, rec_take;
+  unit_t  rec_job_unit;
+  dslot_t rec_job_domain;
+  logic rec_read_valid, rec_read_buffer, rec_read_last;
+  logic [3:0] rec_read_beat;
+  axi_data_t rec_read_data;
+
+  logic chunk_valid, chunk_take;
+  chunk_job_t chunk;
+  lw_tag_t chunk_tag;
+  logic active_valid, orphan, line_free_valid;
+  way_t active_way;
+  line_t line_free;
+  lw_tag_t lookup_tag;
+  chunk_t lookup_chunk;
+  logic lookup_busy;
+
+  header_job_t hdr;
+  logic hdr_valid;
+
+  bkn_list_writer_tail #(
+      .TILES(TILES)
+  ) u_tail (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .o_ready      (tail_ready),
+      .i_read_valid (tail_read_valid),
+      .i_read_tile  (tail_read_tile),
+      .o_read_data  (tail_read_data),
+      .i_write_valid(tail_write_valid),
+      .i_write_tile (tail_write_tile),
+      .i_write_data (tail_write_data),
+      .i_walk_valid (walk_valid),
+      .i_walk_tile  (walk_tile),
+      .o_walk_data  (walk_data),
+      .i_clear_valid(clear_valid),
+      .i_clear_tile (clear_tile)
+  );
+
+  bkn_list_writer_cache #(
+      .WAYS          (WAYS),
+      .LINES         (LINES),
+      .RETIRE_ENTRIES(RETIRE_ENTRIES),
+      .DIRTY_CAP     (DIRTY_CAP),
+      .FRAME_RESERVE (FRAME_RESERVE)
+  ) u_cache (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_strip_mode       (strip_mode_r),
+      .i_domain_gen       (dom_gen_r),
+      .i_domain_ended     (dom_flush),
+      .i_domain_clear     (domain_clear),
+      .i_slice_valid      (slice_valid),
+      .o_slice_ready      (slice_ready),
+      .i_slice            (slice),
+      .o_tail_read_valid  (tail_read_valid),
+      .o_tail_read_tile   (tail_read_tile),
+      .i_tail_read_data   (tail_read_data),
+      .o_tail_write_valid (tail_write_valid),
+      .o_tail_write_tile  (tail_write_tile),
+      .o_tail_write_data  (tail_write_data),
+      .i_tail_ready       (tail_ready && !walk_busy),
+      .o_image_write_valid(image_write_valid),
+      .o_image_write_line (image_write_line),
+      .o_image_write_slot (image_write_slot),
+      .o_image_write_entry(image_write_entry),
+      .i_pool_ok          (pool_ok),
+      .o_alloc_commit     (alloc_commit),
+      .o_alloc_need       (alloc_need),
+      .o_alloc_class      (alloc_class),
+      .i_alloc_chunk      (alloc_chunk),
+      .o_record_assign    (record_assign),
+      .o_record           (record),
+      .o_record_prim_id   (record_prim_id),
+      .o_record_domain    (record_domain),
+      .i_record_ready     (record_ready),
+      .i_record_entry     (record_entry),
+      .o_token_valid      (token_valid),
+      .o_token_kind       (token_kind),
+      .o_token_domain     (token_domain),
+      .i_token_step       (token_step),
+      .i_token_consume    (token_consume),
+      .i_token_close      (token_close),
+      .i_token_domain     (cur_slot_r),
+      .o_chunk_valid      (chunk_valid),
+      .o_chunk            (chunk),
+      .i_chunk_take       (chunk_take),
+      .i_chunk_tag        (chunk_tag),
+      .i_active_valid     (active_valid),
+      .i_active_way       (active_way),
+      .o_orphan           (orphan),
+      .i_line_free_valid  (line_free_valid),
+      .i_line_free        (line_free),
+      .i_ack_valid        (i_bin_wr_ack_valid),
+      .i_ack_tag          (i_bin_wr_ack_tag),
+      .o_lookup_tag       (lookup_tag),
+      .o_lookup_chunk     (lookup_chunk),
+      .i_lookup_busy      (lookup_busy),
+      .o_domain_busy      (cache_busy),
+      .o_large_tail       (large_tail),
+      .o_perf_hits        (o_perf_hits)
+  );
+
+  bkn_list_writer_alloc u_alloc (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_start        (start),
+      .i_units        (unit_t'(i_bin_pass.desc.pool_bytes >> POOL_UNIT_SHIFT)),
+      .i_commit       (alloc_commit),
+      .i_record_need  (record_assign && record_need_unit),
+      .i_chunk_need   (alloc_need),
+      .i_chunk_class  (alloc_class),
+      .o_record_unit  (record_unit),
+      .o_chunk        (alloc_chunk),
+      .i_domain_end   (token_close),
+      .o_bump         (bump),
+      .i_release_valid(i_release_valid && pass_active_r && i_release.copy == copy_r),
+      .i_release_end  (unit_t'(i_release.pool_end)),
+      .o_ok           (pool_ok),
+      .o_waiting      (pool_waiting)
+  );
+
+  bkn_list_writer_records u_records (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_start         (start),
+      .i_assign        (record_assign),
+      .i_record        (record),
+      .i_prim_id       (record_prim_id),
+      .i_domain        (record_domain),
+      .i_unit          (record_unit),
+      .o_need_unit     (record_need_unit),
+      .o_ready         (record_ready),
+      .o_entry         (record_entry),
+      .i_close         (token_close),
+      .o_job_valid     (rec_job_valid),
+      .o_job_buffer    (rec_job_buffer),
+      .o_job_half      (rec_job_half),
+      .o_job_unit      (rec_job_unit),
+      .o_job_domain    (rec_job_domain),
+      .i_job_take      (rec_take),
+      .i_read_valid    (rec_read_valid),
+      .i_read_buffer   (rec_read_buffer),
+      .i_read_beat     (rec_read_beat),
+      .i_read_last     (rec_read_last),
+      .o_read_data     (rec_read_data),
+      .o_domain_pending(rec_pending)
+  );
+
+  bkn_list_writer_image #(
+      .LINES(LINES)
+  ) u_image (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_write_valid(image_write_valid),
+      .i_write_line (image_write_line),
+      .i_write_slot (image_write_slot),
+      .i_write_entry(image_write_entry),
+      .i_read_valid (image_read_valid),
+      .i_read_line  (image_read_line),
+      .i_read_beat  (image_read_beat),
+      .o_read_data  (image_read_data)
+  );
+
+  always_comb begin
+    hdr            = '0;
+    hdr.domain     = hdr_slot_r;
+    hdr.area       = dom_area_r[hdr_slot_r];
+    hdr.first      = dom_first_r[hdr_slot_r];
+    hdr.tiles      = dom_tiles_r[hdr_slot_r];
+    hdr.gen        = dom_gen_r[hdr_slot_r];
+    hdr.large_tail = large_tail[hdr_slot_r];
+  end
+  assign hdr_valid = dom_state_r[hdr_slot_r] == DOMAIN_HEADERS;
+
+  bkn_list_writer_launch #(
+      .WRITE_TAGS(WRITE_TAGS)
+  ) u_launch (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_pool_base       (pool_base_r),
+      .i_strip_mode      (strip_mode_r),
+      .i_domain_ended    (dom_flush),
+      .i_hdr_valid       (hdr_valid),
+      .i_hdr             (hdr),
+      .o_hdr_done        (hdr_done),
+      .i_rec_valid       (rec_job_valid),
+      .i_rec_buffer      (rec_job_buffer),
+      .i_rec_half        (rec_job_half),
+      .i_rec_unit        (rec_job_unit),
+      .i_rec_domain      (rec_job_domain),
+      .o_rec_take        (rec_take),
+      .o_rec_read_valid  (rec_read_valid),
+      .o_rec_read_buffer (rec_read_buffer),
+      .o_rec_read_beat   (rec_read_beat),
+      .o_rec_read_last   (rec_read_last),
+      .i_rec_read_data   (rec_read_data),
+      .i_chunk_valid     (chunk_valid),
+      .i_chunk           (chunk),
+      .o_chunk_take      (chunk_take),
+      .o_chunk_tag       (chunk_tag),
+      .o_image_read_valid(image_read_valid),
+      .o_image_read_line (image_read_line),
+      .o_image_read_beat (image_read_beat),
+      .i_image_read_data (image_read_data),
+      .o_active_valid    (active_valid),
+      .o_active_way      (active_way),
+      .i_orphan          (orphan),
+      .o_line_free_valid (line_free_valid),
+      .o_line_free       (line_free),
+      .o_walk_valid      (walk_valid),
+      .o_walk_tile       (walk_tile),
+      .i_walk_data       (walk_data),
+      .o_clear_valid     (clear_valid),
+      .o_clear_tile      (clear_tile),
+      .o_walk_busy       (walk_busy),
+      .i_ack_valid       (i_bin_wr_ack_valid),
+      .i_ack_tag         (i_bin_wr_ack_tag),
+      .i_lookup_tag      (lookup_tag),
+      .i_lookup_chunk    (lookup_chunk),
+      .o_lookup_busy     (lookup_busy),
+      .o_domain_idle     (domain_idle),
+      .o_req_valid       (o_bin_wr_req_valid),
+      .i_req_ready       (i_bin_wr_req_ready),
+      .o_req             (o_bin_wr_req),
+      .o_data_valid      (o_bin_wr_data_valid),
+      .i_data_ready      (i_bin_wr_data_ready),
+      .o_data            (o_bin_wr_data)
+  );
+
+  // Flag an exhausted pool, with no domain left to give units back
+  logic exhausted_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) exhausted_r <= 1'b0;
+    else exhausted_r <= pass_active_r && !start && !pool_ok && !pool_waiting;
+  end
+  assign o_pool_exhausted = exhausted_r;
+
+`ifdef BKN_ASSERT
+  // Input handshake
+  a_hits_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_bin_hits_valid && !o_bin_hits_ready |=> i_bin_hits_valid && $stable(
+      i_bin_hits
+  ));
+
+  // Hits arrive only within a live domain, for tiles of the pass
+  a_hits_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    slice_valid && head.kind == BIN_TRIANGLE |-> s0_live_r);
+  for (genvar k = 0; k < HIT_LANES; k++) begin : g_tile_range
+    a_tile_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      slice_valid && slice.valid[k] && !slice.list[k].is_large |-> tile_count_t'(slice.list[k].tile) < tiles_r);
+  end
+
+  // The slicer's domain count follows the update stage's
+  a_slot_mirror :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    token_valid && token_kind == BIN_END_STRIP |-> cur_slot_r == token_domain);
+
+  // Domains leave in order and every started pass ends with a final domain
+  a_domain_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_domain_valid && !i_domain_ready |=> o_domain_valid && $stable(
+      o_domain
+  ));
+
+  // Headers run for one ended domain at a time
+  a_header_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hdr_valid |-> dom_ended[hdr_slot_r]);
+
+  // Nothing moves between passes
+  a_pass_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !pass_active_r |-> !o_domain_valid && !slice_valid && !token_valid);
+`endif
+
+endmodule

@@ -1,0 +1,521 @@
+// List writer write launcher
+
+module bkn_list_writer_launch
+  import bkn_pkg::*;
+  import bkn_list_writer_pkg::*;
+#(
+    parameter int unsigned WRITE_TAGS = MAX_WRITE_TAGS,
+    parameter int unsigned DATA_DEPTH = 4
+) (
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    // Pass
+    input  addr_t                                i_pool_base,
+    input  logic                                 i_strip_mode,
+    input  logic        [DOMAIN_SLOTS-1:0]       i_domain_ended,
+    // Header area of the domain being completed
+    input  logic                                 i_hdr_valid,
+    input  header_job_t                          i_hdr,
+    output logic                                 o_hdr_done,
+    // Record block halves
+    input  logic                                 i_rec_valid,
+    input  logic                                 i_rec_buffer,
+    input  logic                                 i_rec_half,
+    input  unit_t                                i_rec_unit,
+    input  dslot_t                               i_rec_domain,
+    output logic                                 o_rec_take,
+    output logic                                 o_rec_read_valid,
+    output logic                                 o_rec_read_buffer,
+    output logic        [             3:0]       o_rec_read_beat,
+    output logic                                 o_rec_read_last,
+    input  axi_data_t                            i_rec_read_data,
+    // Chunk writes
+    input  logic                                 i_chunk_valid,
+    input  chunk_job_t                           i_chunk,
+    output logic                                 o_chunk_take,
+    output lw_tag_t                              o_chunk_tag,
+    output logic                                 o_image_read_valid,
+    output line_t                                o_image_read_line,
+    output logic        [             1:0]       o_image_read_beat,
+    input  logic        [BEAT_ENTRIES-1:0][31:0] i_image_read_data,
+    output logic                                 o_active_valid,
+    output way_t                                 o_active_way,
+    input  logic                                 i_orphan,
+    output logic                                 o_line_free_valid,
+    output line_t                                o_line_free,
+    // Header walk of the tail table
+    output logic                                 o_walk_valid,
+    output tile_index_t [  TAIL_BANKS-1:0]       o_walk_tile,
+    input  tail_t       [  TAIL_BANKS-1:0]       i_walk_data,
+    output logic        [  TAIL_BANKS-1:0]       o_clear_valid,
+    output tile_index_t [  TAIL_BANKS-1:0]       o_clear_tile,
+    output logic                                 o_walk_busy,
+    // Write tags
+    input  logic                                 i_ack_valid,
+    input  logic        [             7:0]       i_ack_tag,
+    input  lw_tag_t                              i_lookup_tag,
+    input  chunk_t                               i_lookup_chunk,
+    output logic                                 o_lookup_busy,
+    output logic        [DOMAIN_SLOTS-1:0]       o_domain_idle,
+    // Memory write client
+    output logic                                 o_req_valid,
+    input  logic                                 i_req_ready,
+    output mem_wreq_t                            o_req,
+    output logic                                 o_data_valid,
+    input  logic                                 i_data_ready,
+    output mem_wdata_t                           o_data
+);
+
+  localparam int unsigned TAG_INDEX_WIDTH = $clog2(WRITE_TAGS);
+  localparam int unsigned OUT_WIDTH = TAG_INDEX_WIDTH + 1;
+  localparam int unsigned BEAT_WIDTH = TILE_INDEX_WIDTH + 1;
+  localparam int unsigned BANK_WIDTH = $clog2(TAIL_BANKS);
+  localparam int unsigned DATA_COUNT_WIDTH = $clog2(DATA_DEPTH + 1);
+  localparam int unsigned REQ_DEPTH = 4;
+
+  typedef enum logic [1:0] {
+    JOB_HEADER = 2'd0,
+    JOB_RECORD = 2'd1,
+    JOB_CHUNK  = 2'd2
+  } job_kind_e;
+
+  typedef logic [BEAT_WIDTH-1:0] hdr_beat_t;
+  typedef logic [OUT_WIDTH-1:0] outstanding_t;
+
+  typedef struct packed {
+    dslot_t    domain;
+    mem_wreq_t req;
+  } req_entry_t;
+
+  // Keep what a job's beats still need
+  typedef struct packed {
+    fill_t  first;
+    fill_t  last;
+    logic   pointer;
+    logic   next_valid;
+    chunk_t next;
+    logic   line_valid;
+    line_t  line;
+    logic   release_line;
+    logic   from_way;
+    way_t   way;
+  } chunk_keep_t;
+
+  typedef struct packed {
+    logic [BANK_WIDTH-1:0] first_bank;
+    tile_count_t           tiles;
+    gen_t                  gen;
+    chunk_t                large_head;
+    count_t                large_count;
+  } hdr_keep_t;
+
+  // Track tags in flight
+  logic [WRITE_TAGS-1:0] tag_busy_r;
+  dslot_t [WRITE_TAGS-1:0] tag_domain_r;
+  chunk_t [WRITE_TAGS-1:0] tag_chunk_r;
+  outstanding_t [DOMAIN_SLOTS-1:0] outstanding_r;
+
+  logic tag_free;
+  lw_tag_t free_tag;
+
+  always_comb begin
+    tag_free = 1'b0;
+    free_tag = '0;
+    for (int t = WRITE_TAGS - 1; t >= 0; t--) begin
+      if (!tag_busy_r[t]) begin
+        tag_free = 1'b1;
+        free_tag = lw_tag_t'(t);
+      end
+    end
+  end
+
+  // Hold the job being read out
+  logic job_active_r;
+  job_kind_e job_kind_r;
+  logic [2:0] job_beat_r;
+  logic [2:0] job_beats_m1_r;
+  chunk_keep_t job_chunk_r;
+  logic job_orphan_r;
+  logic job_buffer_r;
+  logic job_half_r;
+  logic job_hdr_large_r;
+  hdr_keep_t job_hdr_r;
+
+  // Walk header granules
+  hdr_beat_t hdr_granule_r;
+  hdr_beat_t hdr_total;
+  hdr_beat_t hdr_left;
+  logic hdr_last;
+  hdr_beat_t hdr_rel_r;
+  tile_index_t [TAIL_BANKS-1:0] walk_tile_r;
+
+  // Format one clock behind the reads
+  logic l1_valid_r;
+  job_kind_e l1_kind_r;
+  logic l1_last_r;
+  logic [1:0] l1_chunk_beat_r;
+  fill_t l1_first_r;
+  fill_t l1_end_r;
+  chunk_pointer_t l1_pointer_r;
+  logic l1_pointer_on_r;
+  logic l1_large_r;
+  hdr_beat_t l1_rel_r;
+  tile_index_t [TAIL_BANKS-1:0] l1_walk_tile_r;
+  hdr_keep_t l1_hdr_r;
+
+  // Buffer requests and data
+  logic req_push, req_push_ready;
+  req_entry_t req_push_data, req_head;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The request buffer's fill level is not needed
+  logic [$clog2(REQ_DEPTH+1)-1:0] req_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic data_push_ready;
+  mem_wdata_t data_push;
+  logic [DATA_COUNT_WIDTH-1:0] data_count;
+
+  // Issue beats and select the next job
+  logic issue, issue_last, can_select, select;
+  job_kind_e select_kind;
+  logic [2:0] select_beats_m1;
+  addr_t select_addr;
+  dslot_t select_domain;
+  logic select_urgent;
+  logic [1:0] chunk_first_beat, chunk_last_beat;
+  logic chunk_pointer;
+
+  assign issue = job_active_r && (DATA_COUNT_WIDTH'(DATA_DEPTH) - data_count > DATA_COUNT_WIDTH'(l1_valid_r));
+  assign issue_last = job_beat_r == job_beats_m1_r;
+  assign can_select = (!job_active_r || (issue && issue_last)) && tag_free && req_push_ready;
+
+  // Size the header burst of the current granule
+  assign hdr_total = hdr_beat_t'(1) + hdr_beat_t'((i_hdr.tiles + tile_count_t'(3)) >> 2);
+  assign hdr_left = hdr_total - {hdr_granule_r[BEAT_WIDTH-4:0], 3'b000};
+  assign hdr_last = hdr_left <= hdr_beat_t'(HALF_BEATS);
+  // The pointer word goes with a chunk's first write and with its next pointer,
+  // so later write-backs cover only the beats with new entries
+  assign chunk_pointer = i_chunk.next_valid || i_chunk.first == '0;
+  assign chunk_first_beat = i_chunk.first[4:3];
+  assign chunk_last_beat = chunk_pointer ? 2'd3 : 2'(5'(i_chunk.last - 1'b1) >> 3);
+
+  always_comb begin
+    select          = can_select && (i_hdr_valid || i_rec_valid || i_chunk_valid);
+    select_kind     = JOB_CHUNK;
+    select_beats_m1 = {1'b0, chunk_last_beat - chunk_first_beat};
+    select_addr     = i_pool_base + addr_t'({i_chunk.chunk, chunk_first_beat, 5'b0});
+    select_domain   = i_chunk.domain;
+    select_urgent   = 1'b0;
+    if (i_hdr_valid) begin
+      select_kind     = JOB_HEADER;
+      select_beats_m1 = hdr_last ? 3'(hdr_left - 1'b1) : 3'd7;
+      select_addr     = i_hdr.area + addr_t'({hdr_granule_r, 8'b0});
+      select_domain   = i_hdr.domain;
+      select_urgent   = 1'b1;
+    end else if (i_rec_valid) begin
+      select_kind     = JOB_RECORD;
+      select_beats_m1 = 3'd7;
+      select_addr     = i_pool_base + addr_t'({i_rec_unit, i_rec_half, 8'b0});
+      select_domain   = i_rec_domain;
+    end
+  end
+
+  assign o_hdr_done   = select && select_kind == JOB_HEADER && hdr_last;
+  assign o_rec_take   = select && select_kind == JOB_RECORD;
+  assign o_chunk_take = select && select_kind == JOB_CHUNK;
+  assign o_chunk_tag  = free_tag;
+
+  always_comb begin
+    req_push_data              = '0;
+    req_push_data.domain       = select_domain;
+    req_push_data.req.addr     = select_addr;
+    req_push_data.req.beats_m1 = select_beats_m1;
+    req_push_data.req.urgent   = select_urgent;
+    req_push_data.req.tag      = 8'(free_tag);
+  end
+  assign req_push = select;
+
+  // Load and run jobs
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_active_r  <= 1'b0;
+      hdr_granule_r <= '0;
+    end else begin
+      if (issue && issue_last) job_active_r <= 1'b0;
+      if (select) job_active_r <= 1'b1;
+      if (o_hdr_done) hdr_granule_r <= '0;
+      else if (select && select_kind == JOB_HEADER) hdr_granule_r <= hdr_granule_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) job_beat_r <= job_beat_r + 1'b1;
+    if (i_orphan) job_orphan_r <= 1'b1;
+    if (select) begin
+      job_kind_r <= select_kind;
+      job_beat_r <= '0;
+      job_beats_m1_r <= select_beats_m1;
+      job_chunk_r <= '{
+          first: i_chunk.first,
+          last: i_chunk.last,
+          pointer: chunk_pointer,
+          next_valid: i_chunk.next_valid,
+          next: i_chunk.next,
+          line_valid: i_chunk.line_valid,
+          line: i_chunk.line,
+          release_line: i_chunk.release_line,
+          from_way: i_chunk.from_way,
+          way: i_chunk.way
+      };
+      job_orphan_r <= 1'b0;
+      job_buffer_r <= i_rec_buffer;
+      job_half_r <= i_rec_half;
+      job_hdr_large_r <= hdr_granule_r == '0;
+      job_hdr_r <= '{
+          first_bank: i_hdr.first[BANK_WIDTH-1:0],
+          tiles: i_hdr.tiles,
+          gen: i_hdr.gen,
+          large_head: i_hdr.large_tail.head,
+          large_count: i_hdr.large_tail.count
+      };
+    end else if (issue && job_kind_r == JOB_HEADER) job_hdr_large_r <= 1'b0;
+  end
+
+  // Step the walk by four tiles a beat
+  always_ff @(posedge i_clk) begin
+    if (select && select_kind == JOB_HEADER && hdr_granule_r == '0) begin
+      hdr_rel_r <= '0;
+      for (int b = 0; b < TAIL_BANKS; b++) begin
+        walk_tile_r[b] <= i_hdr.first + tile_index_t'(BANK_WIDTH'(BANK_WIDTH'(b) - i_hdr.first[BANK_WIDTH-1:0]));
+      end
+    end else if (issue && job_kind_r == JOB_HEADER && !job_hdr_large_r) begin
+      hdr_rel_r <= hdr_rel_r + hdr_beat_t'(TAIL_BANKS);
+      for (int b = 0; b < TAIL_BANKS; b++)
+      walk_tile_r[b] <= walk_tile_r[b] + tile_index_t'(TAIL_BANKS);
+    end
+  end
+
+  // Read the beat being issued
+  assign o_walk_valid = issue && job_kind_r == JOB_HEADER && !job_hdr_large_r;
+  assign o_walk_tile = walk_tile_r;
+  assign o_rec_read_valid = issue && job_kind_r == JOB_RECORD;
+  assign o_rec_read_buffer = job_buffer_r;
+  assign o_rec_read_beat = {job_half_r, job_beat_r};
+  assign o_rec_read_last = issue_last;
+  assign o_image_read_valid = issue && job_kind_r == JOB_CHUNK && job_chunk_r.line_valid;
+  assign o_image_read_line = job_chunk_r.line;
+  assign o_image_read_beat = job_chunk_r.first[4:3] + job_beat_r[1:0];
+
+  // Give a chunk line back once its last beat has been read
+  assign o_line_free_valid = issue && issue_last && job_kind_r == JOB_CHUNK && job_chunk_r.line_valid &&
+      (job_chunk_r.release_line || job_orphan_r || i_orphan);
+  assign o_line_free = job_chunk_r.line;
+  assign o_active_valid = job_active_r && job_kind_r == JOB_CHUNK && job_chunk_r.from_way &&
+      !job_chunk_r.release_line;
+  assign o_active_way = job_chunk_r.way;
+
+  // Capture the issued beat
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) l1_valid_r <= 1'b0;
+    else l1_valid_r <= issue;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      l1_kind_r       <= job_kind_r;
+      l1_last_r       <= issue_last;
+      l1_chunk_beat_r <= o_image_read_beat;
+      l1_first_r      <= job_chunk_r.first;
+      l1_end_r        <= job_chunk_r.last;
+      l1_pointer_r    <= '0;
+      l1_pointer_on_r <= job_chunk_r.pointer;
+      if (job_chunk_r.next_valid) l1_pointer_r <= {1'b1, CHUNK_INDEX_WIDTH'(job_chunk_r.next)};
+      l1_large_r     <= job_hdr_large_r;
+      l1_rel_r       <= hdr_rel_r;
+      l1_walk_tile_r <= walk_tile_r;
+      l1_hdr_r       <= job_hdr_r;
+    end
+  end
+
+  function automatic logic [63:0] header_of(chunk_t head, count_t count, logic valid);
+    tile_header_t header;
+    header = '0;
+    if (valid && count != '0) begin
+      header.count      = 32'(count);
+      header.head.valid = 1'b1;
+      header.head.chunk = CHUNK_INDEX_WIDTH'(head);
+    end
+    return header;
+  endfunction
+
+  // Format the beat
+  always_comb begin
+    hdr_beat_t rel;
+    int unsigned bank_index;
+    logic listed;
+    fill_t slot;
+    slot           = '0;
+    rel            = '0;
+    bank_index     = 0;
+    listed         = 1'b0;
+    data_push      = '0;
+    data_push.last = l1_last_r;
+    o_clear_valid  = '0;
+    o_clear_tile   = l1_walk_tile_r;
+    case (l1_kind_r)
+      JOB_HEADER: begin
+        if (l1_large_r) begin
+          data_push.data[63:0] = header_of(l1_hdr_r.large_head, l1_hdr_r.large_count, 1'b1);
+          data_push.strb       = '1;
+        end else begin
+          for (int j = 0; j < TAIL_BANKS; j++) begin
+            rel = l1_rel_r + hdr_beat_t'(j);
+            bank_index = int'(BANK_WIDTH'(l1_hdr_r.first_bank + BANK_WIDTH'(j)));
+            listed = rel < hdr_beat_t'(l1_hdr_r.tiles);
+            data_push.data[64*j+:64] = header_of(
+              i_walk_data[bank_index].head,
+              i_walk_data[bank_index].count,
+              listed && i_walk_data[bank_index].gen == l1_hdr_r.gen
+            );
+            data_push.strb[8*j+:8] = {8{listed}};
+            o_clear_valid[bank_index] = l1_valid_r && listed && i_walk_data[bank_index].gen == l1_hdr_r.gen;
+          end
+        end
+      end
+      JOB_RECORD: begin
+        data_push.data = i_rec_read_data;
+        data_push.strb = '1;
+      end
+      default: begin
+        for (int j = 0; j < BEAT_ENTRIES; j++) begin
+          slot = {l1_chunk_beat_r, 3'(j)};
+          if (slot == POINTER_SLOT) begin
+            data_push.data[32*j+:32] = l1_pointer_r;
+            data_push.strb[4*j+:4]   = {4{l1_pointer_on_r}};
+          end else begin
+            data_push.data[32*j+:32] = i_image_read_data[j];
+            data_push.strb[4*j+:4]   = {4{slot >= l1_first_r && slot < l1_end_r}};
+          end
+        end
+      end
+    endcase
+  end
+
+  assign o_walk_busy = (job_active_r && job_kind_r == JOB_HEADER) || (l1_valid_r && l1_kind_r == JOB_HEADER);
+
+  // Count writes per domain and free tags on acknowledgement
+  logic ack;
+  lw_tag_t ack_tag;
+  assign ack     = i_ack_valid;
+  assign ack_tag = lw_tag_t'(i_ack_tag);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tag_busy_r    <= '0;
+      outstanding_r <= '0;
+    end else begin
+      for (int d = 0; d < DOMAIN_SLOTS; d++) begin
+        outstanding_r[d] <= outstanding_r[d]
+            + OUT_WIDTH'(select && select_domain == dslot_t'(d))
+            - OUT_WIDTH'(ack && tag_domain_r[ack_tag] == dslot_t'(d));
+      end
+      if (ack) tag_busy_r[ack_tag] <= 1'b0;
+      if (select) tag_busy_r[free_tag] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (select) begin
+      tag_domain_r[free_tag] <= select_domain;
+      tag_chunk_r[free_tag]  <= i_chunk.chunk;
+    end
+  end
+
+  assign o_lookup_busy = tag_busy_r[i_lookup_tag] && tag_chunk_r[i_lookup_tag] == i_lookup_chunk &&
+      !(ack && ack_tag == i_lookup_tag);
+
+  always_comb begin
+    for (int d = 0; d < DOMAIN_SLOTS; d++) o_domain_idle[d] = outstanding_r[d] == '0;
+  end
+
+  // Send requests and data through their own buffers, data in request order
+  bkn_fifo #(
+      .WIDTH($bits(req_entry_t)),
+      .DEPTH(REQ_DEPTH)
+  ) u_req_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(req_push),
+      .o_push_ready(req_push_ready),
+      .i_push_data (req_push_data),
+      .o_pop_valid (o_req_valid),
+      .i_pop_ready (i_req_ready),
+      .o_pop_data  (req_head),
+      .o_count     (req_count)
+  );
+
+  // Raise writes of a strip whose end has been accepted to flush priority
+  always_comb begin
+    o_req        = req_head.req;
+    o_req.urgent = req_head.req.urgent || (i_strip_mode && i_domain_ended[req_head.domain]);
+  end
+
+  bkn_fifo #(
+      .WIDTH($bits(mem_wdata_t)),
+      .DEPTH(DATA_DEPTH)
+  ) u_data_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(l1_valid_r),
+      .o_push_ready(data_push_ready),
+      .i_push_data (data_push),
+      .o_pop_valid (o_data_valid),
+      .i_pop_ready (i_data_ready),
+      .o_pop_data  (o_data),
+      .o_count     (data_count)
+  );
+
+`ifdef BKN_ASSERT
+  // A beat is issued only with room for it
+  a_data_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) l1_valid_r |-> data_push_ready);
+
+  // Acknowledgements name a tag in flight
+  a_ack_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ack_valid |-> 32'(i_ack_tag) < WRITE_TAGS && tag_busy_r[ack_tag]);
+
+  // Bursts stay inside one granule
+  a_req_granule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_req_valid |-> 9'(o_req.addr[7:5]) + 9'(o_req.beats_m1) < 9'd8);
+
+  // Request channel handshake
+  a_req_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_req_valid && !i_req_ready |=> o_req_valid && $stable(
+      o_req.addr
+  ) && $stable(
+      o_req.tag
+  ));
+  a_data_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_data_valid && !i_data_ready |=> o_data_valid && $stable(
+      o_data
+  ));
+
+  // Only offered jobs are taken
+  a_rec_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rec_take |-> i_rec_valid);
+  a_chunk_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_chunk_take |-> i_chunk_valid);
+  a_hdr_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hdr_done |-> i_hdr_valid);
+
+  // A chunk write covers its pointer word and at least one word
+  a_chunk_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_chunk_take |-> i_chunk.first <= i_chunk.last && (i_chunk.first < i_chunk.last || i_chunk.next_valid));
+
+`endif
+
+endmodule
