@@ -68,6 +68,7 @@ Payload conventions
 - ``o_rnd_pass[c]`` is valid only after its state records are written. Sizes and counts in ``desc_t`` hold real values. ``tile_slot_stride`` is 65,536 divided by ``slots_per_bank``, in colour bytes.
 - ``bin_hits.hit_tile`` is the pass-wide raster tile index. A triangle with no hits produces no beat, and its last beat may carry no hits. Tokens and large primitives are one beat each, with ``first`` and ``last`` set.
 - ``edge_t.origin`` is the exact edge value at the first sample reference of the tile (the centre of its first pixel). ``step_x`` and ``step_y`` are per 1/256 pixel, so a pixel step is the step shifted left by 8. The pixel box of ``setup_t`` is inclusive, in tile pixel coordinates, and an empty box has x0 greater than x1. For D24 passes the planes carry the scaled plane. ``planes.slot`` is assigned by dispatch.
+- The pool fields of ``domain_t`` and ``release_t`` count 512-byte pool units from ``pool_base``, and an end is exclusive. Releases come in domain order. The list writer takes ``i_bin_pass`` at the first beat of a pass and holds ``o_bin_hits_ready`` low after the pass's end token until ``o_bin_done``.
 - ``prim_sequence`` counts primitive tokens from 0 after reset and wraps. The rasterizer holds a quad until its token's handshake has completed in an earlier clock, so dispatch always sees a primitive's token before its quads.
 
 Memory clients
