@@ -364,7 +364,7 @@ Every triangle-tile hit appears exactly once in its tile's list, and the entries
 Rendering
 ---------
 
-Tiles are visited in the pass's tile order: raster order, strip order (strips from the top, then tile columns from the left, then rows within the strip) or Morton order (tiles sorted by the interleaved bits of tile x and y, x in the even bits, skipping codes outside the tile grid). Visit order affects only timing and the order of writes to memory.
+Tiles are visited in the pass's tile order: raster order, strip order (strips of ``strip_rows`` tile rows from the top, or one strip of the whole height when ``strip_rows`` is 0, then tile columns from the left, then rows within the strip) or Morton order (tiles sorted by the interleaved bits of tile x and y, x in the even bits, skipping codes outside the tile grid). Visit order affects only timing and the order of writes to memory.
 
 For each tile, every sample of every target starts as the clear value or as the loaded value, and depth and stencil likewise. Then the triangles of the tile's list and of the large list are processed in submission order. A triangle covers the samples given by Arithmetic. For each covered sample, in submission order of the triangles:
 

@@ -43,6 +43,9 @@ Channel             Producer                 Consumer                  Payload  
 ``domain``          list_writer              tile_sched                ``domain_t``       A strip or segment whose writes are all acknowledged
 ``release``         list_reader              list_writer               ``release_t``      Pulse. Pool units up to ``pool_end`` may be reused
 ``job``             tile_sched               list_reader               ``tile_job_t``     Tiles in visit order, each with its slot
+``job_mark``        tile_sched               list_reader               ``job_mark_t``     Beside ``job``: last tile of its domain, last tile of its pass
+``reader_domain``   tile_sched               list_reader               ``domain_t``       Each domain, ahead of its jobs, with its pool range
+``store_end``       tile_sched               resolve_store             ``copy_t``         Pulse with the store job of a pass's last tile
 ``prep``            tile_sched               tile_load                 ``tile_job_t``     Clear or load of the slot
 ``store_job``       tile_sched               resolve_store             ``tile_job_t``     Job of a slot, given when the slot opens
 ``pair``            list_reader              tri_setup                 ``pair_t``         Triangles of a tile in submission order, between tile start and tile end tokens
