@@ -1,0 +1,1124 @@
+// Quad dispatch and order testbench
+
+module tb_quad_order;
+
+  import bkn_pkg::*;
+  import tb_quad_order_pkg::*;
+
+  parameter int unsigned TB_TAGS = TAGS_PER_LANE;
+  parameter int unsigned TB_PRIM_SLOTS = PRIM_SLOTS;
+
+  localparam int unsigned FRAME_END = RETURN_FRAME_CLOCKS - RETURN_RESERVED_CLOCKS;
+  localparam int unsigned STATES_USED = 8;
+  localparam int unsigned RETIRE_BOUND = 10;
+
+  // Clock, reset and the two units
+  logic i_clk = 1'b0;
+  logic i_rst_n = 1'b0;
+
+  always #5 i_clk = ~i_clk;
+
+  logic           [      LANES-1:0] zs_valid;
+  logic           [      LANES-1:0] zs_ready;
+  zs_quad_t       [      LANES-1:0] zs_quad;
+  logic                             token_valid;
+  logic                             token_ready;
+  prim_token_t                      token;
+  logic           [      LANES-1:0] issue_valid;
+  issue_t         [      LANES-1:0] issue;
+  logic           [      LANES-1:0] retire_valid;
+  retire_t        [      LANES-1:0] retire;
+  logic           [      LANES-1:0] quad_valid;
+  logic           [      LANES-1:0] quad_ready;
+  quad_dispatch_t [      LANES-1:0] quad;
+  logic                             prim_valid;
+  logic                             prim_ready;
+  prim_planes_t                     prim;
+  logic           [PASS_COPIES-1:0] rnd_valid;
+  pass_t          [PASS_COPIES-1:0] rnd_pass;
+  logic                             state_write_valid;
+  state_write_t                     state_write;
+  logic           [      LANES-1:0] ret_valid;
+  quad_return_t   [      LANES-1:0] ret;
+  logic           [      LANES-1:0] beat_valid;
+  retire_beat_t   [      LANES-1:0] beat;
+  logic                             slot_done_valid;
+  tile_slot_t                       slot_done;
+  logic                             protocol_error;
+
+  bkn_quad_dispatch #(
+      .TAGS           (TB_TAGS),
+      .PRIM_SLOT_COUNT(TB_PRIM_SLOTS)
+  ) u_dispatch (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_zs_quad_valid    (zs_valid),
+      .o_zs_quad_ready    (zs_ready),
+      .i_zs_quad          (zs_quad),
+      .i_prim_token_valid (token_valid),
+      .o_prim_token_ready (token_ready),
+      .i_prim_token       (token),
+      .o_issue_valid      (issue_valid),
+      .o_issue            (issue),
+      .i_retire_valid     (retire_valid),
+      .i_retire           (retire),
+      .o_quad_valid       (quad_valid),
+      .i_quad_ready       (quad_ready),
+      .o_quad             (quad),
+      .o_prim_valid       (prim_valid),
+      .i_prim_ready       (prim_ready),
+      .o_prim             (prim),
+      .i_rnd_valid        (rnd_valid),
+      .i_rnd_pass         (rnd_pass),
+      .i_state_write_valid(state_write_valid),
+      .i_state_write      (state_write)
+  );
+
+  bkn_quad_order #(
+      .TAGS(TB_TAGS)
+  ) u_order (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_ret_valid        (ret_valid),
+      .i_ret              (ret),
+      .i_issue_valid      (issue_valid),
+      .i_issue            (issue),
+      .o_retire_valid     (retire_valid),
+      .o_retire           (retire),
+      .o_retire_beat_valid(beat_valid),
+      .o_retire_beat      (beat),
+      .o_slot_done_valid  (slot_done_valid),
+      .o_slot_done        (slot_done),
+      .o_protocol_error   (protocol_error),
+      .i_state_write_valid(state_write_valid),
+      .i_state_write      (state_write)
+  );
+
+  // Test settings
+  tb_random rng;
+  string    seed_name;
+  string    mode;
+  int       tile_target;
+  int       latency_min;
+  int       latency_max;
+  int       lane_percent;
+  int       token_percent;
+  int       quad_ready_percent;
+  int       prim_ready_percent;
+  int       return_percent;
+  int       prims_max;
+  int       quads_max;
+  int       slots_used;
+  int       max_cycles;
+
+  // Pass copies and states as the command queue would give them
+  state_t   states             [PASS_COPIES] [STATES_USED];
+
+  // Stream of the depth unit, per lane, and the raster's token order
+  item_t    lane_items         [      LANES] [          $];
+  item_t    token_items        [          $];
+  int       next_id;
+  int       next_prim;
+  int       tokens_taken;
+  int       last_token;
+
+  // Tiles and slots
+  typedef struct {
+    int slot;
+    int copy;
+    int quads;
+    int retired;
+    int ends_taken;
+    int ends_issued;
+    bit done;
+  } tile_t;
+
+  tile_t  tiles          [int];
+  int     tiles_made;
+  int     tiles_done;
+  int     slot_tile      [TILE_SLOTS];
+  longint slot_free_at   [TILE_SLOTS];
+
+  // Dispatch side
+  item_t  dispatch_expect[     LANES] [$];
+  int     planes_prim    [int];
+  longint planes_cycle   [int];
+  int     slot_users     [int];
+
+  // Quads in the shader array, per lane by tag
+  typedef struct {
+    item_t      item;
+    int         targets;
+    int         interval;
+    int         next_beat;
+    longint     ready_at;
+    quad_mask_t final_mask;
+    int         prim_slot;
+    int         ticket;
+    longint     dispatched;
+  } flight_t;
+
+  flight_t flight         [LANES]   [int];
+  int      position_busy  [longint];
+  int      position_issued[longint];
+  int      position_order [longint] [$];
+  longint  lane_free_at   [LANES];
+
+  // Expected outputs of the order unit
+  typedef struct {
+    longint           returned;
+    int               copy;
+    int               slot;
+    int               qx;
+    int               qy;
+    int               target;
+    quad_mask_t       mask;
+    int               state;
+    logic [3:0][63:0] color;
+  } beat_expect_t;
+
+  typedef struct {
+    int     tag;
+    item_t  item;
+    int     prim_slot;
+    longint key;
+  } retire_expect_t;
+
+  beat_expect_t   beat_expect       [LANES][$];
+  retire_expect_t retire_expect     [LANES][$];
+
+  // Measurements
+  longint         cycle;
+  longint         first_cycle;
+  longint         last_progress;
+  int             errors_seen;
+  int             errors_expected;
+  int             quads_dispatched;
+  int             beats_returned;
+  int             beats_next_clock;
+  int             beats_retired;
+  int             retires_seen;
+  int             latency_max_seen;
+  longint         latency_sum;
+  int             latency_count;
+  longint         rate_window_start;
+  int             rate_window_quads;
+  bit             in_reset;
+  int             failures;
+
+  function automatic longint position_key(int slot, int qx, int qy);
+    return (longint'(slot) << 24) | (longint'(qx) << 12) | longint'(qy);
+  endfunction
+
+  task automatic fail(string message);
+    $display("TEST FAILED: %s (cycle %0d)", message, cycle);
+    $fatal(1, "%s", message);
+  endtask
+
+  // Build the two rendering copies and their states
+  task automatic setup_passes();
+    rnd_pass = '0;
+    rnd_valid = '1;
+    rnd_pass[0].desc.tile_size = TILE_16X16;
+    rnd_pass[0].desc.samples = SAMPLES_1;
+    rnd_pass[0].desc.targets_m1 = 2'd0;
+    rnd_pass[0].desc.depth_format = DEPTH_D24S8;
+    rnd_pass[0].desc.target[0].format = FORMAT_RGBA8;
+    rnd_pass[1].desc.tile_size = TILE_32X32;
+    rnd_pass[1].desc.samples = (mode == "rate") ? SAMPLES_1 : SAMPLES_4;
+    rnd_pass[1].desc.targets_m1 = (mode == "rate") ? 2'd0 : 2'd1;
+    rnd_pass[1].desc.depth_format = DEPTH_D32F_S8;
+    rnd_pass[1].desc.target[0].format = (mode == "rate") ? FORMAT_RGBA8 : FORMAT_RGBA16F;
+    rnd_pass[1].desc.target[1].format = FORMAT_R32F;
+    for (int copy = 0; copy < PASS_COPIES; copy++) begin
+      for (int index = 0; index < STATES_USED; index++) begin
+        state_t state;
+        state = '0;
+        for (int target = 0; target < MAX_TARGETS; target++) begin
+          state.blend[target].enable = rng.chance(50);
+        end
+        state.writes_depth  = (mode != "rate") && rng.chance(20);
+        state.may_discard   = (mode != "rate") && rng.chance(35);
+        states[copy][index] = state;
+      end
+    end
+  endtask
+
+  task automatic write_states();
+    for (int copy = 0; copy < PASS_COPIES; copy++) begin
+      for (int index = 0; index < STATES_USED; index++) begin
+        @(posedge i_clk);
+        cycle++;
+        state_write_valid <= 1'b1;
+        state_write.bin_copy <= 1'b0;
+        state_write.copy <= copy_t'(copy);
+        state_write.index <= state_id_t'(index);
+        state_write.state <= states[copy][index];
+      end
+    end
+    // A binning copy write must be ignored
+    @(posedge i_clk);
+    cycle++;
+    state_write.bin_copy <= 1'b1;
+    state_write.copy <= '0;
+    state_write.index <= '0;
+    state_write.state <= '1;
+    @(posedge i_clk);
+    cycle++;
+    state_write_valid <= 1'b0;
+  endtask
+
+  // Make one tile's stream: tile start, primitives in order, tile end
+  function automatic item_t new_item(pair_kind_e kind, int tile, int copy, int slot, int tile_x,
+                                     int tile_y);
+    item_t item;
+    item.id = next_id++;
+    item.kind = kind;
+    item.tile = tile;
+    item.prim = -1;
+    item.copy = copy;
+    item.slot = slot;
+    item.tile_x = tile_x;
+    item.tile_y = tile_y;
+    item.qx = 0;
+    item.qy = 0;
+    item.mask = '0;
+    item.state = 0;
+    item.front = 1'b0;
+    item.late = 1'b0;
+    item.stamp = last_token & 255;
+    return item;
+  endfunction
+
+  task automatic make_tile(int slot, int copy, int prims, int quads_low, int quads_high,
+                           bit fixed_position, int lanes_mask, int idle_lane);
+    int         tile;
+    int         tile_x;
+    int         tile_y;
+    int         width;
+    int         height;
+    tile_size_e size;
+    tile = tiles_made++;
+    size = rnd_pass[copy].desc.tile_size;
+    width = tile_quads_x(size);
+    height = tile_quads_y(size);
+    tile_x = rng.range(0, 15);
+    tile_y = rng.range(0, 15);
+    tiles[tile] = '{
+        slot: slot,
+        copy: copy,
+        quads: 0,
+        retired: 0,
+        ends_taken: 0,
+        ends_issued: 0,
+        done: 0
+    };
+    slot_tile[slot] = tile;
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_items[lane].push_back(new_item(PAIR_TILE_START, tile, copy, slot, tile_x, tile_y));
+    end
+    for (int prim_index = 0; prim_index < prims; prim_index++) begin
+      item_t head;
+      int    count;
+      int    state;
+      bit    front;
+      bit    extra_late;
+      int    positions[$];
+      head = new_item(PAIR_TRIANGLE, tile, copy, slot, tile_x, tile_y);
+      state = rng.range(0, STATES_USED - 1);
+      front = rng.chance(50);
+      extra_late = rng.chance(5);
+      // Shuffle the allowed positions and take the first few
+      for (int local_y = 0; local_y < height; local_y++) begin
+        for (int local_x = 0; local_x < width; local_x++) begin
+          int lane;
+          lane = (local_x % 2) + 2 * (local_y % 2);
+          if (!lanes_mask[lane] || (prim_index != 0 && lane == idle_lane)) continue;
+          if (fixed_position && (local_x != 2 || local_y != 2)) continue;
+          positions.push_back(local_y * 64 + local_x);
+        end
+      end
+      for (int index = positions.size() - 1; index > 0; index--) begin
+        int other;
+        int swap;
+        other = int'(rng.below(index + 1));
+        swap = positions[index];
+        positions[index] = positions[other];
+        positions[other] = swap;
+      end
+      count = rng.range(quads_low, quads_high);
+      if (count > positions.size()) count = positions.size();
+      if (count == 0) continue;
+      head.prim = next_prim++;
+      token_items.push_back(head);
+      last_token = head.prim;
+      for (int index = 0; index < count; index++) begin
+        item_t item;
+        int    local_x;
+        int    local_y;
+        local_x = positions[index] % 64;
+        local_y = positions[index] / 64;
+        item = head;
+        item.id = next_id++;
+        item.qx = tile_x * width + local_x;
+        item.qy = tile_y * height + local_y;
+        item.mask = quad_mask_t'(rng.next()) & sample_mask_limit(rnd_pass[copy].desc.samples);
+        if (item.mask == '0) item.mask = quad_mask_t'(16'h0001);
+        item.state = state;
+        item.front = front;
+        item.late = extra_late || states[copy][state].writes_depth || states[copy][state].may_discard;
+        lane_items[(local_x%2)+2*(local_y%2)].push_back(item);
+        tiles[tile].quads++;
+      end
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_items[lane].push_back(new_item(PAIR_TILE_END, tile, copy, slot, tile_x, tile_y));
+    end
+  endtask
+
+  // Keep enough tiles queued while slots are free
+  task automatic feed_tiles();
+    for (int slot = 0; slot < slots_used; slot++) begin
+      int queued;
+      queued = 0;
+      for (int lane = 0; lane < LANES; lane++) queued += lane_items[lane].size();
+      if (tiles_made >= tile_target) return;
+      if (queued > 400) return;
+      if (slot_tile[slot] < 0 && cycle >= slot_free_at[slot]) begin
+        int copy;
+        copy = (mode == "rate") ? 1 : int'(rng.below(PASS_COPIES));
+        if (mode == "rate") begin
+          make_tile(slot, copy, 1, 256, 256, 1'b0, 4'hF, -1);
+        end else begin
+          make_tile(slot, copy, rng.range(1, prims_max), 1, quads_max, 1'b0, 4'hF, -1);
+        end
+      end
+    end
+  endtask
+
+  // Drive the depth unit side and the token side like the rasterizer
+  // Indexed nonblocking writes from automatic tasks are collected in whole vectors first
+  task automatic drive_inputs(logic [LANES-1:0] zs_taken, logic token_taken);
+    logic     [LANES-1:0] valid_next;
+    zs_quad_t [LANES-1:0] quad_next;
+    logic     [LANES-1:0] ready_next;
+    valid_next = zs_valid;
+    quad_next  = zs_quad;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (zs_valid[lane] && !zs_taken[lane]) continue;
+      valid_next[lane] = 1'b0;
+      if (lane_items[lane].size() != 0 && rng.chance(lane_percent)) begin
+        item_t item;
+        item = lane_items[lane][0];
+        if (item.kind != PAIR_TRIANGLE || item.prim < tokens_taken) begin
+          zs_quad_t data;
+          data.kind = item.kind;
+          data.job = '0;
+          data.job.copy = copy_t'(item.copy);
+          data.job.slot = tile_slot_t'(item.slot);
+          data.job.tile_x = TILE_COORD_WIDTH'(item.tile_x);
+          data.job.tile_y = TILE_COORD_WIDTH'(item.tile_y);
+          data.job.tile = tile_index_t'(item.tile);
+          data.qx = quad_coord_t'(item.qx);
+          data.qy = quad_coord_t'(item.qy);
+          data.mask = item.mask;
+          data.prim_sequence = (item.kind == PAIR_TRIANGLE) ? 8'(item.prim) : 8'(item.stamp);
+          data.state_id = state_id_t'(item.state);
+          data.front = item.front;
+          data.late = item.late;
+          valid_next[lane] = 1'b1;
+          quad_next[lane] = data;
+        end
+      end
+    end
+    if (!token_valid || token_taken) begin
+      token_valid <= 1'b0;
+      if (token_items.size() != 0 && rng.chance(token_percent)) begin
+        prim_token_t data;
+        data = '0;
+        data.prim_sequence = 8'(token_items[0].prim);
+        data.planes.prim_id = prim_id_t'(token_items[0].prim);
+        data.planes.state_id = state_id_t'(token_items[0].state);
+        data.planes.copy = copy_t'(token_items[0].copy);
+        data.planes.slot = prim_slot_t'(8'hA5);
+        data.planes.depth_c = 32'(rng.next());
+        token_valid <= 1'b1;
+        token <= data;
+      end
+    end
+    for (int lane = 0; lane < LANES; lane++) ready_next[lane] = rng.chance(quad_ready_percent);
+    zs_valid <= valid_next;
+    zs_quad <= quad_next;
+    quad_ready <= ready_next;
+    prim_ready <= rng.chance(prim_ready_percent);
+  endtask
+
+  // Record what the depth unit side handed over
+  task automatic take_items(logic [LANES-1:0] zs_taken);
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (zs_taken[lane]) begin
+        item_t item;
+        item = lane_items[lane].pop_front();
+        if (item.kind == PAIR_TRIANGLE) begin
+          dispatch_expect[lane].push_back(item);
+          position_order[position_key(item.slot, item.qx, item.qy)].push_back(item.id);
+        end else if (item.kind == PAIR_TILE_END) begin
+          tiles[item.tile].ends_taken++;
+        end
+      end
+    end
+  endtask
+
+  // Check the side channel and every dispatched quad
+  task automatic check_dispatch();
+    if (prim_valid && prim_ready) begin
+      int slot;
+      slot = int'(prim.slot);
+      if (slot >= int'(TB_PRIM_SLOTS)) fail($sformatf("planes for slot %0d out of range", slot));
+      if (slot_users.exists(slot) && slot_users[slot] != 0) begin
+        fail($sformatf("slot %0d given new planes with %0d quads in flight", slot, slot_users[slot]
+             ));
+      end
+      planes_prim[slot]  = int'(prim.prim_id);
+      planes_cycle[slot] = cycle;
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (quad_valid[lane] && quad_ready[lane]) begin
+        item_t   item;
+        flight_t entry;
+        int      tag;
+        int      want_interval;
+        bit      want_late;
+        longint  key;
+        state_t  state;
+        if (dispatch_expect[lane].size() == 0)
+          fail($sformatf("lane %0d dispatched an unexpected quad", lane));
+        item = dispatch_expect[lane].pop_front();
+        state = states[item.copy][item.state];
+        tag = int'(quad[lane].tag);
+        want_late = item.late || state.writes_depth || state.may_discard;
+        want_interval = expected_interval(rnd_pass[item.copy], state, want_late);
+        if (int'(quad[lane].qx) != item.qx || int'(quad[lane].qy) != item.qy || quad[lane].mask != item.mask) begin
+          fail($sformatf(
+               "lane %0d quad at (%0d,%0d) mask %h, expected (%0d,%0d) mask %h",
+               lane,
+               quad[lane].qx,
+               quad[lane].qy,
+               quad[lane].mask,
+               item.qx,
+               item.qy,
+               item.mask
+               ));
+        end
+        if (int'(quad[lane].interval) != want_interval || quad[lane].late != want_late
+            || quad[lane].targets_m1 != rnd_pass[item.copy].desc.targets_m1) begin
+          fail($sformatf(
+               "lane %0d quad interval %0d late %0d targets %0d, expected %0d %0d %0d",
+               lane,
+               quad[lane].interval,
+               quad[lane].late,
+               quad[lane].targets_m1,
+               want_interval,
+               want_late,
+               rnd_pass[item.copy].desc.targets_m1
+               ));
+        end
+        if (tag >= int'(TB_TAGS) || flight[lane].exists(tag))
+          fail($sformatf("lane %0d tag %0d reused", lane, tag));
+        if (!planes_prim.exists(
+                int'(quad[lane].prim_slot)
+            ) || planes_prim[int'(quad[lane].prim_slot)] != item.prim ||
+                planes_cycle[int'(quad[lane].prim_slot)] >= cycle) begin
+          fail($sformatf(
+               "lane %0d quad of prim_index %0d names slot %0d without its planes",
+               lane,
+               item.prim,
+               quad[lane].prim_slot
+               ));
+        end
+        key = position_key(item.slot, item.qx, item.qy);
+        if (position_busy.exists(key) && position_busy[key] != 0) begin
+          fail($sformatf(
+               "lane %0d quad dispatched while an earlier quad at (%0d,%0d) is in flight",
+               lane,
+               item.qx,
+               item.qy
+               ));
+        end
+        position_busy[key] = 1;
+        entry.item = item;
+        entry.targets = int'(quad[lane].targets_m1) + 1;
+        entry.interval = want_interval;
+        entry.next_beat = 0;
+        entry.ready_at = cycle + longint'(rng.range(latency_min, latency_max));
+        entry.dispatched = cycle - 1;
+        entry.final_mask = item.mask;
+        entry.prim_slot = int'(quad[lane].prim_slot);
+        // Tickets of one position follow on from each other within a tile
+        if (!issue_valid[lane] || issue[lane].kind != PAIR_TRIANGLE || int'(issue[lane].tag) != tag) begin
+          fail($sformatf("lane %0d quad dispatched without its issue", lane));
+        end
+        entry.ticket = int'(issue[lane].ticket);
+        if (position_issued.exists(key) && position_issued[key] != entry.ticket) begin
+          fail($sformatf(
+               "lane %0d quad at (%0d,%0d) took ticket %0d after a retire ticket of %0d",
+               lane,
+               item.qx,
+               item.qy,
+               entry.ticket,
+               position_issued[key]
+               ));
+        end
+        flight[lane][tag] = entry;
+        if (!slot_users.exists(entry.prim_slot)) slot_users[entry.prim_slot] = 0;
+        slot_users[entry.prim_slot]++;
+        quads_dispatched++;
+        if (cycle >= rate_window_start && cycle < rate_window_start + 4000) rate_window_quads++;
+      end
+      if (issue_valid[lane] && issue[lane].kind == PAIR_TILE_END) begin
+        int tile;
+        tile = slot_tile[int'(issue[lane].job.slot)];
+        if (tile < 0) fail("tile end issued for a free slot");
+        tiles[tile].ends_issued++;
+        if (tiles[tile].ends_issued > tiles[tile].ends_taken)
+          fail("tile end issued before it was taken");
+      end
+    end
+  endtask
+
+  function automatic quad_return_t random_return();
+    quad_return_t data;
+    for (int pixel = 0; pixel < 4; pixel++) begin
+      data.color[pixel] = rng.next();
+      data.depth[pixel] = 32'(rng.next());
+    end
+    data.tag = tag_t'(rng.next());
+    data.target = 2'(rng.next());
+    data.last = rng.chance(50);
+    data.discard = 4'(rng.next());
+    return data;
+  endfunction
+
+  // Shader array: out-of-order returns that keep every lane rule
+  task automatic drive_returns();
+    longint                   frame;
+    logic         [LANES-1:0] valid_next;
+    quad_return_t [LANES-1:0] data_next;
+    frame = (cycle - first_cycle) % RETURN_FRAME_CLOCKS;
+    for (int lane = 0; lane < LANES; lane++) begin
+      int candidates[$];
+      int tag_index;
+      valid_next[lane] = 1'b0;
+      data_next[lane]  = random_return();
+      if (cycle < lane_free_at[lane] || !rng.chance(return_percent)) continue;
+      if (flight[lane].first(tag_index)) begin
+        do begin
+          if (flight[lane][tag_index].ready_at <= cycle
+              && flight[lane][tag_index].next_beat < flight[lane][tag_index].targets
+              && frame + flight[lane][tag_index].interval <= FRAME_END) begin
+            candidates.push_back(tag_index);
+          end
+        end while (flight[lane].next(
+            tag_index
+        ));
+      end
+      if (candidates.size() != 0) begin
+        int           tag;
+        flight_t      entry;
+        quad_return_t data;
+        beat_expect_t expect_beat;
+        state_t       state;
+        tag = candidates[rng.below(candidates.size())];
+        entry = flight[lane][tag];
+        state = states[entry.item.copy][entry.item.state];
+        data = random_return();
+        data.tag = tag_t'(tag);
+        data.target = 2'(entry.next_beat);
+        data.last = (entry.next_beat == entry.targets - 1);
+        if (entry.next_beat == 0) begin
+          data.discard = rng.chance(25) ? 4'(rng.next()) : 4'd0;
+          if (state.may_discard) entry.final_mask = entry.item.mask & ~discard_mask(data.discard);
+        end
+        valid_next[lane] = 1'b1;
+        data_next[lane] = data;
+        lane_free_at[lane] = cycle + entry.interval;
+        beats_returned++;
+        if (cycle == entry.dispatched + 1) beats_next_clock++;
+        if (entry.final_mask != '0) begin
+          expect_beat.returned = cycle;
+          expect_beat.copy = entry.item.copy;
+          expect_beat.slot = entry.item.slot;
+          expect_beat.qx = entry.item.qx;
+          expect_beat.qy = entry.item.qy;
+          expect_beat.target = entry.next_beat;
+          expect_beat.mask = entry.final_mask;
+          expect_beat.state = entry.item.state;
+          expect_beat.color = data.color;
+          beat_expect[lane].push_back(expect_beat);
+        end
+        entry.next_beat++;
+        if (data.last) begin
+          retire_expect[lane].push_back(
+              '{tag: tag, item: entry.item, prim_slot: entry.prim_slot,
+              key: position_key(entry.item.slot, entry.item.qx, entry.item.qy)});
+          slot_users[entry.prim_slot]--;
+        end
+        flight[lane][tag] = entry;
+      end
+    end
+    ret_valid <= valid_next;
+    ret <= data_next;
+  endtask
+
+  // Check the retire pipeline outputs
+  task automatic check_retire();
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (beat_valid[lane]) begin
+        beat_expect_t expect_beat;
+        int           latency;
+        if (beat_expect[lane].size() == 0)
+          fail($sformatf("lane %0d retired an unexpected beat", lane));
+        expect_beat = beat_expect[lane].pop_front();
+        if (int'(beat[lane].copy) != expect_beat.copy || int'(beat[lane].slot) != expect_beat.slot
+            || int'(beat[lane].qx) != expect_beat.qx || int'(beat[lane].qy) != expect_beat.qy
+            || int'(beat[lane].target) != expect_beat.target || beat[lane].mask != expect_beat.mask
+            || int'(beat[lane].state_id) != expect_beat.state || beat[lane].color != expect_beat.color) begin
+          fail($sformatf(
+               "lane %0d beat (%0d,%0d) target %0d mask %h, expected (%0d,%0d) target %0d mask %h",
+               lane,
+               beat[lane].qx,
+               beat[lane].qy,
+               beat[lane].target,
+               beat[lane].mask,
+               expect_beat.qx,
+               expect_beat.qy,
+               expect_beat.target,
+               expect_beat.mask
+               ));
+        end
+        latency = int'(cycle - 1 - expect_beat.returned);
+        if (latency > int'(RETIRE_BOUND))
+          fail($sformatf("beat retired %0d cycles after its return", latency));
+        if (latency > latency_max_seen) latency_max_seen = latency;
+        latency_sum += latency;
+        latency_count++;
+        beats_retired++;
+        last_progress = cycle;
+      end
+      if (retire_valid[lane]) begin
+        retire_expect_t expect_retire;
+        int             order_head;
+        if (retire_expect[lane].size() == 0)
+          fail($sformatf("lane %0d retired an unexpected quad", lane));
+        expect_retire = retire_expect[lane].pop_front();
+        if (int'(retire[lane].tag) != expect_retire.tag || int'(retire[lane].slot) != expect_retire.item.slot
+            || int'(retire[lane].qx) != expect_retire.item.qx || int'(retire[lane].qy) != expect_retire.item.qy
+            || int'(retire[lane].prim_slot) != expect_retire.prim_slot || retire[lane].credits != 3'd0) begin
+          fail($sformatf(
+               "lane %0d retire of tag %0d does not match its quad", lane, retire[lane].tag));
+        end
+        if (retire[lane].retire_ticket != ticket_t'(flight[lane][expect_retire.tag].ticket + 1)) begin
+          fail($sformatf(
+               "lane %0d retire ticket %0d after issue ticket %0d",
+               lane,
+               retire[lane].retire_ticket,
+               flight[lane][expect_retire.tag].ticket
+               ));
+        end
+        position_issued[expect_retire.key] = int'(retire[lane].retire_ticket);
+        order_head = position_order[expect_retire.key].pop_front();
+        if (order_head != expect_retire.item.id) begin
+          fail($sformatf(
+               "position (%0d,%0d) retired quad %0d before quad %0d",
+               expect_retire.item.qx,
+               expect_retire.item.qy,
+               expect_retire.item.id,
+               order_head
+               ));
+        end
+        position_busy[expect_retire.key] = 0;
+        flight[lane].delete(expect_retire.tag);
+        tiles[expect_retire.item.tile].retired++;
+        retires_seen++;
+        last_progress = cycle;
+      end
+    end
+    if (slot_done_valid) begin
+      int     tile;
+      int     slot;
+      longint tile_key;
+      longint stale_keys[$];
+      slot = int'(slot_done);
+      tile = slot_tile[slot];
+      if (tile < 0) fail($sformatf("slot %0d done while free", slot));
+      if (tiles[tile].retired != tiles[tile].quads || tiles[tile].ends_issued != LANES) begin
+        fail($sformatf(
+             "slot %0d done with %0d of %0d quads retired and %0d tile ends",
+             slot,
+             tiles[tile].retired,
+             tiles[tile].quads,
+             tiles[tile].ends_issued
+             ));
+      end
+      tiles[tile].done = 1'b1;
+      tiles_done++;
+      // Positions start over in the next tile of the slot
+      if (position_issued.first(tile_key)) begin
+        do begin if ((tile_key >> 24) == longint'(slot)) stale_keys.push_back(tile_key);
+            end while (position_issued.next(tile_key));
+      end
+      foreach (stale_keys[index]) position_issued.delete(stale_keys[index]);
+      slot_tile[slot] = -1;
+      slot_free_at[slot] = cycle + longint'(rng.range(1, 40));
+      last_progress = cycle;
+    end
+    if (protocol_error) begin
+      errors_seen++;
+      if (errors_seen > errors_expected) fail("protocol error without a broken rule");
+    end
+  endtask
+
+  // Every valid and ready output is low while in reset
+  task automatic check_reset_outputs();
+    if (zs_ready != '0 || token_ready || quad_valid != '0 || prim_valid || issue_valid != '0 || retire_valid != '0
+        || beat_valid != '0 || slot_done_valid || protocol_error) begin
+      fail("an output is high in reset");
+    end
+  endtask
+
+  // Forget everything in flight, as the shader array does at reset
+  task automatic clear_models();
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_items[lane].delete();
+      dispatch_expect[lane].delete();
+      flight[lane].delete();
+      beat_expect[lane].delete();
+      retire_expect[lane].delete();
+      lane_free_at[lane] = 0;
+    end
+    token_items.delete();
+    tiles.delete();
+    planes_prim.delete();
+    planes_cycle.delete();
+    slot_users.delete();
+    position_busy.delete();
+    position_issued.delete();
+    position_order.delete();
+    for (int slot = 0; slot < TILE_SLOTS; slot++) begin
+      slot_tile[slot] = -1;
+      slot_free_at[slot] = 0;
+    end
+    next_prim = 0;
+    tokens_taken = 0;
+    last_token = 0;
+  endtask
+
+  // Hold reset for a few clocks, then come out of it
+  task automatic apply_reset(int clocks);
+    in_reset = 1'b1;
+    i_rst_n <= 1'b0;
+    zs_valid <= '0;
+    token_valid <= 1'b0;
+    ret_valid <= '0;
+    // Outputs are low from the edge after the first edge that sees reset
+    @(posedge i_clk);
+    cycle++;
+    repeat (clocks - 1) begin
+      @(posedge i_clk);
+      cycle++;
+      check_reset_outputs();
+    end
+    clear_models();
+    i_rst_n <= 1'b1;
+    first_cycle = cycle;
+    in_reset = 1'b0;
+  endtask
+
+  // One clock of traffic
+  task automatic step();
+    logic [LANES-1:0] zs_taken;
+    logic             token_taken;
+    @(posedge i_clk);
+    cycle++;
+    zs_taken = zs_valid & zs_ready;
+    token_taken = token_valid && token_ready;
+    check_dispatch();
+    check_retire();
+    take_items(zs_taken);
+    if (token_taken) begin
+      void'(token_items.pop_front());
+      tokens_taken++;
+    end
+    feed_tiles();
+    drive_inputs(zs_taken, token_taken);
+    drive_returns();
+    if (cycle > longint'(max_cycles)) fail("cycle watchdog");
+    if (cycle - last_progress > 20000) fail("no retire for 20000 cycles");
+  endtask
+
+  function automatic bit work_left();
+    int left;
+    left = 0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      left += lane_items[lane].size() + flight[lane].num() + beat_expect[lane].size() + retire_expect[lane].size();
+    end
+    return (left != 0) || (tiles_done < tiles_made) || (tiles_made < tile_target);
+  endfunction
+
+  // Run traffic until every tile is done
+  task automatic run_traffic(string label);
+    longint start;
+    start = cycle;
+    while (work_left()) begin
+      step();
+      if ((cycle - start) % 20000 == 0) begin
+        $display(
+            "[%s] cycle %0d: %0d tiles made, %0d done, %0d quads dispatched, %0d beats retired",
+            label, cycle, tiles_made, tiles_done, quads_dispatched, beats_retired);
+      end
+    end
+    repeat (8) step();
+    $display("[%s] %0d tiles, %0d quads dispatched, %0d beats returned, %0d retired, in %0d cycles",
+             label, tiles_made, quads_dispatched, beats_returned, beats_retired, cycle - start);
+    $display("[%s] %0d beats returned in the clock after their quad's dispatch", label,
+             beats_next_clock);
+  endtask
+
+  // Directed protocol checks: each broken rule raises the error once and the beat is dropped
+  task automatic send_beat(int lane, int tag, int target, bit last);
+    quad_return_t             data;
+    quad_return_t [LANES-1:0] data_next;
+    data = '0;
+    data.tag = tag_t'(tag);
+    data.target = 2'(target);
+    data.last = last;
+    data_next = ret;
+    data_next[lane] = data;
+    ret_valid <= LANES'(1) << lane;
+    ret <= data_next;
+  endtask
+
+  task automatic wait_error(string rule, int beats_expected);
+    int seen;
+    int beats;
+    seen  = errors_seen;
+    beats = 0;
+    repeat (6) begin
+      @(posedge i_clk);
+      cycle++;
+      ret_valid <= '0;
+      if (protocol_error) errors_seen++;
+      beats += $countones(beat_valid);
+    end
+    if (beats != beats_expected)
+      fail($sformatf("%s: %0d beats retired, expected %0d", rule, beats, beats_expected));
+    if (errors_seen != seen + 1)
+      fail($sformatf("%s: %0d protocol errors, expected 1", rule, errors_seen - seen));
+    $display("[protocol] %s: error raised once, beat dropped", rule);
+  endtask
+
+  task automatic run_protocol();
+    int tag;
+    int lane;
+    // A beat in the first clock after reset names no quad in flight
+    send_beat(0, 3, 0, 1'b1);
+    wait_error("first clock after reset, tag not in flight", 0);
+    // Dispatch one two-target quad of the 4x copy on lane 0 and hold it in the shader model
+    latency_min = 100000;
+    latency_max = 100000;
+    quad_ready_percent = 100;
+    tile_target = 1;
+    make_tile(0, 1, 1, 1, 1, 1'b1, 4'h1, -1);
+    while (flight[0].num() == 0 || token_items.size() != 0 || lane_items[0].size() != 0 || lane_items[1].size() != 0
+           || lane_items[2].size() != 0 || lane_items[3].size() != 0 || zs_valid != '0 || token_valid) begin
+      step();
+    end
+    lane = 0;
+    void'(flight[0].first(tag));
+    while (int'((cycle - first_cycle) % RETURN_FRAME_CLOCKS) != 10) begin
+      @(posedge i_clk);
+      cycle++;
+      ret_valid <= '0;
+      zs_valid  <= '0;
+    end
+    // The second beat of an interval 4 quad one clock after the first
+    if (flight[0][tag].interval != 4) fail("the protocol quad does not have interval 4");
+    send_beat(lane, tag, 0, 1'b0);
+    @(posedge i_clk);
+    cycle++;
+    send_beat(lane, tag, 1, 1'b1);
+    wait_error("interval spacing", 1);
+    // A repeated target
+    send_beat(lane, tag, 0, 1'b0);
+    wait_error("repeated target", 0);
+    // A wrong last flag
+    send_beat(lane, tag, 1, 1'b0);
+    wait_error("last flag", 0);
+    // A beat whose interval reaches into the reserved clocks
+    while (int'((cycle - first_cycle) % RETURN_FRAME_CLOCKS) != int'(FRAME_END) - 3) begin
+      @(posedge i_clk);
+      cycle++;
+      ret_valid <= '0;
+    end
+    send_beat(lane, tag, 1, 1'b1);
+    wait_error("reserved clocks", 0);
+    // The proper beat retires the quad, and the slot completes
+    while (int'((cycle - first_cycle) % RETURN_FRAME_CLOCKS) != 5) begin
+      @(posedge i_clk);
+      cycle++;
+      ret_valid <= '0;
+    end
+    flight[0].delete(tag);
+    send_beat(lane, tag, 1, 1'b1);
+    repeat (8) begin
+      @(posedge i_clk);
+      cycle++;
+      ret_valid <= '0;
+      if (protocol_error) fail("a legal beat raised a protocol error");
+      if (retire_valid[0]) retires_seen++;
+      if (slot_done_valid) begin
+        if (slot_done != '0 || retires_seen != 1) fail("slot done before its quad retired");
+        tiles_done++;
+      end
+    end
+    if (retires_seen != 1 || tiles_done != 1)
+      fail("the quad did not retire, or its slot did not complete");
+    $display("[protocol] legal beats after the errors retired the quad and completed its slot");
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed_name=%s", seed_name)) seed_name = "quad_order";
+    if (!$value$plusargs("mode=%s", mode)) mode = "random";
+    if (!$value$plusargs("tiles=%d", tile_target)) tile_target = 200;
+    if (!$value$plusargs("latency_min=%d", latency_min)) latency_min = 64;
+    if (!$value$plusargs("latency_max=%d", latency_max)) latency_max = 256;
+    if (!$value$plusargs("lane_percent=%d", lane_percent)) lane_percent = 80;
+    if (!$value$plusargs("token_percent=%d", token_percent)) token_percent = 80;
+    if (!$value$plusargs("quad_ready_percent=%d", quad_ready_percent)) quad_ready_percent = 80;
+    if (!$value$plusargs("prim_ready_percent=%d", prim_ready_percent)) prim_ready_percent = 70;
+    if (!$value$plusargs("return_percent=%d", return_percent)) return_percent = 70;
+    if (!$value$plusargs("prims_max=%d", prims_max)) prims_max = 24;
+    if (!$value$plusargs("quads_max=%d", quads_max)) quads_max = 12;
+    if (!$value$plusargs("slots=%d", slots_used)) slots_used = 32;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2000000;
+    rng = new(seed_name);
+    $display("quad order test, mode %s, seed %s, %0d tags, %0d primitive slots, latency %0d to %0d",
+             mode, seed_name, TB_TAGS, TB_PRIM_SLOTS, latency_min, latency_max);
+
+    zs_valid = '0;
+    zs_quad = '0;
+    token_valid = 1'b0;
+    token = '0;
+    quad_ready = '0;
+    prim_ready = 1'b0;
+    ret_valid = '0;
+    ret = '0;
+    state_write_valid = 1'b0;
+    state_write = '0;
+    cycle = 0;
+    next_id = 0;
+    tiles_made = 0;
+    tiles_done = 0;
+    errors_seen = 0;
+    errors_expected = 0;
+    latency_max_seen = 0;
+    beats_returned = 0;
+    beats_next_clock = 0;
+    latency_sum = 0;
+    latency_count = 0;
+    rate_window_start = 64'h7FFF_FFFF_FFFF_FFFF;
+    rate_window_quads = 0;
+    setup_passes();
+    clear_models();
+    apply_reset(4);
+    write_states();
+    last_progress = cycle;
+
+    case (mode)
+      "protocol": begin
+        // Reset again so the first clock after reset carries a beat
+        i_rst_n <= 1'b0;
+        @(posedge i_clk);
+        cycle++;
+        apply_reset(3);
+        errors_expected = 5;
+        run_protocol();
+      end
+      "position": begin
+        // Many primitives at one quad position, one tile
+        make_tile(0, 0, 64, 1, 1, 1'b1, 4'hF, -1);
+        tile_target = 1;
+        run_traffic("position");
+        $display(
+            "[position] 64 quads at one position retired in %0d cycles with latency %0d to %0d",
+            cycle, latency_min, latency_max);
+      end
+      "rate": begin
+        // Distinct positions, shader always ready; measure after the ticket tables are cleared
+        rate_window_start = cycle + 3000;
+        run_traffic("rate");
+        begin
+          real rate;
+          rate = real'(rate_window_quads) / real'(LANES) / 4000.0;
+          $display(
+              "[rate] %0.3f quads per lane per clock over 4000 clocks (32x32 tiles of 256 quads, one RGBA8 target, latency %0d to %0d, ready always)",
+              rate, latency_min, latency_max);
+          if (rate < 0.9)
+            fail($sformatf("dispatch rate %0.3f below 0.9 quads per lane per clock", rate));
+        end
+      end
+      "idle_lane": begin
+        // One quad on lane 3, then primitives that never touch lane 3 in the same tile
+        make_tile(0, 1, 300, 3, 3, 1'b0, 4'hF, 3);
+        tile_target = 1;
+        run_traffic("idle_lane");
+      end
+      "reset": begin
+        longint stop;
+        run_traffic("before reset");
+        tile_target = tiles_made + tile_target;
+        stop = cycle + 3000;
+        while (cycle < stop) step();
+        $display("[reset] reset with %0d tiles in progress and %0d quads in flight",
+                 tiles_made - tiles_done,
+                 flight[0].num() + flight[1].num() + flight[2].num() + flight[3].num());
+        i_rst_n <= 1'b0;
+        apply_reset(3);
+        tiles_made = 0;
+        tiles_done = 0;
+        tile_target = 40;
+        // A quad and a return beat in the first clock after reset
+        errors_expected = errors_seen + 1;
+        send_beat(1, 7, 0, 1'b1);
+        make_tile(0, 0, 2, 1, 8, 1'b0, 4'hF, -1);
+        drive_inputs('0, 1'b0);
+        @(posedge i_clk);
+        cycle++;
+        if (zs_valid != '0 && zs_ready != '0)
+          fail("a quad was taken while the ticket tables are cleared");
+        ret_valid <= '0;
+        run_traffic("after reset");
+        if (errors_seen != errors_expected)
+          fail("the beat in the first clock after reset raised no error");
+      end
+      default: begin
+        run_traffic(mode);
+      end
+    endcase
+
+    if (latency_count != 0) begin
+      $display(
+          "retire latency from return to retire beat: max %0d, mean %0.2f cycles over %0d beats (bound %0d)",
+          latency_max_seen, real'(latency_sum) / real'(latency_count), latency_count, RETIRE_BOUND);
+    end
+    if (errors_seen != errors_expected)
+      fail($sformatf("%0d protocol errors, expected %0d", errors_seen, errors_expected));
+    for (int tile = 0; tile < tiles_made; tile++) begin
+      if (tiles.exists(tile) && !tiles[tile].done && mode != "protocol")
+        fail($sformatf("tile %0d never done", tile));
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,48 @@
+# Quad dispatch and order
+
+QUAD_ORDER_FILES := rtl/bkn_pkg.sv $(shell cat rtl/common.f) rtl/bkn_quad_dispatch_pkg.sv \
+  rtl/bkn_quad_dispatch_lane.sv rtl/bkn_quad_dispatch.sv rtl/bkn_quad_order_lane.sv rtl/bkn_quad_order.sv \
+  dv/unit/quad_order/tb_quad_order_pkg.sv dv/unit/quad_order/tb_quad_order.sv
+
+UNIT_TESTS += quad_order_random
+quad_order_random_TOP   := tb_quad_order
+quad_order_random_FILES := $(QUAD_ORDER_FILES)
+quad_order_random_ARGS  := +seed_name=order_mixed_passes +mode=random +tiles=300
+
+UNIT_TESTS += quad_order_short_latency
+quad_order_short_latency_TOP   := tb_quad_order
+quad_order_short_latency_FILES := $(QUAD_ORDER_FILES)
+quad_order_short_latency_ARGS  := +seed_name=order_short_latency +mode=random +tiles=400 +latency_min=0 \
+  +latency_max=12 +return_percent=90 +quad_ready_percent=60
+
+UNIT_TESTS += quad_order_few_tags
+quad_order_few_tags_TOP   := tb_quad_order
+quad_order_few_tags_FILES := $(QUAD_ORDER_FILES)
+quad_order_few_tags_ARGS  := +seed_name=order_few_tags +mode=random +tiles=150 +slots=8
+quad_order_few_tags_EXTRA := -GTB_TAGS=16
+
+UNIT_TESTS += quad_order_rate
+quad_order_rate_TOP   := tb_quad_order
+quad_order_rate_FILES := $(QUAD_ORDER_FILES)
+quad_order_rate_ARGS  := +seed_name=order_full_rate +mode=rate +tiles=160 +latency_min=20 +latency_max=40 \
+  +lane_percent=100 +token_percent=100 +quad_ready_percent=100 +prim_ready_percent=100 +return_percent=100
+
+UNIT_TESTS += quad_order_position
+quad_order_position_TOP   := tb_quad_order
+quad_order_position_FILES := $(QUAD_ORDER_FILES)
+quad_order_position_ARGS  := +seed_name=order_one_position +mode=position
+
+UNIT_TESTS += quad_order_protocol
+quad_order_protocol_TOP   := tb_quad_order
+quad_order_protocol_FILES := $(QUAD_ORDER_FILES)
+quad_order_protocol_ARGS  := +seed_name=order_protocol +mode=protocol
+
+UNIT_TESTS += quad_order_reset
+quad_order_reset_TOP   := tb_quad_order
+quad_order_reset_FILES := $(QUAD_ORDER_FILES)
+quad_order_reset_ARGS  := +seed_name=order_reset_traffic +mode=reset +tiles=30
+
+UNIT_TESTS += quad_order_idle_lane
+quad_order_idle_lane_TOP   := tb_quad_order
+quad_order_idle_lane_FILES := $(QUAD_ORDER_FILES)
+quad_order_idle_lane_ARGS  := +seed_name=order_idle_lane +mode=idle_lane +max_cycles=200000

@@ -1,0 +1,498 @@
+// Early depth and stencil lane
+
+module bkn_zs_lane
+  import bkn_pkg::*;
+  import bkn_zs_pkg::*;
+#(
+    parameter int unsigned OUT_DEPTH = 6,
+    parameter int unsigned STATE_DEPTH = PASS_COPIES * STATES,
+    localparam int unsigned STATE_ADDR_WIDTH = $clog2(STATE_DEPTH)
+) (
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  logic                                 i_raster_quad_valid,
+    output logic                                 o_raster_quad_ready,
+    input  raster_quad_t                         i_raster_quad,
+    output logic                                 o_zs_quad_valid,
+    input  logic                                 i_zs_quad_ready,
+    output zs_quad_t                             o_zs_quad,
+    input  pass_t         [     PASS_COPIES-1:0] i_rnd_pass,
+    input  logic                                 i_state_wr_en,
+    input  logic          [STATE_ADDR_WIDTH-1:0] i_state_wr_addr,
+    input  zs_state_t                            i_state_wr_data,
+    input  logic          [      TILE_SLOTS-1:0] i_slot_ready,
+    output logic                                 o_zs_depth_rd_en,
+    input  logic                                 i_zs_depth_rd_grant,
+    output depth_addr_t                          o_zs_depth_rd_addr,
+    input  ram_word_t                            i_zs_depth_rd_data,
+    output logic                                 o_zs_depth_wr_en,
+    output depth_addr_t                          o_zs_depth_wr_addr,
+    output ram_word_t                            o_zs_depth_wr_data,
+    output byte_mask_t                           o_zs_depth_wr_mask,
+    output logic                                 o_zs_stencil_rd_en,
+    input  logic                                 i_zs_stencil_rd_grant,
+    output stencil_addr_t                        o_zs_stencil_rd_addr,
+    input  ram_word_t                            i_zs_stencil_rd_data,
+    output logic                                 o_zs_stencil_wr_en,
+    output stencil_addr_t                        o_zs_stencil_wr_addr,
+    output ram_word_t                            o_zs_stencil_wr_data,
+    output byte_mask_t                           o_zs_stencil_wr_mask
+);
+
+  localparam int unsigned COUNT_WIDTH = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned DEPTH_BANK_BITS = $clog2(DEPTH_LANE_WORDS / BANKS);
+  localparam int unsigned STENCIL_BANK_BITS = $clog2(STENCIL_LANE_WORDS / BANKS);
+
+  // One quad between the state lookup and the compute stage
+  typedef struct packed {
+    raster_quad_t  quad;
+    zs_state_t     state;
+    samples_e      samples;
+    depth_format_e depth_format;
+    logic [5:0]    quad_index;
+    logic          need_depth;
+    logic          need_stencil;
+    logic          first_word;
+    logic          last_word;
+    depth_addr_t   depth_addr;
+    stencil_addr_t stencil_addr;
+  } op_t;
+
+  // Write port contents, also used for forwarding
+  typedef struct packed {
+    logic       valid;
+    logic [7:0] addr;
+    ram_word_t  data;
+    byte_mask_t mask;
+  } write_t;
+
+  function automatic ram_word_t merge(ram_word_t word, logic [7:0] addr, write_t write);
+    ram_word_t result;
+    result = word;
+    if (write.valid && write.addr == addr) begin
+      for (int index = 0; index < WORD_BYTES; index++) begin
+        if (write.mask[index]) result[8*index+:8] = write.data[8*index+:8];
+      end
+    end
+    return result;
+  endfunction
+
+  // Credit for every quad between input and output buffer
+  logic         [COUNT_WIDTH-1:0] outstanding_r;
+  logic                           accept;
+  logic                           drop;
+  logic                           pop;
+
+  // Input stage with the state lookup
+  logic                           in_valid_r;
+  raster_quad_t                   in_quad_r;
+  zs_state_t                      in_state;
+  logic                           in_to_op;
+
+  assign accept = i_raster_quad_valid && o_raster_quad_ready;
+  assign o_raster_quad_ready = i_rst_n && (outstanding_r < COUNT_WIDTH'(OUT_DEPTH))
+      && (!in_valid_r || in_to_op);
+
+  bkn_ram_1r1w #(
+      .WIDTH($bits(zs_state_t)),
+      .DEPTH(STATE_DEPTH)
+  ) u_state (
+      .i_clk    (i_clk),
+      .i_rd_en  (accept),
+      .i_rd_addr(STATE_ADDR_WIDTH'({i_raster_quad.job.copy, i_raster_quad.state_id})),
+      .o_rd_data(in_state),
+      .i_wr_en  (i_state_wr_en),
+      .i_wr_addr(i_state_wr_addr),
+      .i_wr_data(i_state_wr_data)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_valid_r <= 1'b0;
+    end else if (accept) begin
+      in_valid_r <= 1'b1;
+    end else if (in_to_op) begin
+      in_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      in_quad_r <= i_raster_quad;
+    end
+  end
+
+  // Decide the accesses and addresses of the quad
+  pass_t               in_pass;
+  logic                in_triangle;
+  logic                in_late;
+  logic                in_access;
+  logic          [2:0] in_slots_log2;
+  logic          [5:0] in_quad_index;
+  logic                in_low_half;
+  logic                in_high_half;
+  op_t                 in_op;
+  depth_addr_t         depth_slot_base;
+  stencil_addr_t       stencil_slot_base;
+  depth_addr_t         depth_offset;
+  stencil_addr_t       stencil_offset;
+
+  assign in_pass = i_rnd_pass[in_quad_r.job.copy];
+  assign in_triangle = (in_quad_r.kind == PAIR_TRIANGLE);
+  assign in_slots_log2 = slots_log2(in_pass.derived.slots_per_bank);
+  assign in_quad_index = lane_quad_index(
+      in_pass.desc.tile_size, in_quad_r.qx[3:1], in_quad_r.qy[3:1]
+  );
+  assign in_late = in_quad_r.late || in_state.writes_depth || in_state.may_discard;
+  assign in_access = in_triangle && !in_late && (in_pass.desc.depth_format != DEPTH_NONE)
+      && (in_state.depth_enable || in_state.stencil_enable);
+  assign in_low_half = (in_quad_r.mask[7:0] != '0);
+  assign in_high_half = (in_quad_r.mask[15:8] != '0);
+
+  // Slot base in the lane's half of the RAM, then the quad's word in the slot
+  always_comb begin
+    depth_slot_base = {
+      in_quad_r.job.slot[4],
+      DEPTH_BANK_BITS'(in_quad_r.job.slot[3:0]) << (3'(DEPTH_BANK_BITS) - in_slots_log2)
+    };
+    stencil_slot_base = {
+      in_quad_r.job.slot[4],
+      STENCIL_BANK_BITS'(in_quad_r.job.slot[3:0]) << (3'(STENCIL_BANK_BITS) - in_slots_log2)
+    };
+    case (in_pass.desc.samples)
+      SAMPLES_2: begin
+        depth_offset   = depth_addr_t'(in_quad_index);
+        stencil_offset = stencil_addr_t'(in_quad_index[5:2]);
+      end
+      SAMPLES_4: begin
+        depth_offset   = depth_addr_t'({in_quad_index, !in_low_half});
+        stencil_offset = stencil_addr_t'(in_quad_index[5:1]);
+      end
+      default: begin
+        depth_offset   = depth_addr_t'(in_quad_index[5:1]);
+        stencil_offset = stencil_addr_t'(in_quad_index[5:3]);
+      end
+    endcase
+  end
+
+  always_comb begin
+    in_op.quad = in_quad_r;
+    in_op.quad.late = in_triangle && in_late;
+    in_op.state = in_state;
+    in_op.samples = in_pass.desc.samples;
+    in_op.depth_format = in_pass.desc.depth_format;
+    in_op.quad_index = in_quad_index;
+    in_op.need_depth = in_access
+        && ((in_pass.desc.depth_format == DEPTH_D24S8) || in_state.depth_enable);
+    in_op.need_stencil = in_access && (in_pass.desc.depth_format == DEPTH_D32F_S8)
+        && in_state.stencil_enable;
+    in_op.first_word = 1'b1;
+    in_op.last_word = !(in_access && (in_pass.desc.samples == SAMPLES_4) && in_low_half && in_high_half);
+    in_op.depth_addr = depth_slot_base + depth_offset;
+    in_op.stencil_addr = stencil_slot_base + stencil_offset;
+  end
+
+  // Request stage: read the words of the quad
+  logic      op_valid_r;
+  op_t       op_r;
+  logic      depth_done_r;
+  logic      stencil_done_r;
+  logic      depth_prev_r;
+  logic      stencil_prev_r;
+  ram_word_t depth_buffer_r;
+  ram_word_t stencil_buffer_r;
+  ram_word_t depth_buffer_nxt;
+  ram_word_t stencil_buffer_nxt;
+  logic      depth_ok;
+  logic      stencil_ok;
+  logic      op_to_compute;
+  logic      op_leaves;
+  write_t    depth_write_r;
+  write_t    depth_last_r;
+  write_t    stencil_write_r;
+  write_t    stencil_last_r;
+
+  assign in_to_op = in_valid_r && (!in_triangle || i_slot_ready[in_quad_r.job.slot])
+      && (!op_valid_r || op_leaves);
+
+  assign o_zs_depth_rd_en = op_valid_r && op_r.need_depth && !depth_done_r;
+  assign o_zs_depth_rd_addr = op_r.depth_addr;
+  assign o_zs_stencil_rd_en = op_valid_r && op_r.need_stencil && !stencil_done_r;
+  assign o_zs_stencil_rd_addr = op_r.stencil_addr;
+
+  assign depth_ok = !op_r.need_depth || depth_done_r || i_zs_depth_rd_grant;
+  assign stencil_ok = !op_r.need_stencil || stencil_done_r || i_zs_stencil_rd_grant;
+  assign op_to_compute = op_valid_r && depth_ok && stencil_ok;
+  assign op_leaves = op_to_compute && op_r.last_word;
+
+  // Keep a word read in an earlier clock current with every later write
+  assign depth_buffer_nxt = depth_prev_r ? merge(
+      merge(
+          i_zs_depth_rd_data, 8'(op_r.depth_addr), depth_last_r
+      ),
+      8'(op_r.depth_addr),
+      depth_write_r
+  ) : merge(
+      depth_buffer_r, 8'(op_r.depth_addr), depth_write_r
+  );
+  assign stencil_buffer_nxt = stencil_prev_r ? merge(
+      merge(
+          i_zs_stencil_rd_data, 8'(op_r.stencil_addr), stencil_last_r
+      ),
+      8'(op_r.stencil_addr),
+      stencil_write_r
+  ) : merge(
+      stencil_buffer_r, 8'(op_r.stencil_addr), stencil_write_r
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      op_valid_r <= 1'b0;
+      depth_done_r <= 1'b0;
+      stencil_done_r <= 1'b0;
+      depth_prev_r <= 1'b0;
+      stencil_prev_r <= 1'b0;
+    end else if (in_to_op) begin
+      op_valid_r <= 1'b1;
+      depth_done_r <= 1'b0;
+      stencil_done_r <= 1'b0;
+      depth_prev_r <= 1'b0;
+      stencil_prev_r <= 1'b0;
+    end else if (op_leaves) begin
+      op_valid_r <= 1'b0;
+      depth_prev_r <= 1'b0;
+      stencil_prev_r <= 1'b0;
+    end else if (op_to_compute) begin
+      depth_done_r   <= 1'b0;
+      stencil_done_r <= 1'b0;
+      depth_prev_r   <= 1'b0;
+      stencil_prev_r <= 1'b0;
+    end else begin
+      depth_done_r   <= depth_done_r || o_zs_depth_rd_en && i_zs_depth_rd_grant;
+      stencil_done_r <= stencil_done_r || o_zs_stencil_rd_en && i_zs_stencil_rd_grant;
+      depth_prev_r   <= o_zs_depth_rd_en && i_zs_depth_rd_grant;
+      stencil_prev_r <= o_zs_stencil_rd_en && i_zs_stencil_rd_grant;
+    end
+  end
+
+  // Step a 4x quad to its second word
+  always_ff @(posedge i_clk) begin
+    depth_buffer_r   <= depth_buffer_nxt;
+    stencil_buffer_r <= stencil_buffer_nxt;
+    if (in_to_op) begin
+      op_r <= in_op;
+    end else if (op_to_compute && !op_r.last_word) begin
+      op_r.first_word <= 1'b0;
+      op_r.last_word  <= 1'b1;
+      op_r.depth_addr <= op_r.depth_addr + 1'b1;
+    end
+  end
+
+  // Compute stage
+  logic       compute_valid_r;
+  op_t        compute_r;
+  logic       depth_direct_r;
+  logic       stencil_direct_r;
+  ram_word_t  depth_held_r;
+  ram_word_t  stencil_held_r;
+  ram_word_t  depth_word;
+  ram_word_t  stencil_word;
+  ram_word_t  depth_result;
+  ram_word_t  stencil_result;
+  byte_mask_t depth_mask;
+  byte_mask_t stencil_mask;
+  quad_mask_t killed;
+  quad_mask_t survivors_r;
+  quad_mask_t base_mask;
+  quad_mask_t result_mask;
+  logic       compute_access;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      compute_valid_r <= 1'b0;
+    end else begin
+      compute_valid_r <= op_to_compute;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (op_to_compute) begin
+      compute_r <= op_r;
+      depth_direct_r <= !depth_done_r;
+      stencil_direct_r <= !stencil_done_r;
+      depth_held_r <= depth_buffer_nxt;
+      stencil_held_r <= stencil_buffer_nxt;
+    end
+  end
+
+  // Read data of the last clock meets the writes of this clock and the one before
+  assign depth_word = depth_direct_r ? merge(
+      merge(
+          i_zs_depth_rd_data, 8'(compute_r.depth_addr), depth_last_r
+      ),
+      8'(compute_r.depth_addr),
+      depth_write_r
+  ) : merge(
+      depth_held_r, 8'(compute_r.depth_addr), depth_write_r
+  );
+  assign stencil_word = stencil_direct_r ? merge(
+      merge(
+          i_zs_stencil_rd_data, 8'(compute_r.stencil_addr), stencil_last_r
+      ),
+      8'(compute_r.stencil_addr),
+      stencil_write_r
+  ) : merge(
+      stencil_held_r, 8'(compute_r.stencil_addr), stencil_write_r
+  );
+
+  bkn_zs_word u_word (
+      .i_samples     (compute_r.samples),
+      .i_depth_format(compute_r.depth_format),
+      .i_quad_index  (compute_r.quad_index[2:0]),
+      .i_word        (!compute_r.first_word || (compute_r.quad.mask[7:0] == '0)),
+      .i_mask        (compute_r.quad.mask),
+      .i_depth       (compute_r.quad.depth),
+      .i_state       (compute_r.state),
+      .i_front       (compute_r.quad.front),
+      .i_depth_word  (depth_word),
+      .i_stencil_word(stencil_word),
+      .o_depth_word  (depth_result),
+      .o_depth_mask  (depth_mask),
+      .o_stencil_word(stencil_result),
+      .o_stencil_mask(stencil_mask),
+      .o_killed      (killed)
+  );
+
+  assign compute_access = compute_r.need_depth || compute_r.need_stencil;
+  assign base_mask = compute_r.first_word ? compute_r.quad.mask : survivors_r;
+  assign result_mask = compute_access ? (base_mask & ~killed) : base_mask;
+
+  always_ff @(posedge i_clk) begin
+    if (compute_valid_r) begin
+      survivors_r <= result_mask;
+    end
+  end
+
+  // Register the writes
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      depth_write_r.valid <= 1'b0;
+      stencil_write_r.valid <= 1'b0;
+      depth_last_r.valid <= 1'b0;
+      stencil_last_r.valid <= 1'b0;
+    end else begin
+      depth_write_r.valid <= compute_valid_r && compute_r.need_depth && (depth_mask != '0);
+      stencil_write_r.valid <= compute_valid_r && compute_r.need_stencil && (stencil_mask != '0);
+      depth_last_r.valid <= depth_write_r.valid;
+      stencil_last_r.valid <= stencil_write_r.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    depth_write_r.addr <= 8'(compute_r.depth_addr);
+    depth_write_r.data <= depth_result;
+    depth_write_r.mask <= depth_mask;
+    stencil_write_r.addr <= 8'(compute_r.stencil_addr);
+    stencil_write_r.data <= stencil_result;
+    stencil_write_r.mask <= stencil_mask;
+    depth_last_r.addr <= depth_write_r.addr;
+    depth_last_r.data <= depth_write_r.data;
+    depth_last_r.mask <= depth_write_r.mask;
+    stencil_last_r.addr <= stencil_write_r.addr;
+    stencil_last_r.data <= stencil_write_r.data;
+    stencil_last_r.mask <= stencil_write_r.mask;
+  end
+
+  assign o_zs_depth_wr_en = depth_write_r.valid;
+  assign o_zs_depth_wr_addr = depth_addr_t'(depth_write_r.addr);
+  assign o_zs_depth_wr_data = depth_write_r.data;
+  assign o_zs_depth_wr_mask = depth_write_r.mask;
+  assign o_zs_stencil_wr_en = stencil_write_r.valid;
+  assign o_zs_stencil_wr_addr = stencil_addr_t'(stencil_write_r.addr);
+  assign o_zs_stencil_wr_data = stencil_write_r.data;
+  assign o_zs_stencil_wr_mask = stencil_write_r.mask;
+
+  // Forward surviving quads and every tile token
+  logic     push;
+  logic     push_ready;
+  zs_quad_t push_data;
+
+  assign push = compute_valid_r && compute_r.last_word
+      && ((compute_r.quad.kind != PAIR_TRIANGLE) || (result_mask != '0));
+  assign drop = compute_valid_r && compute_r.last_word && !push;
+
+  always_comb begin
+    push_data.kind = compute_r.quad.kind;
+    push_data.job = compute_r.quad.job;
+    push_data.qx = compute_r.quad.qx;
+    push_data.qy = compute_r.quad.qy;
+    push_data.mask = result_mask;
+    push_data.prim_sequence = compute_r.quad.prim_sequence;
+    push_data.state_id = compute_r.quad.state_id;
+    push_data.front = compute_r.quad.front;
+    push_data.late = compute_r.quad.late;
+  end
+
+  bkn_fifo #(
+      .WIDTH($bits(zs_quad_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_output (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(push),
+      .o_push_ready(push_ready),
+      .i_push_data (push_data),
+      .o_pop_valid (o_zs_quad_valid),
+      .i_pop_ready (i_zs_quad_ready),
+      .o_pop_data  (o_zs_quad),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // The credit counter already bounds the buffer
+      .o_count     ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign pop = o_zs_quad_valid && i_zs_quad_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      outstanding_r <= '0;
+    end else begin
+      outstanding_r <= outstanding_r + COUNT_WIDTH'(accept) - COUNT_WIDTH'(pop) - COUNT_WIDTH'(drop);
+    end
+  end
+
+`ifdef BKN_ASSERT
+  // Handshake rules
+  a_output_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_zs_quad_valid && !i_zs_quad_ready |=> o_zs_quad_valid && $stable(
+      o_zs_quad
+  ));
+
+  a_ready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_raster_quad_ready);
+
+  // Grants answer requests only
+  a_depth_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_zs_depth_rd_grant |-> o_zs_depth_rd_en);
+  a_stencil_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_zs_stencil_rd_grant |-> o_zs_stencil_rd_en);
+
+  // The output buffer always has room for a pushed quad
+  a_output_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> push_ready);
+  a_credit_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) outstanding_r <= COUNT_WIDTH'(OUT_DEPTH));
+
+  // Only a prepared slot is read or written
+  a_slot_prepared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      op_valid_r && (op_r.need_depth || op_r.need_stencil) |-> i_slot_ready[op_r.quad.job.slot]);
+
+  // Quads leave with samples
+  a_forward_nonempty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      push && push_data.kind == PAIR_TRIANGLE |-> push_data.mask != '0);
+`endif
+
+endmodule
