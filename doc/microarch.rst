@@ -37,7 +37,8 @@ Every channel is valid/ready with the payload type of ``bkn_pkg`` unless it is m
 Channel             Producer                 Consumer                  Payload            Notes
 ==================  =======================  ========================  =================  =================================================
 ``state_write``     cmdq                     bin_setup, zs, blend,     ``state_write_t``  Pulse (valid only). One state record per beat, tagged with the copy it belongs to
-                                             quad_dispatch
+                                             quad_dispatch, order,
+                                             tri_setup
 ``bin_tri``         bin_setup                tile_overlap              ``bin_tri_t``      Triangles and end-of-strip and end-of-pass tokens
 ``bin_hits``        tile_overlap             list_writer               ``bin_hits_t``     Up to four hits per beat. ``first`` on the triangle's first beat
 ``domain``          list_writer              tile_sched                ``domain_t``       A strip or segment whose writes are all acknowledged
@@ -72,7 +73,7 @@ Payload conventions
 - ``bin_hits.hit_tile`` is the pass-wide raster tile index. A triangle with no hits produces no beat, and its last beat may carry no hits. Tokens and large primitives are one beat each, with ``first`` and ``last`` set.
 - ``edge_t.origin`` is the exact edge value at the first sample reference of the tile (the centre of its first pixel). ``step_x`` and ``step_y`` are per 1/256 pixel, so a pixel step is the step shifted left by 8. The pixel box of ``setup_t`` is inclusive, in tile pixel coordinates, and an empty box has x0 greater than x1. For D24 passes the planes carry the scaled plane. ``planes.slot`` is assigned by dispatch.
 - The pool fields of ``domain_t`` and ``release_t`` count 512-byte pool units from ``pool_base``, and an end is exclusive. Releases come in domain order. The list writer takes ``i_bin_pass`` at the first beat of a pass and holds ``o_bin_hits_ready`` low after the pass's end token until ``o_bin_done``.
-- ``prim_sequence`` counts primitive tokens from 0 after reset and wraps. The rasterizer holds a quad until its token's handshake has completed in an earlier clock, so dispatch always sees a primitive's token before its quads.
+- ``prim_sequence`` counts primitive tokens from 0 after reset and wraps. The rasterizer holds a quad until its token's handshake has completed in an earlier clock, so dispatch always sees a primitive's token before its quads. A tile token carries the sequence of the last token issued before it. The rasterizer is never more than 15 tokens ahead of the tokens that dispatch has taken, so at most 240 primitives are open at once.
 
 Memory clients
 ^^^^^^^^^^^^^^
@@ -84,7 +85,7 @@ Tile buffer
 
 Each lane owns one colour RAM of 1,024 words, one depth RAM of 256 words and one stencil RAM of 64 words (256-bit words, 1R1W). The upper half of each RAM is bank 1. A pass cuts each bank into slots by its footprint, at most 16 per bank, and slot ``s`` lies in bank ``s[4]``.
 
-Within a slot, a lane's quads of the tile are numbered in raster order of the lane's quad positions. Quad ``q`` of the lane holds, for each target ``t``, ``W_t`` consecutive words, where ``W_t`` is 4 x samples x bytes per pixel / 32 rounded up. Within those words pixel ``p`` and sample ``s`` sit at byte offset (p x samples + s) x bytes per pixel. Depth uses the same scheme with 4 bytes per sample in the depth RAM, and D32F keeps stencil at one byte per sample in the stencil RAM. Each RAM port has one requester with priority (retire) and the others wait for a grant.
+Within a slot, a lane's quads of the tile are numbered in raster order of the lane's quad positions, and their data is packed by bytes, so two quads can share a word at 1x. Depth sample ``i`` of lane quad ``q`` sits at byte (q x 4 x samples + i) x 4 of the slot, and a slot starts at byte ``slot[4]`` x 4096 + ``slot[3:0]`` x (4096 / slots per bank) of the lane's depth RAM. D24S8 keeps stencil in byte 3 of each depth sample. D32F_S8X24 keeps stencil at byte q x 4 x samples + i of the lane's stencil RAM, whose banks are 1,024 bytes. Colour is packed the same way per target, each target in its own region of the slot. Each RAM port has one requester with priority (retire) and the others wait for a grant.
 
 Budgets
 -------

@@ -455,7 +455,8 @@ package bkn_pkg;
   typedef enum logic [1:0] {
     PAIR_TRIANGLE = 2'd0,
     PAIR_TILE_START = 2'd1,
-    PAIR_TILE_END = 2'd2
+    PAIR_TILE_END = 2'd2,
+    PAIR_MARKER = 2'd3
   } pair_kind_e;
 
   typedef struct packed {
