@@ -332,8 +332,19 @@ module bkn_mem_port
     end
   end
 
-  assign o_bus_error = bus_error_r;
+  assign o_bus_error  = bus_error_r;
   assign o_error_info = error_info_r;
+
+  // Raise BREADY and RREADY from the first clock after reset, low in every reset clock
+  logic response_ready_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      response_ready_r <= 1'b0;
+    end else begin
+      response_ready_r <= 1'b1;
+    end
+  end
 
   // Manager ports
   assign o_m0_axi_awvalid = awvalid[0];
@@ -352,8 +363,8 @@ module bkn_mem_port
   assign o_m0_axi_wdata = wdata[0];
   assign o_m0_axi_wstrb = wstrb[0];
   assign o_m0_axi_wlast = wlast[0];
-  assign bvalid[0] = i_m0_axi_bvalid;
-  assign o_m0_axi_bready = i_rst_n;
+  assign bvalid[0] = i_m0_axi_bvalid && response_ready_r;
+  assign o_m0_axi_bready = response_ready_r;
   assign bid[0] = i_m0_axi_bid;
   assign bresp[0] = i_m0_axi_bresp;
   assign o_m0_axi_arvalid = arvalid[0];
@@ -367,8 +378,8 @@ module bkn_mem_port
   assign o_m0_axi_arcache = AXI_CACHE_NORMAL;
   assign o_m0_axi_arprot = 3'b000;
   assign o_m0_axi_arqos = arqos[0];
-  assign rvalid[0] = i_m0_axi_rvalid;
-  assign o_m0_axi_rready = i_rst_n;
+  assign rvalid[0] = i_m0_axi_rvalid && response_ready_r;
+  assign o_m0_axi_rready = response_ready_r;
   assign rid[0] = i_m0_axi_rid;
   assign rdata[0] = i_m0_axi_rdata;
   assign rresp[0] = i_m0_axi_rresp;
@@ -390,8 +401,8 @@ module bkn_mem_port
   assign o_m1_axi_wdata = wdata[1];
   assign o_m1_axi_wstrb = wstrb[1];
   assign o_m1_axi_wlast = wlast[1];
-  assign bvalid[1] = i_m1_axi_bvalid;
-  assign o_m1_axi_bready = i_rst_n;
+  assign bvalid[1] = i_m1_axi_bvalid && response_ready_r;
+  assign o_m1_axi_bready = response_ready_r;
   assign bid[1] = i_m1_axi_bid;
   assign bresp[1] = i_m1_axi_bresp;
   assign o_m1_axi_arvalid = arvalid[1];
@@ -405,8 +416,8 @@ module bkn_mem_port
   assign o_m1_axi_arcache = AXI_CACHE_NORMAL;
   assign o_m1_axi_arprot = 3'b000;
   assign o_m1_axi_arqos = arqos[1];
-  assign rvalid[1] = i_m1_axi_rvalid;
-  assign o_m1_axi_rready = i_rst_n;
+  assign rvalid[1] = i_m1_axi_rvalid && response_ready_r;
+  assign o_m1_axi_rready = response_ready_r;
   assign rid[1] = i_m1_axi_rid;
   assign rdata[1] = i_m1_axi_rdata;
   assign rresp[1] = i_m1_axi_rresp;

@@ -82,6 +82,7 @@ module bkn_regs
   word_t                      prdata_r;
   logic                       pslverr_r;
   logic                       write_ok_r;
+  logic                       pready_r;
 
   assign setup = i_psel && !i_penable;
   assign access = i_psel && i_penable;
@@ -178,7 +179,16 @@ module bkn_regs
     end
   end
 
-  assign o_pready  = i_rst_n;
+  // Raise PREADY from the first clock after reset, so that it is low in every reset clock
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pready_r <= 1'b0;
+    end else begin
+      pready_r <= 1'b1;
+    end
+  end
+
+  assign o_pready  = pready_r;
   assign o_prdata  = access ? prdata_r : '0;
   assign o_pslverr = access && pslverr_r;
 

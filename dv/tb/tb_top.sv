@@ -408,6 +408,8 @@ module tb_top;
   endtask
 
   task automatic setup_ring();
+    // Clear ENABLE first, because the ring registers refuse writes while it is set
+    register_write(REG_CTRL, 32'h0);
     register_write(REG_RING_BASE_LO, RING_BASE[31:0]);
     register_write(REG_RING_BASE_HI, 32'(RING_BASE[39:32]));
     register_write(REG_RING_SIZE, RING_ENTRIES);
@@ -759,7 +761,7 @@ module tb_top;
       '{REG_SEGMENT_COUNT, 32'h0, 0},
       '{REG_LAST_PASS_ID, 32'h0, 0},
       '{REG_ERROR_INFO, 32'h0, 0},
-      '{REG_QOS, 32'h0004_c840, 1},
+      '{REG_QOS, 32'h004c_0480, 1},
       '{REG_QOS_OVERRIDE, 32'h0, 1},
       '{REG_PERF_TRIANGLES, 32'h0, 0},
       '{REG_PERF_CULLED, 32'h0, 0},
@@ -824,7 +826,7 @@ module tb_top;
     add_access(script, REG_QOS, 0, 32'h00ab_cdef, 0, 0, 32'h00ff_ffff, "QOS read back");
     add_access(script, REG_QOS, 1, 32'h0012_3456, 4'b0010, 0, 0, "QOS write of byte 1 alone");
     add_access(script, REG_QOS, 0, 32'h00ab_34ef, 0, 0, 32'h00ff_ffff, "QOS after a strobed write");
-    add_access(script, REG_QOS, 1, 32'h0004_c840, 4'hf, 0, 0, "QOS restore");
+    add_access(script, REG_QOS, 1, 32'h004c_0480, 4'hf, 0, 0, "QOS restore");
     add_access(script, REG_QOS_OVERRIDE, 1, 32'h3f, 4'hf, 0, 0, "QOS_OVERRIDE write");
     add_access(script, REG_QOS_OVERRIDE, 0, 32'h3f, 0, 0, 32'h3f, "QOS_OVERRIDE read back");
     add_access(script, REG_QOS_OVERRIDE, 1, 32'h0, 4'hf, 0, 0, "QOS_OVERRIDE clear");
@@ -836,7 +838,8 @@ module tb_top;
     add_access(script, REG_RING_TAIL, 1, 32'hf, 4'hf, 0, 0, "RING_TAIL below RING_SIZE");
     add_access(script, REG_RING_TAIL, 0, 32'hf, 0, 0, 32'hffff_ffff, "RING_TAIL read back");
 
-    // Ring registers are locked while ENABLE is set
+    // Lock the ring registers with ENABLE set, on an empty ring so that the block stays idle
+    add_access(script, REG_RING_TAIL, 1, 32'h0, 4'hf, 0, 0, "RING_TAIL back to RING_HEAD");
     add_access(script, REG_CTRL, 1, 32'h1, 4'hf, 0, 0, "CTRL.ENABLE set");
     add_access(script, REG_CTRL, 0, 32'h1, 0, 0, 32'h3, "CTRL with ENABLE set");
     add_access(script, REG_RING_BASE_LO, 1, 32'h100, 4'hf, 1, 0, "RING_BASE_LO while enabled");

@@ -321,7 +321,8 @@ module tb_regs;
       if (pready || prdata != 0 || pslverr || irq || abort || enable)
         fail("an output is active in reset");
     end else if (i_rst_n) begin
-      if (!pready) fail("PREADY low outside reset");
+      // PREADY rises one clock after the last reset edge
+      if (!pready && !in_reset) fail("PREADY low outside reset");
       if (irq != ((m_irq_status & m_irq_enable) != 0))
         fail($sformatf("IRQ %0d with status %h enable %h", irq, m_irq_status, m_irq_enable));
       if (abort != m_abort_pulse)
