@@ -1,0 +1,24 @@
+# Blend lane
+
+BLEND_FILES := rtl/bkn_pkg.sv $(shell cat rtl/common.f) rtl/bkn_tile_buffer_pkg.sv rtl/bkn_blend_pixel.sv \
+  rtl/bkn_blend.sv dv/unit/blend/tb_blend_pkg.sv dv/unit/blend/tb_blend.sv
+
+UNIT_TESTS += blend_landing
+blend_landing_TOP   := tb_blend
+blend_landing_FILES := $(BLEND_FILES)
+blend_landing_ARGS  := +seed_name=blend_rgba8_single +mode=landing +beats=6000
+
+UNIT_TESTS += blend_mixed
+blend_mixed_TOP   := tb_blend
+blend_mixed_FILES := $(BLEND_FILES)
+blend_mixed_ARGS  := +seed_name=blend_every_format +mode=mixed +beats=8000
+
+UNIT_TESTS += blend_forward
+blend_forward_TOP   := tb_blend
+blend_forward_FILES := $(BLEND_FILES)
+blend_forward_ARGS  := +seed_name=blend_back_to_back +mode=forward +beats=8000
+
+UNIT_TESTS += blend_sparse
+blend_sparse_TOP   := tb_blend
+blend_sparse_FILES := $(BLEND_FILES)
+blend_sparse_ARGS  := +seed_name=blend_idle_gaps +mode=sparse +beats=3000

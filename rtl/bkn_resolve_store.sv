@@ -1,0 +1,580 @@
+// Resolve and store
+
+module bkn_resolve_store
+  import bkn_pkg::*;
+  import bkn_tile_buffer_pkg::*;
+  import bkn_resolve_store_pkg::*;
+#(
+    parameter int unsigned TILE_SLOT_COUNT = TILE_SLOTS,
+    parameter int unsigned SETTLE = 6,
+    parameter int unsigned BEAT_DEPTH = 16,
+    parameter int unsigned OUTSTANDING = 64
+) (
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic          [PASS_COPIES-1:0] i_rnd_valid,
+    input  pass_t         [PASS_COPIES-1:0] i_rnd_pass,
+    input  logic                            i_store_job_valid,
+    output logic                            o_store_job_ready,
+    input  tile_job_t                       i_store_job,
+    input  logic                            i_store_end_valid,
+    input  copy_t                           i_store_end,
+    input  logic                            i_slot_done_valid,
+    input  tile_slot_t                      i_slot_done,
+    output logic                            o_slot_free_valid,
+    output tile_slot_t                      o_slot_free,
+    output logic                            o_pass_stored_valid,
+    output copy_t                           o_pass_stored,
+    output logic                            o_store_wr_req_valid,
+    input  logic                            i_store_wr_req_ready,
+    output mem_wreq_t                       o_store_wr_req,
+    output logic                            o_store_wr_data_valid,
+    input  logic                            i_store_wr_data_ready,
+    output mem_wdata_t                      o_store_wr_data,
+    input  logic                            i_store_wr_ack_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Bursts are tagged with their pass copy alone
+    input  logic          [            7:0] i_store_wr_ack_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic          [      LANES-1:0] o_store_color_rd_en,
+    input  logic          [      LANES-1:0] i_store_color_rd_grant,
+    output color_addr_t   [      LANES-1:0] o_store_color_rd_addr,
+    input  ram_word_t     [      LANES-1:0] i_store_color_rd_data,
+    output logic          [      LANES-1:0] o_store_depth_rd_en,
+    input  logic          [      LANES-1:0] i_store_depth_rd_grant,
+    output depth_addr_t   [      LANES-1:0] o_store_depth_rd_addr,
+    input  ram_word_t     [      LANES-1:0] i_store_depth_rd_data,
+    output logic          [      LANES-1:0] o_store_stencil_rd_en,
+    input  logic          [      LANES-1:0] i_store_stencil_rd_grant,
+    output stencil_addr_t [      LANES-1:0] o_store_stencil_rd_addr,
+    input  ram_word_t     [      LANES-1:0] i_store_stencil_rd_data
+);
+
+  localparam int unsigned ENGINES = 2;
+  localparam int unsigned SLOT_WIDTH = $clog2(TILE_SLOT_COUNT);
+  localparam int unsigned PENDING_WIDTH = $clog2(OUTSTANDING + 1);
+
+  typedef logic [SLOT_WIDTH-1:0] slot_index_t;
+
+  // Store position of one engine inside a slot: surface, then the engine's rows
+  typedef struct packed {
+    logic       done;
+    logic [2:0] surface;
+    logic [3:0] row;
+  } position_t;
+
+  // Row of the tile for the k-th row of an engine: pairs of rows alternate between engines
+  function automatic logic [4:0] row_of(logic [3:0] index, logic engine);
+    return {index[3:1], engine, index[0]};
+  endfunction
+
+  function automatic logic [2:0] first_surface(logic [SURFACES-1:0] surfaces, logic [2:0] after);
+    for (int surface = 0; surface < SURFACES; surface++) begin
+      if (surfaces[surface] && (3'(surface) >= after)) return 3'(surface);
+    end
+    return 3'(SURFACES);
+  endfunction
+
+  // Placement of each rendering copy
+  layout_t [PASS_COPIES-1:0] layout_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int copy = 0; copy < PASS_COPIES; copy++) begin
+      layout_r[copy] <= layout_of(i_rnd_pass[copy]);
+    end
+  end
+
+  // Jobs of open slots
+  logic      [TILE_SLOT_COUNT-1:0] job_valid_r;
+  tile_job_t [TILE_SLOT_COUNT-1:0] job_r;
+
+  assign o_store_job_ready = i_rst_n;
+
+  // Hold a finished slot back until its last blend write has landed: slot_done comes at least two
+  // clocks after the last retire beat, whose last word is written up to 5 + 3 clocks after the beat
+  // and is seen by reads of the following clock
+  logic       [SETTLE-1:0] settle_valid_r;
+  tile_slot_t [SETTLE-1:0] settle_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settle_valid_r <= '0;
+    end else begin
+      settle_valid_r <= {settle_valid_r[SETTLE-2:0], i_slot_done_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    settle_slot_r <= {settle_slot_r[SETTLE-2:0], i_slot_done};
+  end
+
+  // Work of a slot that has become ready for store
+  logic                       ready;
+  slot_index_t                ready_slot;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // A ready slot needs only the modes and the tile row of its job
+  tile_job_t                  ready_job;
+  pass_t                      ready_pass;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [SURFACES-1:0] ready_surfaces;
+  logic        [         5:0] ready_rows;
+  logic        [         5:0] ready_height;
+  logic        [        12:0] rows_left;
+  position_t   [ ENGINES-1:0] ready_position;
+
+  assign ready = settle_valid_r[SETTLE-1];
+  assign ready_slot = slot_index_t'(settle_slot_r[SETTLE-1]);
+  assign ready_job = job_r[ready_slot];
+  assign ready_pass = i_rnd_pass[ready_job.copy];
+  assign ready_height = (ready_pass.desc.tile_size == TILE_32X32) ? 6'd32 : 6'd16;
+  assign rows_left = ready_pass.desc.height - ((13'(ready_job.tile_y) << 4) << (ready_height == 6'd32));
+  assign ready_rows = (rows_left < 13'(ready_height)) ? 6'(rows_left) : ready_height;
+
+  always_comb begin
+    for (int target = 0; target < MAX_TARGETS; target++) begin
+      ready_surfaces[target] = (2'(target) <= ready_pass.desc.targets_m1) && !ready_pass.desc.target[target].discard;
+    end
+    ready_surfaces[SURFACE_DEPTH] = (ready_pass.desc.depth_format != DEPTH_NONE) && !ready_pass.desc.depth_discard;
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      ready_position[engine].surface = first_surface(ready_surfaces, 3'd0);
+      ready_position[engine].row = '0;
+      ready_position[engine].done = (ready_surfaces == '0) ||
+          (6'(row_of(4'd0, 1'(engine))) >= ready_rows);
+    end
+  end
+
+  // Queues: slots whose first burst is still to go, and each engine's slots in store order
+  localparam int unsigned FRESH_WIDTH = $clog2(TILE_SLOT_COUNT + 1);
+
+  logic                             fresh_push;
+  tile_slot_t [TILE_SLOT_COUNT-1:0] fresh_r;
+  logic       [     SLOT_WIDTH-1:0] fresh_head_r;
+  logic       [    FRESH_WIDTH-1:0] fresh_count_r;
+  logic       [                1:0] fresh_taken;
+  tile_slot_t [        ENGINES-1:0] fresh_entry;
+  logic       [        ENGINES-1:0] order_push;
+  logic       [        ENGINES-1:0] order_valid;
+  logic       [        ENGINES-1:0] order_pop;
+  tile_slot_t [        ENGINES-1:0] order_head;
+
+  assign fresh_push = ready && !ready_position[0].done;
+
+  // Two engines can each take a fresh slot in one clock, so the queue is read at its two oldest entries
+  assign fresh_entry[0] = fresh_r[fresh_head_r];
+  assign fresh_entry[1] = fresh_r[fresh_head_r+SLOT_WIDTH'(1)];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fresh_head_r  <= '0;
+      fresh_count_r <= '0;
+    end else begin
+      fresh_head_r  <= fresh_head_r + SLOT_WIDTH'(fresh_taken);
+      fresh_count_r <= fresh_count_r + FRESH_WIDTH'(fresh_push) - FRESH_WIDTH'(fresh_taken);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fresh_push) fresh_r[fresh_head_r+SLOT_WIDTH'(fresh_count_r)] <= tile_slot_t'(ready_slot);
+  end
+
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_order
+    assign order_push[engine] = ready && !ready_position[engine].done;
+
+    bkn_fifo #(
+        .WIDTH($bits(tile_slot_t)),
+        .DEPTH(TILE_SLOT_COUNT)
+    ) u_order (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_push_valid(order_push[engine]),
+        /* verilator lint_off PINCONNECTEMPTY */
+        // One entry per slot, so the queue never fills
+        .o_push_ready(),
+        .i_push_data (tile_slot_t'(ready_slot)),
+        .o_pop_valid (order_valid[engine]),
+        .i_pop_ready (order_pop[engine]),
+        .o_pop_data  (order_head[engine]),
+        .o_count     ()
+        /* verilator lint_on PINCONNECTEMPTY */
+    );
+  end
+
+  // Positions of every slot
+  position_t   [TILE_SLOT_COUNT-1:0][ ENGINES-1:0] position_r;
+  logic        [TILE_SLOT_COUNT-1:0][         5:0] rows_r;
+  logic        [TILE_SLOT_COUNT-1:0][SURFACES-1:0] surfaces_r;
+
+  // Pick the next burst of each engine: a fresh slot first, then the engine's oldest slot
+  logic        [        ENGINES-1:0]               engine_free;
+  logic        [        ENGINES-1:0]               start;
+  slot_index_t [        ENGINES-1:0]               pick_slot;
+  logic        [        ENGINES-1:0]               pick_fresh;
+  logic        [        ENGINES-1:0]               pick_valid;
+  position_t   [        ENGINES-1:0]               pick_position;
+  position_t   [        ENGINES-1:0]               next_position;
+  burst_t      [        ENGINES-1:0]               pick_burst;
+  logic        [        ENGINES-1:0]               engine_busy;
+  tile_slot_t  [        ENGINES-1:0]               engine_slot;
+
+  // While a finished slot settles, engines wait for it rather than start a burst of an older slot
+  logic                                            settling;
+
+  assign settling = i_slot_done_valid || (settle_valid_r[SETTLE-2:0] != '0);
+
+  always_comb begin
+    fresh_taken = '0;
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      slot_index_t fresh_slot;
+      slot_index_t order_slot;
+      fresh_slot = slot_index_t'(fresh_entry[fresh_taken]);
+      order_slot = slot_index_t'(order_head[engine]);
+      pick_fresh[engine] = (FRESH_WIDTH'(fresh_taken) < fresh_count_r) && !position_r[fresh_slot][engine].done;
+      pick_slot[engine] = pick_fresh[engine] ? fresh_slot : order_slot;
+      pick_valid[engine] = pick_fresh[engine]
+          || (!settling && order_valid[engine] && !position_r[order_slot][engine].done);
+      pick_position[engine] = position_r[pick_slot[engine]][engine];
+      start[engine] = engine_free[engine] && pick_valid[engine];
+      if (start[engine] && pick_fresh[engine]) fresh_taken = fresh_taken + 2'd1;
+      order_pop[engine] = order_valid[engine] && position_r[order_slot][engine].done;
+    end
+  end
+
+  // Next position after a burst: the next row of the engine, else the next surface
+  always_comb begin
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      logic [2:0] surface;
+      surface = '0;
+      next_position[engine] = pick_position[engine];
+      if (6'(row_of(
+              pick_position[engine].row + 4'd1, 1'(engine)
+          )) < rows_r[pick_slot[engine]] && (pick_position[engine].row != 4'd15)) begin
+        next_position[engine].row = pick_position[engine].row + 4'd1;
+      end else begin
+        surface =
+            first_surface(surfaces_r[pick_slot[engine]], pick_position[engine].surface + 3'd1);
+        next_position[engine].row = '0;
+        next_position[engine].surface = surface;
+        next_position[engine].done = (surface == 3'(SURFACES));
+      end
+    end
+  end
+
+  // Burst of the picked position
+  always_comb begin
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      /* verilator lint_off UNUSEDSIGNAL */
+      // A burst takes the copy, slot and tile position of the job, and the addresses of the pass
+      tile_job_t            job;
+      pass_t                pass;
+      /* verilator lint_on UNUSEDSIGNAL */
+      layout_t              layout;
+      logic          [ 2:0] surface;
+      logic                 depth;
+      color_format_e        format;
+      logic          [ 1:0] bytes_log2;
+      logic          [ 5:0] width;
+      logic          [12:0] columns_left;
+      logic          [ 4:0] row;
+      logic          [ 5:0] columns;
+      job = job_r[pick_slot[engine]];
+      pass = i_rnd_pass[job.copy];
+      layout = layout_r[job.copy];
+      surface = pick_position[engine].surface;
+      depth = (surface == 3'(SURFACE_DEPTH));
+      format = pass.desc.target[surface[1:0]].format;
+      row = row_of(pick_position[engine].row, 1'(engine));
+      columns = 6'd1 << layout.tile_width_log2;
+      columns_left = pass.desc.width - (13'(job.tile_x) << layout.tile_width_log2);
+      width = (columns_left < 13'(columns)) ? 6'(columns_left) : columns;
+      if (depth) begin
+        bytes_log2 = (pass.desc.depth_format == DEPTH_D32F_S8) ? 2'd3 : 2'd2;
+        pick_burst[engine].shape.kind = (pass.desc.depth_format == DEPTH_D32F_S8) ? STORE_D32F : STORE_NARROW;
+        pick_burst[engine].pitch = pass.desc.depth_pitch;
+        pick_burst[engine].offset = pass.desc.depth_base;
+      end else begin
+        bytes_log2 = bytes_log2_of(format);
+        pick_burst[engine].shape.kind = is_wide(format) ? STORE_WIDE : STORE_NARROW;
+        pick_burst[engine].pitch = pass.desc.target[surface[1:0]].pitch;
+        pick_burst[engine].offset = pass.desc.target[surface[1:0]].base;
+      end
+      pick_burst[engine].offset = pick_burst[engine].offset
+          + (addr_t'(job.tile_x) << (4'(layout.tile_width_log2) + 4'(bytes_log2)));
+      pick_burst[engine].copy = job.copy;
+      pick_burst[engine].row_abs = PIXEL_COORD_WIDTH'((13'(job.tile_y) << layout.tile_height_log2) + 13'(row));
+      pick_burst[engine].shape.depth = depth;
+      pick_burst[engine].shape.format = format;
+      pick_burst[engine].shape.samples_log2 = layout.samples_log2;
+      pick_burst[engine].shape.tile_width_log2 = layout.tile_width_log2;
+      pick_burst[engine].shape.tile_height_log2 = layout.tile_height_log2;
+      pick_burst[engine].shape.row = row;
+      pick_burst[engine].shape.width = width;
+      pick_burst[engine].shape.beats_m1 = 3'(((9'(width) << bytes_log2) - 9'd1) >> 5);
+      pick_burst[engine].shape.color_base = color_word(layout, job.slot, surface[1:0], 6'd0, 2'd0);
+      pick_burst[engine].shape.depth_base = depth_word(layout, job.slot, 6'd0, 2'd0);
+      pick_burst[engine].shape.stencil_base = stencil_word(layout, job.slot, 6'd0);
+    end
+  end
+
+  // Engines, each on one pair of lanes
+  logic       [ENGINES-1:0] engine_req_valid;
+  logic       [ENGINES-1:0] engine_req_ready;
+  mem_wreq_t  [ENGINES-1:0] engine_req;
+  logic       [ENGINES-1:0] engine_beat_valid;
+  logic       [ENGINES-1:0] engine_beat_ready;
+  mem_wdata_t [ENGINES-1:0] engine_beat;
+
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
+    bkn_resolve_store_engine #(
+        .BEAT_DEPTH(BEAT_DEPTH)
+    ) u_engine (
+        .i_clk             (i_clk),
+        .i_rst_n           (i_rst_n),
+        .o_free            (engine_free[engine]),
+        .i_start           (start[engine]),
+        .i_burst           (pick_burst[engine]),
+        .o_busy            (engine_busy[engine]),
+        .o_slot            (engine_slot[engine]),
+        .i_start_slot      (tile_slot_t'(pick_slot[engine])),
+        .o_color_rd_en     (o_store_color_rd_en[2*engine+:2]),
+        .i_color_rd_grant  (i_store_color_rd_grant[2*engine+:2]),
+        .o_color_rd_addr   (o_store_color_rd_addr[2*engine+:2]),
+        .i_color_rd_data   (i_store_color_rd_data[2*engine+:2]),
+        .o_depth_rd_en     (o_store_depth_rd_en[2*engine+:2]),
+        .i_depth_rd_grant  (i_store_depth_rd_grant[2*engine+:2]),
+        .o_depth_rd_addr   (o_store_depth_rd_addr[2*engine+:2]),
+        .i_depth_rd_data   (i_store_depth_rd_data[2*engine+:2]),
+        .o_stencil_rd_en   (o_store_stencil_rd_en[2*engine+:2]),
+        .i_stencil_rd_grant(i_store_stencil_rd_grant[2*engine+:2]),
+        .o_stencil_rd_addr (o_store_stencil_rd_addr[2*engine+:2]),
+        .i_stencil_rd_data (i_store_stencil_rd_data[2*engine+:2]),
+        .o_req_valid       (engine_req_valid[engine]),
+        .i_req_ready       (engine_req_ready[engine]),
+        .o_req             (engine_req[engine]),
+        .o_beat_valid      (engine_beat_valid[engine]),
+        .i_beat_ready      (engine_beat_ready[engine]),
+        .o_beat            (engine_beat[engine])
+    );
+  end
+
+  // Slot state: positions advance at each burst start
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_valid_r <= '0;
+    end else begin
+      if (i_store_job_valid) job_valid_r[i_store_job.slot[SLOT_WIDTH-1:0]] <= 1'b1;
+      if (o_slot_free_valid) job_valid_r[o_slot_free[SLOT_WIDTH-1:0]] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_store_job_valid) job_r[i_store_job.slot[SLOT_WIDTH-1:0]] <= i_store_job;
+    if (ready) begin
+      position_r[ready_slot] <= ready_position;
+      rows_r[ready_slot] <= ready_rows;
+      surfaces_r[ready_slot] <= ready_surfaces;
+    end
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      if (start[engine]) position_r[pick_slot[engine]][engine] <= next_position[engine];
+    end
+  end
+
+  // A slot is freed once both engines have read all of it and left it in no queue
+  logic [TILE_SLOT_COUNT-1:0][ENGINES-1:0] queued_r;
+  logic [TILE_SLOT_COUNT-1:0]              storing_r;
+  logic [TILE_SLOT_COUNT-1:0]              finished;
+  logic [TILE_SLOT_COUNT-1:0]              free_r;
+  logic [TILE_SLOT_COUNT-1:0]              free_grant;
+  logic [     SLOT_WIDTH-1:0]              free_index;
+
+  always_comb begin
+    for (int slot = 0; slot < TILE_SLOT_COUNT; slot++) begin
+      finished[slot] = storing_r[slot] && position_r[slot][0].done && position_r[slot][1].done
+          && (queued_r[slot] == '0);
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        if ((engine_busy[engine] && (slot_index_t'(engine_slot[engine]) == slot_index_t'(slot)))
+            || (start[engine] && (pick_slot[engine] == slot_index_t'(slot)))) begin
+          finished[slot] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      storing_r <= '0;
+      queued_r <= '0;
+      free_r <= '0;
+    end else begin
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        if (order_pop[engine]) queued_r[slot_index_t'(order_head[engine])][engine] <= 1'b0;
+        if (order_push[engine]) queued_r[ready_slot][engine] <= 1'b1;
+      end
+      for (int slot = 0; slot < TILE_SLOT_COUNT; slot++) begin
+        if (ready && (ready_slot == slot_index_t'(slot))) storing_r[slot] <= 1'b1;
+        else if (finished[slot]) storing_r[slot] <= 1'b0;
+      end
+      free_r <= (free_r & ~free_grant) | finished;
+    end
+  end
+
+  bkn_arb_rr #(
+      .N(TILE_SLOT_COUNT)
+  ) u_free (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_req        (free_r),
+      .i_accept     (o_slot_free_valid),
+      .o_grant      (free_grant),
+      .o_grant_index(free_index)
+  );
+
+  assign o_slot_free_valid = (free_r != '0);
+  assign o_slot_free = tile_slot_t'(free_index);
+
+  // Requests of both engines share the store client, and data follows in request order
+  logic request_engine;
+  logic hold_r;
+  logic hold_engine_r;
+  logic prefer_r;
+  logic order_ready;
+  logic data_order_valid;
+  logic data_engine;
+  logic data_pop;
+  logic request_accept;
+
+  // Keep a waiting request on its engine, otherwise alternate
+  always_comb begin
+    if (hold_r) begin
+      request_engine = hold_engine_r;
+    end else if (engine_req_valid[0] && engine_req_valid[1]) begin
+      request_engine = prefer_r;
+    end else begin
+      request_engine = engine_req_valid[1];
+    end
+  end
+
+  assign o_store_wr_req_valid = order_ready && engine_req_valid[request_engine];
+  assign o_store_wr_req = engine_req[request_engine];
+  assign request_accept = o_store_wr_req_valid && i_store_wr_req_ready;
+
+  always_comb begin
+    engine_req_ready = '0;
+    engine_req_ready[request_engine] = order_ready && i_store_wr_req_ready;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_r   <= 1'b0;
+      prefer_r <= 1'b0;
+    end else begin
+      hold_r <= o_store_wr_req_valid && !i_store_wr_req_ready;
+      if (request_accept) prefer_r <= !request_engine;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    hold_engine_r <= request_engine;
+  end
+
+  bkn_fifo #(
+      .WIDTH(1),
+      .DEPTH(2 * BEAT_DEPTH)
+  ) u_data_order (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(request_accept),
+      .o_push_ready(order_ready),
+      .i_push_data (request_engine),
+      .o_pop_valid (data_order_valid),
+      .i_pop_ready (data_pop),
+      .o_pop_data  (data_engine),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // The ready output limits the requests in flight
+      .o_count     ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign o_store_wr_data_valid = data_order_valid && engine_beat_valid[data_engine];
+  assign o_store_wr_data = engine_beat[data_engine];
+  assign data_pop = o_store_wr_data_valid && i_store_wr_data_ready && o_store_wr_data.last;
+
+  always_comb begin
+    engine_beat_ready = '0;
+    engine_beat_ready[data_engine] = data_order_valid && i_store_wr_data_ready;
+  end
+
+  // Bursts of each copy from burst start to acknowledgement, and the end of each copy's jobs
+  logic [PASS_COPIES-1:0][PENDING_WIDTH-1:0] pending_r;
+  logic [PASS_COPIES-1:0]                    end_seen_r;
+  logic [PASS_COPIES-1:0]                    copy_open;
+  logic [PASS_COPIES-1:0]                    stored;
+
+  always_comb begin
+    copy_open = '0;
+    for (int slot = 0; slot < TILE_SLOT_COUNT; slot++) begin
+      if (job_valid_r[slot]) copy_open[job_r[slot].copy] = 1'b1;
+    end
+    for (int copy = 0; copy < PASS_COPIES; copy++) begin
+      stored[copy] = end_seen_r[copy] && !copy_open[copy] && (pending_r[copy] == '0)
+          && !(i_store_job_valid && (i_store_job.copy == copy_t'(copy)));
+    end
+  end
+
+  assign o_pass_stored_valid = (stored != '0);
+  assign o_pass_stored = stored[0] ? copy_t'(0) : copy_t'(1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r  <= '0;
+      end_seen_r <= '0;
+    end else begin
+      for (int copy = 0; copy < PASS_COPIES; copy++) begin
+        logic [1:0] started;
+        started = '0;
+        for (int engine = 0; engine < ENGINES; engine++) begin
+          if (start[engine] && (pick_burst[engine].copy == copy_t'(copy))) started = started + 2'd1;
+        end
+        pending_r[copy] <= pending_r[copy] + PENDING_WIDTH'(started)
+            - PENDING_WIDTH'(i_store_wr_ack_valid && (copy_t'(i_store_wr_ack_tag) == copy_t'(copy)));
+        if (i_store_end_valid && (i_store_end == copy_t'(copy))) end_seen_r[copy] <= 1'b1;
+        else if (o_pass_stored_valid && (o_pass_stored == copy_t'(copy))) end_seen_r[copy] <= 1'b0;
+      end
+    end
+  end
+
+`ifdef BKN_ASSERT
+  // Jobs arrive for free slots of live copies
+  a_job_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_store_job_valid |-> !job_valid_r[i_store_job.slot[SLOT_WIDTH-1:0]]);
+  a_job_copy_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_store_job_valid |-> i_rnd_valid[i_store_job.copy]);
+
+  // A finished slot had its job and was not finished already
+  a_done_has_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_slot_done_valid |-> job_valid_r[i_slot_done[SLOT_WIDTH-1:0]]);
+  a_ready_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ready |-> !storing_r[ready_slot]);
+
+  // Scratch stores of an incremental render are not built
+  a_final_segment :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ready |-> ready_job.segment_final)
+  else $error("bkn_resolve_store: unresolved scratch store is not built");
+
+  a_pending_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r[0] <= PENDING_WIDTH'(OUTSTANDING)
+                   && pending_r[1] <= PENDING_WIDTH'(OUTSTANDING));
+
+  a_data_after_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_store_wr_data_valid |-> data_order_valid);
+
+  a_request_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_store_wr_req_valid && !i_store_wr_req_ready |=> o_store_wr_req_valid && $stable(
+      o_store_wr_req
+  ));
+`endif
+
+endmodule

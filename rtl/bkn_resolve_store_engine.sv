@@ -1,0 +1,478 @@
+// Row burst engine of one lane pair
+
+module bkn_resolve_store_engine
+  import bkn_pkg::*;
+  import bkn_tile_buffer_pkg::*;
+  import bkn_resolve_store_pkg::*;
+#(
+    parameter  int unsigned BEAT_DEPTH   = 16,
+    parameter  int unsigned ADDR_DEPTH   = 8,
+    localparam int unsigned PAIR         = 2,
+    localparam int unsigned CREDIT_WIDTH = $clog2(BEAT_DEPTH + 1)
+) (
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    output logic                     o_free,
+    input  logic                     i_start,
+    input  burst_t                   i_burst,
+    output logic                     o_busy,
+    output tile_slot_t               o_slot,
+    input  tile_slot_t               i_start_slot,
+    output logic          [PAIR-1:0] o_color_rd_en,
+    input  logic          [PAIR-1:0] i_color_rd_grant,
+    output color_addr_t   [PAIR-1:0] o_color_rd_addr,
+    input  ram_word_t     [PAIR-1:0] i_color_rd_data,
+    output logic          [PAIR-1:0] o_depth_rd_en,
+    input  logic          [PAIR-1:0] i_depth_rd_grant,
+    output depth_addr_t   [PAIR-1:0] o_depth_rd_addr,
+    input  ram_word_t     [PAIR-1:0] i_depth_rd_data,
+    output logic          [PAIR-1:0] o_stencil_rd_en,
+    input  logic          [PAIR-1:0] i_stencil_rd_grant,
+    output stencil_addr_t [PAIR-1:0] o_stencil_rd_addr,
+    input  ram_word_t     [PAIR-1:0] i_stencil_rd_data,
+    output logic                     o_req_valid,
+    input  logic                     i_req_ready,
+    output mem_wreq_t                o_req,
+    output logic                     o_beat_valid,
+    input  logic                     i_beat_ready,
+    output mem_wdata_t               o_beat
+);
+
+  typedef struct packed {
+    shape_t     shape;
+    logic [2:0] beat;
+    logic [1:0] step;
+  } capture_t;
+
+  // Issue side: the burst whose words are being read
+  logic                       busy_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The issue side reads the shape, the address fields go to the address pipeline
+  burst_t                     burst_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  tile_slot_t                 slot_r;
+  logic       [     2:0]      beat_r;
+  logic       [PAIR-1:0][1:0] step_r;
+  logic       [PAIR-1:0]      main_done_r;
+  logic       [PAIR-1:0]      stencil_done_r;
+  logic       [     1:0]      steps;
+  logic                       two_rams;
+  logic       [PAIR-1:0]      main_grant;
+  logic       [PAIR-1:0]      step_done;
+  logic       [PAIR-1:0][1:0] step_next;
+  logic                       beat_issued;
+  logic                       finishing;
+
+  assign steps = steps_of(burst_r.shape);
+  assign two_rams = (burst_r.shape.kind == STORE_D32F);
+
+  always_comb begin
+    for (int lane = 0; lane < PAIR; lane++) begin
+      main_grant[lane] = burst_r.shape.depth ? i_depth_rd_grant[lane] : i_color_rd_grant[lane];
+      step_done[lane] = (main_done_r[lane] || main_grant[lane])
+          && (!two_rams || stencil_done_r[lane] || i_stencil_rd_grant[lane]);
+      step_next[lane] = step_r[lane] + 2'(step_done[lane] && (step_r[lane] != steps));
+    end
+  end
+
+  assign beat_issued = busy_r && (step_next[0] == steps) && (step_next[1] == steps);
+  assign finishing   = beat_issued && (beat_r == burst_r.shape.beats_m1);
+
+  // Room for a whole burst of beats and for its address
+  logic [CREDIT_WIDTH-1:0] credit_r;
+  logic                    address_room;
+  logic                    beat_pop;
+
+  assign o_free = i_rst_n && (!busy_r || finishing) && (credit_r >= CREDIT_WIDTH'(AXI_MAX_BEATS)) && address_room;
+  assign o_busy = busy_r;
+  assign o_slot = slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= 1'b0;
+      beat_r <= '0;
+      step_r <= '0;
+      main_done_r <= '0;
+      stencil_done_r <= '0;
+    end else if (i_start) begin
+      busy_r <= 1'b1;
+      beat_r <= '0;
+      step_r <= '0;
+      main_done_r <= '0;
+      stencil_done_r <= '0;
+    end else if (finishing) begin
+      busy_r <= 1'b0;
+    end else if (beat_issued) begin
+      beat_r <= beat_r + 3'd1;
+      step_r <= '0;
+      main_done_r <= '0;
+      stencil_done_r <= '0;
+    end else if (busy_r) begin
+      step_r <= step_next;
+      for (int lane = 0; lane < PAIR; lane++) begin
+        main_done_r[lane] <= !step_done[lane] && (main_done_r[lane] || main_grant[lane]);
+        stencil_done_r[lane] <= !step_done[lane] && (stencil_done_r[lane] || i_stencil_rd_grant[lane]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      burst_r <= i_burst;
+      slot_r  <= i_start_slot;
+    end
+  end
+
+  // Word of each lane for the current step
+  logic [2:0] quad_row;
+  logic       pixel_row;
+
+  assign quad_row  = 3'(burst_r.shape.row >> 2);
+  assign pixel_row = burst_r.shape.row[0];
+
+  always_comb begin
+    for (int lane = 0; lane < PAIR; lane++) begin
+      logic [2:0] column;
+      logic [5:0] quad;
+      logic [8:0] offset;
+      logic [8:0] stencil_byte;
+      logic       step;
+      step = step_r[lane][0];
+      case (burst_r.shape.kind)
+        STORE_NARROW:
+        column = (burst_r.shape.samples_log2 == 2'd0) ? {beat_r[1:0], 1'b0} : {beat_r[1:0], step};
+        default: column = beat_r;
+      endcase
+      quad = lane_index(burst_r.shape.tile_width_log2, column, quad_row);
+      case ({
+        burst_r.shape.kind == STORE_WIDE, burst_r.shape.samples_log2
+      })
+        3'b0_00: offset = 9'(quad >> 1);
+        3'b0_01: offset = 9'(quad);
+        3'b0_10: offset = {2'b00, quad, pixel_row};
+        3'b1_00: offset = 9'(quad);
+        3'b1_01: offset = {2'b00, quad, pixel_row};
+        default: offset = {1'b0, quad, pixel_row, step};
+      endcase
+      stencil_byte = 9'(({3'd0, quad} << (2 + burst_r.shape.samples_log2))
+          + (9'({pixel_row, 1'b0}) << burst_r.shape.samples_log2));
+      o_color_rd_en[lane] = i_rst_n && busy_r && !burst_r.shape.depth && (step_r[lane] != steps)
+          && !main_done_r[lane];
+      o_depth_rd_en[lane] = i_rst_n && busy_r && burst_r.shape.depth && (step_r[lane] != steps)
+          && !main_done_r[lane];
+      o_stencil_rd_en[lane] = i_rst_n && busy_r && two_rams && (step_r[lane] != steps) && !stencil_done_r[lane];
+      o_color_rd_addr[lane] = burst_r.shape.color_base + color_addr_t'(offset);
+      o_depth_rd_addr[lane] = burst_r.shape.depth_base + depth_addr_t'(offset);
+      o_stencil_rd_addr[lane] = burst_r.shape.stencil_base + stencil_addr_t'(stencil_byte >> 5);
+    end
+  end
+
+  // Capture side: read data arrives one clock after its grant
+  logic     [PAIR-1:0] main_capture_r;
+  logic     [PAIR-1:0] stencil_capture_r;
+  capture_t [PAIR-1:0] main_info_r;
+  capture_t [PAIR-1:0] stencil_info_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      main_capture_r <= '0;
+      stencil_capture_r <= '0;
+    end else begin
+      for (int lane = 0; lane < PAIR; lane++) begin
+        main_capture_r[lane] <= busy_r && (burst_r.shape.depth ? o_depth_rd_en[lane] : o_color_rd_en[lane])
+            && main_grant[lane];
+        stencil_capture_r[lane] <= o_stencil_rd_en[lane] && i_stencil_rd_grant[lane];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < PAIR; lane++) begin
+      main_info_r[lane] <= '{shape: burst_r.shape, beat: beat_r, step: step_r[lane]};
+      stencil_info_r[lane] <= '{shape: burst_r.shape, beat: beat_r, step: step_r[lane]};
+    end
+  end
+
+  // Average UNORM samples with rounding half up, or take sample 0
+  function automatic logic [31:0] resolve_narrow(ram_word_t word, int unsigned first,
+                                                 logic [1:0] samples_log2, color_format_e format,
+                                                 logic depth);
+    logic [31:0] result;
+    logic [12:0] sum;
+    int unsigned count;
+    result = word[32*first+:32];
+    count  = 1 << samples_log2;
+    if (depth || (samples_log2 == 2'd0) || !is_unorm(format)) return result;
+    for (int channel = 0; channel < 4; channel++) begin
+      int unsigned width;
+      int unsigned low;
+      width = (format == FORMAT_RGBA8) ? 8 : ((channel == 3) ? 2 : 10);
+      low   = (format == FORMAT_RGBA8) ? 8 * channel : 10 * channel;
+      sum   = '0;
+      for (int sample = 0; sample < 4; sample ++) begin
+        if (sample < count)
+          sum = sum + 13'((word[32*(first+sample)+:32] >> low) & ((32'd1 << width) - 1));
+      end
+      sum = (sum + 13'(count >> 1)) >> samples_log2;
+      for (int bit_index = 0; bit_index < 10; bit_index++) begin
+        if (bit_index < width) result[low+bit_index] = sum[bit_index];
+      end
+    end
+    return result;
+  endfunction
+
+  // Bytes each capture adds to the beat
+  ram_word_t  [2*PAIR-1:0] part_data;
+  word_mask_t [2*PAIR-1:0] part_mask;
+
+  always_comb begin
+    part_data = '0;
+    part_mask = '0;
+    for (int lane = 0; lane < PAIR; lane++) begin
+      capture_t  info;
+      ram_word_t word;
+      info = main_info_r[lane];
+      word = info.shape.depth ? i_depth_rd_data[lane] : i_color_rd_data[lane];
+      for (int pixel = 0; pixel < NARROW_SLOTS; pixel++) begin
+        pixel_source_t source;
+        source = pixel_source(
+          info.shape.kind,
+          info.shape.samples_log2,
+          info.shape.row[0],
+          info.beat[0],
+          1'(lane),
+          info.step[0],
+          3'(pixel)
+        );
+        if (main_capture_r[lane] && source.valid) begin
+          case (info.shape.kind)
+            STORE_NARROW: begin
+              part_data[lane][32*pixel+:32] = resolve_narrow(
+                word,
+                32'(source.first),
+                info.shape.samples_log2,
+                info.shape.format,
+                info.shape.depth
+              );
+              part_mask[lane][4*pixel+:4] = '1;
+            end
+            STORE_WIDE: begin
+              part_data[lane][64*(pixel%WIDE_SLOTS)+:64] = word[64*(32'(source.first)%WIDE_SLOTS)+:64];
+              part_mask[lane][8*(pixel%WIDE_SLOTS)+:8] = '1;
+            end
+            default: begin
+              // Sample 0 of the depth word goes to the low half of the 8-byte pixel
+              part_data[lane][64*(pixel%WIDE_SLOTS)+:32] = word[32*source.first+:32];
+              part_mask[lane][8*(pixel%WIDE_SLOTS)+:8]   = '1;
+            end
+          endcase
+        end
+      end
+    end
+
+    // D32F stencil bytes
+    for (int lane = 0; lane < PAIR; lane++) begin
+      /* verilator lint_off UNUSEDSIGNAL */
+      // The stencil byte depends on the quad and pixel, not on the step
+      capture_t info;
+      /* verilator lint_on UNUSEDSIGNAL */
+      info = stencil_info_r[lane];
+      for (int column = 0; column < 2; column++) begin
+        int unsigned pixel;
+        int unsigned quad;
+        int unsigned position;
+        pixel = 2 * lane + column;
+        quad = int'(lane_index(info.shape.tile_width_log2, info.beat, 3'(info.shape.row >> 2)));
+        position = ((quad << 2) + 2 * int'(info.shape.row[0]) + column) << info.shape.samples_log2;
+        if (stencil_capture_r[lane]) begin
+          part_data[PAIR+lane][64*pixel+32+:8] = i_stencil_rd_data[lane][8*(position%32)+:8];
+          part_mask[PAIR+lane][8*pixel+4] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Assemble beats, then queue them with their strobes
+  ram_word_t        assembly_r;
+  logic       [3:0] captured_r;
+  ram_word_t        merged;
+  logic       [3:0] captured;
+  logic       [3:0] expected;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The beat and its shape decide strobes and the last flag
+  capture_t         current;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic             beat_complete;
+  logic             push_ready;
+  mem_wdata_t       push_data;
+
+  always_comb begin
+    merged = assembly_r;
+    captured = captured_r;
+    current = main_capture_r[0] ? main_info_r[0] : (main_capture_r[1] ? main_info_r[1]
+        : (stencil_capture_r[0] ? stencil_info_r[0] : stencil_info_r[1]));
+    for (int part = 0; part < 2 * PAIR; part++) begin
+      for (int index = 0; index < WORD_BYTES; index++) begin
+        if (part_mask[part][index]) merged[8*index+:8] = part_data[part][8*index+:8];
+      end
+    end
+    captured = captured + 4'(main_capture_r[0]) + 4'(main_capture_r[1]) + 4'(stencil_capture_r[0])
+        + 4'(stencil_capture_r[1]);
+    expected = (current.shape.kind == STORE_D32F) ? 4'd4 : {1'b0, steps_of(current.shape), 1'b0};
+  end
+
+  assign beat_complete = (main_capture_r != '0 || stencil_capture_r != '0) && (captured == expected);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      captured_r <= '0;
+      assembly_r <= '0;
+    end else if (beat_complete) begin
+      captured_r <= '0;
+      assembly_r <= '0;
+    end else begin
+      captured_r <= captured;
+      assembly_r <= merged;
+    end
+  end
+
+  // Strobe only the pixels inside the render area
+  always_comb begin
+    logic [3:0] pixel_log2;
+    logic [8:0] first_pixel;
+    push_data.data = merged;
+    push_data.last = (current.beat == current.shape.beats_m1);
+    pixel_log2 = (current.shape.kind == STORE_NARROW) ? 4'd3 : 4'd2;
+    first_pixel = 9'(current.beat) << pixel_log2;
+    for (int index = 0; index < WORD_BYTES; index++) begin
+      logic [8:0] pixel;
+      pixel = first_pixel + 9'((current.shape.kind == STORE_NARROW) ? index / 4 : index / 8);
+      push_data.strb[index] = pixel < 9'(current.shape.width);
+    end
+  end
+
+  bkn_fifo #(
+      .WIDTH($bits(mem_wdata_t)),
+      .DEPTH(BEAT_DEPTH)
+  ) u_beats (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(beat_complete),
+      .o_push_ready(push_ready),
+      .i_push_data (push_data),
+      .o_pop_valid (o_beat_valid),
+      .i_pop_ready (i_beat_ready),
+      .o_pop_data  (o_beat),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // Credits taken at burst start bound the queue
+      .o_count     ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign beat_pop = o_beat_valid && i_beat_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      credit_r <= CREDIT_WIDTH'(BEAT_DEPTH);
+    end else begin
+      credit_r <= credit_r + CREDIT_WIDTH'(beat_pop)
+          - (i_start ? CREDIT_WIDTH'(i_burst.shape.beats_m1) + CREDIT_WIDTH'(1) : '0);
+    end
+  end
+
+  // Row address: base + row * pitch, with the pitch multiply split over two stages
+  logic                                 address_in_r;
+  burst_t                               address_burst_r;
+  logic                                 product_valid_r;
+  logic      [                    35:0] product_low_r;
+  logic      [                    35:0] product_high_r;
+  addr_t                                product_offset_r;
+  mem_wreq_t                            product_request_r;
+  logic                                 request_push;
+  logic                                 request_push_ready;
+  mem_wreq_t                            request_push_data;
+  logic                                 request_head_valid;
+  logic                                 request_pop;
+  logic      [                     3:0] completed_r;
+  logic      [$clog2(ADDR_DEPTH+1)-1:0] address_count;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      address_in_r <= 1'b0;
+      product_valid_r <= 1'b0;
+    end else begin
+      address_in_r <= i_start;
+      product_valid_r <= address_in_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) address_burst_r <= i_burst;
+    product_low_r <= 36'(address_burst_r.row_abs) * 36'(address_burst_r.pitch[11:0]);
+    product_high_r <= 36'(address_burst_r.row_abs) * 36'(address_burst_r.pitch[23:12]);
+    product_offset_r <= address_burst_r.offset;
+    product_request_r.beats_m1 <= address_burst_r.shape.beats_m1;
+    product_request_r.urgent <= 1'b0;
+    product_request_r.tag <= 8'(address_burst_r.copy);
+    product_request_r.addr <= '0;
+  end
+
+  assign request_push = product_valid_r;
+  always_comb begin
+    request_push_data = product_request_r;
+    request_push_data.addr = product_offset_r + addr_t'(product_low_r) + (addr_t'(product_high_r) << 12);
+  end
+
+  bkn_fifo #(
+      .WIDTH($bits(mem_wreq_t)),
+      .DEPTH(ADDR_DEPTH)
+  ) u_requests (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(request_push),
+      .o_push_ready(request_push_ready),
+      .i_push_data (request_push_data),
+      .o_pop_valid (request_head_valid),
+      .i_pop_ready (request_pop),
+      .o_pop_data  (o_req),
+      .o_count     (address_count)
+  );
+
+  // Bursts in the address pipeline count against the queue
+  assign address_room = (32'(address_count) + 32'(address_in_r) + 32'(product_valid_r)) < ADDR_DEPTH;
+
+  // A burst is requested once every beat of it is queued
+  assign o_req_valid = request_head_valid && (completed_r != '0);
+  assign request_pop = o_req_valid && i_req_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      completed_r <= '0;
+    end else begin
+      completed_r <= completed_r + 4'(beat_complete && push_data.last) - 4'(request_pop);
+    end
+  end
+
+`ifdef BKN_ASSERT
+  a_start_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> o_free);
+
+  a_beat_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_complete |-> push_ready);
+
+  a_address_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) request_push |-> request_push_ready);
+
+  a_fp_resolve :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_start && !i_burst.shape.depth && (i_burst.shape.samples_log2 != 2'd0)
+      |-> is_unorm(
+      i_burst.shape.format
+  ))
+  else $error("bkn_resolve_store: resolve of FP16 and FP32 targets is not built");
+
+  a_request_handshake :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_valid && !i_req_ready |=> o_req_valid);
+`endif
+
+endmodule

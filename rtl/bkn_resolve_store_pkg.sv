@@ -1,0 +1,123 @@
+// Resolve and store types
+
+package bkn_resolve_store_pkg;
+
+  import bkn_pkg::*;
+  import bkn_tile_buffer_pkg::*;
+
+  // How the words of a surface become memory pixels
+  typedef enum logic [1:0] {
+    STORE_NARROW = 2'd0,
+    STORE_WIDE   = 2'd1,
+    STORE_D32F   = 2'd2
+  } store_kind_e;
+
+  // Shape of a row burst, as the read and capture sides need it
+  typedef struct packed {
+    store_kind_e   kind;
+    logic          depth;
+    color_format_e format;
+    logic [1:0]    samples_log2;
+    logic [2:0]    tile_width_log2;
+    logic [2:0]    tile_height_log2;
+    logic [4:0]    row;
+    logic [5:0]    width;
+    logic [2:0]    beats_m1;
+    color_addr_t   color_base;
+    depth_addr_t   depth_base;
+    stencil_addr_t stencil_base;
+  } shape_t;
+
+  // One row burst of one surface of a slot
+  typedef struct packed {
+    shape_t                       shape;
+    copy_t                        copy;
+    logic [PIXEL_COORD_WIDTH-1:0] row_abs;
+    logic [23:0]                  pitch;
+    addr_t                        offset;
+  } burst_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read steps per beat and lane, from the kind and sample count of the shape
+  function automatic logic [1:0] steps_of(shape_t shape);
+    case (shape.kind)
+      STORE_NARROW: return (shape.samples_log2 == 2'd0) ? 2'd1 : 2'd2;
+      STORE_WIDE: return (shape.samples_log2 == 2'd2) ? 2'd2 : 2'd1;
+      default: return 2'd1;
+    endcase
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Word slot that holds beat pixel p for a lane's step: the row pixels of the lane's quads
+  typedef struct packed {
+    logic       valid;
+    logic [2:0] first;
+  } pixel_source_t;
+
+  function automatic pixel_source_t pixel_source(store_kind_e kind, logic [1:0] samples_log2,
+                                                 logic row, logic beat_low, logic lane, logic step,
+                                                 logic [2:0] pixel);
+    pixel_source_t source;
+    source = '0;
+    case (kind)
+      // Eight pixels per beat: pixel 4h + 2 * lane + c comes from quad half h
+      STORE_NARROW: begin
+        if (pixel[1] == lane) begin
+          case (samples_log2)
+            2'd0: begin
+              source.valid = 1'b1;
+              source.first = {pixel[2], row, pixel[0]};
+            end
+            2'd1: begin
+              source.valid = (pixel[2] == step);
+              source.first = {row, pixel[0], 1'b0};
+            end
+            default: begin
+              source.valid = (pixel[2] == step);
+              source.first = {pixel[0], 2'b00};
+            end
+          endcase
+        end
+      end
+      // Four pixels per beat: pixel 2 * lane + c comes from the lane's one quad
+      STORE_WIDE: begin
+        if ((pixel[2] == 1'b0) && (pixel[1] == lane)) begin
+          case (samples_log2)
+            2'd0: begin
+              source.valid = 1'b1;
+              source.first = {1'b0, row, pixel[0]};
+            end
+            2'd1: begin
+              source.valid = 1'b1;
+              source.first = {1'b0, pixel[0], 1'b0};
+            end
+            default: begin
+              source.valid = (pixel[0] == step);
+              source.first = '0;
+            end
+          endcase
+        end
+      end
+      // D32F: four pixels per beat from 32-bit depth slots
+      default: begin
+        if ((pixel[2] == 1'b0) && (pixel[1] == lane)) begin
+          source.valid = 1'b1;
+          case (samples_log2)
+            2'd0: source.first = {beat_low, row, pixel[0]};
+            2'd1: source.first = {row, pixel[0], 1'b0};
+            default: source.first = {pixel[0], 2'b00};
+          endcase
+        end
+      end
+    endcase
+    return source;
+  endfunction
+
+  // Raster index of a lane's quad from its column and row among the lane's quads
+  function automatic logic [5:0] lane_index(logic [2:0] tile_width_log2, logic [2:0] column,
+                                            logic [2:0] row);
+    return (tile_width_log2 == 3'd4) ? {1'b0, row, column[1:0]} : {row, column};
+  endfunction
+
+endpackage
