@@ -137,12 +137,37 @@ module bkn_raster_cover
     end
   end
 
+  // Mark idle lanes. A lane whose last item is stamped MARKER_SPAN below a new
+  // token, and that gets no quad with it, receives a marker stamped with that
+  // token, so dispatch can close the older tokens on the lane.
+  logic [LANES-1:0]      item_push;
+  logic [LANES-1:0]      marker_push;
+  logic [LANES-1:0][7:0] lane_sequence_r;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      item_push[lane] = valid_r && (!triangle || lane_nonempty[lane]);
+      marker_push[lane] = valid_r && need_token && !item_push[lane]
+          && (8'(sequence_r - lane_sequence_r[lane]) >= 8'(MARKER_SPAN));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lane_sequence_r <= '0;
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (item_push[lane] || marker_push[lane]) lane_sequence_r[lane] <= stamp;
+      end
+    end
+  end
+
   // Push lane entries and the primitive token
   always_comb begin
     o_valid = valid_r;
     for (int lane = 0; lane < LANES; lane++) begin
-      o_lane_push[lane] = valid_r && (!triangle || lane_nonempty[lane]);
-      o_lane_entry[lane].kind = info_r.kind;
+      o_lane_push[lane] = item_push[lane] || marker_push[lane];
+      o_lane_entry[lane].kind = marker_push[lane] ? PAIR_MARKER : info_r.kind;
       o_lane_entry[lane].job = info_r.job;
       o_lane_entry[lane].base_qx = 5'(quad_x) + 5'(column_odd[lane]);
       o_lane_entry[lane].base_qy = 5'(quad_y) + 5'(row_odd[lane]);
@@ -167,6 +192,13 @@ module bkn_raster_cover
   // Primitive tokens come only from triangles
   a_token_triangle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_token_push |-> triangle);
+
+  // No lane falls more than MARKER_SPAN tokens behind
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_span
+    a_marker_span :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        8'(sequence_r - lane_sequence_r[lane]) <= 8'(MARKER_SPAN));
+  end
 `endif
 
 endmodule

@@ -16,6 +16,9 @@ package bkn_raster_pkg;
   localparam int unsigned LANE_SLOTS = 16;
   localparam int unsigned LANE_BITS = 64;
 
+  // Idle lane markers, in primitive tokens
+  localparam int unsigned MARKER_SPAN = 64;
+
   // Depth interpolation
   localparam int unsigned DEPTH_UNITS = 8;
   localparam int unsigned DEPTH_OFFSET_WIDTH = 15;

@@ -12,6 +12,12 @@ module tb_quad_order;
   localparam int unsigned STATES_USED = 8;
   localparam int unsigned RETIRE_BOUND = 10;
 
+  // Idle lane markers as the rasterizer makes them: a lane gets a marker with a token that is
+  // MARKER_SPAN after its last item, and the marker can lead the token channel by no more than
+  // the rasterizer's token queue
+  localparam int MARKER_SPAN = 64;
+  localparam int MARKER_LEAD = 4;
+
   // Clock, reset and the two units
   logic i_clk = 1'b0;
   logic i_rst_n = 1'b0;
@@ -121,6 +127,8 @@ module tb_quad_order;
   int       next_prim;
   int       tokens_taken;
   int       last_token;
+  int       lane_last          [      LANES];
+  int       markers_made;
 
   // Tiles and slots
   typedef struct {
@@ -316,6 +324,7 @@ module tb_quad_order;
     slot_tile[slot] = tile;
     for (int lane = 0; lane < LANES; lane++) begin
       lane_items[lane].push_back(new_item(PAIR_TILE_START, tile, copy, slot, tile_x, tile_y));
+      lane_last[lane] = last_token;
     end
     for (int prim_index = 0; prim_index < prims; prim_index++) begin
       item_t head;
@@ -352,6 +361,26 @@ module tb_quad_order;
       head.prim = next_prim++;
       token_items.push_back(head);
       last_token = head.prim;
+
+      // Mark the lanes that this primitive leaves idle for too long
+      begin
+        bit used[LANES];
+        for (int lane = 0; lane < LANES; lane++) used[lane] = 0;
+        for (int index = 0; index < count; index++) begin
+          used[(positions[index]%64%2)+2*(positions[index]/64%2)] = 1;
+        end
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (!used[lane] && head.prim - lane_last[lane] >= MARKER_SPAN) begin
+            item_t marker;
+            marker = new_item(PAIR_MARKER, tile, copy, slot, tile_x, tile_y);
+            marker.prim = head.prim;
+            marker.stamp = head.prim & 255;
+            lane_items[lane].push_back(marker);
+            markers_made++;
+          end
+          if (used[lane] || head.prim - lane_last[lane] >= MARKER_SPAN) lane_last[lane] = head.prim;
+        end
+      end
       for (int index = 0; index < count; index++) begin
         item_t item;
         int    local_x;
@@ -373,6 +402,7 @@ module tb_quad_order;
     end
     for (int lane = 0; lane < LANES; lane++) begin
       lane_items[lane].push_back(new_item(PAIR_TILE_END, tile, copy, slot, tile_x, tile_y));
+      lane_last[lane] = last_token;
     end
   endtask
 
@@ -410,7 +440,8 @@ module tb_quad_order;
       if (lane_items[lane].size() != 0 && rng.chance(lane_percent)) begin
         item_t item;
         item = lane_items[lane][0];
-        if (item.kind != PAIR_TRIANGLE || item.prim < tokens_taken) begin
+        if ((item.kind == PAIR_TRIANGLE) ? (item.prim < tokens_taken) :
+            (item.kind != PAIR_MARKER) || (item.prim < tokens_taken + MARKER_LEAD)) begin
           zs_quad_t data;
           data.kind = item.kind;
           data.job = '0;
@@ -811,6 +842,7 @@ module tb_quad_order;
     next_prim = 0;
     tokens_taken = 0;
     last_token = 0;
+    for (int lane = 0; lane < LANES; lane++) lane_last[lane] = 0;
   endtask
 
   // Hold reset for a few clocks, then come out of it
@@ -1072,6 +1104,8 @@ module tb_quad_order;
         make_tile(0, 1, 300, 3, 3, 1'b0, 4'hF, 3);
         tile_target = 1;
         run_traffic("idle_lane");
+        $display("[idle_lane] 300 primitives, %0d idle lane markers in the stimulus", markers_made);
+        if (markers_made == 0) fail("no idle lane markers in the stimulus");
       end
       "reset": begin
         longint stop;

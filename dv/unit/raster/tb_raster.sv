@@ -7,6 +7,11 @@ module tb_raster;
 
   localparam int WATCHDOG_CYCLES = 6_000_000;
 
+  // A lane gets an item at least every MARKER_SPAN primitive sequence numbers, and no item names a
+  // token that is LEAD_LIMIT or more ahead of the token channel
+  localparam int MARKER_SPAN = 64;
+  localparam int LEAD_LIMIT = 16;
+
   function automatic longint unsigned hash_name(string name);
     longint unsigned h;
     h = 64'hCBF2_9CE4_8422_2325;
@@ -90,6 +95,7 @@ module tb_raster;
   // Expected results
   class token_expect;
     int                 pair_id;
+    int                 sequence_index;
     logic         [7:0] sequence_number;
     prim_planes_t       planes;
     int                 taken_cycle;
@@ -114,6 +120,7 @@ module tb_raster;
 
   class lane_event;
     bit         tile_token;
+    int         stamp;
     pair_kind_e kind;
     tile_job_t  job;
     pair_expect pair;
@@ -167,6 +174,11 @@ module tb_raster;
     int              depth_checked;
     int              tokens_seen;
     int              setups_seen;
+    int              lane_stamp      [      LANES];
+    int              markers_seen    [      LANES];
+    int              widest_gap;
+    int              tokens_taken;
+    int              widest_lead;
 
     function longint unsigned next_random();
       rng_state ^= rng_state << 13;
@@ -387,6 +399,7 @@ module tb_raster;
         token_expect te;
         te = new();
         te.pair_id = pair_count;
+        te.sequence_index = sequence_next;
         te.sequence_number = 8'(sequence_next);
         te.planes = se.planes;
         te.taken_cycle = -1;
@@ -399,6 +412,7 @@ module tb_raster;
             lane_event ev;
             ev = new();
             ev.tile_token = 0;
+            ev.stamp = te.sequence_index;
             ev.kind = PAIR_TRIANGLE;
             ev.job = p.job;
             ev.pair = pe;
@@ -439,6 +453,7 @@ module tb_raster;
         lane_event ev;
         ev = new();
         ev.tile_token = 1;
+        ev.stamp = (sequence_next > 0) ? sequence_next - 1 : 0;
         ev.kind = kind;
         ev.job = p.job;
         lane_q[lane].push_back(ev);
@@ -748,6 +763,7 @@ module tb_raster;
       end else begin
         te = token_q.pop_front();
         te.taken_cycle = cycle;
+        tokens_taken++;
         if (token.prim_sequence != te.sequence_number || token.planes != te.planes) begin
           fail($sformatf(
                "token %0d for pair %0d differs (sequence %0d)",
@@ -761,9 +777,76 @@ module tb_raster;
     endfunction
 
 
+    // Check how far a lane item runs ahead of the token channel
+    function void check_lead(int lane, int stamp, string what);
+      int lead;
+      lead = stamp - tokens_taken;
+      if (lead >= LEAD_LIMIT) begin
+        fail($sformatf(
+             "lane %0d: %s at sequence %0d with %0d tokens taken", lane, what, stamp, tokens_taken
+             ));
+      end
+      if (lead > widest_lead) widest_lead = lead;
+    endfunction
+
+    // Take the sequence stamp of a lane item and check the marker span
+    function void advance_stamp(int lane, int stamp, string what);
+      int gap;
+      check_lead(lane, stamp, what);
+      gap = stamp - lane_stamp[lane];
+      if (gap < 0 || gap > MARKER_SPAN) begin
+        fail($sformatf(
+             "lane %0d: %s at sequence %0d follows an item at %0d, %0d apart",
+             lane,
+             what,
+             stamp,
+             lane_stamp[lane],
+             gap
+             ));
+      end
+      if (gap > widest_gap) widest_gap = gap;
+      lane_stamp[lane] = stamp;
+    endfunction
+
+    // A marker names the token that was issued exactly MARKER_SPAN after the lane's last item,
+    // and passes no older item of the lane
+    function void check_marker(int lane, raster_quad_t q);
+      int stamp;
+      stamp = lane_stamp[lane] + int'(8'(q.prim_sequence - 8'(lane_stamp[lane])));
+      markers_seen[lane]++;
+      if (stamp != lane_stamp[lane] + MARKER_SPAN) begin
+        fail($sformatf(
+             "lane %0d: marker at sequence %0d, %0d after the last item, expected %0d after",
+             lane,
+             stamp,
+             stamp - lane_stamp[lane],
+             MARKER_SPAN
+             ));
+      end
+      if (stamp >= sequence_next) begin
+        fail($sformatf("lane %0d: marker names sequence %0d, never issued", lane, stamp));
+      end
+      if (lane_q[lane].size() > 0 && lane_q[lane][0].stamp < stamp) begin
+        fail($sformatf(
+             "lane %0d: marker at sequence %0d ahead of an item at %0d",
+             lane,
+             stamp,
+             lane_q[lane][0].stamp
+             ));
+      end
+      if (q.mask != '0) fail($sformatf("lane %0d: marker with mask %h", lane, q.mask));
+      check_lead(lane, stamp, "marker");
+      if (stamp - lane_stamp[lane] > widest_gap) widest_gap = stamp - lane_stamp[lane];
+      lane_stamp[lane] = stamp;
+    endfunction
+
     function void check_quad(int lane, raster_quad_t q);
       lane_event ev;
       int key;
+      if (q.kind == PAIR_MARKER) begin
+        check_marker(lane, q);
+        return;
+      end
       if (lane_q[lane].size() == 0) begin
         fail($sformatf("lane %0d: unexpected output kind %0d", lane, q.kind));
         return;
@@ -779,6 +862,15 @@ module tb_raster;
                q.job.tile_y
                ));
         end
+        if (q.prim_sequence != 8'(ev.stamp)) begin
+          fail($sformatf(
+               "lane %0d: tile token with sequence %0d, expected the last token %0d",
+               lane,
+               q.prim_sequence,
+               8'(ev.stamp)
+               ));
+        end
+        advance_stamp(lane, ev.stamp, "tile token");
         void'(lane_q[lane].pop_front());
         return;
       end
@@ -803,6 +895,7 @@ module tb_raster;
         fail($sformatf(
              "lane %0d: quad of pair %0d before its primitive token", lane, ev.pair.pair_id));
       end
+      advance_stamp(lane, ev.stamp, "quad");
       key = int'(q.qx) * 1024 + int'(q.qy);
       if (!ev.quads.exists(key)) begin
         fail($sformatf(
@@ -967,8 +1060,12 @@ module tb_raster;
       send_q.delete();
       setup_q.delete();
       token_q.delete();
-      for (int lane = 0; lane < LANES; lane++) lane_q[lane].delete();
+      for (int lane = 0; lane < LANES; lane++) begin
+        lane_q[lane].delete();
+        lane_stamp[lane] = 0;
+      end
       sequence_next = 0;
+      tokens_taken  = 0;
     endfunction
 
   endclass
@@ -1383,6 +1480,40 @@ module tb_raster;
     end
   endtask
 
+  // One tile where the first triangle covers every lane and the rest cover
+  // only lane 0, past a wrap of the sequence numbers
+  task automatic scene_idle(int triangles);
+    longint x[3];
+    longint y[3];
+    logic [31:0] z[3];
+    int markers_before[LANES];
+    b.full_config(0, 0, 0, 2, 256, 256);
+    apply_config(0);
+    send_states(0);
+    for (int lane = 0; lane < LANES; lane++) markers_before[lane] = b.markers_seen[lane];
+    x = '{-16 * 256, 48 * 256, -16 * 256};
+    y = '{-16 * 256, -16 * 256, 48 * 256};
+    z = '{32'h3E80_0000, 32'h3F00_0000, 32'h3F40_0000};
+    b.add_triangle(x, y, z);
+    for (int t = 1; t < triangles; t++) begin
+      x = '{b.pick(0, 100), b.pick(400, 511), b.pick(0, 100)};
+      y = '{b.pick(0, 100), b.pick(0, 100), b.pick(400, 511)};
+      for (int k = 0; k < 3; k++) z[k] = b.random_depth();
+      b.add_triangle(x, y, z);
+    end
+    b.bin_scene(0, 0, 0, 0, 0);
+    drain(400_000);
+    for (int lane = 0; lane < LANES; lane++) begin
+      int want;
+      want = (lane == 0) ? 0 : (triangles - 1) / MARKER_SPAN;
+      $display("idle: lane %0d got %0d markers, expected %0d", lane,
+               b.markers_seen[lane] - markers_before[lane], want);
+      if (b.markers_seen[lane] - markers_before[lane] != want) begin
+        b.fail($sformatf("lane %0d marker count", lane));
+      end
+    end
+  endtask
+
   // Reset in the middle of traffic, then traffic again from the first clock
   task automatic scene_reset();
     // Reset in the middle of traffic, then traffic again from the first clock
@@ -1495,6 +1626,7 @@ module tb_raster;
       "random": scene_random(0);
       "planes": scene_random(1);
       "reset":  scene_reset();
+      "idle":   scene_idle(pairs_wanted);
       "directed": begin
         $display("directed: shared edges");
         scene_shared_edge();
@@ -1524,6 +1656,10 @@ module tb_raster;
         "summary: %0d setups, %0d tokens, %0d quads, %0d samples, %0d depths checked, %0d pairs with quads",
         b.setups_seen, b.tokens_seen, b.quads_seen, b.samples_seen, b.depth_checked,
         b.quad_pair_count);
+    $display(
+        "markers: %0d/%0d/%0d/%0d on lanes 0-3, widest sequence gap between items %0d, widest lead over the token channel %0d",
+        b.markers_seen[0], b.markers_seen[1], b.markers_seen[2], b.markers_seen[3], b.widest_gap,
+        b.widest_lead);
     if (b.quads_seen == 0) b.fail("no quads were checked");
     if (b.errors == 0) begin
       $display("TEST PASSED");

@@ -44,3 +44,8 @@ UNIT_TESTS += tri_setup_planes
 tri_setup_planes_TOP   := tb_raster
 tri_setup_planes_FILES := $(RASTER_FILES)
 tri_setup_planes_ARGS  := +seed_name=plane_corners +scene=planes +pairs=4000
+
+UNIT_TESTS += raster_idle_lanes
+raster_idle_lanes_TOP   := tb_raster
+raster_idle_lanes_FILES := $(RASTER_FILES)
+raster_idle_lanes_ARGS  := +seed_name=idle_lanes +scene=idle +pairs=300
