@@ -80,6 +80,40 @@ package bkn_tb_scene_pkg;
       end
     endfunction
 
+    // Triangles in mesh order: each lies in the 16x16 tile of a cursor, which steps to a
+    // neighbouring tile about once in ten triangles
+    static function void mesh_walk_scene(random_source random, int unsigned count,
+                                         int unsigned tiles_x, int unsigned tiles_y,
+                                         ref stream_beat_t beats[$]);
+      int unsigned cursor_x = 0;
+      int unsigned cursor_y = 0;
+      for (int i = 0; i < count; i++) begin
+        triangle_t triangle;
+        int signed left;
+        int signed top;
+        if (random.range(0, 9) == 0) begin
+          case (random.range(0, 3))
+            0: cursor_x = (cursor_x + 1 < tiles_x) ? cursor_x + 1 : cursor_x - 1;
+            1: cursor_x = (cursor_x > 0) ? cursor_x - 1 : cursor_x + 1;
+            2: cursor_y = (cursor_y + 1 < tiles_y) ? cursor_y + 1 : cursor_y - 1;
+            default: cursor_y = (cursor_y > 0) ? cursor_y - 1 : cursor_y + 1;
+          endcase
+        end
+        left = (cursor_x * 16 + random.range(0, (cursor_x == tiles_x - 1) ? 7 : 15)) * PIXEL;
+        top = (cursor_y * 16 + random.range(0, 8)) * PIXEL;
+        triangle.x[0] = left;
+        triangle.y[0] = top;
+        triangle.x[1] = left + 7 * PIXEL;
+        triangle.y[1] = top + random.range(0, 7 * PIXEL);
+        triangle.x[2] = left + random.range(0, 7 * PIXEL);
+        triangle.y[2] = top + 7 * PIXEL;
+        for (int v = 0; v < 3; v++) triangle.z[v] = 32'h3f00_0000;
+        triangle.prim_id  = beats.size();
+        triangle.state_id = 0;
+        beats.push_back(triangle_beat(triangle, 0, i == count - 1));
+      end
+    endfunction
+
     // Squares of one tile split along a diagonal, so every shared edge lies on a tile boundary
     static function void tile_mesh_scene(int unsigned columns, int unsigned rows,
                                          int unsigned tile_width, int unsigned tile_height,
@@ -124,6 +158,12 @@ package bkn_tb_scene_pkg;
       random_source random, int unsigned count, int unsigned tiles_x, int unsigned tiles_y,
       int unsigned tile_width, int unsigned tile_height, ref stream_beat_t beats[$]);
     scene_builder::two_tile_scene(random, count, tiles_x, tiles_y, tile_width, tile_height, beats);
+  endfunction
+
+  function automatic void mesh_walk_scene(random_source random, int unsigned count,
+                                          int unsigned tiles_x, int unsigned tiles_y,
+                                          ref stream_beat_t beats[$]);
+    scene_builder::mesh_walk_scene(random, count, tiles_x, tiles_y, beats);
   endfunction
 
   function automatic void tile_mesh_scene(int unsigned columns, int unsigned rows,

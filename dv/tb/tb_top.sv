@@ -551,6 +551,17 @@ module tb_top;
         vertex.gap_percent   = 0;
         shader.ready_percent = 100;
       end
+      "bin_rate_mesh": begin
+        if (step > 0) return 0;
+        plan_defaults(1024, 512, 0, 0);
+        plan_pass.color_discard = 4'h1;
+        plan_done = 0;
+        plan_fetch_first = 1;
+        mesh_walk_scene(random, 4000, 64, 32, plan_beats);
+        set_memory(100, 100, 100, 0);
+        vertex.gap_percent   = 0;
+        shader.ready_percent = 100;
+      end
       "pass_directed": begin
         if (step > 1) return 0;
         plan_defaults(128, 96, 0, 1);
@@ -664,7 +675,7 @@ module tb_top;
   // Figures of each step
   function automatic void measure(string name);
     case (name)
-      "bin_rate": begin
+      "bin_rate", "bin_rate_mesh": begin
         real rate = vertex.rate(64);
         int unsigned bursts = write_bursts(AXI_ID_BIN, AXI_ID_FLUSH);
         note("bin_rate", $sformatf(

@@ -101,6 +101,14 @@ top_bin_rate_ARGS := +test=bin_rate +seed_name=two_tile_triangles
 top_bin_rate_EXTRA = $(TB_MODEL_EXTRA)
 test-top_bin_rate: $(TB_MODEL_LIBRARY)
 
+# Binning rate with triangles in mesh order
+TOP_TESTS += top_bin_rate_mesh
+top_bin_rate_mesh_TOP := tb_top
+top_bin_rate_mesh_FILES := $(TB_TOP_FILES)
+top_bin_rate_mesh_ARGS := +test=bin_rate_mesh +seed_name=mesh_walk
+top_bin_rate_mesh_EXTRA = $(TB_MODEL_EXTRA)
+test-top_bin_rate_mesh: $(TB_MODEL_LIBRARY)
+
 # Full pass: directed scene and a mesh on tile boundaries
 TOP_TESTS += top_pass_directed
 top_pass_directed_TOP := tb_top

@@ -862,7 +862,8 @@ module tb_quad_order;
     end
     clear_models();
     i_rst_n <= 1'b1;
-    first_cycle = cycle;
+    // Frame position 0 is the clock after the first edge that sees reset released
+    first_cycle = cycle + 1;
     in_reset = 1'b0;
   endtask
 
