@@ -23,12 +23,12 @@ module bkn_list_writer
     output logic             o_bin_hits_ready,
     input  bin_hits_t        i_bin_hits,
     // Memory write client
-    output logic             o_bin_wr_req_valid,
-    input  logic             i_bin_wr_req_ready,
-    output mem_wreq_t        o_bin_wr_req,
-    output logic             o_bin_wr_data_valid,
-    input  logic             i_bin_wr_data_ready,
-    output mem_wdata_t       o_bin_wr_data,
+    output logic       [1:0] o_bin_wr_req_valid,
+    input  logic       [1:0] i_bin_wr_req_ready,
+    output mem_wreq_t  [1:0] o_bin_wr_req,
+    output logic       [1:0] o_bin_wr_data_valid,
+    input  logic       [1:0] i_bin_wr_data_ready,
+    output mem_wdata_t [1:0] o_bin_wr_data,
     input  logic             i_bin_wr_ack_valid,
     input  logic       [7:0] i_bin_wr_ack_tag,
     // Completed domains
@@ -430,12 +430,12 @@ module bkn_list_writer
   prim_id_t record_prim_id;
   dslot_t record_domain;
   list_entry_t record_entry;
-  logic rec_job_valid, rec_job_buffer, rec_job_half, rec_take;
-  unit_t  rec_job_unit;
-  dslot_t rec_job_domain;
-  logic rec_read_valid, rec_read_buffer, rec_read_last;
-  logic [3:0] rec_read_beat;
-  axi_data_t rec_read_data;
+  logic [1:0] rec_job_valid, rec_job_buffer, rec_take;
+  unit_t  [1:0] rec_job_unit;
+  dslot_t [1:0] rec_job_domain;
+  logic [1:0] rec_read_valid, rec_read_buffer, rec_read_last;
+  logic [1:0][2:0] rec_read_beat;
+  axi_data_t [1:0] rec_read_data;
 
   logic chunk_valid, chunk_take;
   chunk_job_t chunk;
@@ -567,7 +567,6 @@ module bkn_list_writer
       .i_close         (token_close),
       .o_job_valid     (rec_job_valid),
       .o_job_buffer    (rec_job_buffer),
-      .o_job_half      (rec_job_half),
       .o_job_unit      (rec_job_unit),
       .o_job_domain    (rec_job_domain),
       .i_job_take      (rec_take),
@@ -618,7 +617,6 @@ module bkn_list_writer
       .o_hdr_done        (hdr_done),
       .i_rec_valid       (rec_job_valid),
       .i_rec_buffer      (rec_job_buffer),
-      .i_rec_half        (rec_job_half),
       .i_rec_unit        (rec_job_unit),
       .i_rec_domain      (rec_job_domain),
       .o_rec_take        (rec_take),

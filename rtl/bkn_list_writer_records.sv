@@ -4,36 +4,35 @@ module bkn_list_writer_records
   import bkn_pkg::*;
   import bkn_list_writer_pkg::*;
 (
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
     // Pass start
-    input  logic                           i_start,
+    input  logic                                i_start,
     // Record of a triangle at its first hit
-    input  logic                           i_assign,
-    input  record_t                        i_record,
-    input  prim_id_t                       i_prim_id,
-    input  dslot_t                         i_domain,
-    input  unit_t                          i_unit,
-    output logic                           o_need_unit,
-    output logic                           o_ready,
-    output list_entry_t                    o_entry,
+    input  logic                                i_assign,
+    input  record_t                             i_record,
+    input  prim_id_t                            i_prim_id,
+    input  dslot_t                              i_domain,
+    input  unit_t                               i_unit,
+    output logic                                o_need_unit,
+    output logic                                o_ready,
+    output list_entry_t                         o_entry,
     // Close the open block at a domain end
-    input  logic                           i_close,
-    // Halves ready to be written
-    output logic                           o_job_valid,
-    output logic                           o_job_buffer,
-    output logic                           o_job_half,
-    output unit_t                          o_job_unit,
-    output dslot_t                         o_job_domain,
-    input  logic                           i_job_take,
-    // Beat reads of a launched half
-    input  logic                           i_read_valid,
-    input  logic                           i_read_buffer,
-    input  logic        [             3:0] i_read_beat,
-    input  logic                           i_read_last,
-    output axi_data_t                      o_read_data,
+    input  logic                                i_close,
+    // Halves ready to be written, one offer per half
+    output logic        [             1:0]      o_job_valid,
+    output logic        [             1:0]      o_job_buffer,
+    output unit_t       [             1:0]      o_job_unit,
+    output dslot_t      [             1:0]      o_job_domain,
+    input  logic        [             1:0]      i_job_take,
+    // Beat reads of launched halves, one port per half
+    input  logic        [             1:0]      i_read_valid,
+    input  logic        [             1:0]      i_read_buffer,
+    input  logic        [             1:0][2:0] i_read_beat,
+    input  logic        [             1:0]      i_read_last,
+    output axi_data_t   [             1:0]      o_read_data,
     // Domains with halves not yet launched
-    output logic        [DOMAIN_SLOTS-1:0] o_domain_pending
+    output logic        [DOMAIN_SLOTS-1:0]      o_domain_pending
 );
 
   localparam int unsigned BUFFERS = 2;
@@ -82,27 +81,16 @@ module bkn_list_writer_records
     end
   end
 
-  // Offer the older block first, and its first half first
+  // Offer each half of the older block first
   assign older = (state_r[current_r] == BLOCK_CLOSED) ? current_r : !current_r;
 
   always_comb begin
-    o_job_valid  = 1'b1;
-    o_job_buffer = older;
-    o_job_half   = 1'b0;
-    if (half_ready[older][0]) begin
-      o_job_half = 1'b0;
-    end else if (half_ready[older][1]) begin
-      o_job_half = 1'b1;
-    end else if (half_ready[!older][0]) begin
-      o_job_buffer = !older;
-    end else if (half_ready[!older][1]) begin
-      o_job_buffer = !older;
-      o_job_half   = 1'b1;
-    end else begin
-      o_job_valid = 1'b0;
+    for (int h = 0; h < 2; h++) begin
+      o_job_valid[h]  = half_ready[older][h] || half_ready[!older][h];
+      o_job_buffer[h] = half_ready[older][h] ? older : !older;
+      o_job_unit[h]   = unit_r[o_job_buffer[h]];
+      o_job_domain[h] = domain_r[o_job_buffer[h]];
     end
-    o_job_unit   = unit_r[o_job_buffer];
-    o_job_domain = domain_r[o_job_buffer];
   end
 
   always_comb begin
@@ -140,8 +128,10 @@ module bkn_list_writer_records
         state_r[current_r] <= BLOCK_CLOSED;
         current_r          <= !current_r;
       end
-      if (i_job_take) launched_r[o_job_buffer][o_job_half] <= 1'b1;
-      if (i_read_valid && i_read_last) read_r[i_read_buffer][i_read_beat[3]] <= 1'b1;
+      for (int h = 0; h < 2; h++) begin
+        if (i_job_take[h]) launched_r[o_job_buffer[h]][h] <= 1'b1;
+        if (i_read_valid[h] && i_read_last[h]) read_r[i_read_buffer[h]][h] <= 1'b1;
+      end
       for (int b = 0; b < BUFFERS; b++) begin
         if (state_r[b] == BLOCK_CLOSED && read_r[b] == 2'b11) begin
           state_r[b] <= BLOCK_FREE;
@@ -161,45 +151,47 @@ module bkn_list_writer_records
     end
   end
 
-  // Store one 256-bit word per record
-  logic read_buffer_r;
-  logic [3:0] read_beat_r;
-  axi_data_t ram_data;
+  // Store one 256-bit word per record, each half in its own RAM so both halves read at once
+  logic [1:0] read_buffer_r;
+  logic [1:0][3:0] read_beat_r;
+  axi_data_t [1:0] ram_data;
 
-  bkn_ram_1r1w #(
-      .WIDTH($bits(record_t)),
-      .DEPTH(BUFFERS * BLOCK_BEATS)
-  ) u_ram (
-      .i_clk    (i_clk),
-      .i_rd_en  (i_read_valid),
-      .i_rd_addr({i_read_buffer, i_read_beat}),
-      .o_rd_data(ram_data),
-      .i_wr_en  (i_assign),
-      .i_wr_addr({current_r, slot}),
-      .i_wr_data(i_record)
-  );
+  for (genvar h = 0; h < 2; h++) begin : g_half
+    bkn_ram_1r1w #(
+        .WIDTH($bits(record_t)),
+        .DEPTH(BUFFERS * BLOCK_BEATS / 2)
+    ) u_ram (
+        .i_clk    (i_clk),
+        .i_rd_en  (i_read_valid[h]),
+        .i_rd_addr({i_read_buffer[h], i_read_beat[h]}),
+        .o_rd_data(ram_data[h]),
+        .i_wr_en  (i_assign && slot[3] == 1'(h)),
+        .i_wr_addr({current_r, slot[2:0]}),
+        .i_wr_data(i_record)
+    );
 
-  always_ff @(posedge i_clk) begin
-    if (i_read_valid) begin
-      read_buffer_r <= i_read_buffer;
-      read_beat_r   <= i_read_beat;
+    always_ff @(posedge i_clk) begin
+      if (i_read_valid[h]) begin
+        read_buffer_r[h] <= i_read_buffer[h];
+        read_beat_r[h]   <= {1'(h), i_read_beat[h]};
+      end
     end
-  end
 
-  // Format a beat, with 0 in unused slots
-  always_comb begin
-    logic [COUNT_BITS-1:0] used;
-    int unsigned id_slot;
-    id_slot     = 0;
-    used        = count_r[read_buffer_r];
-    o_read_data = '0;
-    if (read_beat_r < 4'(ID_BEAT)) begin
-      if (read_beat_r < used) o_read_data = ram_data;
-    end else begin
-      for (int j = 0; j < BEAT_ENTRIES; j++) begin
-        id_slot = (read_beat_r == 4'(ID_BEAT)) ? j : j + BEAT_ENTRIES;
-        if (id_slot < RECORDS_PER_BLOCK && COUNT_BITS'(id_slot) < used)
-          o_read_data[32*j+:32] = id_r[read_buffer_r][id_slot];
+    // Format a beat, with 0 in unused slots
+    always_comb begin
+      logic [COUNT_BITS-1:0] used;
+      int unsigned id_slot;
+      id_slot        = 0;
+      used           = count_r[read_buffer_r[h]];
+      o_read_data[h] = '0;
+      if (read_beat_r[h] < 4'(ID_BEAT)) begin
+        if (read_beat_r[h] < used) o_read_data[h] = ram_data[h];
+      end else begin
+        for (int j = 0; j < BEAT_ENTRIES; j++) begin
+          id_slot = (read_beat_r[h] == 4'(ID_BEAT)) ? j : j + BEAT_ENTRIES;
+          if (id_slot < RECORDS_PER_BLOCK && COUNT_BITS'(id_slot) < used)
+            o_read_data[h][32*j+:32] = id_r[read_buffer_r[h]][id_slot];
+        end
       end
     end
   end
@@ -214,11 +206,13 @@ module bkn_list_writer_records
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_assign && i_close));
 
   // Only an offered half is taken, and only a launched block is read
-  a_take_offered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_take |-> o_job_valid);
-  a_read_launched :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_read_valid |-> launched_r[i_read_buffer][i_read_beat[3]]);
+  for (genvar h = 0; h < 2; h++) begin : g_assert_half
+    a_take_offered :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_take[h] |-> o_job_valid[h]);
+    a_read_launched :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_read_valid[h] |-> launched_r[i_read_buffer[h]][h]);
+  end
 
   // A block holds at most 14 records
   a_count_bound :

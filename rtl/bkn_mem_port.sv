@@ -37,13 +37,13 @@ module bkn_mem_port
     input  logic       i_load_rd_data_ready,
     output mem_rdata_t o_load_rd_data,
 
-    // Write client bin
-    input  logic             i_bin_wr_req_valid,
-    output logic             o_bin_wr_req_ready,
-    input  mem_wreq_t        i_bin_wr_req,
-    input  logic             i_bin_wr_data_valid,
-    output logic             o_bin_wr_data_ready,
-    input  mem_wdata_t       i_bin_wr_data,
+    // Write client bin, one request and data channel per manager
+    input  logic       [1:0] i_bin_wr_req_valid,
+    output logic       [1:0] o_bin_wr_req_ready,
+    input  mem_wreq_t  [1:0] i_bin_wr_req,
+    input  logic       [1:0] i_bin_wr_data_valid,
+    output logic       [1:0] o_bin_wr_data_ready,
+    input  mem_wdata_t [1:0] i_bin_wr_data,
     output logic             o_bin_wr_ack_valid,
     output logic       [7:0] o_bin_wr_ack_tag,
 
@@ -224,13 +224,13 @@ module bkn_mem_port
       .o_error_resp  (rd_error_resp)
   );
 
-  // Write side
-  logic       [WRITE_STREAMS-1:0]      wr_req_valid;
-  logic       [WRITE_STREAMS-1:0]      wr_req_ready;
-  mem_wreq_t  [WRITE_STREAMS-1:0]      wr_req;
-  logic       [WRITE_STREAMS-1:0]      wr_data_valid;
-  logic       [WRITE_STREAMS-1:0]      wr_data_ready;
-  mem_wdata_t [WRITE_STREAMS-1:0]      wr_data;
+  // Write side, with the bin client's two manager lanes ahead of store
+  logic       [  WRITE_STREAMS:0]      wr_req_valid;
+  logic       [  WRITE_STREAMS:0]      wr_req_ready;
+  mem_wreq_t  [  WRITE_STREAMS:0]      wr_req;
+  logic       [  WRITE_STREAMS:0]      wr_data_valid;
+  logic       [  WRITE_STREAMS:0]      wr_data_ready;
+  mem_wdata_t [  WRITE_STREAMS:0]      wr_data;
   logic       [WRITE_STREAMS-1:0]      wr_ack_valid;
   logic       [WRITE_STREAMS-1:0][7:0] wr_ack_tag;
 
@@ -257,10 +257,10 @@ module bkn_mem_port
   assign wr_req = {i_store_wr_req, i_bin_wr_req};
   assign wr_data_valid = {i_store_wr_data_valid, i_bin_wr_data_valid};
   assign wr_data = {i_store_wr_data, i_bin_wr_data};
-  assign o_bin_wr_req_ready = wr_req_ready[0];
-  assign o_store_wr_req_ready = wr_req_ready[1];
-  assign o_bin_wr_data_ready = wr_data_ready[0];
-  assign o_store_wr_data_ready = wr_data_ready[1];
+  assign o_bin_wr_req_ready = wr_req_ready[1:0];
+  assign o_store_wr_req_ready = wr_req_ready[2];
+  assign o_bin_wr_data_ready = wr_data_ready[1:0];
+  assign o_store_wr_data_ready = wr_data_ready[2];
   assign o_bin_wr_ack_valid = wr_ack_valid[0];
   assign o_store_wr_ack_valid = wr_ack_valid[1];
   assign o_bin_wr_ack_tag = wr_ack_tag[0];

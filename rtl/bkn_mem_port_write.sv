@@ -4,18 +4,20 @@ module bkn_mem_port_write
   import bkn_pkg::*;
 #(
     parameter int unsigned WRITE_OUTSTANDING = AXI_WRITES_OUTSTANDING,
-    parameter int unsigned AGE_LIMIT = 8
+    parameter int unsigned AGE_LIMIT = 8,
+    localparam int unsigned WRITE_LANES = WRITE_STREAMS + 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
-    // Clients in stream order: bin, store
-    input  logic       [WRITE_STREAMS-1:0]      i_req_valid,
-    output logic       [WRITE_STREAMS-1:0]      o_req_ready,
-    input  mem_wreq_t  [WRITE_STREAMS-1:0]      i_req,
-    input  logic       [WRITE_STREAMS-1:0]      i_data_valid,
-    output logic       [WRITE_STREAMS-1:0]      o_data_ready,
-    input  mem_wdata_t [WRITE_STREAMS-1:0]      i_data,
+    // Request and data lanes: bin to manager 0, bin to manager 1, store
+    input  logic       [  WRITE_LANES-1:0]      i_req_valid,
+    output logic       [  WRITE_LANES-1:0]      o_req_ready,
+    input  mem_wreq_t  [  WRITE_LANES-1:0]      i_req,
+    input  logic       [  WRITE_LANES-1:0]      i_data_valid,
+    output logic       [  WRITE_LANES-1:0]      o_data_ready,
+    input  mem_wdata_t [  WRITE_LANES-1:0]      i_data,
+    // Acknowledgements in stream order: bin, store
     output logic       [WRITE_STREAMS-1:0]      o_ack_valid,
     output logic       [WRITE_STREAMS-1:0][7:0] o_ack_tag,
 
@@ -52,13 +54,17 @@ module bkn_mem_port_write
   typedef logic [OUTSTANDING_WIDTH-1:0] outstanding_t;
   typedef logic [1:0] kind_t;
 
+  localparam int unsigned STORE_LANE = WRITE_LANES - 1;
+
+  typedef logic [1:0] lane_t;
+
   typedef struct packed {
-    logic       client;
+    lane_t      lane;
     logic [2:0] beats_m1;
   } burst_t;
 
-  function automatic kind_t kind_of(int unsigned client, logic urgent);
-    if (client != 0) return kind_t'(2);
+  function automatic kind_t kind_of(int unsigned lane, logic urgent);
+    if (lane == STORE_LANE) return kind_t'(2);
     return urgent ? kind_t'(1) : kind_t'(0);
   endfunction
 
@@ -70,12 +76,12 @@ module bkn_mem_port_write
     endcase
   endfunction
 
-  // Qualities of each client's head request
-  kind_t [WRITE_STREAMS-1:0] req_kind;
-  logic [WRITE_STREAMS-1:0][3:0] req_qos;
+  // Qualities of each lane's head request
+  kind_t [WRITE_LANES-1:0] req_kind;
+  logic [WRITE_LANES-1:0][3:0] req_qos;
 
   always_comb begin
-    for (int unsigned c = 0; c < WRITE_STREAMS; c++) begin
+    for (int unsigned c = 0; c < WRITE_LANES; c++) begin
       req_kind[c] = kind_of(c, i_req[c].urgent);
       req_qos[c]  = i_qos[req_kind[c]];
     end
@@ -107,18 +113,18 @@ module bkn_mem_port_write
     end
   end
 
-  // Data order per client: the manager of each granted burst
-  logic [WRITE_STREAMS-1:0] order_push;
-  logic [WRITE_STREAMS-1:0] order_push_ready;
-  logic [WRITE_STREAMS-1:0] order_manager;
-  logic [WRITE_STREAMS-1:0] order_valid;
-  logic [WRITE_STREAMS-1:0] order_head;
-  logic [WRITE_STREAMS-1:0] order_pop;
+  // Data order per lane: the manager of each granted burst
+  logic [WRITE_LANES-1:0] order_push;
+  logic [WRITE_LANES-1:0] order_push_ready;
+  logic [WRITE_LANES-1:0] order_manager;
+  logic [WRITE_LANES-1:0] order_valid;
+  logic [WRITE_LANES-1:0] order_head;
+  logic [WRITE_LANES-1:0] order_pop;
 
-  logic [1:0][WRITE_STREAMS-1:0] grant;
+  logic [1:0][WRITE_LANES-1:0] grant;
   logic [1:0] accept;
 
-  for (genvar c = 0; c < WRITE_STREAMS; c++) begin : g_client_order
+  for (genvar c = 0; c < WRITE_LANES; c++) begin : g_lane_order
     bkn_fifo #(
         .WIDTH(1),
         .DEPTH(DATA_ORDER_DEPTH)
@@ -180,13 +186,13 @@ module bkn_mem_port_write
   logic [1:0] w_last_beat;
 
   for (genvar m = 0; m < 2; m++) begin : g_manager
-    logic [WRITE_STREAMS-1:0] request;
-    logic grant_index;
+    logic [WRITE_LANES-1:0] request;
+    lane_t grant_index;
     kind_t b_kind;
 
     // Arbitrate the address channel
     always_comb begin
-      for (int unsigned c = 0; c < WRITE_STREAMS; c++) begin
+      for (int unsigned c = 0; c < WRITE_LANES; c++) begin
         request[c] = i_req_valid[c] && (i_req[c].addr[8] == 1'(m))
             && order_push_ready[c] && pending_push_ready[m][req_kind[c]];
       end
@@ -197,7 +203,7 @@ module bkn_mem_port_write
     assign accept[m] = stage_free[m] && (outstanding_r[m] < outstanding_t'(WRITE_OUTSTANDING)) && (|request);
 
     bkn_arb_age #(
-        .N         (WRITE_STREAMS),
+        .N         (WRITE_LANES),
         .PRIO_WIDTH(4),
         .AGE_WIDTH (4),
         .AGE_LIMIT (AGE_LIMIT)
@@ -227,7 +233,7 @@ module bkn_mem_port_write
         awaddr_r[m] <= i_req[grant_index].addr;
         awlen_r[m] <= 8'(i_req[grant_index].beats_m1);
         awqos_r[m] <= req_qos[grant_index];
-        awburst_r[m].client <= grant_index;
+        awburst_r[m].lane <= grant_index;
         awburst_r[m].beats_m1 <= i_req[grant_index].beats_m1;
       end
     end
@@ -253,11 +259,11 @@ module bkn_mem_port_write
         // verilator lint_on PINCONNECTEMPTY
     );
 
-    // Move a data beat when the burst's client has its data for this manager next
+    // Move a data beat when the burst's lane has its data for this manager next
     assign w_stage_free[m] = !wvalid_r[m] || i_wready[m];
     assign w_move[m] = burst_valid[m] && w_stage_free[m]
-        && order_valid[burst_head[m].client] && (order_head[burst_head[m].client] == 1'(m))
-        && i_data_valid[burst_head[m].client];
+        && order_valid[burst_head[m].lane] && (order_head[burst_head[m].lane] == 1'(m))
+        && i_data_valid[burst_head[m].lane];
     assign w_last_beat[m] = (wbeat_r[m] == burst_head[m].beats_m1);
     assign burst_pop[m] = w_move[m] && w_last_beat[m];
 
@@ -279,8 +285,8 @@ module bkn_mem_port_write
 
     always_ff @(posedge i_clk) begin
       if (w_move[m]) begin
-        wdata_r[m] <= i_data[burst_head[m].client].data;
-        wstrb_r[m] <= i_data[burst_head[m].client].strb;
+        wdata_r[m] <= i_data[burst_head[m].lane].data;
+        wstrb_r[m] <= i_data[burst_head[m].lane].strb;
         wlast_r[m] <= w_last_beat[m];
       end
     end
@@ -387,14 +393,14 @@ module bkn_mem_port_write
     assign o_ack_tag[c]   = ack_tag_r[c];
   end
 
-  // Client handshakes
+  // Lane handshakes
   always_comb begin
-    for (int unsigned c = 0; c < WRITE_STREAMS; c++) begin
+    for (int unsigned c = 0; c < WRITE_LANES; c++) begin
       o_req_ready[c] = i_rst_n && ((accept[0] && grant[0][c]) || (accept[1] && grant[1][c]));
-      o_data_ready[c] = i_rst_n && ((w_move[0] && (burst_head[0].client == 1'(c)))
-          || (w_move[1] && (burst_head[1].client == 1'(c))));
-      order_pop[c] = (w_move[0] && w_last_beat[0] && (burst_head[0].client == 1'(c)))
-          || (w_move[1] && w_last_beat[1] && (burst_head[1].client == 1'(c)));
+      o_data_ready[c] = i_rst_n && ((w_move[0] && (burst_head[0].lane == lane_t'(c)))
+          || (w_move[1] && (burst_head[1].lane == lane_t'(c))));
+      order_pop[c] = (w_move[0] && w_last_beat[0] && (burst_head[0].lane == lane_t'(c)))
+          || (w_move[1] && w_last_beat[1] && (burst_head[1].lane == lane_t'(c)));
     end
   end
 
@@ -450,7 +456,12 @@ module bkn_mem_port_write
         !(done_push[m][0] && !done_push_ready[m][0]) && !(done_push[m][1] && !done_push_ready[m][1]));
   end
 
-  for (genvar c = 0; c < WRITE_STREAMS; c++) begin : g_assert_client
+  // Each bin lane carries bursts of its own manager only
+  for (genvar c = 0; c < STORE_LANE; c++) begin : g_assert_bin_lane
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid[c] |-> i_req[c].addr[8] == 1'(c));
+  end
+
+  for (genvar c = 0; c < WRITE_LANES; c++) begin : g_assert_lane
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_req_valid[c] |-> (i_req[c].addr[4:0] == '0)
         && ({1'b0, i_req[c].addr[7:5]} + {1'b0, i_req[c].beats_m1} <= 4'd7));
@@ -465,7 +476,7 @@ module bkn_mem_port_write
         i_data[c]
     ));
 
-    // The client's last flag agrees with the burst length
+    // The lane's last flag agrees with the burst length
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_data_ready[c] && i_data_valid[c] |-> (i_data[c].last == order_pop[c]));
   end

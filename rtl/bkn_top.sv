@@ -168,12 +168,12 @@ module bkn_top
   logic load_rd_data_valid;
   logic load_rd_data_ready;
   mem_rdata_t load_rd_data;
-  logic bin_wr_req_valid;
-  logic bin_wr_req_ready;
-  mem_wreq_t bin_wr_req;
-  logic bin_wr_data_valid;
-  logic bin_wr_data_ready;
-  mem_wdata_t bin_wr_data;
+  logic [1:0] bin_wr_req_valid;
+  logic [1:0] bin_wr_req_ready;
+  mem_wreq_t [1:0] bin_wr_req;
+  logic [1:0] bin_wr_data_valid;
+  logic [1:0] bin_wr_data_ready;
+  mem_wdata_t [1:0] bin_wr_data;
   logic bin_wr_ack_valid;
   logic [7:0] bin_wr_ack_tag;
   logic store_wr_req_valid;

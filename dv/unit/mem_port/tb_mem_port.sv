@@ -9,6 +9,9 @@ module tb_mem_port;
   localparam longint WATCHDOG_CYCLES = 2_000_000;
   localparam int unsigned DRAIN_CYCLES = 20_000;
 
+  // Write lanes: bin to manager 0, bin to manager 1, store
+  localparam int unsigned WRITE_LANES = WRITE_STREAMS + 1;
+
   // Expected traffic
   typedef struct {
     addr_t      addr;
@@ -63,12 +66,12 @@ module tb_mem_port;
   logic        [ READ_STREAMS-1:0]      rd_data_ready;
   mem_rdata_t  [ READ_STREAMS-1:0]      rd_data;
 
-  logic        [WRITE_STREAMS-1:0]      wr_req_valid;
-  logic        [WRITE_STREAMS-1:0]      wr_req_ready;
-  mem_wreq_t   [WRITE_STREAMS-1:0]      wr_req;
-  logic        [WRITE_STREAMS-1:0]      wr_data_valid;
-  logic        [WRITE_STREAMS-1:0]      wr_data_ready;
-  mem_wdata_t  [WRITE_STREAMS-1:0]      wr_data;
+  logic        [  WRITE_LANES-1:0]      wr_req_valid;
+  logic        [  WRITE_LANES-1:0]      wr_req_ready;
+  mem_wreq_t   [  WRITE_LANES-1:0]      wr_req;
+  logic        [  WRITE_LANES-1:0]      wr_data_valid;
+  logic        [  WRITE_LANES-1:0]      wr_data_ready;
+  mem_wdata_t  [  WRITE_LANES-1:0]      wr_data;
   logic        [WRITE_STREAMS-1:0]      wr_ack_valid;
   logic        [WRITE_STREAMS-1:0][7:0] wr_ack_tag;
 
@@ -112,20 +115,20 @@ module tb_mem_port;
       .o_load_rd_data_valid (rd_data_valid[2]),
       .i_load_rd_data_ready (rd_data_ready[2]),
       .o_load_rd_data       (rd_data[2]),
-      .i_bin_wr_req_valid   (wr_req_valid[0]),
-      .o_bin_wr_req_ready   (wr_req_ready[0]),
-      .i_bin_wr_req         (wr_req[0]),
-      .i_bin_wr_data_valid  (wr_data_valid[0]),
-      .o_bin_wr_data_ready  (wr_data_ready[0]),
-      .i_bin_wr_data        (wr_data[0]),
+      .i_bin_wr_req_valid   (wr_req_valid[1:0]),
+      .o_bin_wr_req_ready   (wr_req_ready[1:0]),
+      .i_bin_wr_req         (wr_req[1:0]),
+      .i_bin_wr_data_valid  (wr_data_valid[1:0]),
+      .o_bin_wr_data_ready  (wr_data_ready[1:0]),
+      .i_bin_wr_data        (wr_data[1:0]),
       .o_bin_wr_ack_valid   (wr_ack_valid[0]),
       .o_bin_wr_ack_tag     (wr_ack_tag[0]),
-      .i_store_wr_req_valid (wr_req_valid[1]),
-      .o_store_wr_req_ready (wr_req_ready[1]),
-      .i_store_wr_req       (wr_req[1]),
-      .i_store_wr_data_valid(wr_data_valid[1]),
-      .o_store_wr_data_ready(wr_data_ready[1]),
-      .i_store_wr_data      (wr_data[1]),
+      .i_store_wr_req_valid (wr_req_valid[2]),
+      .o_store_wr_req_ready (wr_req_ready[2]),
+      .i_store_wr_req       (wr_req[2]),
+      .i_store_wr_data_valid(wr_data_valid[2]),
+      .o_store_wr_data_ready(wr_data_ready[2]),
+      .i_store_wr_data      (wr_data[2]),
       .o_store_wr_ack_valid (wr_ack_valid[1]),
       .o_store_wr_ack_tag   (wr_ack_tag[1]),
       .i_qos                (qos),
@@ -306,8 +309,8 @@ module tb_mem_port;
   exp_request_t exp_ar[READ_STREAMS][2][$];
   exp_request_t exp_aw[WRITE_STREAMS][2][$];
   exp_beat_t exp_read[READ_STREAMS][$];
-  write_t write_queue[WRITE_STREAMS][$];
-  mem_wdata_t write_beats[WRITE_STREAMS][$];
+  write_t write_queue[WRITE_LANES][$];
+  mem_wdata_t write_beats[WRITE_LANES][$];
   write_t write_outstanding[WRITE_STREAMS][int unsigned];
   bit word_busy[longint unsigned];
   logic [255:0] exp_mem[longint unsigned];
@@ -316,7 +319,7 @@ module tb_mem_port;
   // Figures
   longint read_bursts[READ_STREAMS];
   longint read_beats[READ_STREAMS];
-  longint write_bursts[WRITE_STREAMS];
+  longint write_bursts[WRITE_LANES];
   longint latency_sum[READ_STREAMS];
   longint latency_max_seen[READ_STREAMS];
   longint wait_cycles[STREAMS];
@@ -385,21 +388,33 @@ module tb_mem_port;
     return 40'h10_0000_0000 + (addr_t'(client) << 24);
   endfunction
 
+  // Client of a write lane: bin for the first two, store for the last
+  function automatic int unsigned lane_client(int unsigned lane);
+    return (lane == WRITE_LANES - 1) ? 1 : 0;
+  endfunction
+
   // Create a write whose words and tag are not in flight
-  function automatic bit new_write(int unsigned client);
+  function automatic bit new_write(int unsigned lane);
     write_t write;
     mem_req_t burst;
     bit tag_used[256];
     int unsigned tag;
+    int unsigned client;
+    client = lane_client(lane);
     for (int attempt = 0; attempt < 4; attempt++) begin
       bit clash;
       burst = random_burst(write_base(client), 2048);
+      // A bin lane carries bursts of its own manager only
+      if (client == 0) burst.addr[8] = 1'(lane);
       clash = 1'b0;
       for (int b = 0; b <= int'(burst.beats_m1); b++) begin
         if (word_busy.exists(longint'((burst.addr + addr_t'(32 * b)) >> 5))) clash = 1'b1;
       end
       if (!clash) begin
-        foreach (write_queue[client][i]) tag_used[write_queue[client][i].request.tag] = 1'b1;
+        for (int l = 0; l < WRITE_LANES; l++) begin
+          if (lane_client(l) == client)
+            foreach (write_queue[l][i]) tag_used[write_queue[l][i].request.tag] = 1'b1;
+        end
         foreach (write_outstanding[client][t]) tag_used[t] = 1'b1;
         do tag = $urandom_range(255, 0); while (tag_used[tag]);
         write.request.addr = burst.addr;
@@ -416,9 +431,9 @@ module tb_mem_port;
           beat.data = write.data[b];
           beat.strb = write.strb[b];
           beat.last = (b == int'(burst.beats_m1));
-          write_beats[client].push_back(beat);
+          write_beats[lane].push_back(beat);
         end
-        write_queue[client].push_back(write);
+        write_queue[lane].push_back(write);
         return 1'b1;
       end
     end
@@ -430,9 +445,11 @@ module tb_mem_port;
       exp_read[s].delete();
       for (int m = 0; m < 2; m++) exp_ar[s][m].delete();
     end
+    for (int l = 0; l < WRITE_LANES; l++) begin
+      write_queue[l].delete();
+      write_beats[l].delete();
+    end
     for (int c = 0; c < WRITE_STREAMS; c++) begin
-      write_queue[c].delete();
-      write_beats[c].delete();
       write_outstanding[c].delete();
       for (int m = 0; m < 2; m++) exp_aw[c][m].delete();
     end
@@ -446,9 +463,8 @@ module tb_mem_port;
     int unsigned count;
     count = exp_error.size();
     for (int s = 0; s < READ_STREAMS; s++) count += exp_read[s].size();
-    for (int c = 0; c < WRITE_STREAMS; c++) begin
-      count += write_queue[c].size() + write_outstanding[c].size() + write_beats[c].size();
-    end
+    for (int l = 0; l < WRITE_LANES; l++) count += write_queue[l].size() + write_beats[l].size();
+    for (int c = 0; c < WRITE_STREAMS; c++) count += write_outstanding[c].size();
     return count;
   endfunction
 
@@ -588,52 +604,57 @@ module tb_mem_port;
         rd_data_ready[s] <= ($urandom_range(99, 0) < data_ready_percent);
       end
 
-      // Write clients
-      for (int c = 0; c < WRITE_STREAMS; c++) begin
-        if (wr_req_valid[c] && wr_req_ready[c]) begin
+      // Write lanes
+      for (int l = 0; l < WRITE_LANES; l++) begin
+        int unsigned c;
+        c = lane_client(l);
+        if (wr_req_valid[l] && wr_req_ready[l]) begin
           write_t write;
           exp_request_t expect_request;
-          write = write_queue[c].pop_front();
+          write = write_queue[l].pop_front();
           expect_request.addr = write.request.addr;
           expect_request.beats_m1 = write.request.beats_m1;
           expect_request.id = (c == 1) ? AXI_ID_STORE : (write.request.urgent ? AXI_ID_FLUSH : AXI_ID_BIN);
           expect_request.qos = expected_qos((c == 1) ? 5 : (write.request.urgent ? 4 : 3));
           exp_aw[c][write.request.addr[8]].push_back(expect_request);
           write_outstanding[c][write.request.tag] = write;
-          write_bursts[c]++;
+          write_bursts[l]++;
           if (wait_now[3+c] > wait_max[3+c]) wait_max[3+c] = wait_now[3+c];
           wait_now[3+c] = 0;
-        end else if (wr_req_valid[c]) begin
+        end else if (wr_req_valid[l]) begin
           wait_now[3+c]++;
           wait_cycles[3+c]++;
         end
-        if (traffic_on && write_queue[c].size() < 4 && $urandom_range(
+        if (traffic_on && write_queue[l].size() < 4 && $urandom_range(
                 99, 0
             ) < request_percent[3+c]) begin
-          void'(new_write(c));
+          void'(new_write(l));
         end
-        if (!wr_req_valid[c] || wr_req_ready[c]) begin
-          if (write_queue[c].size() != 0 && $urandom_range(99, 0) < 80) begin
-            wr_req_valid[c] <= 1'b1;
-            wr_req[c] <= write_queue[c][0].request;
+        if (!wr_req_valid[l] || wr_req_ready[l]) begin
+          if (write_queue[l].size() != 0 && $urandom_range(99, 0) < 80) begin
+            wr_req_valid[l] <= 1'b1;
+            wr_req[l] <= write_queue[l][0].request;
           end else begin
-            wr_req_valid[c] <= 1'b0;
+            wr_req_valid[l] <= 1'b0;
           end
         end
 
-        if (wr_data_valid[c] && wr_data_ready[c]) begin
-          void'(write_beats[c].pop_front());
+        if (wr_data_valid[l] && wr_data_ready[l]) begin
+          void'(write_beats[l].pop_front());
           window_write_beats++;
         end
-        if (!wr_data_valid[c] || wr_data_ready[c]) begin
-          if (write_beats[c].size() != 0 && $urandom_range(99, 0) < data_valid_percent) begin
-            wr_data_valid[c] <= 1'b1;
-            wr_data[c] <= write_beats[c][0];
+        if (!wr_data_valid[l] || wr_data_ready[l]) begin
+          if (write_beats[l].size() != 0 && $urandom_range(99, 0) < data_valid_percent) begin
+            wr_data_valid[l] <= 1'b1;
+            wr_data[l] <= write_beats[l][0];
           end else begin
-            wr_data_valid[c] <= 1'b0;
+            wr_data_valid[l] <= 1'b0;
           end
         end
+      end
 
+      // Write clients
+      for (int c = 0; c < WRITE_STREAMS; c++) begin
         // An acknowledged write is in memory
         if (wr_ack_valid[c]) begin
           int unsigned tag;
@@ -753,9 +774,9 @@ module tb_mem_port;
           (read_bursts[s] != 0) ? real'(wait_cycles[s]) / real'(read_bursts[s]) : 0.0, wait_max[s],
           others_granted_max[s]);
     end
-    for (int c = 0; c < WRITE_STREAMS; c++) begin
-      $display("  write client %0d: %0d bursts, max wait %0d cycles", c, write_bursts[c],
-               wait_max[3+c]);
+    for (int l = 0; l < WRITE_LANES; l++) begin
+      $display("  write lane %0d (%s): %0d bursts, max wait %0d cycles", l, (lane_client(l
+               ) == 1) ? "store" : "bin", write_bursts[l], wait_max[3+lane_client(l)]);
     end
     $display(
         "  acknowledgements %0d, error pulses %0d, memory reorders %0d/%0d, max outstanding reads %0d/%0d writes %0d/%0d",
@@ -816,7 +837,7 @@ module tb_mem_port;
       wait_max[s] = 0;
       wait_now[s] = 0;
     end
-    for (int c = 0; c < WRITE_STREAMS; c++) write_bursts[c] = 0;
+    for (int l = 0; l < WRITE_LANES; l++) write_bursts[l] = 0;
     error_pulses = 0;
     window_start = 0;
     window_read_beats = 0;
@@ -872,7 +893,7 @@ module tb_mem_port;
         shuffle_qos();
         $display("cycle %0d: %0d bursts read, %0d written, %0d acknowledged, %0d failures", cycle,
                  read_bursts[0] + read_bursts[1] + read_bursts[2],
-                 write_bursts[0] + write_bursts[1], acks, failures);
+                 write_bursts[0] + write_bursts[1] + write_bursts[2], acks, failures);
         if (i == 3) begin
           mid_reset = 1'b1;
           $display("cycle %0d: reset in the middle of traffic", cycle);
@@ -915,8 +936,8 @@ module tb_mem_port;
     if (mode == "errors" && error_pulses == 0) fail("no error was injected");
     if (read_bursts[0] == 0 || read_bursts[1] == 0 || read_bursts[2] == 0)
       fail("a read stream moved no data");
-    if (mode != "qos" && (write_bursts[0] == 0 || write_bursts[1] == 0))
-      fail("a write client moved no data");
+    if (mode != "qos" && (write_bursts[0] == 0 || write_bursts[1] == 0 || write_bursts[2] == 0))
+      fail("a write lane moved no data");
 
     if (failures == 0) begin
       $display("TEST PASSED");
