@@ -4,8 +4,8 @@ Common blocks
 The blocks in ``rtl/common`` hold the storage, flow control and arithmetic that
 every unit shares. They take parameters instead of package types, so you can
 instantiate them anywhere. ``rtl/common.f`` lists the files in dependency order.
-Every block with a clock uses the synchronous active-low reset ``i_rst_n``, and
-every handshake output is low while that reset is asserted.
+Blocks with control state take the synchronous active-low reset ``i_rst_n``,
+and every handshake output is low while it is asserted. The RAMs have no reset.
 
 Storage
 -------
@@ -72,7 +72,7 @@ The FIFO keeps its words in registers unless it holds more than 4096 bits and
 is at least 8 deep. Then it uses ``bkn_ram_1r1w`` with a two-word output queue
 and reads ahead into that queue. A word that passes through the RAM needs three
 clocks, which is why shallower FIFOs keep registers. While the RAM form refills
-its queue, ``o_pop_valid`` can lag a nonzero count by one or two clocks.
+its queue, ``o_pop_valid`` can stay low for one clock while the count is nonzero.
 
 ``bkn_skid #(WIDTH)`` is a two-entry register slice with ports ``i_valid``,
 ``o_ready``, ``i_data`` on the input side and ``o_valid``, ``i_ready``, ``o_data``
@@ -116,50 +116,54 @@ result is rounded to nearest, ties to even, as in the Arithmetic section of the
 specification. A NaN result is always the canonical NaN (``16'h7E00`` or
 ``32'h7FC0_0000``), as Berkeley SoftFloat produces it.
 
-==========================  ==============================================  =========
-Block                       Function                                        Latency
-==========================  ==============================================  =========
-``bkn_f16_add``             ``i_a + i_b``, or ``i_a - i_b`` with ``i_sub``  0
-``bkn_f16_mul``             ``i_a * i_b``                                   0
-``bkn_f16_lt``              ``o_less`` is ``i_a < i_b``, false with a NaN   0
-``bkn_f16_minmax``          ``o_min``, ``o_max`` as the specification's      0
-                            min and max
-``bkn_f32_to_f16``          FP32 to FP16                                    0
-``bkn_unorm_to_f16``        ``BITS``-bit UNORM to FP16                      0
-``bkn_f16_to_unorm``        FP16 to ``BITS``-bit UNORM                      0
-``bkn_i64_to_f32``          51-bit unsigned integer to FP32                 0
-``bkn_f32_add``             FP32 add or subtract (``i_sub``)                2
-``bkn_f32_mul``             FP32 multiply                                   2
-``bkn_f32_recip``           ``f32_div(1.0, i_x)``                           8
-``bkn_depth_sum``           fused depth sum                                 3
-==========================  ==============================================  =========
+======================  =====================================  ====================  =======
+Block                   Inputs                                 Result                Latency
+======================  =====================================  ====================  =======
+``bkn_f16_add``         ``i_a``, ``i_b``, ``i_sub``            ``o_result``          0
+``bkn_f16_mul``         ``i_a``, ``i_b``                       ``o_result``          0
+``bkn_f16_lt``          ``i_a``, ``i_b``                       ``o_less``            0
+``bkn_f16_minmax``      ``i_a``, ``i_b``                       ``o_min``, ``o_max``  0
+``bkn_f32_to_f16``      ``i_value``                            ``o_result``          0
+``bkn_unorm_to_f16``    ``i_value`` (``BITS``)                 ``o_result``          0
+``bkn_f16_to_unorm``    ``i_value``                            ``o_result``          0
+``bkn_i64_to_f32``      ``i_value`` (51 bits, unsigned)        ``o_result``          0
+``bkn_f32_add``         ``i_a``, ``i_b``, ``i_sub``            ``o_result``          2
+``bkn_f32_mul``         ``i_a``, ``i_b``                       ``o_result``          2
+``bkn_f32_recip``       ``i_x``                                ``o_result``          8
+``bkn_depth_sum``       see below                              ``o_result``          3
+======================  =====================================  ====================  =======
 
-Combinational blocks take ``i_a``, ``i_b`` or ``i_value`` and drive
-``o_result``. A pipelined block also has ``i_clk``, ``i_rst_n`` and ``i_valid``,
-and raises ``o_valid`` with its result exactly the latency in clocks after
-``i_valid``. It takes a new operation in every clock and has no stall.
+``i_sub`` subtracts ``i_b``. ``o_less`` is ``i_a < i_b`` and is false when
+either input is NaN. ``o_min`` and ``o_max`` follow the specification's min and
+max, so each returns ``i_a`` unless ``i_b`` compares strictly beyond it. A
+pipelined block also has ``i_clk``, ``i_rst_n`` and ``i_valid``. It raises
+``o_valid`` with its result exactly its latency in clocks after ``i_valid``,
+takes a new operation in every clock and never stalls.
 
-The unit that pipelines around a combinational block needs to know its depth.
-The figures below come from Yosys with Kogge-Stone adders and ABC mapping to
-ASAP7 RVT cells, timed by OpenSTA at the slow corner without wires. They are
-estimates before placement.
+If you pipeline around a combinational block, you need its depth. The figures
+below come from the synthesis step of the OpenROAD flow for ASAP7 (Yosys with
+its speed script for ABC), timed by OpenSTA at the slow corner before placement,
+so wires are not included.
 
-=========================  ===========  =========================================
-Block                      Delay (ns)   In one 3.125 ns stage
-=========================  ===========  =========================================
-``bkn_f16_add``            2.41         alone only
-``bkn_f16_mul``            2.74         alone only
-``bkn_f16_lt``             0.30         yes
-``bkn_f16_minmax``         0.54         yes
-``bkn_f32_to_f16``         0.83         yes
-``bkn_unorm_to_f16`` (10)  0.55         yes
-``bkn_f16_to_unorm`` (10)  0.99         yes
-``bkn_i64_to_f32``         1.84         yes, with little else
-=========================  ===========  =========================================
+=============================  ==========
+Block                          Delay (ns)
+=============================  ==========
+``bkn_f16_add``                1.64
+``bkn_f16_mul``                1.85
+``bkn_f16_lt``                 0.26
+``bkn_f16_minmax``             0.44
+``bkn_f32_to_f16``             0.52
+``bkn_unorm_to_f16`` (8, 10)   0.32, 0.44
+``bkn_f16_to_unorm`` (8, 10)   0.82, 0.71
+``bkn_i64_to_f32``             0.93
+=============================  ==========
 
-An FP16 add or multiply fills a stage by itself, so a blend equation
-(multiply, then add) needs at least two stages, and a ONE_MINUS factor (a
-subtract) feeding a multiply needs one more.
+Every block fits a 3.125 ns stage on its own. An FP16 multiply followed by an
+FP16 add does not, so a blend equation takes at least two stages, and a
+ONE_MINUS factor (a subtract) feeding the multiply takes one more. Give the FP16
+add and multiply a stage each, because placement adds wire delay to these
+figures. In the same flow the longest stage of ``bkn_f32_add`` takes 1.45 ns and
+that of ``bkn_f32_recip`` 1.59 ns.
 
 UNORM conversions follow the specification's colour conversion rules for
 ``BITS`` of 2 to 14 (to FP16) and 2 to 13 (to UNORM). To FP16, u/(2^n - 1)
@@ -176,8 +180,9 @@ input's sign. It looks up a 10-bit seed of 1/M for the significand M in a
 truncates the result to a candidate Q for floor(2^48 / M). The candidate is
 never high and at most one low, so one remainder 2^48 - Q * M against M
 corrects it. The quotient is never a tie unless M is a power of two, which the
-block handles apart. Every wide product is split into partial products of at
-most 13 by 25 bits, one multiply per stage.
+block handles apart. The wide products are split into two partial products of
+at most 25 by 12 bits that run side by side, and no multiply in the pipeline is
+wider than that or than 21 by 16 bits.
 
 Fused depth sum
 ~~~~~~~~~~~~~~~
@@ -245,9 +250,8 @@ the cases where A sits exactly on a tie or on a representable value. A result
 below 2^-126 is always exact, because every term is a multiple of 2^-149, and
 the anchor floor keeps all those bits inside the window.
 
-At the slow corner the pre-layout estimate of the longest stage is within
-0.2 ns of the 3.125 ns clock for ``OFFSET_WIDTH`` 15. See the known issues
-below for 26.
+In the flow synthesis described above, the longest stage of the block takes
+2.04 ns at the slow corner for ``OFFSET_WIDTH`` 15, before placement.
 
 Internal blocks
 ~~~~~~~~~~~~~~~

@@ -65,7 +65,7 @@ A test step writes the descriptor into the ring and the state table into memory,
 Tests
 -----
 
-The component self-tests run now. The top-level tests need ``rtl/bkn_top.f`` and an elaborating ``bkn_top``, which are not there yet, so they fail with a build error until then. They have been compiled only against a copy of the top's port list.
+Each top-level test builds ``bkn_top`` from ``rtl/bkn_top.f``. A test that fails is listed in ``dv/known_failures.txt`` with its reason.
 
 .. list-table::
    :header-rows: 1
@@ -88,48 +88,51 @@ The component self-tests run now. The top-level tests need ``rtl/bkn_top.f`` and
      - passes
    * - top_regs
      - Reset value of every register, read 0 with PSLVERR on undefined addresses, refused writes to read-only registers, field widths, PSTRB, RING_TAIL and the ring locks, ABORT while idle, W1C and ``o_irq``
-     - not runnable
+     - passes
    * - top_reset_traffic
      - Reset 300 and 4,000 clocks into a pass, outputs low during reset, an APB access, a stream beat and ready response channels right after it, then a clean pass
-     - not runnable
+     - passes
    * - top_bin_limits
      - Triangles with vertices at the coordinate limits over a 2048 x 2048 area, listed in every tile, then in the large list, and a triangle that hits no tile
-     - not runnable
+     - passes
    * - top_bin_edges
      - Fans around tile corners, slivers 1/256 pixel thick on tile boundaries, vertices on tile corners and a zero-area triangle, at 16x16 and 32x16
-     - not runnable
+     - passes
    * - top_bin_large
      - Large primitives at the threshold and one tile column over it, between small ones
-     - not runnable
+     - passes
    * - top_bin_random
      - 1,500 random triangles with cull modes, the front-face flip, a scissor and the large list
-     - not runnable
+     - passes
    * - top_bin_rate
      - Binning rate with triangles on at most two tiles and 100-clock memory, and write bursts per triangle
-     - not runnable
+     - fails, listed (0.168 triangles per clock, see README)
+   * - top_bin_rate_mesh
+     - Binning rate with triangles in mesh order (a cursor tile that steps to a neighbour about once in ten triangles), at most two tiles each, 100-clock memory, and write bursts per triangle
+     - passes (0.992 triangles per clock)
    * - top_pass_directed
      - A depth-tested scene with clamped depths, then an additive mesh on tile boundaries in which any sample hit twice or missed changes the image
-     - not runnable
+     - passes
    * - top_pass_random
      - 600 random triangles with depth functions, stencil operations and masks
-     - not runnable
+     - passes
    * - top_pass_blend
      - 64 states over every blend factor and equation, write masks and a loaded target
-     - not runnable
+     - passes
    * - top_pass_discard
      - A tile whose every fragment is discarded, next to tiles with sparse discards
-     - not runnable
+     - fails, listed (late depth test not built)
    * - top_raster_rate
      - Raster throughput with the shader at 64 to 256 clocks, out of order
-     - not runnable
+     - fails, listed (1.27 px/clock, parking not built)
    * - top_retire_store
      - Last return of each tile to its first store burst
-     - not runnable
+     - fails, listed (worst 244 cycles)
 
 Measured figures
 ^^^^^^^^^^^^^^^^
 
-No figure of the block has been measured yet, because the top does not elaborate. The tests print these, each with its conditions:
+The tests print these, each with its conditions. The README lists the figures measured so far.
 
 .. list-table::
    :header-rows: 1

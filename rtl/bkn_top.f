@@ -1,9 +1,7 @@
 rtl/bkn_pkg.sv
 rtl/common/bkn_lzc.sv
-rtl/common/bkn_ram_1rw.sv
 rtl/common/bkn_ram_1r1w.sv
 rtl/common/bkn_fifo.sv
-rtl/common/bkn_skid.sv
 rtl/common/bkn_arb_rr.sv
 rtl/common/bkn_arb_age.sv
 rtl/common/bkn_fp_add_align.sv

@@ -63,9 +63,10 @@ fi
 loops=$(grep -ci 'found logic loop' "$log")
 undriven=$(grep -ci 'is used but has no driver' "$log")
 
-# The slang frontend ties undriven variables to x, so they show as x constants in the netlist
+# The slang frontend ties an undriven variable to x, so it shows as a whole x assignment in the
+# netlist. X inside multiplexers and shifts marks don't-care inputs and is not counted.
 if [ -f "$out/netlist.v" ]; then
-  undriven_x=$(grep -cE "[0-9]+'[bh][0-9a-f_]*x" "$out/netlist.v")
+  undriven_x=$(grep -cE "^\s*assign [^=]+ = [0-9]+'[bh][x_]+;" "$out/netlist.v")
 else
   echo "elab: netlist missing"
   undriven_x=0
