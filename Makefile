@@ -11,6 +11,7 @@ CHECKS     :=
 -include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/tb/top.mk
 -include dv/model/model.mk
+-include dv/formal/formal.mk
 
 ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS)
 
