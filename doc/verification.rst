@@ -261,9 +261,9 @@ Design review findings
    * - R2-1
      - No test yet (two targets with parking).
    * - R2-2
-     - No test yet (hierarchical Z).
+     - No test yet (hierarchical Z). Planned: a block at depth 0.2, a triangle with ALWAYS and depth write at 0.9 held in the lane queues, then a LESS triangle at 0.5 over the same block, whose pixels must appear.
    * - R2-3
-     - No test yet (overlapping passes).
+     - No test yet (overlapping passes). Planned: pass N draws a whole target with a slow last tile (shader latency 256), pass N+1 clears only the last tile of the same target and draws nothing, and memory must end with the clear colour.
    * - R2-4
      - No test yet at the top level. The shader model keeps the last 4 clocks of each frame free.
    * - R2-5
