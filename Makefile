@@ -4,6 +4,8 @@ SHELL := /bin/bash
 ROOT  := $(CURDIR)
 BUILD := $(ROOT)/build
 
+.DEFAULT_GOAL := all
+
 UNIT_TESTS :=
 TOP_TESTS  :=
 CHECKS     :=

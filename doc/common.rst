@@ -162,8 +162,8 @@ Every block fits a 3.125 ns stage on its own. An FP16 multiply followed by an
 FP16 add does not, so a blend equation takes at least two stages, and a
 ONE_MINUS factor (a subtract) feeding the multiply takes one more. Give the FP16
 add and multiply a stage each, because placement adds wire delay to these
-figures. In the same flow the longest stage of ``bkn_f32_add`` takes 1.45 ns and
-that of ``bkn_f32_recip`` 1.59 ns.
+figures. In the same flow the longest stage takes 1.45 ns in ``bkn_f32_add``,
+1.73 ns in ``bkn_f32_mul`` and 1.59 ns in ``bkn_f32_recip``.
 
 UNORM conversions follow the specification's colour conversion rules for
 ``BITS`` of 2 to 14 (to FP16) and 2 to 13 (to UNORM). To FP16, u/(2^n - 1)
@@ -300,5 +300,6 @@ Known issues
 
 - The RAMs are behavioural arrays. The mapping of arrays over 4096 bits onto the
   ASAP7 ``fakeram7`` and ``fakeregfile`` macros is not written yet.
-- ``bkn_depth_sum`` with ``OFFSET_WIDTH`` 26 does not meet 3.125 ns at the slow
-  corner in the pre-layout estimate.
+- The stage timing of ``bkn_depth_sum`` with ``OFFSET_WIDTH`` 26 is not known
+  yet, because ABC did not finish mapping it within an hour in the flow
+  synthesis.

@@ -63,6 +63,16 @@ def unit_tests(unit):
         return re.findall(r"^UNIT_TESTS\s*\+=\s*(\S+)", handle.read(), re.M)
 
 
+def catching_test(unit, path):
+    """The unit's test named after the file's block where there is one, else its first test."""
+    tests = unit_tests(unit)
+    stem = os.path.basename(path)[4:-3]
+    for test in tests:
+        if test.startswith(unit + "_") and test[len(unit) + 1:] in stem:
+            return test
+    return tests[0]
+
+
 def rtl_files():
     files = []
     for folder in ("rtl", os.path.join("rtl", "common")):
@@ -319,7 +329,7 @@ def main():
     next_id = 1 + max([int(row[0][1:]) for row in rows if row[0][1:].isdigit()] or [0])
     new_rows = []
     for path, number, kind, old, new, name, unit in sorted(picked, key=lambda item: (item[0], item[1])):
-        test = unit_tests(unit)[0]
+        test = catching_test(unit, path)
         new_rows.append([f"M{next_id:02d}", path, str(number), old, new, test])
         print(f"draw: M{next_id:02d} {path}:{number} ({kind}, {name}) caught by {test}")
         next_id += 1
