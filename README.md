@@ -48,7 +48,6 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with `softfloat
 | `make test` | every unit test, top-level test and model check, then `N passed, N failed` |
 | `make test-<name>` | one test (names from `make list-tests`) |
 | `make model`, `make model-neg` | Murphi models of the quad ordering protocol, and the variants that must fail |
-| `make formal` | SymbiYosys proofs (see `doc/formal.rst`) |
 | `make mutants` | deliberate one-line test bugs from `dv/mutants/mutants.tsv` |
 | `make pnr PNR_TOP=<module> PNR_LIST=<file list>` | OpenROAD layout of one module on ASAP7 |
 | `bash .ci/run` | what CI runs: lint, test, elab and mutants |
