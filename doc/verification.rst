@@ -1,7 +1,7 @@
 Verification
 ============
 
-Baikonur-TBR is verified at two levels. Each hard unit has its own testbench under ``dv/unit/``. The whole block is verified by the top-level testbench in ``dv/tb/``, which drives every port of ``bkn_top`` with models of the vertex stage, the shader array, two AXI memories and an APB manager, and checks every result against the C reference model of ``dv/model/`` over DPI-C. Expected values never come from the design. This document describes the top-level testbench, its tests and what they cover.
+Baikonur-TBR is verified at two levels. Each hard unit has its own testbench under ``dv/unit/``. The whole block is verified by the top-level testbench in ``dv/tb/``, which drives every port of ``bkn_top`` with models of the vertex stage, the shader array, two AXI memories and an APB manager, and checks every result against the C reference model of ``dv/model/`` over DPI-C. Expected values never come from the design. This document describes the top-level testbench, its tests and what they cover. The SymbiYosys proofs and their simulations are described in ``doc/formal.rst``.
 
 Testbench
 ---------

@@ -1,0 +1,886 @@
+// Quad dispatch and order proof wrapper
+
+// Formal checks are immediate in proofs, so that induction sees them in the
+// same step, and sampled at the clock edge outside reset in simulation.
+// verilog_format: off
+`ifdef FORMAL
+`define FORMAL_ASSERT(name, expr) always_comb begin name : assert (expr); end
+`define FORMAL_ASSUME(name, expr) always_comb begin name : assume (expr); end
+`define FORMAL_COVER(name, expr) always_comb begin name : cover (expr); end
+`else
+`define FORMAL_ASSERT(name, expr) always @(posedge i_clk) if (i_rst_n) begin name : assert (expr); end
+`define FORMAL_ASSUME(name, expr) always @(posedge i_clk) if (i_rst_n) begin name : assume (expr); end
+`define FORMAL_COVER(name, expr) always @(posedge i_clk) if (i_rst_n) begin name : cover (expr); end
+`endif
+// verilog_format: on
+
+`define FORMAL_DISPATCH_LANE(l) u_dispatch.g_lane[l].u_lane
+`define FORMAL_ORDER_LANE(l) u_order.g_lane[l].u_lane
+
+module formal_quad_order
+  import bkn_pkg::*;
+#(
+    parameter int unsigned TAGS = 4,
+    parameter int unsigned CREDITS = 4,
+    parameter int unsigned PRIM_SLOT_COUNT = 4,
+    parameter int unsigned TILE_SLOT_COUNT = 4,
+    parameter int unsigned POSITION_BITS = 1,
+    localparam int unsigned TAG_BITS = $clog2(TAGS),
+    localparam int unsigned SLOT_BITS = $clog2(TILE_SLOT_COUNT)
+) (
+    input logic                                             i_clk,
+    input logic                                             i_rst_n,
+    // Depth unit side, per lane
+    input logic          [      LANES-1:0]                  i_zs_valid,
+    input pair_kind_e    [      LANES-1:0]                  i_zs_kind,
+    input logic          [      LANES-1:0][  SLOT_BITS-1:0] i_zs_slot,
+    input logic          [      LANES-1:0]                  i_zs_copy,
+    input logic          [      LANES-1:0][            3:0] i_zs_mask,
+    input logic          [      LANES-1:0][            7:0] i_zs_sequence,
+    input logic          [      LANES-1:0]                  i_zs_late,
+    // Primitive tokens from the rasterizer
+    input logic                                             i_token_valid,
+    input logic          [            7:0]                  i_token_sequence,
+    // Shader array handshakes
+    input logic          [      LANES-1:0]                  i_quad_ready,
+    input logic                                             i_prim_ready,
+    // Modes of the two rendering copies and the state written to them
+    input samples_e      [            1:0]                  i_pass_samples,
+    input logic          [            1:0][            1:0] i_pass_targets_m1,
+    input color_format_e [            1:0][MAX_TARGETS-1:0] i_pass_format,
+    input logic                                             i_state_valid,
+    input logic                                             i_state_bin_copy,
+    input logic                                             i_state_copy,
+    input logic          [MAX_TARGETS-1:0]                  i_state_blend,
+    input logic                                             i_state_writes_depth,
+    input logic                                             i_state_may_discard,
+    // Quad return, per lane
+    input logic          [      LANES-1:0]                  i_ret_valid,
+    input logic          [      LANES-1:0][   TAG_BITS-1:0] i_ret_tag,
+    input logic          [      LANES-1:0][            1:0] i_ret_target,
+    input logic          [      LANES-1:0]                  i_ret_last
+);
+
+  // Bounds: the specification's retire latency, and the parked bound of the ordering model at CREDITS entries
+  localparam int unsigned RETIRE_BOUND = 10;
+  localparam int unsigned PARK_BOUND = RETURN_FRAME_CLOCKS * CREDITS + 6 + RETIRE_BOUND;
+  localparam int unsigned AGE_WIDTH = $clog2(PARK_BOUND + 2);
+  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned COUNT_WIDTH = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned LAST_BEAT_END = RETURN_FRAME_CLOCKS - RETURN_RESERVED_CLOCKS;
+  localparam int unsigned HELD_WIDTH = $clog2(LANES * TAGS * MAX_TARGETS + CREDITS + 1);
+  localparam int unsigned ZS_BITS = SLOT_BITS + 16;
+  localparam int unsigned TABLE_DEPTH = TILE_SLOT_COUNT << (2 * POSITION_BITS);
+  localparam int unsigned TABLE_ADDR_WIDTH = $clog2(TABLE_DEPTH);
+
+  typedef logic [AGE_WIDTH-1:0] age_t;
+  typedef logic [COUNT_WIDTH-1:0] count_t;
+
+  // Layout of the order unit's tag table, read through the RAM probe
+  typedef struct packed {
+    copy_t       copy;
+    tile_slot_t  slot;
+    quad_coord_t qx;
+    quad_coord_t qy;
+    quad_mask_t  mask;
+    ticket_t     ticket;
+    logic        parked;
+    logic [1:0]  targets_m1;
+    interval_t   interval;
+    prim_slot_t  prim_slot;
+    state_id_t   state_id;
+    logic        may_discard;
+  } order_entry_t;
+
+  // Table address of the one quad position that a lane has in a 4x4-pixel tile
+  function automatic logic [TABLE_ADDR_WIDTH-1:0] position_addr(logic [SLOT_BITS-1:0] slot);
+    return TABLE_ADDR_WIDTH'(slot) << (2 * POSITION_BITS);
+  endfunction
+
+  // First clock is in reset
+`ifdef FORMAL
+  logic init_r = 1'b1;
+
+  always_ff @(posedge i_clk) init_r <= 1'b0;
+`else
+  logic init_r;
+
+  assign init_r = 1'b0;
+`endif
+
+  `FORMAL_ASSUME(as_init_reset, !init_r || !i_rst_n)
+
+  // Build the unit inputs
+  zs_quad_t       [      LANES-1:0] zs_quad;
+  logic           [      LANES-1:0] zs_ready;
+  prim_token_t                      token;
+  logic                             token_ready;
+  pass_t          [PASS_COPIES-1:0] rnd_pass;
+  state_write_t                     state_write;
+  quad_return_t   [      LANES-1:0] ret;
+  logic           [      LANES-1:0] issue_valid;
+  issue_t         [      LANES-1:0] issue;
+  logic           [      LANES-1:0] retire_valid;
+  retire_t        [      LANES-1:0] retire;
+  logic           [      LANES-1:0] quad_valid;
+  quad_dispatch_t [      LANES-1:0] quad;
+  logic           [      LANES-1:0] beat_valid;
+  retire_beat_t   [      LANES-1:0] beat;
+  logic                             prim_valid;
+  prim_planes_t                     prim;
+  logic                             slot_done_valid;
+  tile_slot_t                       slot_done;
+  logic                             protocol_error;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      zs_quad[lane]               = '0;
+      zs_quad[lane].kind          = i_zs_kind[lane];
+      zs_quad[lane].job.copy      = copy_t'(i_zs_copy[lane]);
+      zs_quad[lane].job.slot      = tile_slot_t'(i_zs_slot[lane]);
+      zs_quad[lane].qx            = quad_coord_t'(lane % 2);
+      zs_quad[lane].qy            = quad_coord_t'(lane / 2);
+      zs_quad[lane].mask          = quad_mask_t'(i_zs_mask[lane]);
+      zs_quad[lane].prim_sequence = i_zs_sequence[lane];
+      zs_quad[lane].late          = i_zs_late[lane];
+    end
+    token = '0;
+    token.prim_sequence = i_token_sequence;
+    rnd_pass = '0;
+    for (int copy = 0; copy < PASS_COPIES; copy++) begin
+      rnd_pass[copy].desc.samples    = i_pass_samples[copy];
+      rnd_pass[copy].desc.targets_m1 = i_pass_targets_m1[copy];
+      for (int target = 0; target < MAX_TARGETS; target++) begin
+        rnd_pass[copy].desc.target[target].format = i_pass_format[copy][target];
+      end
+    end
+    state_write = '0;
+    state_write.bin_copy = i_state_bin_copy;
+    state_write.copy = copy_t'(i_state_copy);
+    state_write.state.writes_depth = i_state_writes_depth;
+    state_write.state.may_discard = i_state_may_discard;
+    for (int target = 0; target < MAX_TARGETS; target++) begin
+      state_write.state.blend[target].enable = i_state_blend[target];
+    end
+    // Mark each beat's colour with its tag and target, so that retired beats can be told apart
+    for (int lane = 0; lane < LANES; lane++) begin
+      ret[lane]               = '0;
+      ret[lane].tag           = tag_t'(i_ret_tag[lane]);
+      ret[lane].target        = i_ret_target[lane];
+      ret[lane].last          = i_ret_last[lane];
+      ret[lane].color[0][7:0] = 8'(i_ret_tag[lane]);
+      ret[lane].color[0][9:8] = i_ret_target[lane];
+    end
+  end
+
+  bkn_quad_dispatch #(
+      .TAGS           (TAGS),
+      .CREDITS        (CREDITS),
+      .PRIM_SLOT_COUNT(PRIM_SLOT_COUNT),
+      .TILE_SLOT_COUNT(TILE_SLOT_COUNT),
+      .POSITION_BITS  (POSITION_BITS)
+  ) u_dispatch (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_zs_quad_valid    (i_zs_valid),
+      .o_zs_quad_ready    (zs_ready),
+      .i_zs_quad          (zs_quad),
+      .i_prim_token_valid (i_token_valid),
+      .o_prim_token_ready (token_ready),
+      .i_prim_token       (token),
+      .o_issue_valid      (issue_valid),
+      .o_issue            (issue),
+      .i_retire_valid     (retire_valid),
+      .i_retire           (retire),
+      .o_quad_valid       (quad_valid),
+      .i_quad_ready       (i_quad_ready),
+      .o_quad             (quad),
+      .o_prim_valid       (prim_valid),
+      .i_prim_ready       (i_prim_ready),
+      .o_prim             (prim),
+      .i_rnd_valid        ('1),
+      .i_rnd_pass         (rnd_pass),
+      .i_state_write_valid(i_state_valid),
+      .i_state_write      (state_write)
+  );
+
+  bkn_quad_order #(
+      .TAGS           (TAGS),
+      .TILE_SLOT_COUNT(TILE_SLOT_COUNT),
+      .POSITION_BITS  (POSITION_BITS)
+  ) u_order (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_ret_valid        (i_ret_valid),
+      .i_ret              (ret),
+      .i_issue_valid      (issue_valid),
+      .i_issue            (issue),
+      .o_retire_valid     (retire_valid),
+      .o_retire           (retire),
+      .o_retire_beat_valid(beat_valid),
+      .o_retire_beat      (beat),
+      .o_slot_done_valid  (slot_done_valid),
+      .o_slot_done        (slot_done),
+      .o_protocol_error   (protocol_error),
+      .i_state_write_valid(i_state_valid),
+      .i_state_write      (state_write)
+  );
+
+  // -------------------------------------------------------------------------
+  // Rasterizer side: tokens in order, quads of taken tokens in order per lane
+
+  logic [8:0] tokens_r;
+  logic [LANES-1:0][8:0] floor_r;
+  logic token_take;
+  logic [LANES-1:0] zs_take;
+  logic [LANES-1:0][7:0] distance;
+  logic held_token_r;
+  logic [7:0] held_sequence_r;
+  logic [LANES-1:0] held_zs_r;
+  logic [LANES-1:0][ZS_BITS-1:0] held_zs_data_r;
+  logic [LANES-1:0][ZS_BITS-1:0] zs_data;
+
+  assign token_take = i_token_valid && token_ready;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      zs_take[lane] = i_zs_valid[lane] && zs_ready[lane];
+      distance[lane] = tokens_r[7:0] - i_zs_sequence[lane];
+      zs_data[lane] = {
+        i_zs_kind[lane],
+        i_zs_slot[lane],
+        i_zs_copy[lane],
+        i_zs_mask[lane],
+        i_zs_sequence[lane],
+        i_zs_late[lane]
+      };
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tokens_r     <= '0;
+      floor_r      <= '0;
+      held_token_r <= 1'b0;
+      held_zs_r    <= '0;
+    end else begin
+      tokens_r     <= tokens_r + 9'(token_take);
+      held_token_r <= i_token_valid && !token_ready;
+      for (int lane = 0; lane < LANES; lane++) begin
+        held_zs_r[lane] <= i_zs_valid[lane] && !zs_ready[lane];
+        if (zs_take[lane]) floor_r[lane] <= tokens_r - 9'(distance[lane]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    held_sequence_r <= i_token_sequence;
+    held_zs_data_r  <= zs_data;
+  end
+
+  `FORMAL_ASSUME(as_token_sequence, !i_token_valid || i_token_sequence == tokens_r[7:0])
+  `FORMAL_ASSUME(as_token_hold,
+                 !held_token_r || (i_token_valid && i_token_sequence == held_sequence_r))
+  `FORMAL_ASSUME(as_samples,
+                 i_pass_samples[0] != samples_e'(2'd3) && i_pass_samples[1] != samples_e'(2'd3))
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_raster
+    `FORMAL_ASSUME(as_zs_hold,
+                   !held_zs_r[lane] || (i_zs_valid[lane] && zs_data[lane] == held_zs_data_r[lane]))
+    `FORMAL_ASSUME(as_zs_mask,
+                   !i_zs_valid[lane] || i_zs_kind[lane] != PAIR_TRIANGLE || i_zs_mask[lane] != '0)
+    // A quad names a taken token, and a tile token or lane marker the next token or a taken one, never
+    // older than the token of the lane's last item. A token named ahead of the next one is handled
+    // like the next one, so it needs no case of its own.
+    `FORMAL_ASSUME(as_zs_token,
+                   !i_zs_valid[lane] || (9'(distance[lane]) <= tokens_r - floor_r[lane] &&
+        (i_zs_kind[lane] != PAIR_TRIANGLE || distance[lane] != 8'd0)))
+  end
+
+  // -------------------------------------------------------------------------
+  // Quads accepted per lane, in order, with their number at their position
+
+  typedef struct packed {
+    logic [SLOT_BITS-1:0] slot;
+    logic [3:0]           mask;
+    ticket_t              seq;
+  } accepted_t;
+
+  accepted_t [LANES-1:0][QUEUE_DEPTH-1:0] queue_r;
+  count_t [LANES-1:0] queue_count_r;
+  ticket_t [LANES-1:0][TILE_SLOT_COUNT-1:0] issued_r;
+  ticket_t [LANES-1:0][TILE_SLOT_COUNT-1:0] retired_r;
+  logic [LANES-1:0] quad_take;
+  logic [LANES-1:0] zs_triangle;
+  accepted_t [LANES-1:0] queue_head;
+
+  // Oldest waiting quad of each lane
+  logic [LANES-1:0][SLOT_BITS-1:0] head_slot;
+  logic [LANES-1:0][3:0] head_mask;
+  ticket_t [LANES-1:0] head_seq;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      head_slot[lane] = queue_r[lane][0].slot;
+      head_mask[lane] = queue_r[lane][0].mask;
+      head_seq[lane]  = queue_r[lane][0].seq;
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      quad_take[lane]   = quad_valid[lane] && i_quad_ready[lane];
+      zs_triangle[lane] = zs_take[lane] && i_zs_kind[lane] == PAIR_TRIANGLE;
+      queue_head[lane]  = queue_r[lane][0];
+    end
+  end
+
+  // Quads in the shader array and the order unit, per lane and tag
+  logic [LANES-1:0][TAGS-1:0] busy_r;
+  logic [LANES-1:0][TAGS-1:0] done_r;
+  logic [LANES-1:0][TAGS-1:0][1:0] targets_m1_r;
+  interval_t [LANES-1:0][TAGS-1:0] interval_r;
+  logic [LANES-1:0][TAGS-1:0][1:0] next_r;
+  logic [LANES-1:0][TAGS-1:0][1:0] beats_out_r;
+  logic [LANES-1:0][TAGS-1:0][SLOT_BITS-1:0] slot_r;
+  ticket_t [LANES-1:0][TAGS-1:0] seq_r;
+  logic [LANES-1:0][TAGS-1:0][3:0] mask_r;
+  logic [LANES-1:0][TAGS-1:0][2:0] held_r;
+  age_t [LANES-1:0][TAGS-1:0] age_r;
+  logic [LANES-1:0][TAGS-1:0] head_ready;
+
+  logic [LANES-1:0][TAG_BITS-1:0] quad_tag;
+  logic [LANES-1:0][TAG_BITS-1:0] retire_tag;
+  logic [LANES-1:0][TAG_BITS-1:0] beat_tag;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      quad_tag[lane]   = TAG_BITS'(quad[lane].tag);
+      retire_tag[lane] = TAG_BITS'(retire[lane].tag);
+      beat_tag[lane]   = TAG_BITS'(beat[lane].color[0][7:0]);
+      for (int tag = 0; tag < TAGS; tag++) begin
+        head_ready[lane][tag] = busy_r[lane][tag] && done_r[lane][tag] &&
+            seq_r[lane][tag] == retired_r[lane][slot_r[lane][tag]];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queue_count_r <= '0;
+      issued_r      <= '0;
+      retired_r     <= '0;
+      busy_r        <= '0;
+      done_r        <= '0;
+      age_r         <= '0;
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        // Keep accepted quads until they leave for the shader array
+        if (quad_take[lane]) begin
+          for (int entry = 0; entry < QUEUE_DEPTH - 1; entry++)
+          queue_r[lane][entry] <= queue_r[lane][entry+1];
+        end
+        if (zs_triangle[lane]) begin
+          queue_r[lane][queue_count_r[lane]-count_t'(quad_take[lane])] <= '{
+              slot: i_zs_slot[lane],
+              mask: i_zs_mask[lane],
+              seq: issued_r[lane][i_zs_slot[lane]]
+          };
+          issued_r[lane][i_zs_slot[lane]] <= issued_r[lane][i_zs_slot[lane]] + 1'b1;
+        end
+        queue_count_r[lane] <= queue_count_r[lane] + count_t'(zs_triangle[lane]) - count_t'(quad_take[lane]);
+
+        // Age quads that hold their position's turn with every beat returned
+        for (int tag = 0; tag < TAGS; tag++) begin
+          if (!head_ready[lane][tag] || (retire_valid[lane] && retire_tag[lane] == tag))
+            age_r[lane][tag] <= '0;
+          else if (age_r[lane][tag] != '1) age_r[lane][tag] <= age_r[lane][tag] + 1'b1;
+        end
+
+        // Returned beats
+        if (i_ret_valid[lane]) begin
+          next_r[lane][i_ret_tag[lane]] <= next_r[lane][i_ret_tag[lane]] + 1'b1;
+          if (i_ret_last[lane]) done_r[lane][i_ret_tag[lane]] <= 1'b1;
+        end
+
+        // Retired beats and quads
+        if (beat_valid[lane])
+          beats_out_r[lane][beat_tag[lane]] <= beats_out_r[lane][beat_tag[lane]] + 1'b1;
+        if (retire_valid[lane]) begin
+          busy_r[lane][retire_tag[lane]] <= 1'b0;
+          retired_r[lane][slot_r[lane][retire_tag[lane]]] <= retired_r[lane][slot_r[lane][retire_tag[lane]]] + 1'b1;
+        end
+
+        // Dispatched quads
+        if (quad_take[lane]) begin
+          busy_r[lane][quad_tag[lane]] <= 1'b1;
+          done_r[lane][quad_tag[lane]] <= 1'b0;
+          targets_m1_r[lane][quad_tag[lane]] <= quad[lane].targets_m1;
+          interval_r[lane][quad_tag[lane]] <= quad[lane].interval;
+          next_r[lane][quad_tag[lane]] <= '0;
+          beats_out_r[lane][quad_tag[lane]] <= '0;
+          slot_r[lane][quad_tag[lane]] <= queue_head[lane].slot;
+          seq_r[lane][quad_tag[lane]] <= queue_head[lane].seq;
+          mask_r[lane][quad_tag[lane]] <= queue_head[lane].mask;
+          held_r[lane][quad_tag[lane]]       <= issue[lane].parked ? 3'(quad[lane].targets_m1) + 3'd1 : 3'd0;
+        end
+      end
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Shader array side: return rules
+
+  logic [5:0] frame_r;
+  logic [LANES-1:0][2:0] since_r;
+  interval_t [LANES-1:0] last_interval_r;
+  interval_t [LANES-1:0] prior_interval_r;
+
+  // Frame position 0 is the first cycle after reset, the period after the first edge that sees reset released
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_r          <= '1;
+      since_r          <= '1;
+      last_interval_r  <= {LANES{interval_t'(1)}};
+      prior_interval_r <= {LANES{interval_t'(1)}};
+    end else begin
+      frame_r <= frame_r + 1'b1;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (i_ret_valid[lane]) begin
+          since_r[lane]          <= 3'd1;
+          last_interval_r[lane]  <= interval_r[lane][i_ret_tag[lane]];
+          prior_interval_r[lane] <= last_interval_r[lane];
+        end else if (since_r[lane] != '1) begin
+          since_r[lane] <= since_r[lane] + 3'd1;
+        end
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_shader
+    `FORMAL_ASSUME(as_ret_reset, !i_ret_valid[lane] || i_rst_n)
+    `FORMAL_ASSUME(
+        as_ret_tag,
+        !i_ret_valid[lane] || (busy_r[lane][i_ret_tag[lane]] && !done_r[lane][i_ret_tag[lane]]))
+    `FORMAL_ASSUME(as_ret_target,
+                   !i_ret_valid[lane] ||
+        (i_ret_target[lane] == next_r[lane][i_ret_tag[lane]] &&
+         i_ret_last[lane] == (next_r[lane][i_ret_tag[lane]] == targets_m1_r[lane][i_ret_tag[lane]])))
+    // The previous beat's interval has passed
+    `FORMAL_ASSUME(as_ret_interval,
+                   !i_ret_valid[lane] || 32'(since_r[lane]) >= 32'(last_interval_r[lane]))
+    // No beat runs into the reserved clocks of its frame
+    `FORMAL_ASSUME(as_ret_frame,
+                   !i_ret_valid[lane] ||
+        7'(frame_r) + 7'(interval_r[lane][i_ret_tag[lane]]) <= 7'(LAST_BEAT_END))
+  end
+
+  // -------------------------------------------------------------------------
+  // Properties
+
+  // Credits held by quads in flight
+  logic [HELD_WIDTH-1:0] credits_held;
+
+  always_comb begin
+    credits_held = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int tag = 0; tag < TAGS; tag++) begin
+        if (busy_r[lane][tag]) credits_held = credits_held + HELD_WIDTH'(held_r[lane][tag]);
+      end
+    end
+  end
+
+  // Free tags of dispatch, and the tag that waits in its output register
+  logic [LANES-1:0][TAGS-1:0] tag_free;
+  logic [LANES-1:0][TAGS-1:0] tag_staged;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_tags
+    assign tag_free[lane] = `FORMAL_DISPATCH_LANE(lane).tag_free_r;
+    for (genvar tag = 0; tag < TAGS; tag++) begin : g_tag
+      assign tag_staged[lane][tag] =
+          `FORMAL_DISPATCH_LANE(lane).c_valid_r
+          &&
+          `FORMAL_DISPATCH_LANE(lane).c_issue_r.kind
+          == PAIR_TRIANGLE && 32'(
+          `FORMAL_DISPATCH_LANE(lane).c_issue_r.tag
+          ) == tag;
+    end
+  end
+
+  logic [$clog2(CREDITS+1)-1:0] credits_free;
+
+  assign credits_free = u_dispatch.credits_r;
+
+  `FORMAL_ASSERT(a_credits_conserved,
+                 !i_rst_n || HELD_WIDTH'(credits_free) + credits_held == HELD_WIDTH'(CREDITS))
+  `FORMAL_ASSERT(a_no_protocol_error, !i_rst_n || !protocol_error)
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_check
+    // Dispatch forwards the accepted quads in order, each with a free tag
+    `FORMAL_ASSERT(a_dispatch_expected, !i_rst_n || !quad_take[lane] || queue_count_r[lane] != '0)
+    `FORMAL_ASSERT(a_dispatch_quad,
+                   !i_rst_n || !quad_take[lane] ||
+        (quad[lane].qx == quad_coord_t'(lane % 2) && quad[lane].qy == quad_coord_t'(lane / 2) &&
+         quad[lane].mask == quad_mask_t'(queue_head[lane].mask)))
+    `FORMAL_ASSERT(a_dispatch_tag_free,
+                   !i_rst_n || !quad_take[lane] ||
+        (32'(quad[lane].tag) < TAGS && !busy_r[lane][quad_tag[lane]]))
+    `FORMAL_ASSERT(a_queue_room,
+                   !i_rst_n || !zs_triangle[lane] || 32'(queue_count_r[lane]) < QUEUE_DEPTH)
+
+    // The order unit learns each dispatched quad at its handshake
+    `FORMAL_ASSERT(
+        a_issue_with_quad,
+        !i_rst_n || (issue_valid[lane] && issue[lane].kind == PAIR_TRIANGLE) == quad_take[lane])
+    `FORMAL_ASSERT(a_issue_fields,
+                   !i_rst_n || !quad_take[lane] ||
+        (issue[lane].tag == quad[lane].tag && issue[lane].job.slot == tile_slot_t'(queue_head[lane].slot) &&
+         issue[lane].qx == quad[lane].qx && issue[lane].qy == quad[lane].qy && issue[lane].mask == quad[lane].mask &&
+         issue[lane].targets_m1 == quad[lane].targets_m1 && issue[lane].interval == quad[lane].interval))
+
+    // A quad that takes no credit has no earlier quad pending at its position
+    `FORMAL_ASSERT(a_unparked_first,
+                   !i_rst_n || !quad_take[lane] || issue[lane].parked ||
+        queue_head[lane].seq == retired_r[lane][queue_head[lane].slot])
+
+    // Quads retire per position in issue order, once each, after all their beats
+    `FORMAL_ASSERT(a_retire_in_flight,
+                   !i_rst_n || !retire_valid[lane] ||
+        (busy_r[lane][retire_tag[lane]] && done_r[lane][retire_tag[lane]]))
+    `FORMAL_ASSERT(a_retire_order,
+                   !i_rst_n || !retire_valid[lane] ||
+        seq_r[lane][retire_tag[lane]] == retired_r[lane][slot_r[lane][retire_tag[lane]]])
+    `FORMAL_ASSERT(a_retire_position,
+                   !i_rst_n || !retire_valid[lane] ||
+        (retire[lane].slot == tile_slot_t'(slot_r[lane][retire_tag[lane]]) &&
+         retire[lane].qx == quad_coord_t'(lane % 2) && retire[lane].qy == quad_coord_t'(lane / 2)))
+    `FORMAL_ASSERT(
+        a_retire_credits,
+        !i_rst_n || !retire_valid[lane] || retire[lane].credits == held_r[lane][retire_tag[lane]])
+
+    // Every returned beat retires once, in target order, with the quad's mask
+    `FORMAL_ASSERT(a_beat_in_order,
+                   !i_rst_n || !beat_valid[lane] ||
+        (busy_r[lane][beat_tag[lane]] && beat[lane].color[0][9:8] == beat[lane].target &&
+         beat[lane].target == beats_out_r[lane][beat_tag[lane]] &&
+         (done_r[lane][beat_tag[lane]] ? beats_out_r[lane][beat_tag[lane]] <= targets_m1_r[lane][beat_tag[lane]]
+                                       : beats_out_r[lane][beat_tag[lane]] < next_r[lane][beat_tag[lane]])))
+    `FORMAL_ASSERT(a_beat_position,
+                   !i_rst_n || !beat_valid[lane] ||
+        (beat[lane].slot == tile_slot_t'(slot_r[lane][beat_tag[lane]]) &&
+         beat[lane].qx == quad_coord_t'(lane % 2) && beat[lane].qy == quad_coord_t'(lane / 2) &&
+         beat[lane].mask == quad_mask_t'(mask_r[lane][beat_tag[lane]])))
+    `FORMAL_ASSERT(a_retire_with_last_beat,
+                   !i_rst_n || !retire_valid[lane] ||
+        (beat_valid[lane] && beat_tag[lane] == retire_tag[lane] &&
+         beat[lane].target == targets_m1_r[lane][retire_tag[lane]]))
+
+    for (genvar tag = 0; tag < TAGS; tag++) begin : g_tag
+      // Free tags and tags in flight partition the lane's tags
+      `FORMAL_ASSERT(
+          a_tag_conserved,
+          !i_rst_n || tag_free[lane][tag] != (busy_r[lane][tag] || tag_staged[lane][tag]))
+
+      // A quad whose turn has come and whose beats are back retires within its bound
+      `FORMAL_ASSERT(a_retire_bound,
+                     !i_rst_n ||
+          32'(age_r[lane][tag]) <= ((held_r[lane][tag] == '0) ? RETIRE_BOUND : PARK_BOUND))
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Invariants that make the properties inductive. They tie the tables and
+  // pipeline registers of both units to the state kept above.
+
+  logic                        order_init;
+  logic [TABLE_ADDR_WIDTH-1:0] order_init_addr;
+
+  assign order_init      = u_order.init_valid_r;
+  assign order_init_addr = u_order.init_addr_r;
+
+  `FORMAL_ASSERT(
+      h_init_same,
+      !i_rst_n || (u_dispatch.init_valid_r == order_init && u_dispatch.init_addr_r == order_init_addr))
+  `FORMAL_ASSERT(
+      h_init_idle,
+      !i_rst_n || !order_init || (queue_count_r == '0 && busy_r == '0 && issued_r == '0 && retired_r == '0 && tokens_r == '0))
+  `FORMAL_ASSERT(h_frame, !i_rst_n || u_order.frame_r == frame_r)
+  `FORMAL_ASSERT(h_tokens, !i_rst_n || u_dispatch.tokens_r == tokens_r)
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_hold
+    // Stage occupancy of the dispatch lane
+    logic a_valid;
+    logic b_valid;
+    logic c_valid;
+    logic a_quad;
+    logic b_quad;
+    logic c_quad;
+    count_t b_index;
+    count_t a_index;
+    logic [SLOT_BITS-1:0] a_slot;
+    logic [SLOT_BITS-1:0] b_slot;
+    logic [SLOT_BITS-1:0] c_slot;
+
+    assign a_valid = `FORMAL_DISPATCH_LANE(lane).a_valid_r;
+    assign b_valid = `FORMAL_DISPATCH_LANE(lane).b_valid_r;
+    assign c_valid = `FORMAL_DISPATCH_LANE(lane).c_valid_r;
+    assign a_quad  = a_valid && `FORMAL_DISPATCH_LANE(lane).a_quad_r.kind == PAIR_TRIANGLE;
+    assign b_quad  = b_valid && `FORMAL_DISPATCH_LANE(lane).b_r.quad.kind == PAIR_TRIANGLE;
+    assign c_quad  = c_valid && `FORMAL_DISPATCH_LANE(lane).c_issue_r.kind == PAIR_TRIANGLE;
+    assign b_index = count_t'(c_quad);
+    assign a_index = count_t'(c_quad) + count_t'(b_quad);
+    assign a_slot  = SLOT_BITS'(`FORMAL_DISPATCH_LANE(lane).a_quad_r.job.slot);
+    assign b_slot  = SLOT_BITS'(`FORMAL_DISPATCH_LANE(lane).b_r.quad.job.slot);
+    assign c_slot  = SLOT_BITS'(`FORMAL_DISPATCH_LANE(lane).c_issue_r.job.slot);
+
+    `FORMAL_ASSERT(
+        h_queue_count,
+        !i_rst_n || queue_count_r[lane] == count_t'(a_quad) + count_t'(b_quad) + count_t'(c_quad))
+    `FORMAL_ASSERT(h_stage_kinds, !i_rst_n || ((!a_valid ||
+                   `FORMAL_DISPATCH_LANE(lane).a_quad_r.kind != PAIR_TILE_START) && (!b_valid ||
+                   `FORMAL_DISPATCH_LANE(lane).b_r.quad.kind != PAIR_TILE_START) && (!c_valid || (
+                   `FORMAL_DISPATCH_LANE(lane).c_issue_r.kind != PAIR_TILE_START && !
+                   `FORMAL_DISPATCH_LANE(lane).c_issue_r.parked)) && (!
+                   `FORMAL_DISPATCH_LANE(lane).b_fresh_r || b_valid)))
+    `FORMAL_ASSERT(h_a_stage, !i_rst_n || !a_quad || (a_slot == queue_r[lane][a_index].slot &&
+                   `FORMAL_DISPATCH_LANE(lane).a_quad_r.job.slot == tile_slot_t'(a_slot) &&
+                   `FORMAL_DISPATCH_LANE(lane).a_quad_r.mask
+                   == quad_mask_t'(queue_r[lane][a_index].mask) &&
+                   `FORMAL_DISPATCH_LANE(lane).a_quad_r.qx == quad_coord_t'(lane % 2) &&
+                   `FORMAL_DISPATCH_LANE(lane).a_quad_r.qy == quad_coord_t'(lane / 2)))
+    `FORMAL_ASSERT(h_b_stage, !i_rst_n || !b_quad || (b_slot == queue_r[lane][b_index].slot &&
+                   `FORMAL_DISPATCH_LANE(lane).b_r.quad.job.slot == tile_slot_t'(b_slot) &&
+                   `FORMAL_DISPATCH_LANE(lane).b_r.quad.mask
+                   == quad_mask_t'(queue_r[lane][b_index].mask) &&
+                   `FORMAL_DISPATCH_LANE(lane).b_r.quad.qx == quad_coord_t'(lane % 2) &&
+                   `FORMAL_DISPATCH_LANE(lane).b_r.quad.qy == quad_coord_t'(lane / 2) &&
+                   `FORMAL_DISPATCH_LANE(lane).b_r.addr == position_addr(b_slot) &&
+                   `FORMAL_DISPATCH_LANE(lane).b_r.interval >= interval_t'(1) &&
+                   `FORMAL_DISPATCH_LANE(lane).b_r.interval <= interval_t'(4) &&
+                   `FORMAL_DISPATCH_LANE(lane).issue_ticket == queue_r[lane][b_index].seq &&
+                   `FORMAL_DISPATCH_LANE(lane).shadow_ticket == retired_r[lane][b_slot]))
+    `FORMAL_ASSERT(h_c_stage, !i_rst_n || !c_quad || (c_slot == queue_r[lane][0].slot &&
+                   `FORMAL_DISPATCH_LANE(lane).c_issue_r.job.slot == tile_slot_t'(c_slot) &&
+                   `FORMAL_DISPATCH_LANE(lane).c_issue_r.mask
+                   == quad_mask_t'(queue_r[lane][0].mask) &&
+                   `FORMAL_DISPATCH_LANE(lane).c_issue_r.qx == quad_coord_t'(lane % 2) &&
+                   `FORMAL_DISPATCH_LANE(lane).c_issue_r.qy == quad_coord_t'(lane / 2) &&
+                   `FORMAL_DISPATCH_LANE(lane).c_issue_r.ticket == queue_r[lane][0].seq &&
+                   `FORMAL_DISPATCH_LANE(lane).c_issue_r.interval >= interval_t'(1) &&
+                   `FORMAL_DISPATCH_LANE(lane).c_issue_r.interval <= interval_t'(4) && !
+                   `FORMAL_DISPATCH_LANE(lane).c_issue_r.parked && 32'(
+                   `FORMAL_DISPATCH_LANE(lane).c_issue_r.tag) < TAGS && !busy_r[lane][TAG_BITS'(
+                   `FORMAL_DISPATCH_LANE(lane).c_issue_r.tag)]))
+
+    // Each queued quad is numbered after the earlier quads at its position
+    for (genvar entry = 0; entry < QUEUE_DEPTH; entry++) begin : g_entry
+      ticket_t later;
+      always_comb begin
+        later = '0;
+        for (int other = entry + 1; other < QUEUE_DEPTH; other++) begin
+          if (count_t'(other) < queue_count_r[lane] && queue_r[lane][other].slot == queue_r[lane][entry].slot) begin
+            later = later + 1'b1;
+          end
+        end
+      end
+      `FORMAL_ASSERT(h_queue_seq,
+                     !i_rst_n || count_t'(entry) >= queue_count_r[lane] ||
+          (queue_r[lane][entry].seq == issued_r[lane][queue_r[lane][entry].slot] - later - 1'b1 &&
+           queue_r[lane][entry].mask != '0))
+    end
+
+    // Tables of both units per position, once cleared after reset
+    for (genvar slot = 0; slot < TILE_SLOT_COUNT; slot++) begin : g_position
+      logic    cleared;
+      ticket_t passed;
+      logic [2:0] live;
+
+      assign cleared = !order_init || position_addr(slot) < order_init_addr;
+      assign passed = issued_r[lane][slot] - ticket_t'(a_quad && a_slot == slot) - ticket_t'(b_quad && b_slot == slot);
+
+      always_comb begin
+        live = 3'(c_quad && c_slot == slot);
+        for (int tag = 0; tag < TAGS; tag++) begin
+          if (busy_r[lane][tag] && slot_r[lane][tag] == slot) live = live + 3'd1;
+        end
+      end
+
+      `FORMAL_ASSERT(h_issue_table, !i_rst_n || !cleared ||
+                     `FORMAL_DISPATCH_LANE(lane).u_issue.u_probe.words[position_addr(slot)]
+                     == passed)
+      `FORMAL_ASSERT(h_shadow_table, !i_rst_n || !cleared ||
+                     `FORMAL_DISPATCH_LANE(lane).u_shadow.u_probe.words[position_addr(slot)]
+                     == retired_r[lane][slot])
+      `FORMAL_ASSERT(h_retire_table, !i_rst_n || !cleared ||
+                     `FORMAL_ORDER_LANE(lane).u_retire.u_probe.words[position_addr(slot)]
+                     == retired_r[lane][slot])
+      // Quads between ticket and retire at one position, at most one while nothing parks
+      `FORMAL_ASSERT(
+          h_position_live,
+          !i_rst_n || (passed - retired_r[lane][slot] == ticket_t'(live) && live <= 3'd1))
+    end
+
+    // Order lane: arrival timing
+    logic s1_valid;
+    logic s2_valid;
+    logic s3_valid;
+    logic [TAG_BITS-1:0] s1_tag;
+    logic [TAG_BITS-1:0] s2_tag;
+    logic [TAG_BITS-1:0] s3_tag;
+    logic [1:0] s1_target;
+    logic [1:0] s2_target;
+    logic [1:0] s3_target;
+
+    assign s1_valid  = `FORMAL_ORDER_LANE(lane).s1_valid_r;
+    assign s2_valid  = `FORMAL_ORDER_LANE(lane).s2_valid_r;
+    assign s3_valid  = `FORMAL_ORDER_LANE(lane).s3_valid_r;
+    assign s1_tag    = TAG_BITS'(`FORMAL_ORDER_LANE(lane).s1_beat_r.tag);
+    assign s2_tag    = TAG_BITS'(`FORMAL_ORDER_LANE(lane).s2_beat_r.tag);
+    assign s3_tag    = TAG_BITS'(`FORMAL_ORDER_LANE(lane).s3_tag_r);
+    assign s1_target = `FORMAL_ORDER_LANE(lane).s1_beat_r.target;
+    assign s2_target = `FORMAL_ORDER_LANE(lane).s2_beat_r.target;
+    assign s3_target = `FORMAL_ORDER_LANE(lane).s3_target_r;
+
+    `FORMAL_ASSERT(h_arrival, !i_rst_n || (`FORMAL_ORDER_LANE(lane).since_r == since_r[lane] &&
+                   `FORMAL_ORDER_LANE(lane).previous_r
+                   == (s1_valid ? prior_interval_r[lane] : last_interval_r[lane])))
+    `FORMAL_ASSERT(
+        h_s1_timing, !i_rst_n || !s1_valid || (`FORMAL_ORDER_LANE(lane).s1_frame_r
+        == frame_r - 6'd1 && 7'(`FORMAL_ORDER_LANE(lane).s1_frame_r
+        ) + 7'(interval_r[lane][s1_tag]) <= 7'(LAST_BEAT_END) && 32'(
+        `FORMAL_ORDER_LANE(lane).s1_gap_r
+        ) >= 32'(prior_interval_r[lane]) && last_interval_r[lane] == interval_r[lane][s1_tag] &&
+        `FORMAL_ORDER_LANE(lane).s1_tag_range_r))
+
+    // Beats in the pipeline belong to quads in flight, in target order
+    `FORMAL_ASSERT(h_s1_beat, !i_rst_n || !s1_valid || (busy_r[lane][s1_tag] &&
+                   `FORMAL_ORDER_LANE(lane).s1_beat_r.tag
+                   == tag_t'(s1_tag) && s1_target + 2'd1 == next_r[lane][s1_tag] &&
+                       s1_target <= targets_m1_r[lane][s1_tag] &&
+                       done_r[lane][s1_tag] == (s1_target == targets_m1_r[lane][s1_tag]) &&
+                   `FORMAL_ORDER_LANE(lane).s1_beat_r.last
+                   == (s1_target == targets_m1_r[lane][s1_tag]) &&
+                   `FORMAL_ORDER_LANE(lane).s1_beat_r.color[0][9:0] == {s1_target, 8'(s1_tag)} &&
+                   `FORMAL_ORDER_LANE(lane).s1_discard_r == '0 &&
+                   `FORMAL_ORDER_LANE(lane).entry.slot == tile_slot_t'(slot_r[lane][s1_tag]) &&
+                   `FORMAL_ORDER_LANE(lane).entry.qx == quad_coord_t'(lane % 2) &&
+                   `FORMAL_ORDER_LANE(lane).entry.qy == quad_coord_t'(lane / 2) &&
+                   `FORMAL_ORDER_LANE(lane).entry.mask == quad_mask_t'(mask_r[lane][s1_tag]) &&
+                   `FORMAL_ORDER_LANE(lane).entry.ticket == seq_r[lane][s1_tag] &&
+                   `FORMAL_ORDER_LANE(lane).entry.parked == (held_r[lane][s1_tag] != '0) &&
+                   `FORMAL_ORDER_LANE(lane).entry.targets_m1 == targets_m1_r[lane][s1_tag] &&
+                   `FORMAL_ORDER_LANE(lane).entry.interval == interval_r[lane][s1_tag]))
+    `FORMAL_ASSERT(h_s2_beat,
+                   !i_rst_n || !s2_valid ||
+        (busy_r[lane][s2_tag] &&
+         s2_target + 2'd1 + 2'(s1_valid && s1_tag == s2_tag) == next_r[lane][s2_tag] &&
+         s2_target <= targets_m1_r[lane][s2_tag] && (s2_target != targets_m1_r[lane][s2_tag] || done_r[lane][s2_tag]) &&
+                   `FORMAL_ORDER_LANE(lane).s2_beat_r.last
+                   == (s2_target == targets_m1_r[lane][s2_tag]) &&
+                   `FORMAL_ORDER_LANE(lane).s2_beat_r.color[0][9:0] == {s2_target, 8'(s2_tag)} &&
+                   `FORMAL_ORDER_LANE(lane).s2_first_r == (s2_target == 2'd0) &&
+                   `FORMAL_ORDER_LANE(lane).s2_mask == quad_mask_t'(mask_r[lane][s2_tag]) &&
+                   `FORMAL_ORDER_LANE(lane).s2_entry_r.slot == tile_slot_t'(slot_r[lane][s2_tag]) &&
+                   `FORMAL_ORDER_LANE(lane).s2_entry_r.qx == quad_coord_t'(lane % 2) &&
+                   `FORMAL_ORDER_LANE(lane).s2_entry_r.qy == quad_coord_t'(lane / 2) &&
+                   `FORMAL_ORDER_LANE(lane).s2_entry_r.ticket == seq_r[lane][s2_tag] &&
+                   `FORMAL_ORDER_LANE(lane).s2_entry_r.parked == (held_r[lane][s2_tag] != '0) &&
+                   `FORMAL_ORDER_LANE(lane).s2_entry_r.targets_m1 == targets_m1_r[lane][s2_tag]))
+    `FORMAL_ASSERT(h_s3_beat, !i_rst_n || !s3_valid || (busy_r[lane][s3_tag] &&
+                   `FORMAL_ORDER_LANE(lane).s3_tag_r
+                   == s3_tag && s3_target + 2'd1 + 2'(s2_valid && s2_tag == s3_tag) +
+                       2'(s1_valid && s1_tag == s3_tag) == next_r[lane][s3_tag] && s3_target ==
+                       beats_out_r[lane][s3_tag] && s3_target <= targets_m1_r[lane][s3_tag] &&
+                       (s3_target != targets_m1_r[lane][s3_tag] || done_r[lane][s3_tag]) &&
+                   `FORMAL_ORDER_LANE(lane).s3_last_r
+                   == (s3_target == targets_m1_r[lane][s3_tag]) &&
+                   `FORMAL_ORDER_LANE(lane).s3_color_r[0][9:0] == {s3_target, 8'(s3_tag)} &&
+                   `FORMAL_ORDER_LANE(lane).s3_mask_r == quad_mask_t'(mask_r[lane][s3_tag]) &&
+                   `FORMAL_ORDER_LANE(lane).s3_entry_r.slot == tile_slot_t'(slot_r[lane][s3_tag]) &&
+                   `FORMAL_ORDER_LANE(lane).s3_entry_r.qx == quad_coord_t'(lane % 2) &&
+                   `FORMAL_ORDER_LANE(lane).s3_entry_r.qy == quad_coord_t'(lane / 2) &&
+                   `FORMAL_ORDER_LANE(lane).s3_entry_r.ticket == seq_r[lane][s3_tag] &&
+                   `FORMAL_ORDER_LANE(lane).s3_entry_r.parked == (held_r[lane][s3_tag] != '0) &&
+                   `FORMAL_ORDER_LANE(lane).s3_entry_r.targets_m1 == targets_m1_r[lane][s3_tag]))
+    `FORMAL_ASSERT(h_kept_last, !i_rst_n || !`FORMAL_ORDER_LANE(lane).kept_last_r || (s3_valid &&
+                   `FORMAL_ORDER_LANE(lane).kept_last_tag_r == `FORMAL_ORDER_LANE(lane).s3_tag_r
+                   && s3_target == 2'd0 && `FORMAL_ORDER_LANE(lane).kept_last_mask_r
+                   == quad_mask_t'(mask_r[lane][s3_tag])))
+
+    for (genvar tag = 0; tag < TAGS; tag++) begin : g_tag
+      logic [1:0] in_pipe;
+      order_entry_t table_entry;
+
+      assign in_pipe = 2'(s1_valid && s1_tag == tag) + 2'(s2_valid && s2_tag == tag) + 2'(s3_valid && s3_tag == tag);
+      assign table_entry = order_entry_t'(`FORMAL_ORDER_LANE(lane).u_tags.u_probe.words[tag]);
+
+      `FORMAL_ASSERT(h_shader_state,
+                     !i_rst_n || !busy_r[lane][tag] ||
+          (done_r[lane][tag] ? next_r[lane][tag] == targets_m1_r[lane][tag] + 2'd1
+                             : next_r[lane][tag] <= targets_m1_r[lane][tag]) &&
+          interval_r[lane][tag] >= interval_t'(1) && interval_r[lane][tag] <= interval_t'(4) &&
+          beats_out_r[lane][tag] + in_pipe == next_r[lane][tag] && mask_r[lane][tag] != '0 &&
+          (done_r[lane][tag] || 3'(beats_out_r[lane][tag]) + 3'(in_pipe) == 3'(next_r[lane][tag])) &&
+          (held_r[lane][tag] == '0 || held_r[lane][tag] == 3'(targets_m1_r[lane][tag]) + 3'd1))
+      // No quad takes a parking credit yet, so the parked bound above holds vacuously
+      `FORMAL_ASSERT(h_parking_absent, !i_rst_n || !busy_r[lane][tag] || held_r[lane][tag] == '0)
+      `FORMAL_ASSERT(h_in_flight, !i_rst_n || `FORMAL_ORDER_LANE(lane).in_flight_r[tag]
+                     == (busy_r[lane][tag] && (!done_r[lane][tag] || (s1_valid && s1_tag == tag))))
+      `FORMAL_ASSERT(h_expect, !i_rst_n || !busy_r[lane][tag] ||
+                     `FORMAL_ORDER_LANE(lane).u_expect_probe.words[tag]
+                     == next_r[lane][tag] - 2'(s1_valid && s1_tag == tag))
+      `FORMAL_ASSERT(h_tag_table,
+                     !i_rst_n || !busy_r[lane][tag] ||
+          (table_entry.slot == tile_slot_t'(slot_r[lane][tag]) && table_entry.qx == quad_coord_t'(lane % 2) &&
+           table_entry.qy == quad_coord_t'(lane / 2) && table_entry.mask == quad_mask_t'(mask_r[lane][tag]) &&
+           table_entry.ticket == seq_r[lane][tag] && table_entry.parked == (held_r[lane][tag] != '0) &&
+           table_entry.targets_m1 == targets_m1_r[lane][tag] && table_entry.interval == interval_r[lane][tag]))
+      `FORMAL_ASSERT(h_kept_table,
+                     !i_rst_n || !busy_r[lane][tag] ||
+          (beats_out_r[lane][tag] == '0 && !(s3_valid && s3_tag == tag)) ||
+                     `FORMAL_ORDER_LANE(lane).u_kept.u_probe.words[tag]
+                     == quad_mask_t'(mask_r[lane][tag]))
+      // An unparked quad holds its position's turn, and its age follows its last beat down the pipeline
+      `FORMAL_ASSERT(h_unparked_head,
+                     !i_rst_n || !busy_r[lane][tag] || held_r[lane][tag] != '0 ||
+          seq_r[lane][tag] == retired_r[lane][slot_r[lane][tag]])
+      `FORMAL_ASSERT(h_age,
+                     !i_rst_n || !busy_r[lane][tag] || held_r[lane][tag] != '0 ||
+          (!done_r[lane][tag] && age_r[lane][tag] == '0) ||
+          (age_r[lane][tag] == age_t'(0) && s1_valid && s1_tag == tag &&
+                     `FORMAL_ORDER_LANE(lane).s1_beat_r.last
+                     ) || (age_r[lane][tag] == age_t'(1) && s2_valid && s2_tag == tag &&
+                     `FORMAL_ORDER_LANE(lane).s2_beat_r.last
+                     ) || (age_r[lane][tag] == age_t'(2) && s3_valid && s3_tag == tag &&
+                     `FORMAL_ORDER_LANE(lane).s3_last_r))
+      `FORMAL_ASSERT(h_not_busy, !i_rst_n || busy_r[lane][tag] || age_r[lane][tag] == '0)
+    end
+  end
+
+  // Reachability of the interesting cases, on lane 0
+  logic beat_before_r;
+
+  always_ff @(posedge i_clk) beat_before_r <= i_rst_n && i_ret_valid[0];
+
+  `FORMAL_COVER(
+      c_wait_behind,
+      i_rst_n && zs_triangle[0] && issued_r[0][i_zs_slot[0]] != retired_r[0][i_zs_slot[0]])
+  `FORMAL_COVER(c_all_tags, i_rst_n && busy_r[0] == '1)
+  `FORMAL_COVER(c_four_targets,
+                i_rst_n && retire_valid[0] && targets_m1_r[0][retire_tag[0]] == 2'd3)
+  `FORMAL_COVER(c_position_reused, i_rst_n && retire_valid[0] && seq_r[0][retire_tag[0]] != '0)
+  `FORMAL_COVER(c_back_to_back, i_rst_n && i_ret_valid[0] && beat_before_r)
+
+endmodule
+
+`undef FORMAL_DISPATCH_LANE
+`undef FORMAL_ORDER_LANE
+
+bind bkn_quad_order_lane formal_ram_probe #(
+    .WIDTH(2),
+    .DEPTH(TAGS)
+) u_expect_probe (.i_memory(expect_r));
+
+`undef FORMAL_ASSERT
+`undef FORMAL_ASSUME
+`undef FORMAL_COVER

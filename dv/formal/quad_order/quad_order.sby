@@ -1,0 +1,28 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 2
+cover: mode cover
+cover: depth 34
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL bkn_pkg.sv bkn_ram_1r1w.sv bkn_arb_rr.sv bkn_quad_dispatch_pkg.sv bkn_quad_dispatch_lane.sv bkn_quad_dispatch.sv bkn_quad_order_lane.sv bkn_quad_order.sv formal_ram_probe.sv formal_quad_order.sv --top formal_quad_order
+prep -top formal_quad_order
+
+[files]
+../../../rtl/bkn_pkg.sv
+../../../rtl/common/bkn_ram_1r1w.sv
+../../../rtl/common/bkn_arb_rr.sv
+../../../rtl/bkn_quad_dispatch_pkg.sv
+../../../rtl/bkn_quad_dispatch_lane.sv
+../../../rtl/bkn_quad_dispatch.sv
+../../../rtl/bkn_quad_order_lane.sv
+../../../rtl/bkn_quad_order.sv
+../formal_ram_probe.sv
+formal_quad_order.sv
