@@ -55,28 +55,34 @@ package bkn_tb_scene_pkg;
       end
     endfunction
 
+    // Push a triangle of at most 8x8 pixels with its corner at (left, top)
+    static function void push_small_triangle(random_source random, int signed left,
+                                             int signed top, bit last, ref stream_beat_t beats[$]);
+      triangle_t triangle;
+      triangle.x[0] = left;
+      triangle.y[0] = top;
+      triangle.x[1] = left + 7 * PIXEL;
+      triangle.y[1] = top + random.range(0, 7 * PIXEL);
+      triangle.x[2] = left + random.range(0, 7 * PIXEL);
+      triangle.y[2] = top + 7 * PIXEL;
+      for (int v = 0; v < 3; v++) triangle.z[v] = 32'h3f00_0000;
+      triangle.prim_id  = beats.size();
+      triangle.state_id = 0;
+      beats.push_back(triangle_beat(triangle, 0, last));
+    endfunction
+
     // Small triangles, each inside one tile or across one vertical tile edge
     static function void two_tile_scene(
         random_source random, int unsigned count, int unsigned tiles_x, int unsigned tiles_y,
         int unsigned tile_width, int unsigned tile_height, ref stream_beat_t beats[$]);
       for (int i = 0; i < count; i++) begin
-        triangle_t triangle;
         int signed left = random.range(0, tiles_x * tile_width - 9) * PIXEL;
         int signed top = (random.range(
             0, tiles_y - 1
         ) * tile_height + random.range(
             0, tile_height - 8
         )) * PIXEL;
-        triangle.x[0] = left;
-        triangle.y[0] = top;
-        triangle.x[1] = left + 7 * PIXEL;
-        triangle.y[1] = top + random.range(0, 7 * PIXEL);
-        triangle.x[2] = left + random.range(0, 7 * PIXEL);
-        triangle.y[2] = top + 7 * PIXEL;
-        for (int v = 0; v < 3; v++) triangle.z[v] = 32'h3f00_0000;
-        triangle.prim_id  = beats.size();
-        triangle.state_id = 0;
-        beats.push_back(triangle_beat(triangle, 0, i == count - 1));
+        push_small_triangle(random, left, top, i == count - 1, beats);
       end
     endfunction
 
@@ -88,7 +94,6 @@ package bkn_tb_scene_pkg;
       int unsigned cursor_x = 0;
       int unsigned cursor_y = 0;
       for (int i = 0; i < count; i++) begin
-        triangle_t triangle;
         int signed left;
         int signed top;
         if (random.range(0, 9) == 0) begin
@@ -101,16 +106,7 @@ package bkn_tb_scene_pkg;
         end
         left = (cursor_x * 16 + random.range(0, (cursor_x == tiles_x - 1) ? 7 : 15)) * PIXEL;
         top = (cursor_y * 16 + random.range(0, 8)) * PIXEL;
-        triangle.x[0] = left;
-        triangle.y[0] = top;
-        triangle.x[1] = left + 7 * PIXEL;
-        triangle.y[1] = top + random.range(0, 7 * PIXEL);
-        triangle.x[2] = left + random.range(0, 7 * PIXEL);
-        triangle.y[2] = top + 7 * PIXEL;
-        for (int v = 0; v < 3; v++) triangle.z[v] = 32'h3f00_0000;
-        triangle.prim_id  = beats.size();
-        triangle.state_id = 0;
-        beats.push_back(triangle_beat(triangle, 0, i == count - 1));
+        push_small_triangle(random, left, top, i == count - 1, beats);
       end
     endfunction
 
