@@ -106,7 +106,7 @@ Each top-level test builds ``bkn_top`` from ``rtl/bkn_top.f``. A test that fails
      - passes
    * - top_bin_rate
      - Binning rate with triangles on at most two tiles and 100-clock memory, and write bursts per triangle
-     - fails, listed (0.168 triangles per clock, see README)
+     - fails, listed (0.177 triangles per clock, see README)
    * - top_bin_rate_mesh
      - Binning rate with triangles in mesh order (a cursor tile that steps to a neighbour about once in ten triangles), at most two tiles each, 100-clock memory, and write bursts per triangle
      - passes (0.992 triangles per clock)

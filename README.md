@@ -60,7 +60,7 @@ The software register header is `sw/include/bkn_regs.h`.
 | Figure | Target | Measured | Conditions | Make target |
 |---|---|---|---|---|
 | Binning rate at the top level | 1 triangle/clock | 0.992 triangles/clock, 0.233 write bursts per triangle | 4,000 triangles of at most two 16x16 tiles in mesh order, memory 100 cycles | `make test-top_bin_rate_mesh` |
-| Binning rate at the top level, no locality | 1 triangle/clock | 0.168 triangles/clock, 1.544 bursts per triangle | triangles placed uniformly at random over 2,048 tiles | `make test-top_bin_rate` |
+| Binning rate at the top level, no locality | 1 triangle/clock | 0.177 triangles/clock, 1.544 bursts per triangle | triangles placed uniformly at random over 2,048 tiles | `make test-top_bin_rate` |
 | Bin setup and tile overlap | 1 triangle/clock | 1.000 triangles/clock | 1- to 2-tile triangles | `make test-tile_overlap_rate` |
 | List writer alone | 1 triangle/clock | 0.966 triangles/clock from the pass start | two-tile triangles on a random walk, memory 100 cycles | `make test-list_writer_rate` |
 | Strip flush latency, list writer alone | 320 cycles | max 273, mean 235.6 cycles from the last hit to the strip's lists acknowledged | 60-tile strips, memory 100 cycles | `make test-list_writer_strip_latency` |
