@@ -11,7 +11,7 @@ TOP_TESTS  :=
 CHECKS     :=
 
 -include $(sort $(wildcard dv/unit/*/unit.mk))
--include dv/tb/top.mk
+-include $(sort $(wildcard dv/tb/*.mk))
 -include dv/model/model.mk
 -include dv/formal/formal.mk
 

@@ -568,6 +568,7 @@ package bkn_pkg;
     ticket_t    retire_ticket;
     prim_slot_t prim_slot;
     logic [2:0] credits;
+    logic       late;
   } retire_t;
 
   // Beat from the order unit's retire pipeline to blend, per lane
@@ -576,10 +577,18 @@ package bkn_pkg;
     tile_slot_t       slot;
     quad_coord_t      qx;
     quad_coord_t      qy;
+    tag_t             tag;
     logic [1:0]       target;
+    logic             first;
+    logic             last;
+    logic             late;
     quad_mask_t       mask;
     state_id_t        state_id;
+    logic             front;
+    prim_slot_t       prim_slot;
     logic [3:0][63:0] color;
+    logic [3:0][31:0] depth;
+    logic [3:0]       discard;
   } retire_beat_t;
 
   // Tile buffer word address within one lane RAM

@@ -383,7 +383,12 @@ module bkn_quad_order_lane
   assign o_retire_valid = s3_valid_r && s3_last_r;
 
   always_comb begin
+    o_retire_beat = '0;
+    o_retire = '0;
     o_retire_beat.copy = s3_entry_r.copy;
+    o_retire_beat.tag = tag_t'(s3_tag_r);
+    o_retire_beat.first = (s3_target_r == 2'd0);
+    o_retire_beat.last = s3_last_r;
     o_retire_beat.slot = s3_entry_r.slot;
     o_retire_beat.qx = s3_entry_r.qx;
     o_retire_beat.qy = s3_entry_r.qy;
