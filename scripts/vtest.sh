@@ -58,7 +58,7 @@ elif [ "$(cat "$out/digest" 2>/dev/null)" != "$digest" ] || [ ! -x "$out/Vsim" ]
   # shellcheck disable=SC2086
   if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       +define+BKN_ASSERT -x-initial unique -x-assign unique \
-      -CFLAGS "-O1" -O2 --top-module "$top" -Mdir "$out" -o Vsim \
+      -CFLAGS "-O1" -O2 --build-jobs "${VTEST_BUILD_JOBS:-4}" --top-module "$top" -Mdir "$out" -o Vsim \
       $files $extra >"$out/build.log" 2>&1; then
     echo "$digest" >"$out/digest"
   else
