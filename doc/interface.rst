@@ -188,6 +188,21 @@ Offset      Name                 Access  Reset       Description
 0x090       PERF_TILES           RO      0           Tiles stored, wraps
 ==========  ===================  ======  ==========  ===============================================
 
+ERROR_INFO names the stream of the first bus error in [2:0] with these codes:
+
+=====  ========================================================
+Code   Stream
+=====  ========================================================
+0      Descriptors and state tables (ID 0)
+1      List prefetch (ID 1)
+2      Tile load (ID 2)
+3      Binning writes (ID 8)
+4      Tile store (ID 10)
+5      Flush writes (ID 9)
+=====  ========================================================
+
+SEGMENT_DONE and SEGMENT_COUNT count the segments that pool exhaustion ends. The final segment of a pass is not counted, so a pass that never exhausts the pool leaves SEGMENT_COUNT unchanged. STRIP_DONE is set when every write of a strip (records, chunks and headers) has been acknowledged, so the strip's lists are complete in memory.
+
 Note that the QOS reset value equals the default QoS of each stream, with QOS_OVERRIDE clear. Writes to RING_BASE_LO, RING_BASE_HI and RING_SIZE are refused with PSLVERR while CTRL.ENABLE is 1 or STATUS.BUSY is 1. A RING_TAIL value of RING_SIZE or more is refused with PSLVERR. The block fetches while ENABLE is 1 and RING_HEAD differs from RING_TAIL. RING_HEAD advances, modulo RING_SIZE, once a descriptor and its state table have been read, so software may then reuse that ring entry. Clearing ENABLE stops further fetches and lets started passes finish. A write that changes QOS or QOS_OVERRIDE applies to bursts arbitrated after the write. The performance counters count while the block runs and are reset only by ``i_rst_n``.
 
 Render-pass descriptor
@@ -412,7 +427,7 @@ When the pool has no unit left for a list write and no domain is waiting to be r
 Abort
 -----
 
-Writing CTRL.ABORT cancels every pass that the block has started. Fetch and dispatch stop, stream beats are consumed and dropped up to the TLAST of the newest started pass, every AXI transaction already issued completes, every dispatched quad's return is accepted and dropped, and no further target data is written. Each cancelled descriptor is consumed from the ring and counted in ABORT_COUNT, and ABORT_DONE is raised. A bus error or a return protocol violation runs the same sequence.
+Writing CTRL.ABORT cancels every pass that the block has started. Fetch and dispatch stop, stream beats are consumed and dropped up to the TLAST of the newest started pass, every AXI transaction already issued completes, every dispatched quad's return is accepted and dropped, and no further target data is written: no tile store burst has AWVALID rise later than 8 clocks after the access phase of the APB write of ABORT, or after the handshake of the response or return beat that started the abort. A burst whose AW is already valid completes with all its W beats. Each cancelled descriptor is consumed from the ring and counted in ABORT_COUNT, and ABORT_DONE is raised. A bus error or a return protocol violation runs the same sequence.
 
 
 Arithmetic

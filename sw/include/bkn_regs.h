@@ -100,6 +100,7 @@
 #define BKN_STREAM_LOAD               2u
 #define BKN_STREAM_BIN                3u
 #define BKN_STREAM_STORE              4u
+#define BKN_STREAM_FLUSH              5u
 
 /* QOS: one 4-bit field per AXI ID */
 #define BKN_QOS_ID0_SHIFT             0u
