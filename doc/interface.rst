@@ -135,6 +135,8 @@ Port                Dir    Width  Description
 
 The handshake of a slot's planes completes before the first quad that names the slot is dispatched on any lane, and a slot is not given new planes until every quad that named it has been returned in full. A primitive that produces quads in several tiles gets a side channel beat per tile.
 
+The pass copy is 0 or 1. A pass takes the lower copy that no other pass holds when its descriptor fetch starts, and holds it until its PASS_DONE, or until it is consumed when the descriptor is rejected or the pass is cancelled. Two passes in flight therefore always carry different copies, and a pass that starts while no other pass holds a copy carries copy 0. A descriptor fetch waits while both copies are held.
+
 Quad return
 -----------
 
@@ -533,3 +535,5 @@ Resolve
 ^^^^^^^
 
 Resolve averages the samples of a pixel. For UNORM channels the stored integers are summed and divided with rounding half up: (sum + n/2) >> log2(n). For RGBA16F, 2x gives f16_mul(f16_add(s0, s1), 0.5) and 4x gives f16_mul(f16_add(f16_add(s0, s1), f16_add(s2, s3)), 0.25). R32F uses the same sequence in FP32. At 1x the sample is stored unchanged. A resolved store of depth writes sample 0 of each pixel.
+
+Resolve and write-out run at eight pixels per clock for every format, counted over the W beats of a tile's store with the memory always ready. RGBA16F needs two beats per clock for that, one on each manager, so its figure holds where consecutive rows of the target alternate managers (a pitch that is an odd multiple of 256 bytes).
