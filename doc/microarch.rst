@@ -84,6 +84,8 @@ Read clients (``cmd``, ``list``, ``load``) have ``o_<client>_rd_req_valid``, ``i
 Tile buffer
 -----------
 
+A beat reaches the tile buffer in the clock in which blend writes its colour words, on the lane's colour write port (``color_wr_en`` at the top level). The retire latency of the specification is measured there.
+
 Each lane owns one colour RAM of 1,024 words, one depth RAM of 256 words and one stencil RAM of 64 words (256-bit words, 1R1W). The upper half of each RAM is bank 1. A pass cuts each bank into slots by its footprint, at most 16 per bank, and slot ``s`` lies in bank ``s[4]``.
 
 Within a slot, a lane's quads of the tile are numbered in raster order of the lane's quad positions, and their data is packed by bytes, so two quads can share a word at 1x. Depth sample ``i`` of lane quad ``q`` sits at byte (q x 4 x samples + i) x 4 of the slot, and a slot starts at byte ``slot[4]`` x 4096 + ``slot[3:0]`` x (4096 / slots per bank) of the lane's depth RAM. D24S8 keeps stencil in byte 3 of each depth sample. D32F_S8X24 keeps stencil at byte q x 4 x samples + i of the lane's stencil RAM, whose banks are 1,024 bytes. Colour is packed the same way per target, each target in its own region of the slot. Each RAM port has one requester with priority (retire) and the others wait for a grant.
