@@ -74,6 +74,7 @@ Payload conventions
 - ``edge_t.origin`` is the exact edge value at the first sample reference of the tile (the centre of its first pixel). ``step_x`` and ``step_y`` are per 1/256 pixel, so a pixel step is the step shifted left by 8. The pixel box of ``setup_t`` is inclusive, in tile pixel coordinates, and an empty box has x0 greater than x1. For D24 passes the planes carry the scaled plane. ``planes.slot`` is assigned by dispatch.
 - The pool fields of ``domain_t`` and ``release_t`` count 512-byte pool units from ``pool_base``, and an end is exclusive. Releases come in domain order. The list writer takes ``i_bin_pass`` at the first beat of a pass and holds ``o_bin_hits_ready`` low after the pass's end token until ``o_bin_done``.
 - A ``retire_beat`` carries the quad's tag, its first and last beat flags, the ``late`` flag and, on the first beat, the shader's depth and discard bits. Its mask is the dispatched mask less the discarded pixels, and the order unit keeps that mask for the quad's later beats. For a late quad the depth unit runs the late test on the first beat, keeps the passing mask per lane and tag, and applies it to the later beats, so blend writes only samples that passed. ``retire.late`` lets the depth unit count the late quads still pending at each position.
+- ``domain.segment`` marks a frame-binning domain that pool exhaustion ended. Its ``large_x0`` to ``large_y1`` give the union of the tile boxes of the domain's large primitives, inclusive, and the box is empty when ``large_x0`` is greater than ``large_x1``. A job with ``segment_final`` low stores every sample of every target and of depth-stencil unresolved to scratch and writes no target. A job with ``loaded`` high fills its slot from scratch instead of from the clear value or the target.
 - ``prim_sequence`` counts primitive tokens from 0 after reset and wraps. The rasterizer holds a quad until its token's handshake has completed in an earlier clock, so dispatch always sees a primitive's token before its quads. A tile token carries the sequence of the last token issued before it. The rasterizer is never more than 15 tokens ahead of the tokens that dispatch has taken, so at most 240 primitives are open at once. When the rasterizer issues a token, every lane that gets no quad with it, and whose last item carries a sequence 64 or more below the token's, receives a marker (``PAIR_MARKER``, no samples) carrying the token's sequence, so consecutive items on a lane differ by at most 64.
 
 Memory clients

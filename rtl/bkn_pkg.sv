@@ -435,8 +435,13 @@ package bkn_pkg;
     logic [TILE_COORD_WIDTH:0]  index;
     logic                       strip;
     logic                       final_segment;
+    logic                       segment;
     logic [31:0]                pool_start;
     logic [31:0]                pool_end;
+    logic [TILE_COORD_WIDTH-1:0] large_x0;
+    logic [TILE_COORD_WIDTH-1:0] large_y0;
+    logic [TILE_COORD_WIDTH-1:0] large_x1;
+    logic [TILE_COORD_WIDTH-1:0] large_y1;
   } domain_t;
 
   // Pool range given back by the list reader
@@ -456,6 +461,9 @@ package bkn_pkg;
     logic                       segment_final;
     logic                       loaded;
   } tile_job_t;
+
+  // A job with segment_final low stores every sample unresolved to scratch and writes no
+  // target. A job with loaded high fills its slot from scratch instead of clear or load.
 
   // Triangle-tile pair from the list reader to triangle setup
   typedef enum logic [1:0] {
