@@ -110,7 +110,7 @@ Each unit drives ``o_quiet`` high once it holds no work and expects no response 
 Tile buffer
 -----------
 
-A beat reaches the tile buffer in the clock in which blend writes its colour words, on the lane's colour write port (``color_wr_en`` at the top level). The retire latency of the specification is measured there.
+A tile's store start is counted from the later of its last retire and the clock in which its tile end reaches the order unit (the ``issue`` pulse of kind tile end), because triangles that produce no quad can still hold the tile open after its last quad has retired. A beat reaches the tile buffer in the clock in which blend writes its colour words, on the lane's colour write port (``color_wr_en`` at the top level). The retire latency of the specification is measured there.
 
 Each lane owns one colour RAM of 1,024 words, one depth RAM of 256 words and one stencil RAM of 64 words (256-bit words, 1R1W). The upper half of each RAM is bank 1. A pass cuts each bank into slots by its footprint, at most 16 per bank, and slot ``s`` lies in bank ``s[4]``.
 
