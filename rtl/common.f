@@ -1,6 +1,8 @@
 rtl/common/bkn_lzc.sv
 rtl/common/bkn_ram_1rw.sv
+rtl/common/bkn_ram_regfile.sv
 rtl/common/bkn_ram_1r1w.sv
+rtl/common/bkn_ram_1r1w_mask.sv
 rtl/common/bkn_fifo.sv
 rtl/common/bkn_skid.sv
 rtl/common/bkn_arb_rr.sv

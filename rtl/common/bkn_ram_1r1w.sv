@@ -3,6 +3,12 @@
 module bkn_ram_1r1w #(
     parameter  int WIDTH      = 32,
     parameter  int DEPTH      = 64,
+    // Macros are the default only in synthesis. The mapping testbench sets them in simulation.
+`ifdef SYNTHESIS
+    parameter  bit MACROS     = 1'b1,
+`else
+    parameter  bit MACROS     = 1'b0,
+`endif
     localparam int ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic                  i_clk,
@@ -14,15 +20,34 @@ module bkn_ram_1r1w #(
     input  logic [     WIDTH-1:0] i_wr_data
 );
 
+  // Arrays of up to 4096 bits stay in flops
+  localparam bit MAPPED = MACROS && (WIDTH * DEPTH > 4096);
+
   logic [WIDTH-1:0] memory[DEPTH];
 
-  // Read before write, so a read of the address being written returns the old word
-  always_ff @(posedge i_clk) begin
-    if (i_rd_en) begin
-      o_rd_data <= memory[i_rd_addr];
-    end
-    if (i_wr_en) begin
-      memory[i_wr_addr] <= i_wr_data;
+  if (MAPPED) begin : g_macros
+    bkn_ram_regfile #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
+    ) u_regfile (
+        .i_clk    (i_clk),
+        .i_rd_en  (i_rd_en),
+        .i_rd_addr(i_rd_addr),
+        .o_rd_data(o_rd_data),
+        .i_wr_en  (i_wr_en),
+        .i_wr_addr(i_wr_addr),
+        .i_wr_data(i_wr_data),
+        .i_wr_mask('1)
+    );
+  end else begin : g_flops
+    // Read before write, so a read of the address being written returns the old word
+    always_ff @(posedge i_clk) begin
+      if (i_rd_en) begin
+        o_rd_data <= memory[i_rd_addr];
+      end
+      if (i_wr_en) begin
+        memory[i_wr_addr] <= i_wr_data;
+      end
     end
   end
 

@@ -41,4 +41,10 @@ common_ram_TOP   := tb_common_ram
 common_ram_FILES := $(COMMON_RTL) dv/unit/common/tb_common_ram.sv
 common_ram_ARGS  := +seed_name=ram_collisions
 
+UNIT_TESTS += common_ram_macros
+common_ram_macros_TOP   := tb_common_ram_macros
+common_ram_macros_FILES := $(COMMON_RTL) -f rtl/macros/asap7_macros.f dv/unit/common/tb_ram_macro_case.sv \
+  dv/unit/common/tb_common_ram_macros.sv
+common_ram_macros_ARGS  := +seed_name=macro_shapes
+
 .DEFAULT_GOAL := $(common_default_goal)
