@@ -10,9 +10,13 @@ and every handshake output is low while it is asserted. The RAMs have no reset.
 Storage
 -------
 
-Both RAMs are behavioural arrays. They keep no reset and start from unknown
-contents. Read data has one clock of latency and holds until the next read, so a
-write never changes ``o_rdata`` or ``o_rd_data``.
+The RAMs keep no reset and start from unknown contents. Read data has one
+clock of latency and holds until the next read, so a write never changes
+``o_rdata`` or ``o_rd_data``. Each RAM takes a parameter ``MACROS``. In the
+layout flow it is set, and arrays over 4,096 bits are built from the platform's
+register file macros by ``bkn_ram_regfile``. Everywhere else they are flop
+arrays. The ports behave the same in both forms (see the implementation
+document, RAM macros).
 
 ``bkn_ram_1rw #(WIDTH, DEPTH)`` is a single-port RAM.
 
@@ -43,6 +47,10 @@ Port           Direction  Meaning
 
 A read of the address written in the same clock returns the old word. If you
 need the new word, bypass it around the RAM.
+
+``bkn_ram_1r1w_mask #(WIDTH, DEPTH, GROUPS)`` has the ports of ``bkn_ram_1r1w``
+and ``i_wr_groups``, one write enable for each group of ``WIDTH / GROUPS`` bits.
+Groups whose enable is clear keep their bits.
 
 Flow control
 ------------

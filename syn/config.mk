@@ -4,7 +4,7 @@ export DESIGN_NICKNAME = $(DESIGN_NAME)
 export SDC_FILE = $(BKN_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-export VERILOG_DEFINES = -D SYNTHESIS
+export VERILOG_DEFINES = -D SYNTHESIS -D BKN_MACROS
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
@@ -15,3 +15,9 @@ export ADDER_MAP_FILE :=
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.60
 export SKIP_LAST_GASP = 1
+
+# Register file macros of the RAM wrappers
+RAM_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export SYNTH_CANONICALIZE_TCL = $(BKN_ROOT)/syn/flops.tcl

@@ -3,8 +3,8 @@
 module bkn_ram_1r1w #(
     parameter  int WIDTH      = 32,
     parameter  int DEPTH      = 64,
-    // Macros are the default only in synthesis. The mapping testbench sets them in simulation.
-`ifdef SYNTHESIS
+    // The layout flow defines BKN_MACROS. Simulation and Yosys elaboration keep flops.
+`ifdef BKN_MACROS
     parameter  bit MACROS     = 1'b1,
 `else
     parameter  bit MACROS     = 1'b0,

@@ -4,7 +4,7 @@ module bkn_ram_1r1w_mask #(
     parameter  int WIDTH       = 256,
     parameter  int DEPTH       = 512,
     parameter  int GROUPS      = 8,
-`ifdef SYNTHESIS
+`ifdef BKN_MACROS
     parameter  bit MACROS      = 1'b1,
 `else
     parameter  bit MACROS      = 1'b0,

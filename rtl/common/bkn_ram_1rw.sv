@@ -3,7 +3,7 @@
 module bkn_ram_1rw #(
     parameter  int WIDTH      = 32,
     parameter  int DEPTH      = 64,
-`ifdef SYNTHESIS
+`ifdef BKN_MACROS
     parameter  bit MACROS     = 1'b1,
 `else
     parameter  bit MACROS     = 1'b0,

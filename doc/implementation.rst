@@ -1,0 +1,100 @@
+Baikonur-TBR implementation on ASAP7
+=====================================
+
+The block is implemented with the OpenROAD flow on the ASAP7 platform at one
+clock of 3,125 ps (320 MHz). The flow settings are in ``syn/config.mk`` and the
+constraints in ``syn/constraint.sdc``. Every RAM is a ``bkn_ram_*`` wrapper, and
+in the flow every wrapper array over 4,096 bits becomes a set of the platform's
+register file macros.
+
+RAM macros
+----------
+
+The wrappers use the three register file macros of the platform. They have one
+read port and one write port with a write mask per bit, so they serve the
+two-port wrapper directly and need no read-modify-write for a group mask.
+
+======================  =====  =====  =========  ============  ===========
+Macro                   Words  Bits   Area um2   Clock to Q    Setup
+======================  =====  =====  =========  ============  ===========
+``fakeregfile_32x46``   32     46     82.4       218 ps        50 ps
+``fakeregfile_64x64``   64     64     229.3      218 ps        50 ps
+``fakeregfile_128x64``  128    64     275.2      218 ps        50 ps
+======================  =====  =====  =========  ============  ===========
+
+The single-port ``fakeram7_*`` macros are not used. They cannot take a read
+and a write in one clock, and by their LIB areas they store a bit in more area
+than ``fakeregfile_128x64`` (0.042 against 0.034 um2). ``bkn_ram_1rw`` therefore
+also maps to the register files, with both ports on the one address.
+
+``bkn_ram_regfile`` builds an array of any shape from one macro type. For every
+macro type and for 1, 2, 4 or 8 words per macro row it counts the macros that
+the shape needs and picks the smallest total area. Words that share a row are
+written through the bit mask, so a narrow deep RAM (2,048 x 9 bits) packs four
+words per 64-bit row. The upper address bits select a row of macros, and only
+that row is enabled for a read or a write.
+
+The macro output is unknown after a clock without a read, while the wrappers
+hold the data of the last read. The array keeps a copy of the read word in
+flops and selects it when no read happened in the previous clock, so read
+latency and hold behaviour at the wrapper ports are the same as on flops. A
+read of the word written in the same clock returns the old word, as the
+platform's behavioural models do. The LIB files state no collision rule, so a
+real macro without that behaviour needs a bypass in ``bkn_ram_regfile``.
+
+The group-masked wrapper ``bkn_ram_1r1w_mask`` has the ports of
+``bkn_ram_1r1w`` plus ``i_wr_groups``, one write enable per group of
+``WIDTH / GROUPS`` bits. On macros each group enable drives its bits of the
+write mask. On flops it keeps one ``bkn_ram_1r1w`` per group.
+
+Choosing macros or flops
+------------------------
+
+Each wrapper has a parameter ``MACROS``. Its default is 1 when ``BKN_MACROS``
+is defined, which ``syn/config.mk`` does for the flow, and 0 otherwise. Arrays
+of 4,096 bits or less stay in flops either way. Simulation, lint and Yosys
+elaboration (``make elab``) therefore build flop arrays, and the mapped form is
+simulated only by its own testbench.
+
+The macro simulation models are in ``rtl/macros`` with the file list
+``rtl/macros/asap7_macros.f``. They follow the pins of the LEF and LIB views.
+Read data is unknown after a clock without a read, and an unknown write enable
+or address makes the whole array unknown. The flow reads the LIB views, not
+these models.
+
+``make test-common_ram_macros`` runs each wrapper with ``MACROS`` set on the
+macro models and with ``MACROS`` clear on flops, side by side, against a memory
+model in the testbench. It covers the shapes of the design (for example the
+23 x 563 FIFO, the 4,096 x 92 tail table, the 2,048 x 9 ticket tables and the
+256 x 72 tag tables), the tile buffer colour, depth and stencil shapes with
+group masks, a single-port RAM, and an array at the 4,096-bit limit. It checks
+held data, reads of a word written in the same clock and partial group writes.
+
+Mapped RAMs of bkn_top
+----------------------
+
+=====================================================  ======  ===========  ===============  ===============  ======
+RAM                                                    Count   Words x bits Macro            Words per row    Macros
+=====================================================  ======  ===========  ===============  ===============  ======
+``u_list_writer.u_tail`` banks                         4       4,096 x 92   128x64           2                192
+``u_list_writer.u_image`` banks                        16      320 x 32     128x64           2                32
+``u_list_reader`` chain words, records and IDs         4       128 to 256   128x64           1                24
+                                                               x 256
+``u_mem_port`` read buffers                            6       16 or 64     32x46            1                60
+                                                               x 258
+``u_tri_setup.u_geometry`` FIFO                        1       23 x 563     32x46            1                13
+``u_quad_dispatch`` issue and shadow tickets           8       2,048 x 9    128x64           4                32
+``u_quad_order`` retire tickets                        4       2,048 x 9    128x64           4                16
+``u_quad_order`` tag tables                            4       256 x 72     128x64           2                12
+``u_zs`` state records                                 4       128 x 80     128x64           1                8
+``g_blend`` state records                              4       128 x 172    128x64           1                12
+``u_resolve_store`` beat buffers                       2       16 x 289     32x46            1                14
+``u_tile_buffer`` colour groups                        64      512 x 32     128x64           2                128
+=====================================================  ======  ===========  ===============  ===============  ======
+
+In all, 543 macros with 132,656 um2 of macro area. The tile buffer splits its
+256-bit words into groups in ``bkn_tile_buffer_ram``, so its depth groups
+(128 x 8 bits) and stencil groups (32 x 8 bits) stay under the limit and are
+327,680 bits of flops. With one ``bkn_ram_1r1w_mask`` per RAM instead, the tile
+buffer would take 16 macros per lane and bank for colour, 4 for depth and 6
+for stencil.
