@@ -89,12 +89,38 @@ RAM                                                    Count   Words x bits Macr
 ``u_zs`` state records                                 4       128 x 80     128x64           1                8
 ``g_blend`` state records                              4       128 x 172    128x64           1                12
 ``u_resolve_store`` beat buffers                       2       16 x 289     32x46            1                14
-``u_tile_buffer`` colour groups                        64      512 x 32     128x64           2                128
+``u_tile_buffer`` colour, 8 byte groups                8       512 x 256    128x64           1                128
+``u_tile_buffer`` depth, 32 byte groups                8       128 x 256    128x64           1                32
+``u_tile_buffer`` stencil, 32 byte groups              8       32 x 256     32x46            1                48
 =====================================================  ======  ===========  ===============  ===============  ======
 
-In all, 543 macros with 132,656 um2 of macro area. The tile buffer splits its
-256-bit words into groups in ``bkn_tile_buffer_ram``, so its depth groups
-(128 x 8 bits) and stencil groups (32 x 8 bits) stay under the limit and are
-327,680 bits of flops. With one ``bkn_ram_1r1w_mask`` per RAM instead, the tile
-buffer would take 16 macros per lane and bank for colour, 4 for depth and 6
-for stencil.
+In all, 623 macros with 145,417 um2 of macro area. Each tile buffer RAM
+(``bkn_tile_buffer_ram``) is one ``bkn_ram_1r1w_mask``, one per lane and bank.
+
+Synthesis and timing
+--------------------
+
+``make synth`` runs the flow's synthesis (slang front end, ``SYNTH_ARGS``
+``-noabc``, the flow's ABC mapping to the slow-corner cells) on every unit that
+``bkn_top`` instantiates, at full size and with the RAM macros, then times each
+netlist with OpenSTA at the slow corner. The units run one flow each, two at a
+time, because a flat ``bkn_top`` does not fit the machine's memory (the flow's
+first step alone grew past 10 GB). The top level adds only wiring between the
+units, so a path between units is timed in two halves, each against the port
+delays of ``syn/constraint.sdc`` (30% of the period outside the unit on every
+input and output).
+
+The timing is taken before placement. The clock is ideal, wires have no
+parasitics, and no cell is resized or buffered after synthesis. The reset
+input is not timed, because its net is not buffered until placement. Each
+report separates paths that start at a flop or macro (internal paths) from
+paths that start at an input port or end at an output port, which depend on the
+port budget.
+
+``make synth`` fails when a unit has no report. A unit whose report is newer
+than its sources, the common blocks and the flow files is not run again, and a
+unit whose netlist is still current is only timed again. The summary gives per
+unit the cell count, macros, area, worst internal slack and logic depth, worst
+slacks from inputs and to outputs, and the number of failing endpoints. The
+worst internal path of every block inside the unit is in
+``build/synth/<unit>/reports/asap7/<unit>/base/bkn_timing.txt``.

@@ -2,6 +2,7 @@ rtl/bkn_pkg.sv
 rtl/common/bkn_lzc.sv
 rtl/common/bkn_ram_regfile.sv
 rtl/common/bkn_ram_1r1w.sv
+rtl/common/bkn_ram_1r1w_mask.sv
 rtl/common/bkn_fifo.sv
 rtl/common/bkn_arb_rr.sv
 rtl/common/bkn_arb_age.sv
