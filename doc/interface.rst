@@ -536,4 +536,4 @@ Resolve
 
 Resolve averages the samples of a pixel. For UNORM channels the stored integers are summed and divided with rounding half up: (sum + n/2) >> log2(n). For RGBA16F, 2x gives f16_mul(f16_add(s0, s1), 0.5) and 4x gives f16_mul(f16_add(f16_add(s0, s1), f16_add(s2, s3)), 0.25). R32F uses the same sequence in FP32. At 1x the sample is stored unchanged. A resolved store of depth writes sample 0 of each pixel.
 
-Resolve and write-out run at eight pixels per clock for every format, counted over the W beats of a tile's store with the memory always ready. RGBA16F needs two beats per clock for that, one on each manager, so its figure holds where consecutive rows of the target alternate managers (a pitch that is an odd multiple of 256 bytes).
+Resolve and write-out run at eight pixels per clock for every format, with the memory always ready. The rate is the number of stored pixels divided by the clocks in which at least one tile store is between its first and its last W beat, because several tiles store interleaved. RGBA16F needs two beats per clock for that, one on each manager, so its figure holds where consecutive rows of the target alternate managers (a pitch that is an odd multiple of 256 bytes).
