@@ -361,6 +361,17 @@ The tile box is the pixel box intersected with the clip rectangle, divided by th
 
 Every triangle-tile hit appears exactly once in its tile's list, and the entries of a list are in submission order. The large list holds its triangles in submission order.
 
+Binning rate
+^^^^^^^^^^^^
+
+The block bins one triangle per clock, in frame binning and in strip binning alike, when the triangles arrive in mesh order and each touches at most two tiles. Mesh order is the order in which a vertex stage emits a mesh: each triangle touches the tiles of the triangle before it or tiles next to them, and the set of tiles in use moves on to a neighbouring tile about once in ten triangles. The rate is counted at the stream port, as accepted beats per clock, from the 64th beat of the pass to its TLAST, with no gaps from the vertex stage.
+
+Triangles that are scattered over the render area need more write bursts each, and then the rate is bound by the 16 writes that each manager may have outstanding. A write burst of ``n`` beats holds one of its manager's 16 places for at least ``n + L + 2`` clocks, where ``L`` is the latency setting of the testbench memory model: the number of clocks from the handshake of the burst's WLAST beat to the first clock in which its B response can be valid. The place is taken at the AW handshake, the earliest W beat follows one clock later, and the place can be taken again in the clock after the B handshake. With the model's READY signals always high and no gaps between its responses, manager ``m`` that takes ``B_m`` write bursts of ``W_m`` beats in all while ``T`` triangles are accepted limits the rate to
+
+    R_max = min(1, T / W_0, T / W_1, 16 x T / ((L + 2) x B_0 + W_0), 16 x T / ((L + 2) x B_1 + W_1))
+
+triangles per clock. ``B_m`` and ``W_m`` count every write on the manager in that time, whatever its stream. On scattered triangles the block reaches at least 90% of ``R_max``.
+
 Rendering
 ---------
 
