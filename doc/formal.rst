@@ -136,7 +136,7 @@ The list writer is run at these sizes:
    * - Cache
      - ``WAYS`` 2, ``LINES`` 8, ``RETIRE_ENTRIES`` 2, ``WRITE_TAGS`` 4
    * - Cleaning
-     - ``DIRTY_CAP`` 0 and ``FRAME_RESERVE`` 2, so that every dirty way is written back. With two ways and a reserve of one, a slice that holds one way while the other stays dirty below the cap stalls the writer for good (seen in simulation).
+     - ``DIRTY_CAP`` 0 and ``FRAME_RESERVE`` 2, so that every dirty way is written back. With two ways and a reserve of one, a slice that holds one way while the other stays dirty below the cap stalls the writer for good (seen in simulation), so the list writer refuses to elaborate with ``FRAME_RESERVE`` below two.
    * - Pool
      - 8 units of 512 bytes, below the specification's minimum, so that the ring is reused within a short trace
 

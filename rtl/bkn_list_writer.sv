@@ -70,6 +70,13 @@ module bkn_list_writer
     $error("bkn_list_writer: TILES must be a power of two of at least four");
   end
 
+  // Keep a clean way for a missing list while the other lane's list holds one.
+  // With fewer reserved ways the frame cleaner can stop with every other way
+  // dirty, and the install waits for ever (two ways with a reserve of one hang).
+  if (FRAME_RESERVE < HIT_LANES || FRAME_RESERVE > WAYS) begin : g_reserve_check
+    $error("bkn_list_writer: FRAME_RESERVE must be at least HIT_LANES and at most WAYS");
+  end
+
   // Track up to four domains: strips, or the whole pass in frame binning
   domain_state_e [DOMAIN_SLOTS-1:0] dom_state_r;
   strip_t [DOMAIN_SLOTS-1:0] dom_index_r;
@@ -403,9 +410,9 @@ module bkn_list_writer
   // -------------------------------------------------------------------------
   // Connect the blocks
 
-  logic tail_read_valid, tail_write_valid;
-  tile_index_t tail_read_tile, tail_write_tile;
-  tail_t tail_read_data, tail_write_data;
+  logic [HIT_LANES-1:0] tail_read_valid, tail_write_valid;
+  tile_index_t [HIT_LANES-1:0] tail_read_tile, tail_write_tile;
+  tail_t [HIT_LANES-1:0] tail_read_data, tail_write_data;
   logic walk_valid, walk_busy;
   tile_index_t [TAIL_BANKS-1:0] walk_tile, clear_tile;
   tail_t [TAIL_BANKS-1:0] walk_data;
@@ -443,9 +450,9 @@ module bkn_list_writer
   logic active_valid, orphan, line_free_valid;
   way_t active_way;
   line_t line_free;
-  lw_tag_t lookup_tag;
-  chunk_t lookup_chunk;
-  logic lookup_busy;
+  lw_tag_t [HIT_LANES-1:0] lookup_tag;
+  chunk_t [HIT_LANES-1:0] lookup_chunk;
+  logic [HIT_LANES-1:0] lookup_busy;
 
   header_job_t hdr;
   logic hdr_valid;

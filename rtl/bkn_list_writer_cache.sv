@@ -22,12 +22,12 @@ module bkn_list_writer_cache
     output logic                           o_slice_ready,
     input  slice_t                         i_slice,
     // Tail table
-    output logic                           o_tail_read_valid,
-    output tile_index_t                    o_tail_read_tile,
-    input  tail_t                          i_tail_read_data,
-    output logic                           o_tail_write_valid,
-    output tile_index_t                    o_tail_write_tile,
-    output tail_t                          o_tail_write_data,
+    output logic        [   HIT_LANES-1:0] o_tail_read_valid,
+    output tile_index_t [   HIT_LANES-1:0] o_tail_read_tile,
+    input  tail_t       [   HIT_LANES-1:0] i_tail_read_data,
+    output logic        [   HIT_LANES-1:0] o_tail_write_valid,
+    output tile_index_t [   HIT_LANES-1:0] o_tail_write_tile,
+    output tail_t       [   HIT_LANES-1:0] o_tail_write_data,
     input  logic                           i_tail_ready,
     // Chunk images
     output logic        [   HIT_LANES-1:0] o_image_write_valid,
@@ -67,9 +67,9 @@ module bkn_list_writer_cache
     input  line_t                          i_line_free,
     input  logic                           i_ack_valid,
     input  logic        [             7:0] i_ack_tag,
-    output lw_tag_t                        o_lookup_tag,
-    output chunk_t                         o_lookup_chunk,
-    input  logic                           i_lookup_busy,
+    output lw_tag_t     [   HIT_LANES-1:0] o_lookup_tag,
+    output chunk_t      [   HIT_LANES-1:0] o_lookup_chunk,
+    input  logic        [   HIT_LANES-1:0] i_lookup_busy,
     // Status
     output logic        [DOMAIN_SLOTS-1:0] o_domain_busy,
     output tail_t       [DOMAIN_SLOTS-1:0] o_large_tail,
@@ -82,7 +82,8 @@ module bkn_list_writer_cache
   localparam int unsigned WAY_INDEX_WIDTH = $clog2(WAYS);
   localparam int unsigned FRAME_CAP = WAYS - FRAME_RESERVE;
   localparam int unsigned CNT_WIDTH = WAY_INDEX_WIDTH + 1;
-  localparam int unsigned LINE_RETURNS = 3 + HIT_LANES;
+  localparam int unsigned LINE_RETURNS = 4 + HIT_LANES;
+  localparam int unsigned BANK_WIDTH = $clog2(TAIL_BANKS);
 
   typedef logic [WAYS-1:0] way_vec_t;
   typedef logic [WAY_INDEX_WIDTH-1:0] way_index_t;
@@ -99,6 +100,18 @@ module bkn_list_writer_cache
     for (int i = 0; i < WAYS; i++) upper[i] = vec[i] && WAY_INDEX_WIDTH'(i) >= start;
     if (upper != '0) return first_way(upper);
     return first_way(vec);
+  endfunction
+
+  function automatic logic [WAY_INDEX_WIDTH:0] last_way(way_vec_t vec);
+    for (int i = WAYS - 1; i >= 0; i--) if (vec[i]) return {1'b1, WAY_INDEX_WIDTH'(i)};
+    return '0;
+  endfunction
+
+  function automatic logic [WAY_INDEX_WIDTH:0] rotate_way_down(way_vec_t vec, way_index_t start);
+    way_vec_t lower;
+    for (int i = 0; i < WAYS; i++) lower[i] = vec[i] && WAY_INDEX_WIDTH'(i) < start;
+    if (lower != '0) return last_way(lower);
+    return last_way(vec);
   endfunction
 
   function automatic logic class_of(list_id_t list);
@@ -163,25 +176,27 @@ module bkn_list_writer_cache
   slice_t s1_slice_r, s2_slice_r, u_slice_r;
   way_index_t [HIT_LANES-1:0] s2_way_r, u_way_r;
   logic [HIT_LANES-1:0] s2_fresh_r, u_fresh_r;
-  logic s2_ram_r;
-  tail_t s2_tail_r, u_tail_r, tail_now;
+  logic [HIT_LANES-1:0] s2_ram_r;
+  tail_t [HIT_LANES-1:0] s2_tail_r, u_tail_r, tail_now;
 
   logic u_token, u_stall, u_commit, u_go, s2_go, s2_accept, s1_go;
 
   // -------------------------------------------------------------------------
-  // Look up each list's way and install at most one missing list
+  // Look up each list's way and install the missing lists, both at once when
+  // their tail reads and evictions fall in different table banks
 
   logic [HIT_LANES-1:0] hit, miss;
   way_index_t [HIT_LANES-1:0] hit_way;
-  logic any_miss, both_miss, miss_lane;
-  list_id_t miss_list;
+  logic any_miss, both_miss, miss_lane, miss_large;
   way_vec_t ref_vec, u_ref_vec, u_write_vec, free_vec, evict_vec;
-  logic [WAY_INDEX_WIDTH:0] victim_pick;
-  logic victim_found, victim_evicts;
-  way_index_t victim;
+  logic [WAY_INDEX_WIDTH:0] victim_pick, second_pick;
+  logic victim_found, victim_evicts, victim_write;
+  logic second_found, second_evicts, second_write, dual;
+  way_index_t victim, second;
   way_index_t evict_ptr_r;
   logic need_read, need_write, s1_tail_ok;
-  logic [HIT_LANES-1:0] lanes_go;
+  logic [HIT_LANES-1:0] lanes_go, install;
+  way_index_t [HIT_LANES-1:0] install_way;
 
   always_comb begin
     for (int k = 0; k < HIT_LANES; k++) begin
@@ -198,7 +213,7 @@ module bkn_list_writer_cache
     any_miss  = |miss;
     both_miss = &miss;
     miss_lane = !miss[0];
-    miss_list = s1_slice_r.list[miss_lane];
+    miss_large = s1_slice_r.list[miss_lane].is_large;
   end
 
   // Mark ways in use further down or by the launcher
@@ -216,15 +231,36 @@ module bkn_list_writer_cache
     evict_vec = w_valid_r & ~w_installing_r & ~w_closing_r & ~w_dirty & ~w_flag_r & ~ref_vec;
   end
 
-  // Pick a free way first, else a clean one in rotation
+  // Pick a free way first, else a clean one in rotation. The second victim is
+  // searched from the other end, so that the two picks need no chain.
   always_comb begin
+    logic [WAY_INDEX_WIDTH:0] free_last;
+    free_last     = last_way(free_vec);
     victim_pick   = (free_vec != '0) ? first_way(free_vec) : rotate_way(evict_vec, evict_ptr_r);
     victim_found  = victim_pick[WAY_INDEX_WIDTH];
     victim        = victim_pick[WAY_INDEX_WIDTH-1:0];
     victim_evicts = w_valid_r[victim];
-    need_read     = any_miss && !miss_list.is_large;
-    need_write    = any_miss && victim_evicts && !w_list_r[victim].is_large;
-    s1_tail_ok    = !(need_read || need_write) || i_tail_ready;
+    victim_write  = victim_evicts && !w_list_r[victim].is_large;
+    second_pick   = (free_last[WAY_INDEX_WIDTH] && free_last != victim_pick) ?
+        free_last : rotate_way_down(evict_vec, evict_ptr_r);
+    second        = second_pick[WAY_INDEX_WIDTH-1:0];
+    second_found  = second_pick[WAY_INDEX_WIDTH] && second != victim;
+    second_evicts = w_valid_r[second];
+    second_write  = second_evicts && !w_list_r[second].is_large;
+  end
+
+  always_comb begin
+    dual = both_miss && victim_found && second_found &&
+        s1_slice_r.list[0].tile[BANK_WIDTH-1:0] != s1_slice_r.list[1].tile[BANK_WIDTH-1:0] &&
+        !(victim_write && second_write &&
+          w_list_r[victim].tile[BANK_WIDTH-1:0] == w_list_r[second].tile[BANK_WIDTH-1:0]);
+    install[0]     = miss[0];
+    install[1]     = miss[1] && (!miss[0] || dual);
+    install_way[0] = victim;
+    install_way[1] = miss[0] ? second : victim;
+    need_read      = any_miss && !miss_large;
+    need_write     = any_miss && victim_write;
+    s1_tail_ok     = !(need_read || need_write) || i_tail_ready;
   end
 
   assign u_token = u_valid_r && u_slice_r.kind != BIN_TRIANGLE;
@@ -232,12 +268,14 @@ module bkn_list_writer_cache
 
   always_comb begin
     lanes_go = s1_slice_r.valid;
-    if (both_miss) lanes_go = 2'b01;
+    if (both_miss && !dual) lanes_go = 2'b01;
+    for (int k = 0; k < HIT_LANES; k++) begin
+      o_tail_read_valid[k] = s1_go && install[k] && !s1_slice_r.list[k].is_large;
+      o_tail_read_tile[k]  = s1_slice_r.list[k].tile;
+    end
   end
 
-  assign o_slice_ready     = !s1_valid_r || (s1_go && !both_miss);
-  assign o_tail_read_valid = s1_go && need_read;
-  assign o_tail_read_tile  = miss_list.tile;
+  assign o_slice_ready = !s1_valid_r || (s1_go && (!both_miss || dual));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -252,7 +290,7 @@ module bkn_list_writer_cache
   always_ff @(posedge i_clk) begin
     if (o_slice_ready) begin
       s1_slice_r <= i_slice;
-    end else if (s1_go && both_miss) begin
+    end else if (s1_go && both_miss && !dual) begin
       s1_slice_r.valid[0]      <= 1'b0;
       s1_slice_r.assign_record <= 1'b0;
     end
@@ -261,20 +299,22 @@ module bkn_list_writer_cache
   // -------------------------------------------------------------------------
   // Read the tail of an installed list from the table
 
-  assign tail_now  = s2_ram_r ? i_tail_read_data : s2_tail_r;
+  always_comb begin
+    for (int k = 0; k < HIT_LANES; k++) tail_now[k] = s2_ram_r[k] ? i_tail_read_data[k] : s2_tail_r[k];
+  end
   assign s2_go     = s2_valid_r && (!u_valid_r || u_go);
   assign s2_accept = !s2_valid_r || s2_go;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s2_valid_r <= 1'b0;
-      s2_ram_r   <= 1'b0;
+      s2_ram_r   <= '0;
     end else begin
       if (s2_accept) begin
         s2_valid_r <= s1_go;
-        s2_ram_r   <= s1_go && need_read;
+        s2_ram_r   <= o_tail_read_valid;
       end else begin
-        s2_ram_r <= 1'b0;
+        s2_ram_r <= '0;
       end
     end
   end
@@ -284,10 +324,10 @@ module bkn_list_writer_cache
       s2_slice_r       <= s1_slice_r;
       s2_slice_r.valid <= lanes_go;
       for (int k = 0; k < HIT_LANES; k++) begin
-        s2_way_r[k]   <= (miss[k] && k == int'(miss_lane)) ? victim : hit_way[k];
-        s2_fresh_r[k] <= miss[k] && k == int'(miss_lane);
+        s2_way_r[k]   <= install[k] ? install_way[k] : hit_way[k];
+        s2_fresh_r[k] <= install[k];
+        s2_tail_r[k]  <= large_r[s1_slice_r.domain];
       end
-      s2_tail_r <= large_r[s1_slice_r.domain];
     end else if (s2_valid_r && !s2_go) begin
       s2_tail_r <= tail_now;
     end
@@ -327,7 +367,6 @@ module bkn_list_writer_cache
   logic [HIT_LANES-1:0] empty, full, need_chunk, retire, retire_dirty, need_line, orphan_free;
   fill_t [HIT_LANES-1:0] entry_slot;
   list_entry_t tri_entry_r, entry;
-  logic tail_listed;
 
   // Spare lines for installs and full chunks, and the full chunks themselves
   logic [HIT_LANES-1:0] spare_valid, spare_take;
@@ -340,9 +379,14 @@ module bkn_list_writer_cache
   cnt_t [1:0] dirty_count_r, flag_count_r;
   logic hard_cap;
 
-  assign tail_listed = u_tail_r.gen != '0 && u_tail_r.gen == i_domain_gen[u_slice_r.domain];
-  assign o_lookup_tag = u_tail_r.tag;
-  assign o_lookup_chunk = u_tail_r.chunk;
+  logic [HIT_LANES-1:0] tail_listed;
+  always_comb begin
+    for (int k = 0; k < HIT_LANES; k++) begin
+      tail_listed[k]    = u_tail_r[k].gen != '0 && u_tail_r[k].gen == i_domain_gen[u_slice_r.domain];
+      o_lookup_tag[k]   = u_tail_r[k].tag;
+      o_lookup_chunk[k] = u_tail_r[k].chunk;
+    end
+  end
   assign entry = u_slice_r.assign_record ? i_record_entry : tri_entry_r;
 
   always_comb begin
@@ -351,15 +395,15 @@ module bkn_list_writer_cache
       w = u_way_r[k];
       if (u_fresh_r[k]) begin
         base[k] = '0;
-        if (tail_listed) begin
-          base[k].head      = u_tail_r.head;
-          base[k].count     = u_tail_r.count;
-          base[k].chunk     = u_tail_r.chunk;
-          base[k].fill      = u_tail_r.fill;
-          base[k].written   = u_tail_r.fill;
-          base[k].tag_valid = u_tail_r.tag_valid;
-          base[k].tag       = u_tail_r.tag;
-          base[k].inflight  = u_tail_r.tag_valid && i_lookup_busy;
+        if (tail_listed[k]) begin
+          base[k].head      = u_tail_r[k].head;
+          base[k].count     = u_tail_r[k].count;
+          base[k].chunk     = u_tail_r[k].chunk;
+          base[k].fill      = u_tail_r[k].fill;
+          base[k].written   = u_tail_r[k].fill;
+          base[k].tag_valid = u_tail_r[k].tag_valid;
+          base[k].tag       = u_tail_r[k].tag;
+          base[k].inflight  = u_tail_r[k].tag_valid && i_lookup_busy[k];
         end
       end else begin
         base[k].head      = w_head_r[w];
@@ -516,7 +560,7 @@ module bkn_list_writer_cache
   way_index_t wb_way, release_way;
   logic s1_write;
 
-  assign s1_write = s1_go && need_write;
+  assign s1_write = s1_go && (need_write || (dual && second_write));
 
   always_comb begin
     wb_vec      = w_valid_r & w_closing_r & ~w_wb_done_r;
@@ -532,15 +576,18 @@ module bkn_list_writer_cache
     release_valid = release_pick[WAY_INDEX_WIDTH];
   end
 
-  // Write the table once a clock, an eviction before a close
+  // Write the table from evictions, else from a close
   always_comb begin
-    o_tail_write_valid = s1_write || wb_table;
+    o_tail_write_valid[0] = (s1_go && need_write) || wb_table;
+    o_tail_write_valid[1] = s1_go && dual && second_write;
+    o_tail_write_tile[1]  = w_list_r[second].tile;
+    o_tail_write_data[1]  = tail_of(int'(second), i_domain_gen[w_domain_r[second]]);
     if (s1_write) begin
-      o_tail_write_tile = w_list_r[victim].tile;
-      o_tail_write_data = tail_of(int'(victim), i_domain_gen[w_domain_r[victim]]);
+      o_tail_write_tile[0] = w_list_r[victim].tile;
+      o_tail_write_data[0] = tail_of(int'(victim), i_domain_gen[w_domain_r[victim]]);
     end else begin
-      o_tail_write_tile = w_list_r[wb_way].tile;
-      o_tail_write_data = tail_of(int'(wb_way), i_domain_gen[w_domain_r[wb_way]]);
+      o_tail_write_tile[0] = w_list_r[wb_way].tile;
+      o_tail_write_data[0] = tail_of(int'(wb_way), i_domain_gen[w_domain_r[wb_way]]);
     end
   end
 
@@ -570,6 +617,8 @@ module bkn_list_writer_cache
       line_return[3+k]   = u_commit && orphan_free[k] && !orphan_now[k];
       line_returned[3+k] = w_line_r[u_way_r[k]];
     end
+    line_return[3+HIT_LANES]   = s1_go && dual && second_evicts;
+    line_returned[3+HIT_LANES] = w_line_r[second];
   end
 
   bkn_list_writer_lines #(
@@ -670,15 +719,17 @@ module bkn_list_writer_cache
     end else begin
       w_inflight_r <= w_inflight_r & ~ack_clear;
 
-      // Install a missing list
-      if (s1_go && any_miss) begin
-        w_valid_r[victim]      <= 1'b1;
-        w_installing_r[victim] <= 1'b1;
-        w_closing_r[victim]    <= 1'b0;
-        w_wb_done_r[victim]    <= 1'b0;
-        w_flag_r[victim]       <= 1'b0;
-        w_inflight_r[victim]   <= 1'b0;
-        w_line_given_r[victim] <= 1'b0;
+      // Install missing lists
+      for (int k = 0; k < HIT_LANES; k++) begin
+        if (s1_go && install[k]) begin
+          w_valid_r[install_way[k]]      <= 1'b1;
+          w_installing_r[install_way[k]] <= 1'b1;
+          w_closing_r[install_way[k]]    <= 1'b0;
+          w_wb_done_r[install_way[k]]    <= 1'b0;
+          w_flag_r[install_way[k]]       <= 1'b0;
+          w_inflight_r[install_way[k]]   <= 1'b0;
+          w_line_given_r[install_way[k]] <= 1'b0;
+        end
       end
 
       // Append hits
@@ -716,9 +767,11 @@ module bkn_list_writer_cache
   end
 
   always_ff @(posedge i_clk) begin
-    if (s1_go && any_miss) begin
-      w_list_r[victim]   <= miss_list;
-      w_domain_r[victim] <= s1_slice_r.domain;
+    for (int k = 0; k < HIT_LANES; k++) begin
+      if (s1_go && install[k]) begin
+        w_list_r[install_way[k]]   <= s1_slice_r.list[k];
+        w_domain_r[install_way[k]] <= s1_slice_r.domain;
+      end
     end
     for (int k = 0; k < HIT_LANES; k++) begin
       if (u_commit && u_slice_r.valid[k]) begin
@@ -745,6 +798,8 @@ module bkn_list_writer_cache
       for (int d = 0; d < DOMAIN_SLOTS; d++) if (i_domain_clear[d]) large_r[d] <= '0;
       if (s1_go && any_miss && victim_evicts && w_list_r[victim].is_large)
         large_r[w_domain_r[victim]] <= tail_of(int'(victim), i_domain_gen[w_domain_r[victim]]);
+      if (s1_go && dual && second_evicts && w_list_r[second].is_large)
+        large_r[w_domain_r[second]] <= tail_of(int'(second), i_domain_gen[w_domain_r[second]]);
       if (wb_valid && wb_large)
         large_r[w_domain_r[wb_way]] <= tail_of(int'(wb_way), i_domain_gen[w_domain_r[wb_way]]);
     end
@@ -788,9 +843,15 @@ module bkn_list_writer_cache
     u_valid_r && u_slice_r.valid == 2'b11 |-> u_way_r[0] != u_way_r[1]);
 
   // An installed way is met by its fresh hit before anything else
-  a_fresh_installing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    u_valid_r && u_slice_r.valid[0] && u_fresh_r[0] |-> w_installing_r[u_way_r[0]]);
+  for (genvar k = 0; k < HIT_LANES; k++) begin : g_fresh
+    a_fresh_installing :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      u_valid_r && u_slice_r.valid[k] && u_fresh_r[k] |-> w_installing_r[u_way_r[k]]);
+  end
+
+  // Two installs in one clock take two ways
+  a_dual_ways :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_go && dual |-> victim != second);
 
   // A launched way is never appended in the same clock
   a_take_apart :

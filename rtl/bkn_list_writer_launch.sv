@@ -52,9 +52,9 @@ module bkn_list_writer_launch
     // Write tags
     input  logic                                 i_ack_valid,
     input  logic        [             7:0]       i_ack_tag,
-    input  lw_tag_t                              i_lookup_tag,
-    input  chunk_t                               i_lookup_chunk,
-    output logic                                 o_lookup_busy,
+    input  lw_tag_t     [         HIT_LANES-1:0] i_lookup_tag,
+    input  chunk_t      [         HIT_LANES-1:0] i_lookup_chunk,
+    output logic        [         HIT_LANES-1:0] o_lookup_busy,
     output logic        [DOMAIN_SLOTS-1:0]       o_domain_idle,
     // Memory write client, one request and data channel per manager
     output logic        [             1:0]       o_req_valid,
@@ -518,8 +518,12 @@ module bkn_list_writer_launch
     end
   end
 
-  assign o_lookup_busy = tag_busy_r[i_lookup_tag] && tag_chunk_r[i_lookup_tag] == i_lookup_chunk &&
-      !(ack && ack_tag == i_lookup_tag);
+  always_comb begin
+    for (int k = 0; k < HIT_LANES; k++) begin
+      o_lookup_busy[k] = tag_busy_r[i_lookup_tag[k]] && tag_chunk_r[i_lookup_tag[k]] == i_lookup_chunk[k] &&
+          !(ack && ack_tag == i_lookup_tag[k]);
+    end
+  end
 
   always_comb begin
     for (int d = 0; d < DOMAIN_SLOTS; d++) o_domain_idle[d] = outstanding_r[d] == '0;

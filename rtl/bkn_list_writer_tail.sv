@@ -9,13 +9,13 @@ module bkn_list_writer_tail
     input  logic                         i_clk,
     input  logic                         i_rst_n,
     output logic                         o_ready,
-    // Update pipeline, data on the next clock
-    input  logic                         i_read_valid,
-    input  tile_index_t                  i_read_tile,
-    output tail_t                        o_read_data,
-    input  logic                         i_write_valid,
-    input  tile_index_t                  i_write_tile,
-    input  tail_t                        i_write_data,
+    // Update pipeline, one read and one write per lane in different banks, data on the next clock
+    input  logic        [ HIT_LANES-1:0] i_read_valid,
+    input  tile_index_t [ HIT_LANES-1:0] i_read_tile,
+    output tail_t       [ HIT_LANES-1:0] o_read_data,
+    input  logic        [ HIT_LANES-1:0] i_write_valid,
+    input  tile_index_t [ HIT_LANES-1:0] i_write_tile,
+    input  tail_t       [ HIT_LANES-1:0] i_write_data,
     // Header walk, one tile per bank, data on the next clock
     input  logic                         i_walk_valid,
     input  tile_index_t [TAIL_BANKS-1:0] i_walk_tile,
@@ -53,8 +53,8 @@ module bkn_list_writer_tail
 
   assign o_ready = !init_r;
 
-  logic  [BANK_WIDTH-1:0] read_bank_r;
-  tail_t [TAIL_BANKS-1:0] bank_data;
+  logic  [HIT_LANES-1:0][BANK_WIDTH-1:0] read_bank_r;
+  tail_t [TAIL_BANKS-1:0]                 bank_data;
 
   for (genvar b = 0; b < TAIL_BANKS; b++) begin : g_bank
     logic       rd_en;
@@ -62,21 +62,33 @@ module bkn_list_writer_tail
     logic       wr_en;
     tail_addr_t wr_addr;
     tail_t      wr_data;
+    logic [HIT_LANES-1:0] rd_lane, wr_lane;
 
     always_comb begin
+      for (int k = 0; k < HIT_LANES; k++) begin
+        rd_lane[k] = i_read_valid[k] && i_read_tile[k][BANK_WIDTH-1:0] == BANK_WIDTH'(b);
+        wr_lane[k] = i_write_valid[k] && i_write_tile[k][BANK_WIDTH-1:0] == BANK_WIDTH'(b);
+      end
+
       // No read while reset is held, when the requesters' state is not yet known
-      rd_en   = i_rst_n && (i_walk_valid || (i_read_valid && i_read_tile[BANK_WIDTH-1:0] == BANK_WIDTH'(b)));
-      rd_addr = i_walk_valid ? address(i_walk_tile[b]) : address(i_read_tile);
-      wr_en = 1'b1;
+      rd_en = i_rst_n && (i_walk_valid || rd_lane != '0);
+      if (i_walk_valid) rd_addr = address(i_walk_tile[b]);
+      else if (rd_lane[1]) rd_addr = address(i_read_tile[1]);
+      else rd_addr = address(i_read_tile[0]);
+
+      wr_en   = 1'b1;
       wr_data = '0;
       if (init_r) begin
         wr_addr = init_addr_r;
       end else if (i_clear_valid[b]) begin
         wr_addr = address(i_clear_tile[b]);
+      end else if (wr_lane[1]) begin
+        wr_addr = address(i_write_tile[1]);
+        wr_data = i_write_data[1];
       end else begin
-        wr_en   = i_write_valid && i_write_tile[BANK_WIDTH-1:0] == BANK_WIDTH'(b);
-        wr_addr = address(i_write_tile);
-        wr_data = i_write_data;
+        wr_en   = wr_lane[0];
+        wr_addr = address(i_write_tile[0]);
+        wr_data = i_write_data[0];
       end
     end
 
@@ -95,16 +107,28 @@ module bkn_list_writer_tail
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_read_valid) read_bank_r <= i_read_tile[BANK_WIDTH-1:0];
+    for (int k = 0; k < HIT_LANES; k++) begin
+      if (i_read_valid[k]) read_bank_r[k] <= i_read_tile[k][BANK_WIDTH-1:0];
+    end
   end
 
-  assign o_read_data = bank_data[read_bank_r];
+  always_comb begin
+    for (int k = 0; k < HIT_LANES; k++) o_read_data[k] = bank_data[read_bank_r[k]];
+  end
   assign o_walk_data = bank_data;
 
 `ifdef BKN_ASSERT
   // The walk owns every read port while it runs
   a_read_apart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_walk_valid && i_read_valid));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_walk_valid && i_read_valid != '0));
+
+  // Two lanes never share a bank in one clock
+  a_read_banks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_read_valid == '1 |-> i_read_tile[0][BANK_WIDTH-1:0] != i_read_tile[1][BANK_WIDTH-1:0]);
+  a_write_banks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_write_valid == '1 |-> i_write_tile[0][BANK_WIDTH-1:0] != i_write_tile[1][BANK_WIDTH-1:0]);
 
   // Each walk tile sits in its own bank
   for (genvar b = 0; b < TAIL_BANKS; b++) begin : g_walk_bank
@@ -115,20 +139,21 @@ module bkn_list_writer_tail
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_clear_valid[b] |-> i_clear_tile[b][BANK_WIDTH-1:0] == BANK_WIDTH'(b));
     a_write_apart :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_clear_valid[b] |-> !(i_write_valid && i_write_tile[BANK_WIDTH-1:0] == BANK_WIDTH'(b)));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear_valid[b] |-> g_bank[b].wr_lane == '0);
   end
 
   // Nothing but the initial clear runs until it is done
   a_init_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    init_r |-> !i_read_valid && !i_write_valid && !i_walk_valid && i_clear_valid == '0);
+    init_r |-> i_read_valid == '0 && i_write_valid == '0 && !i_walk_valid && i_clear_valid == '0);
 
   // Tiles stay in the table
-  a_read_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_read_valid |-> 32'(i_read_tile) < TILES);
-  a_write_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write_valid |-> 32'(i_write_tile) < TILES);
+  for (genvar k = 0; k < HIT_LANES; k++) begin : g_range
+    a_read_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_read_valid[k] |-> 32'(i_read_tile[k]) < TILES);
+    a_write_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write_valid[k] |-> 32'(i_write_tile[k]) < TILES);
+  end
 `endif
 
 endmodule

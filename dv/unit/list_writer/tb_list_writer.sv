@@ -302,7 +302,9 @@ module tb_list_writer;
       p.domains.push_back(d);
       for (int t = 0; t < cfg_tris; t++) begin
         add_triangle(p, p.domains[0]);
-        if (rnd.percent(1)) add_token(p, BIN_END_STRIP);
+        // Leave stray strip ends out of the rate run, because bin setup sends
+        // none in frame binning and each one takes a beat of its own
+        if (!cfg_rate && rnd.percent(1)) add_token(p, BIN_END_STRIP);
       end
     end else begin
       for (int s = 0; s < p.strips; s++) begin
@@ -410,7 +412,7 @@ module tb_list_writer;
   always @(posedge clk) begin
     if (rst_n) begin
       if (dut.u_cache.s1_go && dut.u_cache.any_miss && dut.u_cache.victim_evicts) ev_evict++;
-      if (dut.u_cache.s1_go && dut.u_cache.both_miss) ev_split++;
+      if (dut.u_cache.s1_go && dut.u_cache.both_miss && !dut.u_cache.dual) ev_split++;
       if (dut.u_cache.u_commit)
         ev_retire += int'(dut.u_cache.retire[0]) + int'(dut.u_cache.retire[1]);
       if (dut.u_cache.u_retire.valid_r != '0 && dut.u_cache.u_retire.ready == '0)

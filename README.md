@@ -62,7 +62,7 @@ The software register header is `sw/include/bkn_regs.h`.
 | Binning rate at the top level | 1 triangle/clock | 0.992 triangles/clock, 0.233 write bursts per triangle | 4,000 triangles of at most two 16x16 tiles in mesh order, memory 100 cycles | `make test-top_bin_rate_mesh` |
 | Binning rate at the top level, no locality | 1 triangle/clock | 0.177 triangles/clock, 1.544 bursts per triangle | triangles placed uniformly at random over 2,048 tiles | `make test-top_bin_rate` |
 | Bin setup and tile overlap | 1 triangle/clock | 1.000 triangles/clock | 1- to 2-tile triangles | `make test-tile_overlap_rate` |
-| List writer alone | 1 triangle/clock | 0.966 triangles/clock from the pass start | two-tile triangles on a random walk, memory 100 cycles | `make test-list_writer_rate` |
+| List writer alone | 1 triangle/clock | 0.995 triangles/clock from the pass start | two-tile triangles on a random walk, memory 100 cycles | `make test-list_writer_rate` |
 | Strip flush latency, list writer alone | 320 cycles | max 273, mean 235.6 cycles from the last hit to the strip's lists acknowledged | 60-tile strips, memory 100 cycles | `make test-list_writer_strip_latency` |
 | Rasterizer alone, 1x | 13.6 px/clock | 14.22 / 15.06 / 15.29 / 15.31 px/clock (4 per quad) | 16 / 64 / 256 / 1,024-pixel triangles, 16x16 tiles, ready always | `make test-raster_perf_1x` |
 | Rasterizer alone, 2x | 13.6 px/clock | 14.46 / 14.96 / 15.18 / 15.24 px/clock | as above | `make test-raster_perf_2x` |
@@ -83,10 +83,9 @@ Every failing test is listed in `dv/known_failures.txt` with its reason; CI repo
 - `top_pass_discard`: the late depth and stencil test is not built, so quads of a state with `may_discard` or `writes_depth` write no depth.
 - `top_raster_rate`: 1.27 px/clock against 13.6. Quad parking is not built, so a quad whose position has an earlier quad pending waits at dispatch for the whole shader latency.
 - `top_retire_store`: worst 244 cycles from a tile's last return to its first store burst against 50, because store reads wait behind blend reads of tiles rendering in the same bank.
-- `list_writer_rate`: the list writer alone bins 0.966 triangles/clock against 1.0. The loss is in its tail cache pipeline.
 - `top_bin_rate`: with no locality, triangles need 1.54 write bursts each, and the specification's 16 outstanding writes per manager at 100-cycle latency cap any design near 0.32 bursts per clock. The specification now limits the one-triangle-per-clock figure to mesh order and bounds scattered triangles by the outstanding writes (Binning rate), but the test still expects one triangle per clock.
 - Not built: quad parking and wake, the late depth test and the late-Z pending count, incremental render (the list writer stops cleanly on pool exhaustion), abort and the bus-error abort (an abort is handled only while idle), the pass-to-pass ordering of stores and loads, R32F blending, FP16 and FP32 resolve, the unresolved scratch store and load, hierarchical Z.
 - Strip binning, MSAA, the other formats, D32F_S8X24, tile loads and the Morton and strip orders pass their unit tests but have no top-level test yet.
 - RAMs are behavioural arrays. The mapping of arrays over 4,096 bits to the ASAP7 macros is not written, so the whole design has not been synthesized (`make synth` does not exist yet) and only `bkn_depth_sum` has been laid out.
-- Coverage and the SymbiYosys proofs are not run in CI yet. The list-content property of the list writer is not proved (bounded to 13 clocks only), and the parked-quad bound holds only vacuously until parking lands. A list writer built with two ways and `FRAME_RESERVE` of 1 hangs (found in the formal simulations); the default sizes are safe, but no parameter check guards it. The mutant table holds 30 deliberate test bugs. CI runs the 23 rows of the units whose own tests all pass (21 caught, 2 waived with their reasons in the table), and the 7 rows of the list writer join once `list_writer_rate` passes.
+- Coverage and the SymbiYosys proofs are not run in CI yet. The list-content property of the list writer is not proved (bounded to 13 clocks only), and the parked-quad bound holds only vacuously until parking lands. A list writer with `FRAME_RESERVE` below 2 can hang (found in the formal simulations with two ways), so it fails to elaborate. The mutant table holds 30 deliberate test bugs. CI runs the 23 rows of the units whose own tests all pass (21 caught, 2 waived with their reasons in the table), and the 7 rows of the list writer join once `list_writer_rate` passes.
 - CI takes about 35 minutes on 8 cores, against the aim of ten.
