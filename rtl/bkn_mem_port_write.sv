@@ -109,7 +109,11 @@ module bkn_mem_port_write
     for (int unsigned m = 0; m < 2; m++) begin
       o_error_valid[m]  = b_valid_r[m] && b_resp_r[m][1];
       o_error_resp[m]   = b_resp_r[m];
-      o_error_stream[m] = (b_id_r[m] == AXI_ID_STORE) ? STREAM_STORE : STREAM_BIN;
+      case (b_id_r[m])
+        AXI_ID_STORE: o_error_stream[m] = STREAM_STORE;
+        AXI_ID_FLUSH: o_error_stream[m] = STREAM_FLUSH;
+        default:      o_error_stream[m] = STREAM_BIN;
+      endcase
     end
   end
 
@@ -466,10 +470,17 @@ module bkn_mem_port_write
         i_req_valid[c] |-> (i_req[c].addr[4:0] == '0)
         && ({1'b0, i_req[c].addr[7:5]} + {1'b0, i_req[c].beats_m1} <= 4'd7));
 
+    // A waiting binning request may be raised to flush priority, never lowered
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_req_valid[c] && !o_req_ready[c] |=> i_req_valid[c] && $stable(
-        i_req[c]
-    ));
+        i_req[c].addr
+    ) && $stable(
+        i_req[c].beats_m1
+    ) && $stable(
+        i_req[c].tag
+    ) && (i_req[c].urgent || !$past(
+        i_req[c].urgent
+    )));
 
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_data_valid[c] && !o_data_ready[c] |=> i_data_valid[c] && $stable(

@@ -104,7 +104,8 @@ package bkn_pkg;
     STREAM_LIST  = 3'd1,
     STREAM_LOAD  = 3'd2,
     STREAM_BIN   = 3'd3,
-    STREAM_STORE = 3'd4
+    STREAM_STORE = 3'd4,
+    STREAM_FLUSH = 3'd5
   } stream_e;
   localparam int unsigned READ_STREAMS = 3;
   localparam int unsigned WRITE_STREAMS = 2;

@@ -710,15 +710,20 @@ module tb_mem_port;
         end
       end
 
-      // One error report per clock with an error response, manager 0 and reads first
+      // One error report per clock with an error response, manager 0 and reads first.
+      // Write streams use the specification's codes: binning 3, tile store 4, flush 5.
       begin
         logic [31:0] info;
+        logic [2:0] write_code;
         info = '0;
         for (int m = 1; m >= 0; m--) begin
+          case (bid[m])
+            AXI_ID_STORE: write_code = 3'd4;
+            AXI_ID_FLUSH: write_code = 3'd5;
+            default:      write_code = 3'd3;
+          endcase
           if (bvalid[m] && bready[m] && bresp[m][1])
-            info = {
-              1'b1, 13'd0, bresp[m], 7'd0, 1'(m), 5'd0, (bid[m] == AXI_ID_STORE) ? 3'd4 : 3'd3
-            };
+            info = {1'b1, 13'd0, bresp[m], 7'd0, 1'(m), 5'd0, write_code};
           if (rvalid[m] && rready[m] && rresp[m][1])
             info = {1'b1, 13'd0, rresp[m], 7'd0, 1'(m), 5'd0, 3'(rid[m])};
         end
