@@ -424,6 +424,12 @@ package bkn_pkg;
     logic [7:0] tag;
   } mem_wreq_t;
 
+  // Abort sequence from the command queue: cancel is a level, clear a one-clock pulse
+  typedef struct packed {
+    logic cancel;
+    logic clear;
+  } abort_t;
+
   // Ordering domain completed by the list writer
   typedef struct packed {
     copy_t                      copy;
