@@ -45,6 +45,7 @@ module bkn_list_writer
 );
 
   localparam int unsigned IN_DEPTH = 2;
+  localparam int unsigned DOMAIN_QUEUE = 8;
   localparam int unsigned HITS = 4;
   localparam int unsigned POOL_UNIT_SHIFT = $clog2(POOL_UNIT_BYTES);
 
@@ -288,7 +289,8 @@ module bkn_list_writer
   logic [DOMAIN_SLOTS-1:0] cache_busy, rec_pending, domain_idle;
   tail_t [DOMAIN_SLOTS-1:0] large_tail;
   logic hdr_done;
-  logic domain_fire;
+  logic domain_fire, done_push, done_ready;
+  domain_t done_domain;
 
   // A strip's writes take flush priority once its end has entered the unit,
   // which can be well before the update stage reaches the end token
@@ -311,12 +313,13 @@ module bkn_list_writer
   assign next_gen = (dom_gen_r[cur_slot_r] == gen_t'(3)) ? gen_t'(1) : dom_gen_r[cur_slot_r] + 1'b1;
 
   assign domain_fire = o_domain_valid && i_domain_ready;
+  assign done_push   = pass_active_r && dom_state_r[out_slot_r] == DOMAIN_DONE && done_ready;
 
   // A slot's large list is cleared when the slot frees, because the next
   // domain's hits can look it up before the update stage starts that domain
   always_comb begin
     domain_clear = start ? '1 : '0;
-    if (domain_fire) domain_clear[out_slot_r] = 1'b1;
+    if (done_push) domain_clear[out_slot_r] = 1'b1;
   end
 
   always_ff @(posedge i_clk) begin
@@ -358,11 +361,11 @@ module bkn_list_writer
         if (dom_state_r[d] == DOMAIN_WAIT && domain_idle[d]) dom_state_r[d] <= DOMAIN_DONE;
       end
 
-      if (domain_fire) begin
+      if (done_push) begin
         dom_state_r[out_slot_r] <= DOMAIN_IDLE;
         out_slot_r              <= out_slot_r + 1'b1;
-        if (dom_final_r[out_slot_r]) pass_active_r <= 1'b0;
       end
+      if (domain_fire && o_domain.final_segment) pass_active_r <= 1'b0;
     end
   end
 
@@ -395,17 +398,36 @@ module bkn_list_writer
   end
 
   always_comb begin
-    o_domain_valid         = pass_active_r && dom_state_r[out_slot_r] == DOMAIN_DONE;
-    o_domain               = '0;
-    o_domain.copy          = copy_r;
-    o_domain.index         = (TILE_COORD_WIDTH + 1)'(dom_index_r[out_slot_r]);
-    o_domain.strip         = strip_mode_r;
-    o_domain.final_segment = dom_final_r[out_slot_r];
-    o_domain.pool_start    = 32'(dom_start_r[out_slot_r]);
-    o_domain.pool_end      = 32'(dom_end_r[out_slot_r]);
+    done_domain               = '0;
+    done_domain.copy          = copy_r;
+    done_domain.index         = (TILE_COORD_WIDTH + 1)'(dom_index_r[out_slot_r]);
+    done_domain.strip         = strip_mode_r;
+    done_domain.final_segment = dom_final_r[out_slot_r];
+    done_domain.pool_start    = 32'(dom_start_r[out_slot_r]);
+    done_domain.pool_end      = 32'(dom_end_r[out_slot_r]);
   end
 
-  assign o_bin_done = domain_fire && dom_final_r[out_slot_r];
+  // Queue completed domains for the scheduler and free their slots at once, so
+  // that binning runs several strips ahead of a slow renderer
+  bkn_fifo #(
+      .WIDTH($bits(domain_t)),
+      .DEPTH(DOMAIN_QUEUE)
+  ) u_domain_queue (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(done_push),
+      .o_push_ready(done_ready),
+      .i_push_data (done_domain),
+      .o_pop_valid (o_domain_valid),
+      .i_pop_ready (i_domain_ready),
+      .o_pop_data  (o_domain),
+      // verilator lint_off PINCONNECTEMPTY
+      // Ready alone paces this queue
+      .o_count     ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  assign o_bin_done = domain_fire && o_domain.final_segment;
 
   // -------------------------------------------------------------------------
   // Connect the blocks
