@@ -372,6 +372,11 @@ Triangles that are scattered over the render area need more write bursts each, a
 
 triangles per clock. ``B_m`` and ``W_m`` count every write on the manager in that time, whatever its stream. On scattered triangles the block reaches at least 90% of ``R_max``.
 
+Strip latency
+^^^^^^^^^^^^^
+
+In strip binning every write of a strip (its records, chunks and headers) is acknowledged within 320 clocks of the handshake of the strip's ``end_of_strip`` beat. The figure holds for strips of 60 tiles, with the testbench memory model at a latency setting of 100, READY always high, and tiles of earlier strips loading and storing at the same time. Binning goes on into the next strip meanwhile. A strip's tiles are queued for rendering, behind those of earlier strips, as soon as its writes are acknowledged, and its pool range is released once the lists of its last tile have been read.
+
 Rendering
 ---------
 
