@@ -107,31 +107,6 @@ Unit                         While ``cancel`` is high
 
 Each unit drives ``o_quiet`` high once it holds no work and expects no response or return. When every unit is quiet the command queue drops ``cancel`` and raises ``clear`` for one clock. On ``clear`` each unit returns its control state (free lists, tickets, credits, pool pointers, tile slots, pass copies) to its reset value, and a unit that must walk a table to do so keeps ``o_quiet`` low until the walk ends. The command queue then counts every cancelled descriptor in ABORT_COUNT, consumes it from the ring and raises ABORT_DONE. ``o_quiet`` is also high while the block is idle, so an abort with nothing started completes in a few clocks with ABORT_COUNT unchanged.
 
-Abort
------
-
-An abort runs in two phases that the command queue drives through ``o_abort`` (``abort_t``), a level that every unit takes. A write of CTRL.ABORT, an SLVERR or DECERR response and a return protocol violation all start it, and a trigger that arrives while an abort runs is merged into it.
-
-In the first phase ``cancel`` is high. Every unit stops starting new work in the clock after ``cancel`` rises, keeps every handshake that it has begun (a valid already raised stays up with its payload until taken) and drops the work that it holds. The units' duties are these:
-
-===========================  ==========================================================================================
-Unit                         While ``cancel`` is high
-===========================  ==========================================================================================
-``bkn_cmdq``                 No fetch after the current burst. Started passes are marked cancelled, and the stream is dropped up to the TLAST of the newest started pass
-``bkn_bin_setup``            Consumes and drops stream beats of cancelled passes, keeps TREADY high for them
-``bkn_list_writer``          Takes no hit, issues no new burst, completes the W beats of requests already taken and waits for their responses
-``bkn_tile_sched``           Issues no job, prep or store job
-``bkn_list_reader``          Issues no read, takes and drops the data of reads already issued
-``bkn_quad_dispatch``        Raises no new quad or planes valid, and frees tags, credits and primitive references as their returns retire
-``bkn_quad_order``           Takes every return beat (the channel never blocks), releases parked beats as dropped, and writes nothing to the tile buffer
-``bkn_zs``, ``bkn_blend``    Write nothing to the tile buffer
-``bkn_resolve_store``        Raises AWVALID for no new burst from the 8th clock after the trigger, and completes the W beats of every burst whose AW is valid
-``bkn_tile_load``            Issues no read, takes and drops the data of reads already issued
-``bkn_mem_port``             Completes every issued transaction. Its outstanding counts reach zero
-===========================  ==========================================================================================
-
-Each unit drives ``o_quiet`` high once it holds no work and expects no response or return. When every unit is quiet the command queue drops ``cancel`` and raises ``clear`` for one clock. On ``clear`` each unit returns its control state (free lists, tickets, credits, pool pointers, tile slots, pass copies) to its reset value, and a unit that must walk a table to do so keeps ``o_quiet`` low until the walk ends. The command queue then counts every cancelled descriptor in ABORT_COUNT, consumes it from the ring and raises ABORT_DONE. ``o_quiet`` is also high while the block is idle, so an abort with nothing started completes in a few clocks with ABORT_COUNT unchanged.
-
 Tile buffer
 -----------
 

@@ -405,6 +405,8 @@ module bkn_list_writer
     done_domain.final_segment = dom_final_r[out_slot_r];
     done_domain.pool_start    = 32'(dom_start_r[out_slot_r]);
     done_domain.pool_end      = 32'(dom_end_r[out_slot_r]);
+    done_domain.large_x0      = '1;
+    done_domain.large_y0      = '1;
   end
 
   // Queue completed domains for the scheduler and free their slots at once, so
