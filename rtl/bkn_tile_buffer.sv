@@ -137,15 +137,18 @@ module bkn_tile_buffer
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     logic [BANKS-1:0] color_b_rd_grant;
     logic [BANKS-1:0] color_b_wr_grant;
-    ram_word_t [BANKS-1:0] color_data;
+    ram_word_t [BANKS-1:0] color_a_data;
+    ram_word_t [BANKS-1:0] color_b_data;
     logic [BANKS-1:0] depth_a_rd_grant;
     logic [BANKS-1:0] depth_b_rd_grant;
     logic [BANKS-1:0] depth_b_wr_grant;
-    ram_word_t [BANKS-1:0] depth_data;
+    ram_word_t [BANKS-1:0] depth_a_data;
+    ram_word_t [BANKS-1:0] depth_b_data;
     logic [BANKS-1:0] stencil_a_rd_grant;
     logic [BANKS-1:0] stencil_b_rd_grant;
     logic [BANKS-1:0] stencil_b_wr_grant;
-    ram_word_t [BANKS-1:0] stencil_data;
+    ram_word_t [BANKS-1:0] stencil_a_data;
+    ram_word_t [BANKS-1:0] stencil_b_data;
     logic color_a_bank_r;
     logic color_b_bank_r;
     logic depth_a_bank_r;
@@ -154,7 +157,7 @@ module bkn_tile_buffer
     logic stencil_b_bank_r;
 
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-      // Colour: retire has priority over the store reads and the load writes
+      // Colour: retire has priority over store reads and load writes of its part
       bkn_tile_buffer_bank #(
           .DEPTH  (COLOR_BANK_WORDS),
           .GROUPS (COLOR_GROUPS),
@@ -178,7 +181,8 @@ module bkn_tile_buffer
           .i_b_rd_en    (i_store_color_rd_en[lane] && (i_store_color_rd_addr[lane][COLOR_BANK_BITS] == 1'(bank))),
           .i_b_rd_addr(i_store_color_rd_addr[lane][COLOR_BANK_BITS-1:0]),
           .o_b_rd_grant(color_b_rd_grant[bank]),
-          .o_rd_data(color_data[bank]),
+          .o_a_rd_data(color_a_data[bank]),
+          .o_b_rd_data(color_b_data[bank]),
           .i_a_wr_en(i_color_wr_en[lane] && (i_color_wr_addr[lane][COLOR_BANK_BITS] == 1'(bank))),
           .i_a_wr_addr(i_color_wr_addr[lane][COLOR_BANK_BITS-1:0]),
           .i_a_wr_data(i_color_wr_data[lane]),
@@ -190,12 +194,13 @@ module bkn_tile_buffer
           .o_b_wr_grant(color_b_wr_grant[bank])
       );
 
-      // Depth and stencil: early depth and store take turns at the read port
+      // Depth and stencil: one RAM per bank, where early depth and store take turns at the read port
       bkn_tile_buffer_bank #(
           .DEPTH  (DEPTH_BANK_WORDS),
           .GROUPS (DS_GROUPS),
           .REGIONS(1),
-          .SHARED (1'b1)
+          .SHARED (1'b1),
+          .PARTS  (1)
       ) u_depth (
           .i_clk(i_clk),
           .i_rst_n(i_rst_n),
@@ -211,7 +216,8 @@ module bkn_tile_buffer
           .i_b_rd_en    (i_store_depth_rd_en[lane] && (i_store_depth_rd_addr[lane][DEPTH_BANK_BITS] == 1'(bank))),
           .i_b_rd_addr(i_store_depth_rd_addr[lane][DEPTH_BANK_BITS-1:0]),
           .o_b_rd_grant(depth_b_rd_grant[bank]),
-          .o_rd_data(depth_data[bank]),
+          .o_a_rd_data(depth_a_data[bank]),
+          .o_b_rd_data(depth_b_data[bank]),
           .i_a_wr_en    (i_zs_depth_wr_en[lane] && (i_zs_depth_wr_addr[lane][DEPTH_BANK_BITS] == 1'(bank))),
           .i_a_wr_addr(i_zs_depth_wr_addr[lane][DEPTH_BANK_BITS-1:0]),
           .i_a_wr_data(i_zs_depth_wr_data[lane]),
@@ -227,7 +233,8 @@ module bkn_tile_buffer
           .DEPTH  (STENCIL_BANK_WORDS),
           .GROUPS (DS_GROUPS),
           .REGIONS(1),
-          .SHARED (1'b1)
+          .SHARED (1'b1),
+          .PARTS  (1)
       ) u_stencil (
           .i_clk(i_clk),
           .i_rst_n(i_rst_n),
@@ -244,7 +251,8 @@ module bkn_tile_buffer
                          && (i_store_stencil_rd_addr[lane][STENCIL_BANK_BITS] == 1'(bank))),
           .i_b_rd_addr(i_store_stencil_rd_addr[lane][STENCIL_BANK_BITS-1:0]),
           .o_b_rd_grant(stencil_b_rd_grant[bank]),
-          .o_rd_data(stencil_data[bank]),
+          .o_a_rd_data(stencil_a_data[bank]),
+          .o_b_rd_data(stencil_b_data[bank]),
           .i_a_wr_en    (i_zs_stencil_wr_en[lane] && (i_zs_stencil_wr_addr[lane][STENCIL_BANK_BITS] == 1'(bank))),
           .i_a_wr_addr(i_zs_stencil_wr_addr[lane][STENCIL_BANK_BITS-1:0]),
           .i_a_wr_data(i_zs_stencil_wr_data[lane]),
@@ -281,12 +289,12 @@ module bkn_tile_buffer
         stencil_b_bank_r <= i_store_stencil_rd_addr[lane][STENCIL_BANK_BITS];
     end
 
-    assign o_color_rd_data[lane] = color_data[color_a_bank_r];
-    assign o_store_color_rd_data[lane] = color_data[color_b_bank_r];
-    assign o_zs_depth_rd_data[lane] = depth_data[depth_a_bank_r];
-    assign o_store_depth_rd_data[lane] = depth_data[depth_b_bank_r];
-    assign o_zs_stencil_rd_data[lane] = stencil_data[stencil_a_bank_r];
-    assign o_store_stencil_rd_data[lane] = stencil_data[stencil_b_bank_r];
+    assign o_color_rd_data[lane] = color_a_data[color_a_bank_r];
+    assign o_store_color_rd_data[lane] = color_b_data[color_b_bank_r];
+    assign o_zs_depth_rd_data[lane] = depth_a_data[depth_a_bank_r];
+    assign o_store_depth_rd_data[lane] = depth_b_data[depth_b_bank_r];
+    assign o_zs_stencil_rd_data[lane] = stencil_a_data[stencil_a_bank_r];
+    assign o_store_stencil_rd_data[lane] = stencil_b_data[stencil_b_bank_r];
   end
 
 `ifdef BKN_ASSERT
@@ -294,12 +302,13 @@ module bkn_tile_buffer
   a_clear_copy_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear_valid |-> i_rnd_valid[i_clear_copy]);
 
-  // Retire and early depth never write the same RAM as a load in one clock unless the load waits
+  // A load writing the part that retire writes waits
   for (genvar lane = 0; lane < LANES; lane++) begin : g_check
     a_color_load_waits :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_color_wr_en[lane] && i_load_color_wr_en[lane]
-        && (i_color_wr_addr[lane][COLOR_BANK_BITS] == i_load_color_wr_addr[lane][COLOR_BANK_BITS])
+        && (i_color_wr_addr[lane][COLOR_BANK_BITS-:BANK_SLOT_WIDTH+1]
+            == i_load_color_wr_addr[lane][COLOR_BANK_BITS-:BANK_SLOT_WIDTH+1])
         |-> !o_load_color_wr_grant[lane]);
   end
 `endif

@@ -8,6 +8,7 @@ module bkn_tile_buffer_bank
     parameter  int unsigned GROUPS       = 8,
     parameter  int unsigned REGIONS      = MAX_TARGETS,
     parameter  bit          SHARED       = 1'b0,
+    parameter  int unsigned PARTS        = BANK_SLOTS,
     localparam int unsigned ADDR_WIDTH   = $clog2(DEPTH),
     localparam int unsigned GROUP_BYTES  = WORD_BYTES / GROUPS,
     localparam int unsigned REGION_WIDTH = (REGIONS > 1) ? $clog2(REGIONS) : 1
@@ -26,7 +27,8 @@ module bkn_tile_buffer_bank
     input  logic                                          i_b_rd_en,
     input  logic       [     ADDR_WIDTH-1:0]              i_b_rd_addr,
     output logic                                          o_b_rd_grant,
-    output ram_word_t                                     o_rd_data,
+    output ram_word_t                                     o_a_rd_data,
+    output ram_word_t                                     o_b_rd_data,
     input  logic                                          i_a_wr_en,
     input  logic       [     ADDR_WIDTH-1:0]              i_a_wr_addr,
     input  ram_word_t                                     i_a_wr_data,
@@ -37,6 +39,25 @@ module bkn_tile_buffer_bank
     input  word_mask_t                                    i_b_wr_mask,
     output logic                                          o_b_wr_grant
 );
+
+  // Split the bank into one RAM per smallest slot, so that a slot being stored or loaded never
+  // shares a RAM port with a slot that is rendering
+  localparam int unsigned PART_BITS = (PARTS > 1) ? $clog2(PARTS) : 1;
+  localparam int unsigned LOCAL_WIDTH = ADDR_WIDTH - $clog2(PARTS);
+  localparam int unsigned PART_DEPTH = DEPTH / PARTS;
+
+  typedef logic [PART_BITS-1:0] part_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Each half of an address is used by one of the two helpers
+  function automatic part_t part_of(logic [ADDR_WIDTH-1:0] addr);
+    return (PARTS > 1) ? part_t'(addr >> LOCAL_WIDTH) : '0;
+  endfunction
+
+  function automatic logic [LOCAL_WIDTH-1:0] local_of(logic [ADDR_WIDTH-1:0] addr);
+    return addr[LOCAL_WIDTH-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   typedef struct packed {
     copy_t                   copy;
@@ -67,106 +88,144 @@ module bkn_tile_buffer_bank
   endfunction
 
   // Cleared words read as the clear value until their first write
-  logic [     DEPTH-1:0] cleared_r;
+  logic [DEPTH-1:0] cleared_r;
 
-  // Arbitrate the read port
-  logic                  prefer_b_r;
-  logic                  rd_en;
-  logic [ADDR_WIDTH-1:0] rd_addr;
+  // Arbitrate the read port of each part
+  logic             prefer_b_r;
+  logic             rd_conflict;
+
+  assign rd_conflict = i_a_rd_en && i_b_rd_en && (part_of(i_a_rd_addr) == part_of(i_b_rd_addr));
 
   if (SHARED) begin : g_shared
-    assign o_a_rd_grant = i_rst_n && i_a_rd_en && (!i_b_rd_en || !prefer_b_r);
-    assign o_b_rd_grant = i_rst_n && i_b_rd_en && (!i_a_rd_en || prefer_b_r);
+    assign o_a_rd_grant = i_rst_n && i_a_rd_en && (!rd_conflict || !prefer_b_r);
+    assign o_b_rd_grant = i_rst_n && i_b_rd_en && (!rd_conflict || prefer_b_r);
   end else begin : g_priority
     assign o_a_rd_grant = i_rst_n && i_a_rd_en;
-    assign o_b_rd_grant = i_rst_n && i_b_rd_en && !i_a_rd_en;
+    assign o_b_rd_grant = i_rst_n && i_b_rd_en && !rd_conflict;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       prefer_b_r <= 1'b0;
-    end else if (i_a_rd_en && i_b_rd_en) begin
+    end else if (rd_conflict) begin
       prefer_b_r <= !prefer_b_r;
     end
   end
 
-  assign rd_en   = i_rst_n && (o_a_rd_grant || o_b_rd_grant);
-  assign rd_addr = o_a_rd_grant ? i_a_rd_addr : i_b_rd_addr;
-
-  // Keep the flag of the word read, as of the clock it was read in
-  logic      rd_cleared_r;
-  source_t   rd_source_r;
-  ram_word_t ram_data;
+  // Keep the flag, source and part of each word read, as of the clock it was read in
+  logic                 a_cleared_r;
+  logic                 b_cleared_r;
+  source_t              a_source_r;
+  source_t              b_source_r;
+  part_t                a_part_r;
+  part_t                b_part_r;
+  ram_word_t [PARTS-1:0] part_data;
 
   always_ff @(posedge i_clk) begin
-    if (rd_en) begin
-      rd_cleared_r <= cleared_r[rd_addr];
-      rd_source_r  <= source_of(rd_addr, i_slots_log2, i_slot_copy, i_region_base);
+    if (o_a_rd_grant) begin
+      a_cleared_r <= cleared_r[i_a_rd_addr];
+      a_source_r  <= source_of(i_a_rd_addr, i_slots_log2, i_slot_copy, i_region_base);
+      a_part_r    <= part_of(i_a_rd_addr);
+    end
+    if (o_b_rd_grant) begin
+      b_cleared_r <= cleared_r[i_b_rd_addr];
+      b_source_r  <= source_of(i_b_rd_addr, i_slots_log2, i_slot_copy, i_region_base);
+      b_part_r    <= part_of(i_b_rd_addr);
     end
   end
 
-  assign o_rd_data = rd_cleared_r ? i_pattern[rd_source_r.copy][rd_source_r.region] : ram_data;
+  assign o_a_rd_data = a_cleared_r ? i_pattern[a_source_r.copy][a_source_r.region] : part_data[a_part_r];
+  assign o_b_rd_data = b_cleared_r ? i_pattern[b_source_r.copy][b_source_r.region] : part_data[b_part_r];
 
-  // Arbitrate the write port
-  logic                        wr_en;
-  logic       [ADDR_WIDTH-1:0] wr_addr;
-  ram_word_t                   wr_data;
-  word_mask_t                  wr_mask;
-  source_t                     wr_source;
-  ram_word_t                   wr_pattern;
-  ram_word_t                   ram_wr_data;
-  logic       [    GROUPS-1:0] ram_wr_groups;
+  // Arbitrate the write port of each part
+  logic                    wr_conflict;
+  logic                    a_write;
+  logic                    b_write;
+  ram_word_t               a_wr_data;
+  ram_word_t               b_wr_data;
+  logic       [GROUPS-1:0] a_wr_groups;
+  logic       [GROUPS-1:0] b_wr_groups;
 
-  assign o_b_wr_grant = i_rst_n && i_b_wr_en && !i_a_wr_en;
-  assign wr_en = i_rst_n && (i_a_wr_en || i_b_wr_en);
-  assign wr_addr = i_a_wr_en ? i_a_wr_addr : i_b_wr_addr;
-  assign wr_data = i_a_wr_en ? i_a_wr_data : i_b_wr_data;
-  assign wr_mask = i_a_wr_en ? i_a_wr_mask : i_b_wr_mask;
-  assign wr_source = source_of(wr_addr, i_slots_log2, i_slot_copy, i_region_base);
-  assign wr_pattern = i_pattern[wr_source.copy][wr_source.region];
+  assign wr_conflict = i_a_wr_en && i_b_wr_en && (part_of(i_a_wr_addr) == part_of(i_b_wr_addr));
+  assign o_b_wr_grant = i_rst_n && i_b_wr_en && !wr_conflict;
+  assign a_write = i_rst_n && i_a_wr_en;
+  assign b_write = o_b_wr_grant;
 
   // The first write of a cleared word fills its other bytes with the clear value
-  always_comb begin
+  function automatic ram_word_t fill_word(ram_word_t data, word_mask_t mask, logic cleared,
+                                          ram_word_t pattern);
+    ram_word_t word;
     for (int index = 0; index < WORD_BYTES; index++) begin
-      ram_wr_data[8*index+:8] = (wr_mask[index] || !cleared_r[wr_addr]) ? wr_data[8*index+:8]
-          : wr_pattern[8*index+:8];
+      word[8*index+:8] = (mask[index] || !cleared) ? data[8*index+:8] : pattern[8*index+:8];
     end
+    return word;
+  endfunction
+
+  function automatic logic [GROUPS-1:0] groups_of(word_mask_t mask, logic cleared);
+    logic [GROUPS-1:0] groups;
     for (int group = 0; group < GROUPS; group++) begin
-      ram_wr_groups[group] = cleared_r[wr_addr] || wr_mask[GROUP_BYTES*group];
+      groups[group] = cleared || mask[GROUP_BYTES*group];
     end
+    return groups;
+  endfunction
+
+  always_comb begin
+    source_t a_source;
+    source_t b_source;
+    a_source = source_of(i_a_wr_addr, i_slots_log2, i_slot_copy, i_region_base);
+    b_source = source_of(i_b_wr_addr, i_slots_log2, i_slot_copy, i_region_base);
+    a_wr_data = fill_word(i_a_wr_data, i_a_wr_mask, cleared_r[i_a_wr_addr],
+                          i_pattern[a_source.copy][a_source.region]);
+    b_wr_data = fill_word(i_b_wr_data, i_b_wr_mask, cleared_r[i_b_wr_addr],
+                          i_pattern[b_source.copy][b_source.region]);
+    a_wr_groups = groups_of(i_a_wr_mask, cleared_r[i_a_wr_addr]);
+    b_wr_groups = groups_of(i_b_wr_mask, cleared_r[i_b_wr_addr]);
   end
 
-  bkn_tile_buffer_ram #(
-      .GROUPS(GROUPS),
-      .DEPTH (DEPTH)
-  ) u_ram (
-      .i_clk      (i_clk),
-      .i_rd_en    (rd_en),
-      .i_rd_addr  (rd_addr),
-      .o_rd_data  (ram_data),
-      .i_wr_en    (wr_en),
-      .i_wr_addr  (wr_addr),
-      .i_wr_data  (ram_wr_data),
-      .i_wr_groups(ram_wr_groups)
-  );
+  // One RAM per part
+  for (genvar part = 0; part < PARTS; part++) begin : g_part
+    logic                   rd_a;
+    logic                   wr_a;
+    logic                   wr_b;
 
-  // Set the flags of a cleared slot, drop the flag of a written word
+    assign rd_a = o_a_rd_grant && (part_of(i_a_rd_addr) == part_t'(part));
+    assign wr_a = a_write && (part_of(i_a_wr_addr) == part_t'(part));
+    assign wr_b = b_write && (part_of(i_b_wr_addr) == part_t'(part));
+
+    bkn_tile_buffer_ram #(
+        .GROUPS(GROUPS),
+        .DEPTH (PART_DEPTH)
+    ) u_ram (
+        .i_clk      (i_clk),
+        .i_rd_en    (rd_a || (o_b_rd_grant && (part_of(i_b_rd_addr) == part_t'(part)))),
+        .i_rd_addr  (rd_a ? local_of(i_a_rd_addr) : local_of(i_b_rd_addr)),
+        .o_rd_data  (part_data[part]),
+        .i_wr_en    (wr_a || wr_b),
+        .i_wr_addr  (wr_a ? local_of(i_a_wr_addr) : local_of(i_b_wr_addr)),
+        .i_wr_data  (wr_a ? a_wr_data : b_wr_data),
+        .i_wr_groups(wr_a ? a_wr_groups : b_wr_groups)
+    );
+  end
+
+  // Set the flags of a cleared slot, drop the flags of written words
   logic [DEPTH-1:0] clear_words;
-  logic [DEPTH-1:0] written_word;
+  logic [DEPTH-1:0] written_words;
 
   always_comb begin
     logic [DEPTH-1:0] slot_mask;
     slot_mask = '1;
     if (i_slots_log2 != '0) slot_mask = ~({DEPTH{1'b1}} << (DEPTH >> i_slots_log2));
     clear_words = i_clear_valid ? (slot_mask << (32'(i_clear_slot) << (ADDR_WIDTH - 32'(i_slots_log2)))) : '0;
-    written_word = wr_en ? (DEPTH'(1) << wr_addr) : '0;
+    written_words = '0;
+    if (a_write) written_words = written_words | (DEPTH'(1) << i_a_wr_addr);
+    if (b_write) written_words = written_words | (DEPTH'(1) << i_b_wr_addr);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cleared_r <= '0;
     end else begin
-      cleared_r <= (cleared_r & ~written_word) | clear_words;
+      cleared_r <= (cleared_r & ~written_words) | clear_words;
     end
   end
 
@@ -175,13 +234,25 @@ module bkn_tile_buffer_bank
   for (genvar group = 0; group < GROUPS; group++) begin : g_check
     a_group_mask :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        wr_en |-> (wr_mask[GROUP_BYTES*group+:GROUP_BYTES] == '0)
-                  || (wr_mask[GROUP_BYTES*group+:GROUP_BYTES] == '1))
-    else $error("bkn_tile_buffer_bank: write mask %h splits a RAM group", wr_mask);
+        i_a_wr_en |-> (i_a_wr_mask[GROUP_BYTES*group+:GROUP_BYTES] == '0)
+                      || (i_a_wr_mask[GROUP_BYTES*group+:GROUP_BYTES] == '1))
+    else $error("bkn_tile_buffer_bank: write mask %h splits a RAM group", i_a_wr_mask);
+
+    b_group_mask :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_b_wr_grant |-> (i_b_wr_mask[GROUP_BYTES*group+:GROUP_BYTES] == '0)
+                         || (i_b_wr_mask[GROUP_BYTES*group+:GROUP_BYTES] == '1))
+    else $error("bkn_tile_buffer_bank: write mask %h splits a RAM group", i_b_wr_mask);
   end
 
-  a_rd_grant_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_a_rd_grant && o_b_rd_grant));
+  // Two grants of one clock go to different parts
+  a_rd_grant_parts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_a_rd_grant && o_b_rd_grant |-> part_of(i_a_rd_addr) != part_of(i_b_rd_addr));
+
+  a_wr_grant_parts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_a_wr_en && o_b_wr_grant |-> part_of(i_a_wr_addr) != part_of(i_b_wr_addr));
 
   if (!SHARED) begin : g_priority_check
     a_priority_reader :

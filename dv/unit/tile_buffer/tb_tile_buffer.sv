@@ -262,6 +262,12 @@ module tb_tile_buffer;
     endcase
   endfunction
 
+  // A colour bank has one RAM per smallest slot, a depth or stencil bank one RAM, and requests
+  // meet only within one RAM
+  function automatic int part(int kind, int addr);
+    return (kind == COLOR) ? (addr >> (BANK_BITS[kind] - 4)) : (addr >> BANK_BITS[kind]);
+  endfunction
+
   function automatic ram_word_t read_word(int kind, int lane, int addr);
     return cleared[kind][lane][addr] ? pattern(kind, addr) : memory[kind][lane][addr];
   endfunction
@@ -296,19 +302,19 @@ module tb_tile_buffer;
     for (int kind = 0; kind < KINDS; kind++) begin
       for (int lane = 0; lane < LANES; lane++) begin
         port_t request;
-        bit same_bank;
+        bit same_part;
         request = port[kind][lane];
-        same_bank = (request.a_rd_addr >> BANK_BITS[kind]) == (request.b_rd_addr >> BANK_BITS[kind]);
+        same_part = part(kind, request.a_rd_addr) == part(kind, request.b_rd_addr);
         expect_a_rd_grant[kind][lane] = request.a_rd;
         expect_b_rd_grant[kind][lane] = request.b_rd;
-        if (request.a_rd && request.b_rd && same_bank) begin
+        if (request.a_rd && request.b_rd && same_part) begin
           int bank;
           bank = request.a_rd_addr >> BANK_BITS[kind];
           if (kind == COLOR || !prefer_store[kind][lane][bank]) expect_b_rd_grant[kind][lane] = 0;
           else expect_a_rd_grant[kind][lane] = 0;
         end
         expect_b_wr_grant[kind][lane] = request.b_wr
-            && !(request.a_wr && ((request.a_wr_addr >> BANK_BITS[kind]) == (request.b_wr_addr >> BANK_BITS[kind])));
+            && !(request.a_wr && (part(kind, request.a_wr_addr) == part(kind, request.b_wr_addr)));
       end
     end
   endfunction
@@ -353,7 +359,7 @@ module tb_tile_buffer;
         if (request.b_rd && !expect_b_rd_grant[kind][lane]) store_denied++;
         if (request.b_wr && !expect_b_wr_grant[kind][lane]) load_denied++;
         if (request.a_rd && request.b_rd && (kind != COLOR)
-            && ((request.a_rd_addr >> BANK_BITS[kind]) == (request.b_rd_addr >> BANK_BITS[kind]))) begin
+            && (part(kind, request.a_rd_addr) == part(kind, request.b_rd_addr))) begin
           int bank;
           bank = request.a_rd_addr >> BANK_BITS[kind];
           prefer_store[kind][lane][bank] = !prefer_store[kind][lane][bank];
