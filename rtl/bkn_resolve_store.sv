@@ -33,7 +33,7 @@ module bkn_resolve_store
     output mem_wdata_t                      o_store_wr_data,
     input  logic                            i_store_wr_ack_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Bursts are tagged with their pass copy alone
+    // Bursts are tagged with their pass copy and the scratch flag
     input  logic          [            7:0] i_store_wr_ack_tag,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic          [      LANES-1:0] o_store_color_rd_en,
@@ -44,6 +44,11 @@ module bkn_resolve_store
     input  logic          [      LANES-1:0] i_store_depth_rd_grant,
     output depth_addr_t   [      LANES-1:0] o_store_depth_rd_addr,
     input  ram_word_t     [      LANES-1:0] i_store_depth_rd_data,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // A query names a tile by its copy, index and slot
+    input  tile_job_t                       i_scratch_query,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                            o_scratch_wait,
     output logic          [      LANES-1:0] o_store_stencil_rd_en,
     input  logic          [      LANES-1:0] i_store_stencil_rd_grant,
     output stencil_addr_t [      LANES-1:0] o_store_stencil_rd_addr,
@@ -53,6 +58,7 @@ module bkn_resolve_store
   localparam int unsigned ENGINES = 2;
   localparam int unsigned SLOT_WIDTH = $clog2(TILE_SLOT_COUNT);
   localparam int unsigned PENDING_WIDTH = $clog2(OUTSTANDING + 1);
+  localparam int unsigned SCRATCH_WIDTH = $clog2(PASS_COPIES * OUTSTANDING + 1);
 
   typedef logic [SLOT_WIDTH-1:0] slot_index_t;
 
@@ -60,7 +66,9 @@ module bkn_resolve_store
   typedef struct packed {
     logic       done;
     logic [2:0] surface;
+    logic [1:0] sample;
     logic [3:0] row;
+    logic       half;
   } position_t;
 
   // Row of the tile for the k-th row of an engine: pairs of rows alternate between engines
@@ -89,6 +97,30 @@ module bkn_resolve_store
   tile_job_t [TILE_SLOT_COUNT-1:0] job_r;
 
   assign o_store_job_ready = i_rst_n;
+
+  // Compute the scratch area of each open slot, two clocks after its job
+  logic                   area_valid_r;
+  slot_index_t            area_slot_r;
+  logic        [23:0]     area_units_r;
+  addr_t                  area_base_r;
+  addr_t [TILE_SLOT_COUNT-1:0] scratch_area_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      area_valid_r <= 1'b0;
+    end else begin
+      area_valid_r <= i_store_job_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_store_job_valid) begin
+      area_slot_r  <= i_store_job.slot[SLOT_WIDTH-1:0];
+      area_units_r <= scratch_units(i_store_job.tile, i_rnd_pass[i_store_job.copy].derived.scratch_tile_stride);
+      area_base_r  <= i_rnd_pass[i_store_job.copy].desc.scratch_base;
+    end
+    if (area_valid_r) scratch_area_r[area_slot_r] <= area_base_r + (addr_t'(area_units_r) << 8);
+  end
 
   // Hold a finished slot back until its last blend write has landed: slot_done comes at least two
   // clocks after the last retire beat, whose last word is written up to 5 + 3 clocks after the beat
@@ -132,12 +164,16 @@ module bkn_resolve_store
 
   always_comb begin
     for (int target = 0; target < MAX_TARGETS; target++) begin
-      ready_surfaces[target] = (2'(target) <= ready_pass.desc.targets_m1) && !ready_pass.desc.target[target].discard;
+      ready_surfaces[target] = (2'(target) <= ready_pass.desc.targets_m1)
+          && (!ready_pass.desc.target[target].discard || !ready_job.segment_final);
     end
-    ready_surfaces[SURFACE_DEPTH] = (ready_pass.desc.depth_format != DEPTH_NONE) && !ready_pass.desc.depth_discard;
+    ready_surfaces[SURFACE_DEPTH] = (ready_pass.desc.depth_format != DEPTH_NONE)
+        && (!ready_pass.desc.depth_discard || !ready_job.segment_final);
     for (int engine = 0; engine < ENGINES; engine++) begin
       ready_position[engine].surface = first_surface(ready_surfaces, 3'd0);
       ready_position[engine].row = '0;
+      ready_position[engine].sample = '0;
+      ready_position[engine].half = 1'b0;
       ready_position[engine].done = (ready_surfaces == '0) ||
           (6'(row_of(4'd0, 1'(engine))) >= ready_rows);
     end
@@ -213,6 +249,7 @@ module bkn_resolve_store
   position_t   [        ENGINES-1:0]               pick_position;
   position_t   [        ENGINES-1:0]               next_position;
   burst_t      [        ENGINES-1:0]               pick_burst;
+  logic        [        ENGINES-1:0]               pick_split;
   logic        [        ENGINES-1:0]               engine_busy;
   tile_slot_t  [        ENGINES-1:0]               engine_slot;
 
@@ -239,20 +276,33 @@ module bkn_resolve_store
     end
   end
 
-  // Next position after a burst: the next row of the engine, else the next surface
+  // Next position after a burst: the next row of the engine, else the next sample of a scratch
+  // store, else the next surface
   always_comb begin
     for (int engine = 0; engine < ENGINES; engine++) begin
       logic [2:0] surface;
+      logic [1:0] last_sample;
+      copy_t      copy;
+      copy = job_r[pick_slot[engine]].copy;
+      last_sample = job_r[pick_slot[engine]].segment_final ? 2'd0
+          : 2'((3'd1 << layout_r[copy].samples_log2) - 3'd1);
       surface = '0;
       next_position[engine] = pick_position[engine];
-      if (6'(row_of(
+      next_position[engine].half = 1'b0;
+      if (pick_split[engine] && !pick_position[engine].half) begin
+        next_position[engine].half = 1'b1;
+      end else if (6'(row_of(
               pick_position[engine].row + 4'd1, 1'(engine)
           )) < rows_r[pick_slot[engine]] && (pick_position[engine].row != 4'd15)) begin
         next_position[engine].row = pick_position[engine].row + 4'd1;
+      end else if (pick_position[engine].sample != last_sample) begin
+        next_position[engine].row = '0;
+        next_position[engine].sample = pick_position[engine].sample + 2'd1;
       end else begin
         surface =
             first_surface(surfaces_r[pick_slot[engine]], pick_position[engine].surface + 3'd1);
         next_position[engine].row = '0;
+        next_position[engine].sample = '0;
         next_position[engine].surface = surface;
         next_position[engine].done = (surface == 3'(SURFACES));
       end
@@ -301,6 +351,19 @@ module bkn_resolve_store
           + (addr_t'(job.tile_x) << (4'(layout.tile_width_log2) + 4'(bytes_log2)));
       pick_burst[engine].copy = job.copy;
       pick_burst[engine].row_abs = PIXEL_COORD_WIDTH'((13'(job.tile_y) << layout.tile_height_log2) + 13'(row));
+      pick_burst[engine].shape.unresolved = !job.segment_final;
+      pick_burst[engine].shape.sample = pick_position[engine].sample;
+
+      // A scratch row holds one sample of a tile row, and the sample's rows follow each other
+      if (!job.segment_final) begin
+        pick_burst[engine].offset = scratch_area_r[pick_slot[engine]]
+            + addr_t'(scratch_surface(depth, layout.target_base[surface[1:0]],
+                                  pass.derived.color_footprint));
+        pick_burst[engine].pitch = 24'(1) << (4'(layout.tile_width_log2) + 4'(bytes_log2));
+        pick_burst[engine].row_abs =
+            (PIXEL_COORD_WIDTH'(pick_position[engine].sample) << layout.tile_height_log2)
+            + PIXEL_COORD_WIDTH'(row);
+      end
       pick_burst[engine].shape.depth = depth;
       pick_burst[engine].shape.format = format;
       pick_burst[engine].shape.samples_log2 = layout.samples_log2;
@@ -308,7 +371,17 @@ module bkn_resolve_store
       pick_burst[engine].shape.tile_height_log2 = layout.tile_height_log2;
       pick_burst[engine].shape.row = row;
       pick_burst[engine].shape.width = width;
+      // Rows of more than four beats go as two bursts, so that a new tile's first burst reads
+      // for at most eight clocks and starts within the store budget
       pick_burst[engine].shape.beats_m1 = 3'(((9'(width) << bytes_log2) - 9'd1) >> 5);
+      pick_burst[engine].shape.first_beat = '0;
+      pick_split[engine] = (pick_burst[engine].shape.beats_m1 > 3'd3);
+      if (pick_split[engine] && !pick_position[engine].half) begin
+        pick_burst[engine].shape.beats_m1 = 3'd3;
+      end else if (pick_split[engine]) begin
+        pick_burst[engine].shape.first_beat = 3'd4;
+        pick_burst[engine].shape.beats_m1 = pick_burst[engine].shape.beats_m1 - 3'd4;
+      end
       pick_burst[engine].shape.color_base = color_word(layout, job.slot, surface[1:0], 6'd0, 2'd0);
       pick_burst[engine].shape.depth_base = depth_word(layout, job.slot, 6'd0, 2'd0);
       pick_burst[engine].shape.stencil_base = stencil_word(layout, job.slot, 6'd0);
@@ -535,9 +608,36 @@ module bkn_resolve_store
           if (start[engine] && (pick_burst[engine].copy == copy_t'(copy))) started = started + 2'd1;
         end
         pending_r[copy] <= pending_r[copy] + PENDING_WIDTH'(started)
-            - PENDING_WIDTH'(i_store_wr_ack_valid && (copy_t'(i_store_wr_ack_tag) == copy_t'(copy)));
+            - PENDING_WIDTH'(i_store_wr_ack_valid && (i_store_wr_ack_tag[0] == 1'(copy)));
         if (i_store_end_valid && (i_store_end == copy_t'(copy))) end_seen_r[copy] <= 1'b1;
         else if (o_pass_stored_valid && (o_pass_stored == copy_t'(copy))) end_seen_r[copy] <= 1'b0;
+      end
+    end
+  end
+
+  // Count scratch bursts from burst start to acknowledgement
+  logic [SCRATCH_WIDTH-1:0] scratch_pending_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scratch_pending_r <= '0;
+    end else begin
+      scratch_pending_r <= scratch_pending_r
+          + SCRATCH_WIDTH'(start[0] && pick_burst[0].shape.unresolved)
+          + SCRATCH_WIDTH'(start[1] && pick_burst[1].shape.unresolved)
+          - SCRATCH_WIDTH'(i_store_wr_ack_valid && i_store_wr_ack_tag[TAG_SCRATCH]);
+    end
+  end
+
+  // A load from scratch waits while any scratch write is unacknowledged, and while the store of
+  // the same tile from an earlier segment is open in another slot
+  always_comb begin
+    o_scratch_wait = (scratch_pending_r != '0);
+    for (int slot = 0; slot < TILE_SLOT_COUNT; slot++) begin
+      if (job_valid_r[slot] && !job_r[slot].segment_final && (job_r[slot].copy == i_scratch_query.copy)
+          && (job_r[slot].tile == i_scratch_query.tile)
+          && (slot_index_t'(slot) != i_scratch_query.slot[SLOT_WIDTH-1:0])) begin
+        o_scratch_wait = 1'b1;
       end
     end
   end
@@ -558,10 +658,9 @@ module bkn_resolve_store
   a_ready_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ready |-> !storing_r[ready_slot]);
 
-  // Scratch stores of an incremental render are not built
-  a_final_segment :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ready |-> ready_job.segment_final)
-  else $error("bkn_resolve_store: unresolved scratch store is not built");
+  a_scratch_pending_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      scratch_pending_r <= SCRATCH_WIDTH'(PASS_COPIES * OUTSTANDING));
 
   a_pending_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r[0] <= PENDING_WIDTH'(OUTSTANDING)

@@ -123,9 +123,12 @@ module bkn_resolve_store_engine
     end
   end
 
-  // Word of each lane for the current step
+  // Word of each lane for the current step, at the beat's place in the row
   logic [2:0] quad_row;
   logic       pixel_row;
+  logic [2:0] column_beat;
+
+  assign column_beat = burst_r.shape.first_beat + beat_r;
 
   assign quad_row  = 3'(burst_r.shape.row >> 2);
   assign pixel_row = burst_r.shape.row[0];
@@ -140,8 +143,9 @@ module bkn_resolve_store_engine
       step = step_r[lane][0];
       case (burst_r.shape.kind)
         STORE_NARROW:
-        column = (burst_r.shape.samples_log2 == 2'd0) ? {beat_r[1:0], 1'b0} : {beat_r[1:0], step};
-        default: column = beat_r;
+        column = (burst_r.shape.samples_log2 == 2'd0) ? {column_beat[1:0], 1'b0}
+            : {column_beat[1:0], step};
+        default: column = column_beat;
       endcase
       quad = lane_index(burst_r.shape.tile_width_log2, column, quad_row);
       case ({
@@ -188,8 +192,8 @@ module bkn_resolve_store_engine
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < PAIR; lane++) begin
-      main_info_r[lane] <= '{shape: burst_r.shape, beat: beat_r, step: step_r[lane]};
-      stencil_info_r[lane] <= '{shape: burst_r.shape, beat: beat_r, step: step_r[lane]};
+      main_info_r[lane] <= '{shape: burst_r.shape, beat: column_beat, step: step_r[lane]};
+      stencil_info_r[lane] <= '{shape: burst_r.shape, beat: column_beat, step: step_r[lane]};
     end
   end
 
@@ -221,6 +225,64 @@ module bkn_resolve_store_engine
     return result;
   endfunction
 
+  // Average floating-point samples, and hold every other capture back by the same clocks
+  ram_word_t [PAIR-1:0] averaged;
+
+  for (genvar lane = 0; lane < PAIR; lane++) begin : g_average
+    logic          depth;
+    logic [1:0]    samples_log2;
+    color_format_e format;
+
+    assign depth = main_info_r[lane].shape.depth;
+    assign samples_log2 = main_info_r[lane].shape.samples_log2;
+    assign format = main_info_r[lane].shape.format;
+
+    bkn_resolve_store_average u_average (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_valid  (main_capture_r[lane]),
+        .i_resolve(!depth && !main_info_r[lane].shape.unresolved && (samples_log2 != 2'd0)
+                   && !is_unorm(format)),
+        .i_wide   (is_wide(format)),
+        .i_four   (samples_log2 == 2'd2),
+        .i_word   (depth ? i_depth_rd_data[lane] : i_color_rd_data[lane]),
+        .o_word   (averaged[lane])
+    );
+  end
+
+  logic      [RESOLVE_LATENCY-1:0][PAIR-1:0] main_capture_d;
+  logic      [RESOLVE_LATENCY-1:0][PAIR-1:0] stencil_capture_d;
+  capture_t  [RESOLVE_LATENCY-1:0][PAIR-1:0] main_info_d;
+  capture_t  [RESOLVE_LATENCY-1:0][PAIR-1:0] stencil_info_d;
+  ram_word_t [RESOLVE_LATENCY-1:0][PAIR-1:0] stencil_data_d;
+  logic      [           PAIR-1:0]           main_capture_late;
+  logic      [           PAIR-1:0]           stencil_capture_late;
+  capture_t  [           PAIR-1:0]           main_info_late;
+  capture_t  [           PAIR-1:0]           stencil_info_late;
+  ram_word_t [           PAIR-1:0]           stencil_data_late;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      main_capture_d    <= '0;
+      stencil_capture_d <= '0;
+    end else begin
+      main_capture_d    <= {main_capture_d[RESOLVE_LATENCY-2:0], main_capture_r};
+      stencil_capture_d <= {stencil_capture_d[RESOLVE_LATENCY-2:0], stencil_capture_r};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    main_info_d    <= {main_info_d[RESOLVE_LATENCY-2:0], main_info_r};
+    stencil_info_d <= {stencil_info_d[RESOLVE_LATENCY-2:0], stencil_info_r};
+    stencil_data_d <= {stencil_data_d[RESOLVE_LATENCY-2:0], i_stencil_rd_data};
+  end
+
+  assign main_capture_late    = main_capture_d[RESOLVE_LATENCY-1];
+  assign stencil_capture_late = stencil_capture_d[RESOLVE_LATENCY-1];
+  assign main_info_late       = main_info_d[RESOLVE_LATENCY-1];
+  assign stencil_info_late    = stencil_info_d[RESOLVE_LATENCY-1];
+  assign stencil_data_late    = stencil_data_d[RESOLVE_LATENCY-1];
+
   // Bytes each capture adds to the beat
   ram_word_t  [2*PAIR-1:0] part_data;
   word_mask_t [2*PAIR-1:0] part_mask;
@@ -229,10 +291,12 @@ module bkn_resolve_store_engine
     part_data = '0;
     part_mask = '0;
     for (int lane = 0; lane < PAIR; lane++) begin
-      capture_t  info;
-      ram_word_t word;
-      info = main_info_r[lane];
-      word = info.shape.depth ? i_depth_rd_data[lane] : i_color_rd_data[lane];
+      capture_t    info;
+      ram_word_t   word;
+      int unsigned offset;
+      info = main_info_late[lane];
+      word = averaged[lane];
+      offset = info.shape.unresolved ? 32'(info.shape.sample) : 0;
       for (int pixel = 0; pixel < NARROW_SLOTS; pixel++) begin
         pixel_source_t source;
         source = pixel_source(
@@ -244,25 +308,26 @@ module bkn_resolve_store_engine
           info.step[0],
           3'(pixel)
         );
-        if (main_capture_r[lane] && source.valid) begin
+        if (main_capture_late[lane] && source.valid) begin
           case (info.shape.kind)
             STORE_NARROW: begin
               part_data[lane][32*pixel+:32] = resolve_narrow(
                 word,
-                32'(source.first),
-                info.shape.samples_log2,
+                32'(source.first) + offset,
+                info.shape.unresolved ? 2'd0 : info.shape.samples_log2,
                 info.shape.format,
                 info.shape.depth
               );
               part_mask[lane][4*pixel+:4] = '1;
             end
             STORE_WIDE: begin
-              part_data[lane][64*(pixel%WIDE_SLOTS)+:64] = word[64*(32'(source.first)%WIDE_SLOTS)+:64];
+              part_data[lane][64*(pixel%WIDE_SLOTS)+:64] =
+                  word[64*((32'(source.first)+offset)%WIDE_SLOTS)+:64];
               part_mask[lane][8*(pixel%WIDE_SLOTS)+:8] = '1;
             end
             default: begin
               // Sample 0 of the depth word goes to the low half of the 8-byte pixel
-              part_data[lane][64*(pixel%WIDE_SLOTS)+:32] = word[32*source.first+:32];
+              part_data[lane][64*(pixel%WIDE_SLOTS)+:32] = word[32*(32'(source.first)+offset)+:32];
               part_mask[lane][8*(pixel%WIDE_SLOTS)+:8]   = '1;
             end
           endcase
@@ -276,16 +341,17 @@ module bkn_resolve_store_engine
       // The stencil byte depends on the quad and pixel, not on the step
       capture_t info;
       /* verilator lint_on UNUSEDSIGNAL */
-      info = stencil_info_r[lane];
+      info = stencil_info_late[lane];
       for (int column = 0; column < 2; column++) begin
         int unsigned pixel;
         int unsigned quad;
         int unsigned position;
         pixel = 2 * lane + column;
         quad = int'(lane_index(info.shape.tile_width_log2, info.beat, 3'(info.shape.row >> 2)));
-        position = ((quad << 2) + 2 * int'(info.shape.row[0]) + column) << info.shape.samples_log2;
-        if (stencil_capture_r[lane]) begin
-          part_data[PAIR+lane][64*pixel+32+:8] = i_stencil_rd_data[lane][8*(position%32)+:8];
+        position = (((quad << 2) + 2 * int'(info.shape.row[0]) + column) << info.shape.samples_log2)
+            + (info.shape.unresolved ? int'(info.shape.sample) : 0);
+        if (stencil_capture_late[lane]) begin
+          part_data[PAIR+lane][64*pixel+32+:8] = stencil_data_late[lane][8*(position%32)+:8];
           part_mask[PAIR+lane][8*pixel+4] = 1'b1;
         end
       end
@@ -309,19 +375,19 @@ module bkn_resolve_store_engine
   always_comb begin
     merged = assembly_r;
     captured = captured_r;
-    current = main_capture_r[0] ? main_info_r[0] : (main_capture_r[1] ? main_info_r[1]
-        : (stencil_capture_r[0] ? stencil_info_r[0] : stencil_info_r[1]));
+    current = main_capture_late[0] ? main_info_late[0] : (main_capture_late[1] ? main_info_late[1]
+        : (stencil_capture_late[0] ? stencil_info_late[0] : stencil_info_late[1]));
     for (int part = 0; part < 2 * PAIR; part++) begin
       for (int index = 0; index < WORD_BYTES; index++) begin
         if (part_mask[part][index]) merged[8*index+:8] = part_data[part][8*index+:8];
       end
     end
-    captured = captured + 4'(main_capture_r[0]) + 4'(main_capture_r[1]) + 4'(stencil_capture_r[0])
-        + 4'(stencil_capture_r[1]);
+    captured = captured + 4'(main_capture_late[0]) + 4'(main_capture_late[1]) + 4'(stencil_capture_late[0])
+        + 4'(stencil_capture_late[1]);
     expected = (current.shape.kind == STORE_D32F) ? 4'd4 : {1'b0, steps_of(current.shape), 1'b0};
   end
 
-  assign beat_complete = (main_capture_r != '0 || stencil_capture_r != '0) && (captured == expected);
+  assign beat_complete = (main_capture_late != '0 || stencil_capture_late != '0) && (captured == expected);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -341,7 +407,7 @@ module bkn_resolve_store_engine
     logic [3:0] pixel_log2;
     logic [8:0] first_pixel;
     push_data.data = merged;
-    push_data.last = (current.beat == current.shape.beats_m1);
+    push_data.last = (current.beat == current.shape.first_beat + current.shape.beats_m1);
     pixel_log2 = (current.shape.kind == STORE_NARROW) ? 4'd3 : 4'd2;
     first_pixel = 9'(current.beat) << pixel_log2;
     for (int index = 0; index < WORD_BYTES; index++) begin
@@ -410,10 +476,10 @@ module bkn_resolve_store_engine
     if (i_start) address_burst_r <= i_burst;
     product_low_r <= 36'(address_burst_r.row_abs) * 36'(address_burst_r.pitch[11:0]);
     product_high_r <= 36'(address_burst_r.row_abs) * 36'(address_burst_r.pitch[23:12]);
-    product_offset_r <= address_burst_r.offset;
+    product_offset_r <= address_burst_r.offset + (addr_t'(address_burst_r.shape.first_beat) << 5);
     product_request_r.beats_m1 <= address_burst_r.shape.beats_m1;
     product_request_r.urgent <= 1'b0;
-    product_request_r.tag <= 8'(address_burst_r.copy);
+    product_request_r.tag <= 8'({address_burst_r.shape.unresolved, address_burst_r.copy});
     product_request_r.addr <= '0;
   end
 
@@ -462,14 +528,6 @@ module bkn_resolve_store_engine
 
   a_address_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) request_push |-> request_push_ready);
-
-  a_fp_resolve :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_start && !i_burst.shape.depth && (i_burst.shape.samples_log2 != 2'd0)
-      |-> is_unorm(
-      i_burst.shape.format
-  ))
-  else $error("bkn_resolve_store: resolve of FP16 and FP32 targets is not built");
 
   a_request_handshake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_valid && !i_req_ready |=> o_req_valid);

@@ -5,6 +5,9 @@ package bkn_resolve_store_pkg;
   import bkn_pkg::*;
   import bkn_tile_buffer_pkg::*;
 
+  // Clocks from a captured word to its floating-point average
+  localparam int unsigned RESOLVE_LATENCY = 6;
+
   // How the words of a surface become memory pixels
   typedef enum logic [1:0] {
     STORE_NARROW = 2'd0,
@@ -12,16 +15,20 @@ package bkn_resolve_store_pkg;
     STORE_D32F   = 2'd2
   } store_kind_e;
 
-  // Shape of a row burst, as the read and capture sides need it
+  // Shape of a row burst, as the read and capture sides need it. An unresolved burst carries one
+  // sample of each pixel, as the scratch area of an incremental render holds it
   typedef struct packed {
     store_kind_e   kind;
     logic          depth;
+    logic          unresolved;
+    logic [1:0]    sample;
     color_format_e format;
     logic [1:0]    samples_log2;
     logic [2:0]    tile_width_log2;
     logic [2:0]    tile_height_log2;
     logic [4:0]    row;
     logic [5:0]    width;
+    logic [2:0]    first_beat;
     logic [2:0]    beats_m1;
     color_addr_t   color_base;
     depth_addr_t   depth_base;
@@ -113,6 +120,24 @@ package bkn_resolve_store_pkg;
     endcase
     return source;
   endfunction
+
+  // Tag of a store burst: bit 0 the pass copy, bit 1 set for scratch
+  localparam int unsigned TAG_SCRATCH = 1;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Scratch area of a tile: the tile's raster index times the stride, which is a multiple of 256
+  // bytes below 128 KB, so the product fits one stage
+  function automatic logic [23:0] scratch_units(tile_index_t tile, logic [31:0] stride);
+    return 24'(tile) * 24'(stride[16:8]);
+  endfunction
+
+  // Byte offset of a surface inside a tile's scratch area: targets in order, then depth. A target
+  // starts at its base in lane words times four lanes of 32 bytes
+  function automatic logic [16:0] scratch_surface(logic depth, logic [9:0] target_base,
+                                                  logic [16:0] color_footprint);
+    return depth ? color_footprint : (17'(target_base) << 7);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Raster index of a lane's quad from its column and row among the lane's quads
   function automatic logic [5:0] lane_index(logic [2:0] tile_width_log2, logic [2:0] column,

@@ -43,6 +43,8 @@ module bkn_tile_load
     output tile_slot_t                          o_clear_slot,
     output copy_t                               o_clear_copy,
     output logic          [TILE_SLOT_COUNT-1:0] o_slot_ready,
+    output tile_job_t                           o_scratch_query,
+    input  logic                                i_scratch_wait,
     input  logic                                i_slot_free_valid,
     input  tile_slot_t                          i_slot_free
 );
@@ -78,6 +80,9 @@ module bkn_tile_load
   logic      [         2:0] surface_r;
   logic      [         4:0] row_r;
   logic      [         5:0] rows_r;
+  logic      [         1:0] sample_r;
+  logic      [         1:0] last_sample;
+  logic      [        23:0] scratch_units_r;
   /* verilator lint_off UNUSEDSIGNAL */
   // Bursts take the addresses, formats and area of the pass, the rest comes with the placement
   pass_t                    job_pass;
@@ -104,17 +109,25 @@ module bkn_tile_load
 
   always_comb begin
     for (int target = 0; target < MAX_TARGETS; target++) begin
-      prep_surfaces[target] = (2'(target) <= prep_pass.desc.targets_m1) && prep_pass.desc.target[target].load;
+      prep_surfaces[target] = (2'(target) <= prep_pass.desc.targets_m1)
+          && (prep_pass.desc.target[target].load || i_prep.loaded);
     end
-    prep_surfaces[SURFACE_DEPTH] = (prep_pass.desc.depth_format != DEPTH_NONE) && prep_pass.desc.depth_load;
+    prep_surfaces[SURFACE_DEPTH] = (prep_pass.desc.depth_format != DEPTH_NONE)
+        && (prep_pass.desc.depth_load || i_prep.loaded);
   end
 
   assign o_prep_ready = i_rst_n && !job_valid_r;
   assign job_pass = i_rnd_pass[job_r.copy];
   assign job_layout = layout_r[job_r.copy];
   assign next_surface = first_surface(surfaces_r, surface_r + 3'd1);
-  assign last_burst = (6'(row_r) + 6'd1 >= rows_r) && (next_surface == 3'(SURFACES));
-  assign generate_burst = job_valid_r && !clear_r && (surface_r != 3'(SURFACES)) && generate_room;
+  assign last_sample = job_r.loaded ? 2'((3'd1 << job_layout.samples_log2) - 3'd1) : 2'd0;
+  assign last_burst = (6'(row_r) + 6'd1 >= rows_r) && (sample_r == last_sample)
+      && (next_surface == 3'(SURFACES));
+
+  // A load from scratch waits until the earlier segment's stores of its tile are acknowledged
+  assign o_scratch_query = job_r;
+  assign generate_burst = job_valid_r && !clear_r && (surface_r != 3'(SURFACES)) && generate_room
+      && !(job_r.loaded && i_scratch_wait);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -137,12 +150,18 @@ module bkn_tile_load
       surfaces_r <= prep_surfaces;
       surface_r <= first_surface(prep_surfaces, 3'd0);
       row_r <= '0;
+      sample_r <= '0;
+      scratch_units_r <= scratch_units(i_prep.tile, prep_pass.derived.scratch_tile_stride);
       rows_r <= (prep_rows_left < 13'(prep_height)) ? 6'(prep_rows_left) : prep_height;
     end else if (generate_burst) begin
       if (6'(row_r) + 6'd1 < rows_r) begin
         row_r <= row_r + 5'd1;
+      end else if (sample_r != last_sample) begin
+        row_r <= '0;
+        sample_r <= sample_r + 2'd1;
       end else begin
         row_r <= '0;
+        sample_r <= '0;
         surface_r <= next_surface;
       end
     end
@@ -183,6 +202,18 @@ module bkn_tile_load
         + (addr_t'(job_r.tile_x) << (4'(job_layout.tile_width_log2) + 4'(bytes_log2)));
     generate_data.copy = job_r.copy;
     generate_data.row_abs = PIXEL_COORD_WIDTH'((13'(job_r.tile_y) << job_layout.tile_height_log2) + 13'(row_r));
+    generate_data.shape.unresolved = job_r.loaded;
+    generate_data.shape.sample = sample_r;
+
+    // Scratch rows: one sample of a tile row each, inside the tile's scratch area
+    if (job_r.loaded) begin
+      generate_data.offset = job_pass.desc.scratch_base + (addr_t'(scratch_units_r) << 8)
+          + addr_t'(scratch_surface(depth, job_layout.target_base[surface_r[1:0]],
+                                  job_pass.derived.color_footprint));
+      generate_data.pitch = 24'(1) << (4'(job_layout.tile_width_log2) + 4'(bytes_log2));
+      generate_data.row_abs = (PIXEL_COORD_WIDTH'(sample_r) << job_layout.tile_height_log2)
+          + PIXEL_COORD_WIDTH'(row_r);
+    end
     generate_data.shape.depth = depth;
     generate_data.shape.format = format;
     generate_data.shape.samples_log2 = job_layout.samples_log2;
@@ -190,6 +221,7 @@ module bkn_tile_load
     generate_data.shape.tile_height_log2 = job_layout.tile_height_log2;
     generate_data.shape.row = row_r;
     generate_data.shape.width = width;
+    generate_data.shape.first_beat = '0;
     generate_data.shape.beats_m1 = 3'(((9'(width) << bytes_log2) - 9'd1) >> 5);
     generate_data.shape.color_base = color_word(job_layout, job_r.slot, surface_r[1:0], 6'd0, 2'd0);
     generate_data.shape.depth_base = depth_word(job_layout, job_r.slot, 6'd0, 2'd0);
@@ -358,7 +390,8 @@ module bkn_tile_load
           int unsigned position;
           slot = 32'(source.first) + sample;
           position = (((32'(quad) << 2) + 2 * 32'(row) + (pixel % 2)) << record.shape.samples_log2) + sample;
-          if (source.valid && in_area && (sample < (1 << record.shape.samples_log2))) begin
+          if (source.valid && in_area && (sample < (1 << record.shape.samples_log2))
+              && (!record.shape.unresolved || (2'(sample) == record.shape.sample))) begin
             case (record.shape.kind)
               STORE_WIDE: begin
                 main_data[lane][64*(slot%WIDE_SLOTS)+:64] = i_load_rd_data.data[64*(pixel%WIDE_SLOTS)+:64];
@@ -478,10 +511,6 @@ module bkn_tile_load
   a_prep_slot_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_prep_valid && o_prep_ready |-> !ready_r[i_prep.slot[SLOT_WIDTH-1:0]]);
-
-  a_scratch_load :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_prep_valid && o_prep_ready |-> !i_prep.loaded)
-  else $error("bkn_tile_load: load from scratch is not built");
 
   a_request_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) product_valid_r |-> request_push_ready);

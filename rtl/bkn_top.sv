@@ -811,6 +811,10 @@ module bkn_top
       .i_clear_copy           (clear_copy)
   );
 
+  // Scratch loads ask the store whether their tile's earlier store is acknowledged
+  tile_job_t scratch_query;
+  logic      scratch_wait;
+
   bkn_resolve_store u_resolve_store (
       .i_clk                  (i_clk),
       .i_rst_n                (i_rst_n),
@@ -843,6 +847,8 @@ module bkn_top
       .i_store_depth_rd_grant (store_depth_rd_grant),
       .o_store_depth_rd_addr  (store_depth_rd_addr),
       .i_store_depth_rd_data  (store_depth_rd_data),
+      .i_scratch_query        (scratch_query),
+      .o_scratch_wait         (scratch_wait),
       .o_store_stencil_rd_en  (store_stencil_rd_en),
       .i_store_stencil_rd_grant(store_stencil_rd_grant),
       .o_store_stencil_rd_addr(store_stencil_rd_addr),
@@ -882,6 +888,8 @@ module bkn_top
       .o_clear_slot           (clear_slot),
       .o_clear_copy           (clear_copy),
       .o_slot_ready           (slot_ready),
+      .o_scratch_query        (scratch_query),
+      .i_scratch_wait         (scratch_wait),
       .i_slot_free_valid      (slot_free_valid),
       .i_slot_free            (slot_free)
   );

@@ -7,6 +7,7 @@ module tb_resolve_store;
   import bkn_pkg::*;
   import tb_blend_pkg::*;
   import tb_buffer_pkg::*;
+  import bkn_tb_model_pkg::bkn_dpi_resolve;
 
   localparam int WATCHDOG_CYCLES = 2_000_000;
   localparam int LATENCY = 5;
@@ -21,6 +22,11 @@ module tb_resolve_store;
   int       burst_samples;
   int       load_percent;
   int       load_beats = 0;
+  bit       fp_samples;
+  bit       segments;
+  int       scratch_bytes = 0;
+  int       scratch_waits = 0;
+  int       fp_pixels = 0;
   int       errors = 0;
   tb_random random;
 
@@ -65,6 +71,8 @@ module tb_resolve_store;
   logic                                  pass_stored_valid;
   copy_t                                 pass_stored;
   logic          [ TILE_SLOTS-1:0]       slot_ready;
+  tile_job_t                             scratch_query;
+  logic                                  scratch_wait;
   logic                                  clear_valid;
   tile_slot_t                            clear_slot;
   copy_t                                 clear_copy;
@@ -247,6 +255,8 @@ module tb_resolve_store;
       .i_store_depth_rd_grant  (store_depth_rd_grant),
       .o_store_depth_rd_addr   (store_depth_rd_addr),
       .i_store_depth_rd_data   (store_depth_rd_data),
+      .i_scratch_query         (scratch_query),
+      .o_scratch_wait          (scratch_wait),
       .o_store_stencil_rd_en   (store_stencil_rd_en),
       .i_store_stencil_rd_grant(store_stencil_rd_grant),
       .o_store_stencil_rd_addr (store_stencil_rd_addr),
@@ -286,6 +296,8 @@ module tb_resolve_store;
       .o_clear_slot           (clear_slot),
       .o_clear_copy           (clear_copy),
       .o_slot_ready           (slot_ready),
+      .o_scratch_query        (scratch_query),
+      .i_scratch_wait         (scratch_wait),
       .i_slot_free_valid      (slot_free_valid),
       .i_slot_free            (slot_free)
   );
@@ -344,6 +356,7 @@ module tb_resolve_store;
   int           write_beat = 0;
   longint       ack_times             [          $];
   int           ack_tags              [          $];
+  write_burst_t ack_bursts            [          $];
   int           outstanding           [PASS_COPIES];
   int           store_beats = 0;
   int           store_pixels = 0;
@@ -360,6 +373,10 @@ module tb_resolve_store;
   read_burst_t read_queue             [$];
   int          read_beat = 0;
 
+  function automatic bit overlaps(longint a, int a_beats, longint b, int b_beats);
+    return (a < b + 32 * b_beats) && (b < a + 32 * a_beats);
+  endfunction
+
   // Tiles known from their store bursts, for the store start figures
   int          tile_of_row            [longint];
   longint      tile_done_cycle        [int];
@@ -375,6 +392,7 @@ module tb_resolve_store;
       write_beat = 0;
       ack_times = {};
       ack_tags = {};
+      ack_bursts = {};
       read_queue = {};
       read_beat = 0;
       for (int copy = 0; copy < PASS_COPIES; copy++) outstanding[copy] = 0;
@@ -392,6 +410,9 @@ module tb_resolve_store;
         write_queue.push_back(burst);
         outstanding[burst.tag%PASS_COPIES]++;
         requests_accepted++;
+        // A row of more than four beats is written as two bursts, the second from beat 4
+        if (!tile_of_row.exists(burst.addr) && tile_of_row.exists(burst.addr - 128))
+          burst.addr = burst.addr - 128;
         if (tile_of_row.exists(burst.addr)) begin
           int tile;
           tile = tile_of_row[burst.addr];
@@ -436,6 +457,7 @@ module tb_resolve_store;
           if (write_beat == write_queue[0].beats) begin
             ack_times.push_back(cycle + 1 + longint'(random.below(ack_delay_max)));
             ack_tags.push_back(write_queue[0].tag);
+            ack_bursts.push_back(write_queue[0]);
             void'(write_queue.pop_front());
             write_beat = 0;
           end
@@ -451,7 +473,19 @@ module tb_resolve_store;
           report_error($sformatf(
                        "load burst at %h of %0d beats crosses 256 bytes", burst.addr, burst.beats));
         read_queue.push_back(burst);
+        // A load never overlaps a store that is not yet acknowledged
+        foreach (write_queue[index]) begin
+          if (overlaps(burst.addr, burst.beats, write_queue[index].addr, write_queue[index].beats))
+            report_error($sformatf("load at %h issued before the store at %h was written",
+                                   burst.addr, write_queue[index].addr));
+        end
+        foreach (ack_bursts[index]) begin
+          if (overlaps(burst.addr, burst.beats, ack_bursts[index].addr, ack_bursts[index].beats))
+            report_error($sformatf("load at %h issued before the store at %h was acknowledged",
+                                   burst.addr, ack_bursts[index].addr));
+        end
       end
+      if (u_load.job_valid_r && u_load.job_r.loaded && scratch_wait) scratch_waits++;
       if (load_data_valid && load_data_ready) begin
         load_beats++;
         read_beat++;
@@ -476,6 +510,7 @@ module tb_resolve_store;
         outstanding[ack_tags[0]%PASS_COPIES]--;
         void'(ack_times.pop_front());
         void'(ack_tags.pop_front());
+        void'(ack_bursts.pop_front());
       end
     end
     load_req_ready  <= rst_n && random.chance(ready_percent);
@@ -565,8 +600,29 @@ module tb_resolve_store;
     );
   endfunction
 
+  // Scratch address of one sample of a tile pixel: the tile's area, the surface, then sample rows
+  function automatic longint scratch_addr(int copy, int tile, int surface, int sample, int x, int y);
+    pass_t pass;
+    int bytes;
+    longint offset;
+    pass = rnd_pass[copy];
+    offset = 0;
+    if (surface == 4) begin
+      offset = color_footprint(pass);
+      bytes = (pass.desc.depth_format == DEPTH_D32F_S8) ? 8 : 4;
+    end else begin
+      for (int target = 0; target < surface; target++)
+        offset += layout[copy].tile_width * layout[copy].tile_height * layout[copy].samples
+            * bytes_of(layout[copy].format[target]);
+      bytes = bytes_of(layout[copy].format[surface]);
+    end
+    return longint'(pass.desc.scratch_base) + longint'(tile) * longint'(pass.derived.scratch_tile_stride)
+        + offset + longint'(((sample * layout[copy].tile_height + y) * layout[copy].tile_width + x) * bytes);
+  endfunction
+
   // Prepare a slot: the clear value everywhere, then loaded pixels on every sample
-  function automatic void prepare_image(int copy, int slot, int tile_x, int tile_y);
+  function automatic void prepare_image(int copy, int slot, int tile_x, int tile_y, bit loaded,
+                                       int tile);
     pass_t pass;
     pass = rnd_pass[copy];
     for (int y = 0; y < layout[copy].tile_height; y++) begin
@@ -585,7 +641,14 @@ module tb_resolve_store;
             logic [63:0] value;
             bytes = bytes_of(layout[copy].format[target]);
             value = pass.desc.target[target].clear;
-            if (in_area && pass.desc.target[target].load) begin
+            if (in_area && loaded) begin
+              // Take what the earlier segment stored
+              longint addr;
+              addr = scratch_addr(copy, tile, target, sample, x, y);
+              if (!expected.exists(addr))
+                report_error($sformatf("tile %0d ready before its scratch store", tile));
+              for (int index = 0; index < bytes; index++) value[8*index+:8] = expected[addr+index];
+            end else if (in_area && pass.desc.target[target].load) begin
               for (int index = 0; index < bytes; index++)
               value[8*index+:8] = memory_byte(pixel_addr(copy, target, x_abs, y_abs) + index);
             end
@@ -597,7 +660,15 @@ module tb_resolve_store;
             if (pass.desc.depth_format == DEPTH_D32F_S8)
               value = {24'd0, pass.desc.stencil_clear, clamp_depth(pass.desc.depth_clear)};
             else value = {32'd0, pass.desc.stencil_clear, depth_d24(pass.desc.depth_clear)};
-            if (in_area && pass.desc.depth_load) begin
+            if (in_area && loaded) begin
+              longint addr;
+              addr = scratch_addr(copy, tile, 4, sample, x, y);
+              if (!expected.exists(addr))
+                report_error($sformatf("tile %0d ready before its scratch store", tile));
+              value = '0;
+              for (int index = 0; index < ((pass.desc.depth_format == DEPTH_D32F_S8) ? 8 : 4); index++)
+              value[8*index+:8] = expected[addr+index];
+            end else if (in_area && pass.desc.depth_load) begin
               for (int index = 0; index < 8; index++)
               value[8*index+:8] = memory_byte(pixel_addr(copy, 4, x_abs, y_abs) + index);
               if (pass.desc.depth_format == DEPTH_D24S8) value[63:32] = '0;
@@ -614,10 +685,60 @@ module tb_resolve_store;
     // Words of the slot outside every pixel keep reading as the clear value
   endfunction
 
-  // Expected memory of a stored tile: resolved targets and sample 0 of depth
-  function automatic void expect_store(int copy, int slot, int tile_x, int tile_y, int tile);
+  function automatic bit is_unorm_format(color_format_e format);
+    return (format == FORMAT_RGBA8) || (format == FORMAT_RGB10A2);
+  endfunction
+
+  // Expected scratch of a tile: every sample of every target and of depth-stencil, unresolved
+  function automatic void expect_scratch(int copy, int slot, int tile_x, int tile_y, int tile,
+                                         int tile_index);
     pass_t pass;
     pass = rnd_pass[copy];
+    for (int surface = 0; surface < 5; surface++) begin
+      if ((surface < 4) && (surface >= layout[copy].targets)) continue;
+      if ((surface == 4) && (pass.desc.depth_format == DEPTH_NONE)) continue;
+      for (int sample = 0; sample < layout[copy].samples; sample++) begin
+        for (int y = 0; y < layout[copy].tile_height; y++) begin
+          if (tile_y * layout[copy].tile_height + y >= int'(pass.desc.height)) continue;
+          tile_of_row[scratch_addr(copy, tile_index, surface, sample, 0, y)] = tile;
+          for (int x = 0; x < layout[copy].tile_width; x++) begin
+            int lane;
+            int bytes;
+            logic [63:0] value;
+            if (tile_x * layout[copy].tile_width + x >= int'(pass.desc.width)) continue;
+            lane = lane_of(x, y);
+            if (surface == 4) begin
+              value = {32'd0, read_sample(DEPTH, lane, sample_byte(DEPTH, copy, slot, 0, x, y, sample), 4)};
+              bytes = 4;
+              if (pass.desc.depth_format == DEPTH_D32F_S8) begin
+                value[39:32] = read_sample(STENCIL, lane,
+                                           sample_byte(STENCIL, copy, slot, 0, x, y, sample), 1);
+                bytes = 8;
+              end
+            end else begin
+              bytes = bytes_of(layout[copy].format[surface]);
+              value = read_sample(COLOR, lane,
+                                  sample_byte(COLOR, copy, slot, surface, x, y, sample), bytes);
+            end
+            for (int index = 0; index < bytes; index++) begin
+              expected[scratch_addr(copy, tile_index, surface, sample, x, y)+index] = value[8*index+:8];
+            end
+            scratch_bytes += bytes;
+          end
+        end
+      end
+    end
+  endfunction
+
+  // Expected memory of a stored tile: resolved targets and sample 0 of depth
+  function automatic void expect_store(int copy, int slot, int tile_x, int tile_y, int tile,
+                                      bit scratch, int tile_index);
+    pass_t pass;
+    pass = rnd_pass[copy];
+    if (scratch) begin
+      expect_scratch(copy, slot, tile_x, tile_y, tile, tile_index);
+      return;
+    end
     for (int surface = 0; surface < 5; surface++) begin
       bit stored;
       if (surface < 4)
@@ -653,7 +774,19 @@ module tb_resolve_store;
             bytes = bytes_of(format);
             value =
                 read_sample(COLOR, lane, sample_byte(COLOR, copy, slot, surface, x, y, 0), bytes);
-            if (layout[copy].samples > 1) begin
+            if ((layout[copy].samples > 1) && !is_unorm_format(format)) begin
+              // Floating-point averages come from the reference model
+              bit [255:0] samples;
+              bit [ 63:0] average;
+              samples = '0;
+              for (int sample = 0; sample < layout[copy].samples; sample++) begin
+                samples[64*sample+:64] = read_sample(
+                    COLOR, lane, sample_byte(COLOR, copy, slot, surface, x, y, sample), bytes);
+              end
+              bkn_dpi_resolve(int'(format), layout[copy].samples, samples, average);
+              value = average;
+              fp_pixels++;
+            end else if (layout[copy].samples > 1) begin
               // UNORM channels are averaged with rounding half up
               int widths[4];
               int shifts[4];
@@ -746,6 +879,8 @@ module tb_resolve_store;
     longint       last_beat;
     bit           prep_sent;
     bit           job_sent;
+    bit           scratch;
+    int           index;
   } tile_t;
 
   tile_t  tiles             [         $];
@@ -883,10 +1018,12 @@ module tb_resolve_store;
     for (int target = 0; target < 4; target++) begin
       color_format_e format;
       format = landing ? FORMAT_RGBA8 : color_format_e'(random.below(4));
-      // FP resolve is not built, so FP formats run at one sample
-      if ((pass.desc.samples != SAMPLES_1) && (format inside {FORMAT_RGBA16F, FORMAT_R32F})) begin
+      // Seeds that predate FP resolve keep their UNORM targets at 2x and 4x
+      if (!fp_samples && (pass.desc.samples != SAMPLES_1)
+          && (format inside {FORMAT_RGBA16F, FORMAT_R32F})) begin
         format = random.chance(50) ? FORMAT_RGBA8 : FORMAT_RGB10A2;
       end
+      if (fp_samples && (target == 0) && (mode == "burst")) format = FORMAT_RGBA16F;
       pass.desc.target[target].format = format;
       pass.desc.target[target].base = addr_t'(64'h10_0000_0000 + 64'h100_0000 * (4 * copy + target)
           + 64'h1_0000 * number);
@@ -912,6 +1049,10 @@ module tb_resolve_store;
     end
     pass.derived.slots_per_bank = 5'(slots_for(pass));
     pass.derived.tile_slot_stride = 17'(65536 / slots_for(pass));
+    pass.derived.color_footprint = 17'(color_footprint(pass));
+    pass.desc.scratch_base = addr_t'(64'h30_0000_0000 + 64'h100_0000 * copy + 64'h10_0000 * number);
+    pass.derived.scratch_tile_stride =
+        32'((color_footprint(pass) + depth_footprint(pass) + 255) / 256 * 256);
     rnd_pass[copy] = pass;
     layout[copy] = layout_of(pass);
     $display(
@@ -937,7 +1078,7 @@ module tb_resolve_store;
     pass = rnd_pass[copy];
     tiles_x = (int'(pass.desc.width) + layout[copy].tile_width - 1) / layout[copy].tile_width;
     tiles_y = (int'(pass.desc.height) + layout[copy].tile_height - 1) / layout[copy].tile_height;
-    total = tiles_x * tiles_y;
+    total = tiles_x * tiles_y * (segments ? 2 : 1);
     next_tile = 0;
     stored_seen = 0;
     end_sent = 0;
@@ -979,8 +1120,10 @@ module tb_resolve_store;
           tile.id = number * 10000 + next_tile;
           tile.copy = copy;
           tile.slot = slot;
-          tile.tile_x = next_tile % tiles_x;
-          tile.tile_y = next_tile / tiles_x;
+          tile.index = next_tile % (tiles_x * tiles_y);
+          tile.tile_x = tile.index % tiles_x;
+          tile.tile_y = tile.index / tiles_x;
+          tile.scratch = segments && (next_tile < tiles_x * tiles_y);
           tile.phase = TILE_WAIT;
           make_beats(tile, quads);
           slot_busy[slot] = 1;
@@ -988,13 +1131,15 @@ module tb_resolve_store;
           prep = '0;
           prep.copy = copy_t'(copy);
           prep.slot = tile_slot_t'(slot);
-          prep.tile = tile_index_t'(next_tile);
+          prep.tile = tile_index_t'(tile.index);
           prep.tile_x = TILE_COORD_WIDTH'(tile.tile_x);
           prep.tile_y = TILE_COORD_WIDTH'(tile.tile_y);
-          prep.segment_final = 1'b1;
+          prep.segment_final = !tile.scratch;
+          prep.loaded = segments && !tile.scratch;
           store_job_valid = 1'b1;
           store_job = prep;
-          prepare_image(copy, slot, tile.tile_x, tile.tile_y);
+          // A tile loaded from scratch is prepared once it is ready, when its scratch is known
+          if (!prep.loaded) prepare_image(copy, slot, tile.tile_x, tile.tile_y, 0, tile.index);
           tiles.push_back(tile);
           next_tile++;
         end
@@ -1021,8 +1166,12 @@ module tb_resolve_store;
 
       // Beats: each lane takes the first beat that keeps the spacing rules
       foreach (tiles[index]) begin
-        if ((tiles[index].phase == TILE_WAIT) && slot_ready[tiles[index].slot])
+        if ((tiles[index].phase == TILE_WAIT) && slot_ready[tiles[index].slot]) begin
           tiles[index].phase = TILE_BEATS;
+          if (segments && !tiles[index].scratch)
+            prepare_image(copy, tiles[index].slot, tiles[index].tile_x, tiles[index].tile_y, 1,
+                          tiles[index].index);
+        end
       end
       for (int lane = 0; lane < LANES; lane++) begin
         if (cycle < lane_free[lane]) continue;
@@ -1075,7 +1224,7 @@ module tb_resolve_store;
           tile_done_cycle[tiles[index].id] = cycle;
           tile_last_beat[tiles[index].id] = tiles[index].last_beat;
           expect_store(copy, tiles[index].slot, tiles[index].tile_x, tiles[index].tile_y,
-                       tiles[index].id);
+                       tiles[index].id, tiles[index].scratch, tiles[index].index);
           break;
         end
       end
@@ -1145,6 +1294,8 @@ module tb_resolve_store;
     if (!$value$plusargs("mode=%s", mode)) mode = "landing";
     if (!$value$plusargs("passes=%d", passes_to_run)) passes_to_run = 4;
     if (!$value$plusargs("samples_log2=%d", burst_samples)) burst_samples = 0;
+    fp_samples = $test$plusargs("fp_samples");
+    segments = $test$plusargs("segments");
     if (!$value$plusargs("load_percent=%d", load_percent))
       load_percent = (mode == "mixed") ? 50 : 30;
     random = new(seed_name);
@@ -1214,6 +1365,17 @@ module tb_resolve_store;
           store_beats, store_pixels, busy_cycles, real'(store_pixels) / 4.0 / real'(busy_cycles));
     end
     $display("[resolve_store] %0d load beats written to the tile buffer", load_beats);
+    if (segments) begin
+      $display("[resolve_store] %0d scratch bytes stored and loaded back, loads waited %0d clocks for scratch stores",
+               scratch_bytes, scratch_waits);
+      if ((scratch_bytes == 0) || (scratch_waits == 0))
+        report_error("no scratch store was loaded back while it was still in flight");
+    end
+    if (fp_samples) begin
+      $display("[resolve_store] %0d floating-point pixels resolved and checked against the model",
+               fp_pixels);
+      if (fp_pixels == 0) report_error("no floating-point pixel was resolved");
+    end
     if (tiles_done == 0) report_error("no tile stored");
     if ((load_percent > 0) && (mode != "burst") && (load_beats == 0))
       report_error("no load happened");

@@ -2,9 +2,15 @@
 
 RESOLVE_STORE_FILES := rtl/bkn_pkg.sv $(shell cat rtl/common.f) rtl/bkn_tile_buffer_pkg.sv \
   rtl/bkn_resolve_store_pkg.sv rtl/bkn_blend_pixel.sv rtl/bkn_blend.sv rtl/bkn_tile_buffer_ram.sv \
-  rtl/bkn_tile_buffer_bank.sv rtl/bkn_tile_buffer.sv rtl/bkn_resolve_store_engine.sv rtl/bkn_resolve_store.sv \
+  rtl/bkn_tile_buffer_bank.sv rtl/bkn_tile_buffer.sv rtl/bkn_resolve_store_average.sv \
+  rtl/bkn_resolve_store_engine.sv rtl/bkn_resolve_store.sv \
   rtl/bkn_tile_load.sv dv/unit/blend/tb_blend_pkg.sv dv/unit/tile_buffer/tb_buffer_pkg.sv \
-  dv/unit/resolve_store/tb_resolve_store.sv
+  dv/tb/bkn_tb_model_pkg.sv dv/unit/resolve_store/tb_resolve_store.sv
+
+# Floating-point averages are checked against the reference model over DPI-C
+RESOLVE_STORE_EXTRA = -Idv/model $(BUILD)/model/libbkn_model.a
+RESOLVE_STORE_TESTS := resolve_store_landing resolve_store_together resolve_store_reset tile_load_mixed \
+  resolve_store_together_4x tile_load_landing resolve_store_fp resolve_store_together_fp resolve_store_segments
 
 UNIT_TESTS += resolve_store_landing
 resolve_store_landing_TOP   := tb_resolve_store
@@ -35,3 +41,22 @@ UNIT_TESTS += tile_load_landing
 tile_load_landing_TOP   := tb_resolve_store
 tile_load_landing_FILES := $(RESOLVE_STORE_FILES)
 tile_load_landing_ARGS  := +seed_name=load_rgba8_d24s8 +mode=landing +passes=6 +load_percent=100
+
+UNIT_TESTS += resolve_store_fp
+resolve_store_fp_TOP   := tb_resolve_store
+resolve_store_fp_FILES := $(RESOLVE_STORE_FILES)
+resolve_store_fp_ARGS  := +seed_name=store_fp_resolve_every_format +mode=mixed +passes=10 +fp_samples
+
+UNIT_TESTS += resolve_store_together_fp
+resolve_store_together_fp_TOP   := tb_resolve_store
+resolve_store_together_fp_FILES := $(RESOLVE_STORE_FILES)
+resolve_store_together_fp_ARGS  := +seed_name=store_rgba16f_four_samples +mode=burst +passes=2 +samples_log2=2 \
+  +fp_samples
+
+UNIT_TESTS += resolve_store_segments
+resolve_store_segments_TOP   := tb_resolve_store
+resolve_store_segments_FILES := $(RESOLVE_STORE_FILES)
+resolve_store_segments_ARGS  := +seed_name=scratch_store_then_load +mode=mixed +passes=8 +segments +fp_samples
+
+$(foreach test,$(RESOLVE_STORE_TESTS),$(eval $(test)_EXTRA = $$(RESOLVE_STORE_EXTRA)))
+$(addprefix test-,$(RESOLVE_STORE_TESTS)): $(BUILD)/model/libbkn_model.a

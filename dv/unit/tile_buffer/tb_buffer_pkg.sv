@@ -78,6 +78,17 @@ package tb_buffer_pkg;
     return footprint;
   endfunction
 
+  function automatic int depth_footprint(pass_t pass);
+    int pixels;
+    pixels = ((pass.desc.tile_size == TILE_16X16) ? 16 : 32) * ((pass.desc.tile_size == TILE_32X32) ? 32 : 16)
+        * (1 << pass.desc.samples);
+    case (pass.desc.depth_format)
+      DEPTH_D24S8: return pixels * 4;
+      DEPTH_D32F_S8: return pixels * 8;
+      default: return 0;
+    endcase
+  endfunction
+
   // Depth clear converted like a shader depth
   function automatic logic [31:0] clamp_depth(logic [31:0] value);
     if ((value[30:23] == 8'hFF) && (value[22:0] != 0)) return 0;
