@@ -24,8 +24,8 @@ DR-06   At pool exhaustion, triangles behind the interrupted one already had rec
         segment's block, which is released.                                                                             is written again.
 DR-07   A full-screen triangle in the large list is lost from the tiles that a non-final segment  data corruption      The incremental render also visits the union of the large primitives' tile boxes.            No test yet (incremental render not built)
         does not visit.
-DR-08   A one-tile pass stores to scratch and the next segment loads the same addresses while the  data corruption      A load waits until every earlier store to its region is acknowledged.                       No test yet (loads wait for stores not built)
-        store is still in flight.
+DR-08   A one-tile pass stores to scratch and the next segment loads the same addresses while the  data corruption      A load from scratch waits while any scratch store is unacknowledged and while the store     ``resolve_store_segments`` (unit) fails any load
+        store is still in flight.                                                                                       of its tile from an earlier segment is open.                                                that overlaps an unacknowledged store. No top-level test yet
 DR-09   Abort with two passes in flight drops the stream to the wrong TLAST or frees lists and     data corruption,     Abort cancels every started pass and waits for every response and return before it resets   No test yet (abort not built)
         tags still in use.                                                                         hang                 pool, slots and tags.
 DR-10   Setup every two clocks and lanes in lockstep gave 40% of the quad rate on 16-pixel          throughput           Setup every clock, a quad queue per lane. The rate counts four pixels per emitted quad.    ``raster_perf_1x`` (unit): 14.22 px/clock on 16-pixel triangles
@@ -56,6 +56,7 @@ R2-4    A parked interval-2 beat never fits into single-clock gaps among interva
                                                                                                    bound                beat.
 R2-5    With chunks bump-allocated, 40 of 60 dirty lines can sit on one manager and the strip      latency,             Chunks of even and odd tiles come from granules on different managers.                      ``list_writer_strip_latency`` (unit)
         flush ends after 340 cycles, and a smaller cap drops the binning rate.                     throughput
-R2-6    Two tiles finishing on one clock share one store path of 128 clocks per 32x32 tile, so     latency              A store position per slot, and each newly finished tile's first burst goes ahead of other   ``resolve_store_together`` (unit): at most 23 cycles. ``top_retire_store`` fails (listed)
-        the second starts late.                                                                                         stores.
+R2-6    Two tiles finishing on one clock share one store path of 128 clocks per 32x32 tile, so     latency              A store position per slot, and each newly finished tile's first burst goes ahead of other   ``resolve_store_together`` and ``resolve_store_together_fp``
+        the second starts late.                                                                                         stores. Colour RAMs are split per smallest slot, so store reads never wait for retire,      (unit): at most 29 and 33 cycles. ``top_retire_store`` fails
+                                                                                                                        and rows of more than four beats go as two bursts.                                          (listed) on one tile whose end reaches quad order late
 ======  =========================================================================================  ===================  ==========================================================================================  ==========================================

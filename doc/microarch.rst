@@ -86,7 +86,30 @@ Tile buffer
 
 Each lane owns one colour RAM of 1,024 words, one depth RAM of 256 words and one stencil RAM of 64 words (256-bit words, 1R1W). The upper half of each RAM is bank 1. A pass cuts each bank into slots by its footprint, at most 16 per bank, and slot ``s`` lies in bank ``s[4]``.
 
-Within a slot, a lane's quads of the tile are numbered in raster order of the lane's quad positions, and their data is packed by bytes, so two quads can share a word at 1x. Depth sample ``i`` of lane quad ``q`` sits at byte (q x 4 x samples + i) x 4 of the slot, and a slot starts at byte ``slot[4]`` x 4096 + ``slot[3:0]`` x (4096 / slots per bank) of the lane's depth RAM. D24S8 keeps stencil in byte 3 of each depth sample. D32F_S8X24 keeps stencil at byte q x 4 x samples + i of the lane's stencil RAM, whose banks are 1,024 bytes. Colour is packed the same way per target, each target in its own region of the slot. Each RAM port has one requester with priority (retire) and the others wait for a grant.
+Within a slot, a lane's quads of the tile are numbered in raster order of the lane's quad positions, and their data is packed by bytes, so two quads can share a word at 1x. Depth sample ``i`` of lane quad ``q`` sits at byte (q x 4 x samples + i) x 4 of the slot, and a slot starts at byte ``slot[4]`` x 4096 + ``slot[3:0]`` x (4096 / slots per bank) of the lane's depth RAM. D24S8 keeps stencil in byte 3 of each depth sample. D32F_S8X24 keeps stencil at byte q x 4 x samples + i of the lane's stencil RAM, whose banks are 1,024 bytes. Colour is packed the same way per target, each target in its own region of the slot.
+
+Each colour bank of a lane is built from 16 part RAMs, one per smallest slot (32 words), and every part has its own read and write port. A slot of a larger footprint takes several whole parts, so no two slots share a part. Requests of one clock meet only when they address the same part, and there retire has priority over store reads and load writes. A slot that is being stored or loaded has no quad in flight, so its colour store reads and load writes are granted in every clock in which they are made, however busy the other slots of the bank are. The parts are 1R1W arrays of 32 words in 32-bit write groups.
+
+A depth or stencil bank is one RAM. There early depth and store reads take turns when both are made in one clock, so a store read waits at most one clock, and load writes wait for early depth writes.
+
+Resolve and store
+-----------------
+
+A finished slot waits six clocks after ``slot_done`` so that its last blend writes have landed, and then joins the store. Two engines write it out, engine 0 on lanes 0 and 1 and engine 1 on lanes 2 and 3, so each takes the tile rows whose quads lie on its lanes (rows 4k to 4k+1 and 4k+2 to 4k+3). An engine works one row burst at a time. It reads the row's words from its two lanes, one word per lane and clock, assembles each 32-byte beat, and requests the burst once all its beats are queued. A newly finished slot is taken ahead of the rows of older slots, so two slots that finish in one clock start at once, one on each engine.
+
+Every captured colour word passes through ``bkn_resolve_store_average``, which adds sample pairs and then pairs of pairs with the shared FP16 and FP32 adders, scales by 0.5 or 0.25 with the shared multipliers and makes NaN canonical. It places each pixel's average where that pixel's sample 0 was, so the beat assembly takes the same bytes for every format. UNORM channels are summed and rounded in the assembly itself. Every word, floating-point or not, spends ``RESOLVE_LATENCY`` (6) clocks in this pipeline, so captures of different shapes never overtake each other.
+
+Scratch store and load
+^^^^^^^^^^^^^^^^^^^^^^
+
+A job with ``segment_final`` clear is stored to scratch. Its surfaces are every target and depth-stencil whatever their end actions, and each tile row is written once per sample as an unresolved burst (``shape.unresolved``, ``shape.sample``), which takes that sample's bytes from the same words a resolved row reads. Row r of sample s is at row s x tile height + r of a linear surface whose pitch is the tile width in bytes. The tile's area (``scratch_base`` + tile x stride) is computed in two clocks when its store job arrives. Scratch bursts carry tag bit 1, so their acknowledgements are counted apart from the pass's.
+
+A job with ``loaded`` set is filled from scratch the same way, sample by sample, instead of from its targets. Its bursts start only while ``o_scratch_wait`` is low. The store raises it while any scratch burst is unacknowledged, and while a store job of the same copy and tile with ``segment_final`` clear is open in another slot, so the load never overtakes the store of the tile from an earlier segment. A waiting load holds back later loads and clears. Every store that it waits for belongs to a tile that was prepared before it, so that tile renders and stores without help and the wait ends.
+
+Store start
+^^^^^^^^^^^
+
+Because store reads are never refused (see Tile buffer), the time from a slot's last retire beat to its first burst request depends only on the shapes involved. It is 2 clocks to ``slot_done``, 6 to settle, up to one burst of an older slot still being read by the engine, the first burst's own reads, 1 clock of capture, 6 of averaging and 2 to queue the request. A burst reads for beats x steps clocks, which is 4 for a 32-pixel RGBA8 row at 1x. A row of more than four beats is cut into two bursts, so no burst reads for more than 8 clocks (4 beats of two words per lane, as for RGBA16F at 4x). The unit figures are in the README.
 
 Budgets
 -------

@@ -33,9 +33,9 @@ Working and tested at the top level, bit for bit against the C reference model:
 - Frame binning: culls (zero area, facing, scissor and render area, no sample in the box), tile box, conservative tile test, large-primitive list, record blocks, list chunks and tile headers in memory.
 - Rendering at 1x with one RGBA8 target and D24S8: exact edge functions with the top-left rule, the fused FP32 depth interpolation, early depth and stencil with every function and operation, quads to the shader array with the primitive side channel, in-order retire, blending with every factor and equation, write masks, fast clear and tile store.
 
-Built and tested in unit testbenches, not yet at the top level: strip binning, 2x and 4x masks and depth, RGB10A2 and RGBA16F blending, D32F_S8X24, Morton and strip tile orders, tile loads, resolve of UNORM targets.
+Built and tested in unit testbenches, not yet at the top level: strip binning, 2x and 4x masks and depth, RGB10A2 and RGBA16F blending, D32F_S8X24, Morton and strip tile orders, tile loads, resolve of every format (UNORM, FP16 and FP32), the unresolved store of an incremental render to scratch and its load back.
 
-Not built yet (see Known issues): quad parking and the late depth test, incremental render, abort, pass-to-pass store ordering, R32F blending and FP resolve, hierarchical Z, RAM macro mapping.
+Not built yet (see Known issues): quad parking and the late depth test, incremental render, abort, pass-to-pass store ordering, R32F blending, hierarchical Z, RAM macro mapping.
 
 ## Running
 
@@ -69,8 +69,10 @@ The software register header is `sw/include/bkn_regs.h`.
 | Rasterizer alone, 4x | 6.8 px/clock | 9.20 / 8.68 / 8.27 / 8.04 px/clock | as above | `make test-raster_perf_4x` |
 | Raster rate at the top level | 13.6 px/clock | 1.27 px/clock (0.94 covered samples per clock) | 1x, 32x32 tiles, shader 64 to 256 cycles out of order | `make test-top_raster_rate` |
 | Return to tile buffer write, unparked quad | 10 cycles | 8 cycles (3 in quad order, 5 in blend) | every beat of the unit tests | `make test-quad_order_random`, `make test-blend_landing` |
-| Last return to first store burst | 50 cycles (10 retire + 40 store start) | worst 244, mean 19.2 cycles | 249 tiles, memory 20 cycles | `make test-top_retire_store` |
-| Store start after the last retire beat, store unit alone | 40 cycles | at most 23 cycles | 8 tiles of 32x32 finishing within 2 clocks, memory always ready | `make test-resolve_store_together` |
+| Last return to first store burst | 50 cycles (10 retire + 40 store start) | worst 250, mean 24.4 cycles | 249 tiles, memory 20 cycles | `make test-top_retire_store` |
+| Store start after the last retire beat, store unit alone | 40 cycles | at most 29 cycles | 8 tiles of 32x32 RGBA8 at 1x finishing within 2 clocks, memory always ready | `make test-resolve_store_together` |
+| Store start after the last retire beat, store unit alone | 40 cycles | at most 33 cycles | as above, RGBA16F at 4x | `make test-resolve_store_together_fp` |
+| Store output, store unit alone | 8 px/clock | 3.85 px/clock (0.96 beats/clock) | RGBA16F at 4x, 32x32 tiles, memory always ready | `make test-resolve_store_together_fp` |
 | List reader | (feeds the rasterizer) | 0.619 triangle-tile pairs/clock | 16x16 tiles, mean list 138, memory 100 cycles | `make test-list_reader_rate` |
 | Layout of `bkn_depth_sum` on ASAP7 | 320 MHz | routed, 0 DRC, setup slack +48.8 ps, hold slack +50.8 ps, fmax 325 MHz, 15,881 cells | slow and fast corners | `make pnr PNR_TOP=bkn_depth_sum PNR_LIST=rtl/common.f` |
 
@@ -82,10 +84,11 @@ Every failing test is listed in `dv/known_failures.txt` with its reason; CI repo
 
 - `top_pass_discard`: the late depth and stencil test is not built, so quads of a state with `may_discard` or `writes_depth` write no depth.
 - `top_raster_rate`: 1.27 px/clock against 13.6. Quad parking is not built, so a quad whose position has an earlier quad pending waits at dispatch for the whole shader latency.
-- `top_retire_store`: worst 244 cycles from a tile's last return to its first store burst against 50, because store reads wait behind blend reads of tiles rendering in the same bank.
+- `top_retire_store`: worst 250 cycles from a tile's last return to its first store burst against 50, on one tile of 249 (every other tile within 40). That tile's `slot_done` comes 231 cycles after its last return, because its tile end tokens reach quad order late, and its first store burst request follows `slot_done` after 17 cycles. Store reads no longer wait for tiles rendering in the same bank.
+- RGBA16F resolves at 3.85 pixels per clock against 8 (4x, store unit alone). The store client has one 32-byte data channel into the memory port, which caps RGBA16F at 4 pixels per clock, and at 4x the tile buffer reads (one 32-byte word per lane and clock, a whole pixel's samples) cap it at 4 as well. Eight pixels per clock need a store data channel per manager, as the binning client has, and at 4x two reads per lane and clock.
 - `list_writer_rate`: the list writer alone bins 0.966 triangles/clock against 1.0. The loss is in its tail cache pipeline.
 - `top_bin_rate`: with no locality, triangles need 1.54 write bursts each, and the specification's 16 outstanding writes per manager at 100-cycle latency cap any design near 0.32 bursts per clock. The workload of the binning-rate requirement needs to be stated.
-- Not built: quad parking and wake, the late depth test and the late-Z pending count, incremental render (the list writer stops cleanly on pool exhaustion), abort and the bus-error abort (an abort is handled only while idle), the pass-to-pass ordering of stores and loads, R32F blending, FP16 and FP32 resolve, the unresolved scratch store and load, hierarchical Z.
+- Not built: quad parking and wake, the late depth test and the late-Z pending count, incremental render (the list writer stops cleanly on pool exhaustion), abort and the bus-error abort (an abort is handled only while idle), the pass-to-pass ordering of stores and loads, R32F blending, hierarchical Z. The store and load of an incremental render's scratch work in their unit test, but the scheduler does not send segment jobs yet.
 - Strip binning, MSAA, the other formats, D32F_S8X24, tile loads and the Morton and strip orders pass their unit tests but have no top-level test yet.
 - RAMs are behavioural arrays. The mapping of arrays over 4,096 bits to the ASAP7 macros is not written, so the whole design has not been synthesized (`make synth` does not exist yet) and only `bkn_depth_sum` has been laid out.
 - Coverage and the SymbiYosys proofs are not run in CI yet. The list-content property of the list writer is not proved (bounded to 13 clocks only), and the parked-quad bound holds only vacuously until parking lands. A list writer built with two ways and `FRAME_RESERVE` of 1 hangs (found in the formal simulations); the default sizes are safe, but no parameter check guards it. The mutant table holds 30 deliberate test bugs. CI runs the 23 rows of the units whose own tests all pass (21 caught, 2 waived with their reasons in the table), and the 7 rows of the list writer join once `list_writer_rate` passes.
