@@ -426,7 +426,7 @@ Tile store timing
 
 A tile's store starts when its last quad has retired. Its first write burst is presented on the AW channel of a manager (AWVALID) within 50 clocks of the last return beat of the tile's last quad, when that quad was not parked, at most two tiles finish in the same clock, and no burst of another write stream is waiting at the memory port. The 50 clocks are at most 10 from the return to the tile buffer and 40 from there to the burst. The bound holds for every format, sample count and tile size, because the reads of a finished tile never wait for quads of the tiles that are still rendering. A stored row of more than four beats (RGBA16F and D32F_S8X24 at a tile width of 32) is written as two bursts, the first of four beats.
 
-Note that a tile ends only when the rasterizer has finished its last triangle. When the last triangles of a tile send no quad to the shader array (their quads are killed by the early depth test or cover no sample), the 40 clocks count from the tile's end rather than from its last return.
+Note that a tile ends only when the rasterizer has finished its last triangle. When the last triangles of a tile send no quad to the shader array (their quads are killed by the early depth test or cover no sample), the 40 clocks count from the later of the last retire and the tile's end reaching the order unit (Baikonur-TBR microarchitecture, "Tile buffer").
 
 Incremental render
 ------------------
