@@ -8,6 +8,7 @@ module bkn_blend
     input  logic                           i_rst_n,
     input  logic                           i_retire_beat_valid,
     input  retire_beat_t                   i_retire_beat,
+    input  quad_mask_t                     i_survivors,
     input  logic         [PASS_COPIES-1:0] i_rnd_valid,
     input  pass_t        [PASS_COPIES-1:0] i_rnd_pass,
     input  logic                           i_state_write_valid,
@@ -30,10 +31,11 @@ module bkn_blend
     fp16_t [3:0]                    constant;
   } blend_record_t;
 
-  // Word moving down the pipeline
+  // Word moving down the pipeline, with the sample that each slot of the word holds
   typedef struct packed {
     color_addr_t   addr;
     word_mask_t    mask;
+    logic [NARROW_SLOTS-1:0][3:0] sample_bit;
     color_format_e format;
     blend_state_t  state;
   } stage_t;
@@ -163,6 +165,7 @@ module bkn_blend
   logic          [NARROW_SLOTS-1:0][63:0] destination;
   logic          [NARROW_SLOTS-1:0][63:0] source;
   logic          [NARROW_SLOTS-1:0]       covered;
+  logic          [NARROW_SLOTS-1:0][ 3:0] sample_bit;
   word_mask_t                             cover_mask;
   word_mask_t                             decode_mask;
   fp16_t         [             3:0]       constant;
@@ -204,7 +207,8 @@ module bkn_blend
       if (decode_wide && (slot >= WIDE_SLOTS)) item = -1;
       pixel = (item < 0) ? 0 : (32'(item) >> decode_layout.samples_log2);
       sample = (item < 0) ? 0 : (32'(item) & ((32'd1 << decode_layout.samples_log2) - 1));
-      covered[slot] = (item >= 0) && beat_r.mask[4*pixel+sample];
+      sample_bit[slot] = 4'(4 * pixel + sample);
+      covered[slot] = (item >= 0) && beat_r.mask[sample_bit[slot]];
       source[slot] = beat_r.color[pixel[1:0]];
       if (decode_wide) begin
         destination[slot] = (slot < WIDE_SLOTS) ? stored[64*(slot%WIDE_SLOTS)+:64] : '0;
@@ -255,6 +259,7 @@ module bkn_blend
   always_comb begin
     decode_stage.addr   = decode_addr_r;
     decode_stage.mask   = decode_mask;
+    decode_stage.sample_bit = sample_bit;
     decode_stage.format = decode_format;
     decode_stage.state  = decode_state;
     // The FP32 path of R32F is not part of this pipeline
@@ -309,8 +314,22 @@ module bkn_blend
     );
   end
 
-  // Write stage
-  ram_word_t write_data;
+  // Write stage: samples that the late test killed keep their stored bytes
+  ram_word_t  write_data;
+  word_mask_t write_mask;
+
+  always_comb begin
+    write_mask = stage_r[5].mask;
+    for (int slot = 0; slot < NARROW_SLOTS; slot++) begin
+      if (!i_survivors[stage_r[5].sample_bit[slot]]) begin
+        if (!is_wide(stage_r[5].format)) begin
+          write_mask[4*slot+:4] = '0;
+        end else if (slot < WIDE_SLOTS) begin
+          write_mask[8*slot+:8] = '0;
+        end
+      end
+    end
+  end
 
   always_comb begin
     write_data = '0;
@@ -323,10 +342,10 @@ module bkn_blend
     end
   end
 
-  assign o_color_wr_en   = i_rst_n && write_valid_r && (stage_r[5].mask != '0);
+  assign o_color_wr_en   = i_rst_n && write_valid_r && (write_mask != '0);
   assign o_color_wr_addr = stage_r[5].addr;
   assign o_color_wr_data = write_data;
-  assign o_color_wr_mask = stage_r[5].mask;
+  assign o_color_wr_mask = write_mask;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

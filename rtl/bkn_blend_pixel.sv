@@ -131,7 +131,7 @@ module bkn_blend_pixel
   function automatic fp16_t select_factor(
       blend_factor_e factor, int channel, fp16_t [3:0] value_source,
       fp16_t [3:0] value_source_inverse, fp16_t [3:0] value_destination,
-      fp16_t [3:0] value_destination_inverse, fp16_t [3:0] constant, fp16_t [3:0] constant_inverse,
+      fp16_t [3:0] value_destination_inverse, fp16_t [3:0] value_constant, fp16_t [3:0] value_constant_inverse,
       fp16_t value_saturate);
     case (factor)
       FACTOR_ONE: return F16_ONE;
@@ -143,10 +143,10 @@ module bkn_blend_pixel
       FACTOR_ONE_MINUS_SRC_ALPHA: return value_source_inverse[3];
       FACTOR_DST_ALPHA: return value_destination[3];
       FACTOR_ONE_MINUS_DST_ALPHA: return value_destination_inverse[3];
-      FACTOR_CONSTANT_COLOR: return constant[channel];
-      FACTOR_ONE_MINUS_CONSTANT_COLOR: return constant_inverse[channel];
-      FACTOR_CONSTANT_ALPHA: return constant[3];
-      FACTOR_ONE_MINUS_CONSTANT_ALPHA: return constant_inverse[3];
+      FACTOR_CONSTANT_COLOR: return value_constant[channel];
+      FACTOR_ONE_MINUS_CONSTANT_COLOR: return value_constant_inverse[channel];
+      FACTOR_CONSTANT_ALPHA: return value_constant[3];
+      FACTOR_ONE_MINUS_CONSTANT_ALPHA: return value_constant_inverse[3];
       FACTOR_SRC_ALPHA_SATURATE: return (channel == 3) ? F16_ONE : value_saturate;
       default: return F16_ZERO;
     endcase

@@ -16,6 +16,7 @@ module bkn_tile_buffer
     input  ram_word_t     [      LANES-1:0] i_color_wr_data,
     input  word_mask_t    [      LANES-1:0] i_color_wr_mask,
     input  logic          [      LANES-1:0] i_zs_depth_rd_en,
+    input  logic          [      LANES-1:0] i_late_depth_rd_en,
     output logic          [      LANES-1:0] o_zs_depth_rd_grant,
     input  depth_addr_t   [      LANES-1:0] i_zs_depth_rd_addr,
     output ram_word_t     [      LANES-1:0] o_zs_depth_rd_data,
@@ -24,6 +25,7 @@ module bkn_tile_buffer
     input  ram_word_t     [      LANES-1:0] i_zs_depth_wr_data,
     input  word_mask_t    [      LANES-1:0] i_zs_depth_wr_mask,
     input  logic          [      LANES-1:0] i_zs_stencil_rd_en,
+    input  logic          [      LANES-1:0] i_late_stencil_rd_en,
     output logic          [      LANES-1:0] o_zs_stencil_rd_grant,
     input  stencil_addr_t [      LANES-1:0] i_zs_stencil_rd_addr,
     output ram_word_t     [      LANES-1:0] o_zs_stencil_rd_data,
@@ -190,7 +192,7 @@ module bkn_tile_buffer
           .o_b_wr_grant(color_b_wr_grant[bank])
       );
 
-      // Depth and stencil: early depth and store take turns at the read port
+      // Depth and stencil: a late test read goes first, then early depth and store take turns
       bkn_tile_buffer_bank #(
           .DEPTH  (DEPTH_BANK_WORDS),
           .GROUPS (DS_GROUPS),
@@ -208,7 +210,8 @@ module bkn_tile_buffer
           .i_a_rd_en    (i_zs_depth_rd_en[lane] && (i_zs_depth_rd_addr[lane][DEPTH_BANK_BITS] == 1'(bank))),
           .i_a_rd_addr(i_zs_depth_rd_addr[lane][DEPTH_BANK_BITS-1:0]),
           .o_a_rd_grant(depth_a_rd_grant[bank]),
-          .i_b_rd_en    (i_store_depth_rd_en[lane] && (i_store_depth_rd_addr[lane][DEPTH_BANK_BITS] == 1'(bank))),
+          .i_b_rd_en    (i_store_depth_rd_en[lane] && !i_late_depth_rd_en[lane]
+                         && (i_store_depth_rd_addr[lane][DEPTH_BANK_BITS] == 1'(bank))),
           .i_b_rd_addr(i_store_depth_rd_addr[lane][DEPTH_BANK_BITS-1:0]),
           .o_b_rd_grant(depth_b_rd_grant[bank]),
           .o_rd_data(depth_data[bank]),
@@ -240,7 +243,7 @@ module bkn_tile_buffer
           .i_a_rd_en    (i_zs_stencil_rd_en[lane] && (i_zs_stencil_rd_addr[lane][STENCIL_BANK_BITS] == 1'(bank))),
           .i_a_rd_addr(i_zs_stencil_rd_addr[lane][STENCIL_BANK_BITS-1:0]),
           .o_a_rd_grant(stencil_a_rd_grant[bank]),
-          .i_b_rd_en    (i_store_stencil_rd_en[lane]
+          .i_b_rd_en    (i_store_stencil_rd_en[lane] && !i_late_stencil_rd_en[lane]
                          && (i_store_stencil_rd_addr[lane][STENCIL_BANK_BITS] == 1'(bank))),
           .i_b_rd_addr(i_store_stencil_rd_addr[lane][STENCIL_BANK_BITS-1:0]),
           .o_b_rd_grant(stencil_b_rd_grant[bank]),

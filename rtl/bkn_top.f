@@ -75,5 +75,7 @@ rtl/bkn_tri_setup_delay.sv
 rtl/bkn_tri_setup_plane.sv
 rtl/bkn_zs.sv
 rtl/bkn_zs_lane.sv
+rtl/bkn_zs_late.sv
 rtl/bkn_zs_word.sv
+rtl/bkn_zs_write.sv
 rtl/bkn_top.sv

@@ -19,6 +19,19 @@ module bkn_zs
     input  logic                            i_state_write_valid,
     input  state_write_t                    i_state_write,
     input  logic          [ TILE_SLOTS-1:0] i_slot_ready,
+    input  logic                            i_prim_valid,
+    input  logic                            i_prim_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the slot and depth plane of the side channel and the position of a retire are used
+    input  prim_planes_t                    i_prim,
+    input  logic          [      LANES-1:0] i_retire_valid,
+    input  retire_t       [      LANES-1:0] i_retire,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic          [      LANES-1:0] i_retire_beat_valid,
+    input  retire_beat_t  [      LANES-1:0] i_retire_beat,
+    output quad_mask_t    [      LANES-1:0] o_survivors,
+    output logic          [      LANES-1:0] o_late_depth_rd_en,
+    output logic          [      LANES-1:0] o_late_stencil_rd_en,
     output logic          [      LANES-1:0] o_zs_depth_rd_en,
     input  logic          [      LANES-1:0] i_zs_depth_rd_grant,
     output depth_addr_t   [      LANES-1:0] o_zs_depth_rd_addr,
@@ -49,7 +62,92 @@ module bkn_zs
   assign state_wr_addr = STATE_ADDR_WIDTH'({i_state_write.copy, i_state_write.index});
   assign state_wr_data = zs_state_of(i_state_write.state);
 
+  // Keep the placement of each rendering copy
+  bkn_tile_buffer_pkg::layout_t [PASS_COPIES-1:0] layout_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int copy = 0; copy < PASS_COPIES; copy++) begin
+      layout_r[copy] <= bkn_tile_buffer_pkg::layout_of(i_rnd_pass[copy]);
+    end
+  end
+
+  // Watch the side channel for the depth plane of each primitive slot
+  logic plane_wr_en;
+
+  assign plane_wr_en = i_rst_n && i_prim_valid && i_prim_ready;
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    logic          early_depth_rd_en;
+    logic          early_depth_wr_en;
+    depth_addr_t   early_depth_rd_addr;
+    depth_addr_t   early_depth_wr_addr;
+    ram_word_t     early_depth_wr_data;
+    byte_mask_t    early_depth_wr_mask;
+    logic          early_stencil_rd_en;
+    logic          early_stencil_wr_en;
+    stencil_addr_t early_stencil_rd_addr;
+    stencil_addr_t early_stencil_wr_addr;
+    ram_word_t     early_stencil_wr_data;
+    byte_mask_t    early_stencil_wr_mask;
+    logic          late_depth_wr_en;
+    depth_addr_t   late_depth_rd_addr;
+    depth_addr_t   late_depth_wr_addr;
+    ram_word_t     late_depth_wr_data;
+    byte_mask_t    late_depth_wr_mask;
+    logic          late_stencil_wr_en;
+    stencil_addr_t late_stencil_rd_addr;
+    stencil_addr_t late_stencil_wr_addr;
+    ram_word_t     late_stencil_wr_data;
+    byte_mask_t    late_stencil_wr_mask;
+    logic          hold;
+
+    bkn_zs_late #(
+        .STATE_DEPTH(STATE_DEPTH)
+    ) u_late (
+        .i_clk              (i_clk),
+        .i_rst_n            (i_rst_n),
+        .i_layout           (layout_r),
+        .i_state_wr_en      (state_wr_en),
+        .i_state_wr_addr    (state_wr_addr),
+        .i_state_wr_data    (state_wr_data),
+        .i_plane_wr_en      (plane_wr_en),
+        .i_plane_wr_slot    (i_prim.slot),
+        .i_plane_wr_data    ({i_prim.depth_b, i_prim.depth_a, i_prim.depth_c}),
+        .i_retire_beat_valid(i_retire_beat_valid[lane]),
+        .i_retire_beat      (i_retire_beat[lane]),
+        .o_survivors        (o_survivors[lane]),
+        .o_hold             (hold),
+        .o_depth_rd_en      (o_late_depth_rd_en[lane]),
+        .o_depth_rd_addr    (late_depth_rd_addr),
+        .i_depth_rd_data    (i_zs_depth_rd_data[lane]),
+        .o_depth_wr_en      (late_depth_wr_en),
+        .o_depth_wr_addr    (late_depth_wr_addr),
+        .o_depth_wr_data    (late_depth_wr_data),
+        .o_depth_wr_mask    (late_depth_wr_mask),
+        .o_stencil_rd_en    (o_late_stencil_rd_en[lane]),
+        .o_stencil_rd_addr  (late_stencil_rd_addr),
+        .i_stencil_rd_data  (i_zs_stencil_rd_data[lane]),
+        .o_stencil_wr_en    (late_stencil_wr_en),
+        .o_stencil_wr_addr  (late_stencil_wr_addr),
+        .o_stencil_wr_data  (late_stencil_wr_data),
+        .o_stencil_wr_mask  (late_stencil_wr_mask)
+    );
+
+    // Share the lane's ports, the late test first
+    assign o_zs_depth_rd_en[lane] = o_late_depth_rd_en[lane] || early_depth_rd_en;
+    assign o_zs_depth_rd_addr[lane] = o_late_depth_rd_en[lane] ? late_depth_rd_addr : early_depth_rd_addr;
+    assign o_zs_depth_wr_en[lane] = late_depth_wr_en || early_depth_wr_en;
+    assign o_zs_depth_wr_addr[lane] = late_depth_wr_en ? late_depth_wr_addr : early_depth_wr_addr;
+    assign o_zs_depth_wr_data[lane] = late_depth_wr_en ? late_depth_wr_data : early_depth_wr_data;
+    assign o_zs_depth_wr_mask[lane] = late_depth_wr_en ? late_depth_wr_mask : early_depth_wr_mask;
+    assign o_zs_stencil_rd_en[lane] = o_late_stencil_rd_en[lane] || early_stencil_rd_en;
+    assign o_zs_stencil_rd_addr[lane] = o_late_stencil_rd_en[lane] ? late_stencil_rd_addr
+        : early_stencil_rd_addr;
+    assign o_zs_stencil_wr_en[lane] = late_stencil_wr_en || early_stencil_wr_en;
+    assign o_zs_stencil_wr_addr[lane] = late_stencil_wr_en ? late_stencil_wr_addr : early_stencil_wr_addr;
+    assign o_zs_stencil_wr_data[lane] = late_stencil_wr_en ? late_stencil_wr_data : early_stencil_wr_data;
+    assign o_zs_stencil_wr_mask[lane] = late_stencil_wr_en ? late_stencil_wr_mask : early_stencil_wr_mask;
+
     bkn_zs_lane #(
         .OUT_DEPTH  (OUT_DEPTH),
         .STATE_DEPTH(STATE_DEPTH)
@@ -63,27 +161,42 @@ module bkn_zs
         .i_zs_quad_ready      (i_zs_quad_ready[lane]),
         .o_zs_quad            (o_zs_quad[lane]),
         .i_rnd_pass           (i_rnd_pass),
+        .i_layout             (layout_r),
+        .i_retire_valid       (i_retire_valid[lane]),
+        .i_retire             (i_retire[lane]),
+        .i_hold               (hold),
         .i_state_wr_en        (state_wr_en),
         .i_state_wr_addr      (state_wr_addr),
         .i_state_wr_data      (state_wr_data),
         .i_slot_ready         (i_slot_ready),
-        .o_zs_depth_rd_en     (o_zs_depth_rd_en[lane]),
-        .i_zs_depth_rd_grant  (i_zs_depth_rd_grant[lane]),
-        .o_zs_depth_rd_addr   (o_zs_depth_rd_addr[lane]),
+        .o_zs_depth_rd_en     (early_depth_rd_en),
+        .i_zs_depth_rd_grant  (i_zs_depth_rd_grant[lane] && !hold),
+        .o_zs_depth_rd_addr   (early_depth_rd_addr),
         .i_zs_depth_rd_data   (i_zs_depth_rd_data[lane]),
-        .o_zs_depth_wr_en     (o_zs_depth_wr_en[lane]),
-        .o_zs_depth_wr_addr   (o_zs_depth_wr_addr[lane]),
-        .o_zs_depth_wr_data   (o_zs_depth_wr_data[lane]),
-        .o_zs_depth_wr_mask   (o_zs_depth_wr_mask[lane]),
-        .o_zs_stencil_rd_en   (o_zs_stencil_rd_en[lane]),
-        .i_zs_stencil_rd_grant(i_zs_stencil_rd_grant[lane]),
-        .o_zs_stencil_rd_addr (o_zs_stencil_rd_addr[lane]),
+        .o_zs_depth_wr_en     (early_depth_wr_en),
+        .o_zs_depth_wr_addr   (early_depth_wr_addr),
+        .o_zs_depth_wr_data   (early_depth_wr_data),
+        .o_zs_depth_wr_mask   (early_depth_wr_mask),
+        .o_zs_stencil_rd_en   (early_stencil_rd_en),
+        .i_zs_stencil_rd_grant(i_zs_stencil_rd_grant[lane] && !hold),
+        .o_zs_stencil_rd_addr (early_stencil_rd_addr),
         .i_zs_stencil_rd_data (i_zs_stencil_rd_data[lane]),
-        .o_zs_stencil_wr_en   (o_zs_stencil_wr_en[lane]),
-        .o_zs_stencil_wr_addr (o_zs_stencil_wr_addr[lane]),
-        .o_zs_stencil_wr_data (o_zs_stencil_wr_data[lane]),
-        .o_zs_stencil_wr_mask (o_zs_stencil_wr_mask[lane])
+        .o_zs_stencil_wr_en   (early_stencil_wr_en),
+        .o_zs_stencil_wr_addr (early_stencil_wr_addr),
+        .o_zs_stencil_wr_data (early_stencil_wr_data),
+        .o_zs_stencil_wr_mask (early_stencil_wr_mask)
     );
+
+`ifdef BKN_ASSERT
+    // Late and early writes never meet, and late reads are never refused
+    a_one_depth_writer :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(late_depth_wr_en && early_depth_wr_en));
+    a_one_stencil_writer :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(late_stencil_wr_en && early_stencil_wr_en));
+    a_late_granted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_late_depth_rd_en[lane] |-> i_zs_depth_rd_grant[lane]);
+`endif
   end
 
 `ifdef BKN_ASSERT

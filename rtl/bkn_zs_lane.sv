@@ -17,6 +17,13 @@ module bkn_zs_lane
     input  logic                                 i_zs_quad_ready,
     output zs_quad_t                             o_zs_quad,
     input  pass_t         [     PASS_COPIES-1:0] i_rnd_pass,
+    input  bkn_tile_buffer_pkg::layout_t [PASS_COPIES-1:0] i_layout,
+    input  logic                                 i_retire_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // A retire notice is used for its position and late flag
+    input  retire_t                              i_retire,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                 i_hold,
     input  logic                                 i_state_wr_en,
     input  logic          [STATE_ADDR_WIDTH-1:0] i_state_wr_addr,
     input  zs_state_t                            i_state_wr_data,
@@ -42,6 +49,7 @@ module bkn_zs_lane
   localparam int unsigned COUNT_WIDTH = $clog2(OUT_DEPTH + 1);
   localparam int unsigned DEPTH_BANK_BITS = $clog2(DEPTH_LANE_WORDS / BANKS);
   localparam int unsigned STENCIL_BANK_BITS = $clog2(STENCIL_LANE_WORDS / BANKS);
+  localparam int unsigned RETIRE_DELAY = 6;
 
   // One quad between the state lookup and the compute stage
   typedef struct packed {
@@ -57,25 +65,6 @@ module bkn_zs_lane
     depth_addr_t   depth_addr;
     stencil_addr_t stencil_addr;
   } op_t;
-
-  // Write port contents, also used for forwarding
-  typedef struct packed {
-    logic       valid;
-    logic [7:0] addr;
-    ram_word_t  data;
-    byte_mask_t mask;
-  } write_t;
-
-  function automatic ram_word_t merge(ram_word_t word, logic [7:0] addr, write_t write);
-    ram_word_t result;
-    result = word;
-    if (write.valid && write.addr == addr) begin
-      for (int index = 0; index < WORD_BYTES; index++) begin
-        if (write.mask[index]) result[8*index+:8] = write.data[8*index+:8];
-      end
-    end
-    return result;
-  endfunction
 
   // Credit for every quad between input and output buffer
   logic         [COUNT_WIDTH-1:0] outstanding_r;
@@ -122,10 +111,22 @@ module bkn_zs_lane
     end
   end
 
+  // Learn the pass copy of each slot from the lane's own items
+  copy_t [TILE_SLOTS-1:0] slot_copy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_copy_r <= '0;
+    end else if (accept) begin
+      slot_copy_r[i_raster_quad.job.slot] <= i_raster_quad.job.copy;
+    end
+  end
+
   // Decide the accesses and addresses of the quad
   pass_t               in_pass;
   logic                in_triangle;
   logic                in_late;
+  logic                in_pending;
   logic                in_access;
   logic          [2:0] in_slots_log2;
   logic          [5:0] in_quad_index;
@@ -143,11 +144,55 @@ module bkn_zs_lane
   assign in_quad_index = lane_quad_index(
       in_pass.desc.tile_size, in_quad_r.qx[3:1], in_quad_r.qy[3:1]
   );
-  assign in_late = in_quad_r.late || in_state.writes_depth || in_state.may_discard;
+  assign in_late = in_quad_r.late || in_state.writes_depth || in_state.may_discard || in_pending;
   assign in_access = in_triangle && !in_late && (in_pass.desc.depth_format != DEPTH_NONE)
       && (in_state.depth_enable || in_state.stencil_enable);
   assign in_low_half = (in_quad_r.mask[7:0] != '0);
   assign in_high_half = (in_quad_r.mask[15:8] != '0);
+
+  // Late-Z pending count per quad position. A quad that finds a late quad pending at its
+  // position is tested late too, so no early depth write overtakes the late one.
+  pending_t  [POSITIONS-1:0] pending_r;
+  position_t                 in_position;
+  logic                      raise;
+  logic                      lower;
+  position_t                 lower_position;
+
+  assign in_position = position_of(i_layout[in_quad_r.job.copy], in_quad_r.job.slot, in_quad_r.qx,
+                                   in_quad_r.qy);
+  assign in_pending = (pending_r[in_position] != '0);
+  assign raise = in_to_op && in_triangle && in_late;
+
+  // Lower the count only once the late quad's depth write is in the RAM
+  logic      [RETIRE_DELAY-1:0] retire_late_r;
+  position_t [RETIRE_DELAY-1:0] retire_position_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      retire_late_r <= '0;
+    end else begin
+      retire_late_r <= {retire_late_r[RETIRE_DELAY-2:0], i_retire_valid && i_retire.late};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    retire_position_r <= {
+      retire_position_r[RETIRE_DELAY-2:0],
+      position_of(i_layout[slot_copy_r[i_retire.slot]], i_retire.slot, i_retire.qx, i_retire.qy)
+    };
+  end
+
+  assign lower = retire_late_r[RETIRE_DELAY-1];
+  assign lower_position = retire_position_r[RETIRE_DELAY-1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r <= '0;
+    end else if (!(raise && lower && (in_position == lower_position))) begin
+      if (raise) pending_r[in_position] <= pending_r[in_position] + 1'b1;
+      if (lower) pending_r[lower_position] <= pending_r[lower_position] - 1'b1;
+    end
+  end
 
   // Slot base in the lane's half of the RAM, then the quad's word in the slot
   always_comb begin
@@ -215,9 +260,9 @@ module bkn_zs_lane
   assign in_to_op = in_valid_r && (!in_triangle || i_slot_ready[in_quad_r.job.slot])
       && (!op_valid_r || op_leaves);
 
-  assign o_zs_depth_rd_en = op_valid_r && op_r.need_depth && !depth_done_r;
+  assign o_zs_depth_rd_en = op_valid_r && op_r.need_depth && !depth_done_r && !i_hold;
   assign o_zs_depth_rd_addr = op_r.depth_addr;
-  assign o_zs_stencil_rd_en = op_valid_r && op_r.need_stencil && !stencil_done_r;
+  assign o_zs_stencil_rd_en = op_valid_r && op_r.need_stencil && !stencil_done_r && !i_hold;
   assign o_zs_stencil_rd_addr = op_r.stencil_addr;
 
   assign depth_ok = !op_r.need_depth || depth_done_r || i_zs_depth_rd_grant;
@@ -374,34 +419,27 @@ module bkn_zs_lane
   end
 
   // Register the writes
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      depth_write_r.valid <= 1'b0;
-      stencil_write_r.valid <= 1'b0;
-      depth_last_r.valid <= 1'b0;
-      stencil_last_r.valid <= 1'b0;
-    end else begin
-      depth_write_r.valid <= compute_valid_r && compute_r.need_depth && (depth_mask != '0);
-      stencil_write_r.valid <= compute_valid_r && compute_r.need_stencil && (stencil_mask != '0);
-      depth_last_r.valid <= depth_write_r.valid;
-      stencil_last_r.valid <= stencil_write_r.valid;
-    end
-  end
+  bkn_zs_write u_depth_write (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(compute_valid_r && compute_r.need_depth && (depth_mask != '0)),
+      .i_addr (8'(compute_r.depth_addr)),
+      .i_data (depth_result),
+      .i_mask (depth_mask),
+      .o_write(depth_write_r),
+      .o_last (depth_last_r)
+  );
 
-  always_ff @(posedge i_clk) begin
-    depth_write_r.addr <= 8'(compute_r.depth_addr);
-    depth_write_r.data <= depth_result;
-    depth_write_r.mask <= depth_mask;
-    stencil_write_r.addr <= 8'(compute_r.stencil_addr);
-    stencil_write_r.data <= stencil_result;
-    stencil_write_r.mask <= stencil_mask;
-    depth_last_r.addr <= depth_write_r.addr;
-    depth_last_r.data <= depth_write_r.data;
-    depth_last_r.mask <= depth_write_r.mask;
-    stencil_last_r.addr <= stencil_write_r.addr;
-    stencil_last_r.data <= stencil_write_r.data;
-    stencil_last_r.mask <= stencil_write_r.mask;
-  end
+  bkn_zs_write u_stencil_write (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(compute_valid_r && compute_r.need_stencil && (stencil_mask != '0)),
+      .i_addr (8'(compute_r.stencil_addr)),
+      .i_data (stencil_result),
+      .i_mask (stencil_mask),
+      .o_write(stencil_write_r),
+      .o_last (stencil_last_r)
+  );
 
   assign o_zs_depth_wr_en = depth_write_r.valid;
   assign o_zs_depth_wr_addr = depth_addr_t'(depth_write_r.addr);
@@ -483,6 +521,20 @@ module bkn_zs_lane
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> push_ready);
   a_credit_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) outstanding_r <= COUNT_WIDTH'(OUT_DEPTH));
+
+  // Counts never wrap
+  a_pending_raise :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      raise |-> pending_r[in_position] != '1 || (lower && lower_position == in_position));
+  a_pending_lower :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lower |-> pending_r[lower_position] != '0 || (raise && lower_position == in_position))
+  else $error("bkn_zs_lane: late quad retired at position %0d with none pending", lower_position);
+
+  // Early accesses stay off the ports while the late test holds them
+  a_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_hold |-> !o_zs_depth_rd_en && !o_zs_stencil_rd_en);
 
   // Only a prepared slot is read or written
   a_slot_prepared :

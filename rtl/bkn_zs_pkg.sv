@@ -8,8 +8,35 @@ package bkn_zs_pkg;
   localparam int unsigned WORD_SAMPLES = RAM_WORD_WIDTH / 32;
   localparam int unsigned WORD_BYTES = RAM_WORD_WIDTH / 8;
   localparam int unsigned D24_MASK_BITS = 24;
+  localparam logic [31:0] D24_MAX = 32'h00FF_FFFF;
+
+  // Late-Z pending counts, one per quad position of a lane
+  localparam int unsigned POSITION_WIDTH = $clog2(DEPTH_LANE_WORDS) + 1;
+  localparam int unsigned POSITIONS = 1 << POSITION_WIDTH;
+  localparam int unsigned PENDING_WIDTH = TAG_WIDTH + 1;
 
   typedef logic [WORD_BYTES-1:0] byte_mask_t;
+  typedef logic [POSITION_WIDTH-1:0] position_t;
+  typedef logic [PENDING_WIDTH-1:0] pending_t;
+
+  // Write port contents, also merged into reads of the same word
+  typedef struct packed {
+    logic       valid;
+    logic [7:0] addr;
+    ram_word_t  data;
+    byte_mask_t mask;
+  } write_t;
+
+  function automatic ram_word_t merge(ram_word_t word, logic [7:0] addr, write_t write);
+    ram_word_t result;
+    result = word;
+    if (write.valid && write.addr == addr) begin
+      for (int index = 0; index < WORD_BYTES; index++) begin
+        if (write.mask[index]) result[8*index+:8] = write.data[8*index+:8];
+      end
+    end
+    return result;
+  endfunction
 
   // Depth and stencil fields of a state record
   typedef struct packed {
@@ -89,6 +116,28 @@ package bkn_zs_pkg;
       TILE_32X16: return {1'b0, row[1:0], column};
       default: return {row, column};
     endcase
+  endfunction
+
+  // A quad position is named by its first depth word, and at 1x by the half of that word.
+  // Without a depth attachment positions may alias, which only demotes more quads.
+  function automatic position_t position_of(bkn_tile_buffer_pkg::layout_t layout, tile_slot_t slot,
+                                            quad_coord_t qx, quad_coord_t qy);
+    logic [5:0] quad;
+    quad = bkn_tile_buffer_pkg::lane_quad_index(layout, qx, qy);
+    return {bkn_tile_buffer_pkg::depth_word(layout, slot, quad, 2'd0),
+            (layout.samples_log2 == 2'd0) && quad[0]};
+  endfunction
+
+  // Clamp an interpolated depth to the attachment's range
+  function automatic logic [31:0] sum_clamp(logic int_mode, logic [31:0] value);
+    if (!int_mode) return bkn_tile_buffer_pkg::depth_clamp(value);
+    return value[31] ? '0 : (value > D24_MAX) ? D24_MAX : value;
+  endfunction
+
+  // Convert a shader depth to the attachment's format
+  function automatic logic [31:0] shader_depth(logic int_mode, fp32_t value);
+    if (int_mode) return {8'd0, bkn_tile_buffer_pkg::depth_to_d24(value)};
+    return bkn_tile_buffer_pkg::depth_clamp(value);
   endfunction
 
 endpackage

@@ -60,6 +60,7 @@ module tb_blend;
       .i_rst_n            (rst_n),
       .i_retire_beat_valid(beat_valid),
       .i_retire_beat      (beat),
+      .i_survivors        ('1),
       .i_rnd_valid        (rnd_valid),
       .i_rnd_pass         (rnd_pass),
       .i_state_write_valid(state_write_valid),

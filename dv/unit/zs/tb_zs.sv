@@ -57,6 +57,19 @@ module tb_zs;
       .i_state_write_valid  (state_write_valid),
       .i_state_write        (state_write),
       .i_slot_ready         (slot_ready),
+      .i_prim_valid         (1'b0),
+      .i_prim_ready         (1'b0),
+      .i_prim               ('0),
+      .i_retire_valid       ('0),
+      .i_retire             ('0),
+      .i_retire_beat_valid  ('0),
+      .i_retire_beat        ('0),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // This bench drives early tests only
+      .o_survivors          (),
+      .o_late_depth_rd_en   (),
+      .o_late_stencil_rd_en (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .o_zs_depth_rd_en     (depth_rd_en),
       .i_zs_depth_rd_grant  (depth_rd_grant),
       .o_zs_depth_rd_addr   (depth_rd_addr),
@@ -95,6 +108,9 @@ module tb_zs;
   byte unsigned expect_stencil  [      LANES][STENCIL_LANE_WORDS * 32];
 
   state_t       states          [PASS_COPIES][            STATES_USED];
+
+  // Positions where a late quad has passed. This bench retires no quad, so they stay pending.
+  bit           pending_key     [      LANES][int];
 
   // Quads on their way in and the outputs they must give
   typedef struct {
@@ -168,6 +184,13 @@ module tb_zs;
     return (slot / 16) * STENCIL_BANK_LANE_BYTES + (slot % 16) * stride + lane_quad(
         copy, qx, qy
     ) * 4 * samples + sample;
+  endfunction
+
+  // Counter of a quad position: its first depth word in the lane, and at 1x the half of it
+  function automatic int position_key(int copy, int slot, int qx, int qy);
+    int offset;
+    offset = depth_byte(copy, slot, qx, qy, 0) - (slot / 16) * DEPTH_BANK_LANE_BYTES;
+    return (slot / 16) * 256 + (offset / 16) % 256;
   endfunction
 
   // Depth and stencil of a sample as the model expects them
@@ -380,7 +403,11 @@ module tb_zs;
         int    local_y;
         pick = rng.range(0, positions_used - 1);
         local_x = position_x[pick];
-        local_y = position_y[pick];
+        // Late quads go to the lower half of the tile and stay pending, so the upper half keeps its early tests
+        local_y = position_y[pick] % (height / 2);
+        if (late || states[copy][state].writes_depth || states[copy][state].may_discard) begin
+          local_y += height / 2;
+        end
         if (used.exists(local_y * 64 + local_x)) continue;
         used[local_y*64+local_x] = 1'b1;
         item.quad = '0;
@@ -424,6 +451,7 @@ module tb_zs;
     int             copy;
     int             slot;
     int             samples;
+    int             key;
     bit             late;
     quad = item.quad;
     copy = int'(quad.job.copy);
@@ -445,7 +473,9 @@ module tb_zs;
     end
     quads_in++;
     state = states[copy][int'(quad.state_id)];
-    late = quad.late || state.writes_depth || state.may_discard;
+    key = position_key(copy, slot, int'(quad.qx), int'(quad.qy));
+    late = quad.late || state.writes_depth || state.may_discard || pending_key[lane].exists(key);
+    if (late) pending_key[lane][key] = 1'b1;
     result.late = late;
     samples = int'(sample_count(rnd_pass[copy].desc.samples));
     stencil = quad.front ? state.front : state.back;
@@ -819,6 +849,7 @@ module tb_zs;
       lane_items[lane].delete();
       expected[lane].delete();
       expected_tile[lane].delete();
+      pending_key[lane].delete();
     end
     tiles.delete();
     for (int slot = 0; slot < TILE_SLOTS; slot++) slot_tile[slot] = -1;

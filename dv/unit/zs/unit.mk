@@ -1,7 +1,7 @@
 # Depth and stencil
 
-ZS_FILES := rtl/bkn_pkg.sv $(shell cat rtl/common.f) rtl/bkn_zs_pkg.sv rtl/bkn_zs_word.sv rtl/bkn_zs_lane.sv \
-  rtl/bkn_zs.sv dv/unit/zs/tb_zs_pkg.sv dv/unit/zs/tb_zs.sv
+ZS_FILES := rtl/bkn_pkg.sv $(shell cat rtl/common.f) rtl/bkn_tile_buffer_pkg.sv rtl/bkn_raster_pkg.sv rtl/bkn_zs_pkg.sv \
+  rtl/bkn_zs_word.sv rtl/bkn_zs_write.sv rtl/bkn_zs_lane.sv rtl/bkn_zs_late.sv rtl/bkn_zs.sv dv/unit/zs/tb_zs_pkg.sv dv/unit/zs/tb_zs.sv
 
 UNIT_TESTS += zs_random
 zs_random_TOP   := tb_zs
@@ -30,3 +30,27 @@ zs_rate_TOP   := tb_zs
 zs_rate_FILES := $(ZS_FILES)
 zs_rate_ARGS  := +seed_name=zs_full_rate +mode=random +tiles=40 +positions=64 +grant_percent=100 \
   +ready_percent=100 +raster_percent=100
+
+ZS_LATE_FILES := $(ZS_FILES:dv/unit/zs/tb_zs.sv=dv/unit/zs/tb_zs_late.sv)
+ZS_LATE_EXTRA = -Idv/model $(BUILD)/model/libbkn_model.a
+
+UNIT_TESTS += zs_late_random
+zs_late_random_TOP   := tb_zs_late
+zs_late_random_FILES := $(ZS_LATE_FILES)
+zs_late_random_ARGS  := +seed_name=zs_late_every_format +mode=random +quads=2000
+zs_late_random_EXTRA = $(ZS_LATE_EXTRA)
+test-zs_late_random: $(BUILD)/model/libbkn_model.a
+
+UNIT_TESTS += zs_late_two_targets
+zs_late_two_targets_TOP   := tb_zs_late
+zs_late_two_targets_FILES := $(ZS_LATE_FILES)
+zs_late_two_targets_ARGS  := +seed_name=zs_late_stencil_incr +mode=two_targets
+zs_late_two_targets_EXTRA = $(ZS_LATE_EXTRA)
+test-zs_late_two_targets: $(BUILD)/model/libbkn_model.a
+
+UNIT_TESTS += zs_demotion
+zs_demotion_TOP   := tb_zs_late
+zs_demotion_FILES := $(ZS_LATE_FILES)
+zs_demotion_ARGS  := +seed_name=zs_pending_position +mode=demotion
+zs_demotion_EXTRA = $(ZS_LATE_EXTRA)
+test-zs_demotion: $(BUILD)/model/libbkn_model.a

@@ -1,0 +1,395 @@
+// Late depth and stencil lane
+
+module bkn_zs_late
+  import bkn_pkg::*;
+  import bkn_zs_pkg::*;
+#(
+    parameter int unsigned STATE_DEPTH = PASS_COPIES * STATES,
+    localparam int unsigned STATE_ADDR_WIDTH = $clog2(STATE_DEPTH)
+) (
+    input  logic                                                   i_clk,
+    input  logic                                                   i_rst_n,
+    input  bkn_tile_buffer_pkg::layout_t [     PASS_COPIES-1:0]    i_layout,
+    input  logic                                                   i_state_wr_en,
+    input  logic                         [STATE_ADDR_WIDTH-1:0]    i_state_wr_addr,
+    input  zs_state_t                                              i_state_wr_data,
+    input  logic                                                   i_plane_wr_en,
+    input  prim_slot_t                                             i_plane_wr_slot,
+    input  fp32_t                        [                 2:0]    i_plane_wr_data,
+    input  logic                                                   i_retire_beat_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Colour is for blend, and the target only matters through the first flag
+    input  retire_beat_t                                           i_retire_beat,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output quad_mask_t                                             o_survivors,
+    output logic                                                   o_hold,
+    output logic                                                   o_depth_rd_en,
+    output depth_addr_t                                            o_depth_rd_addr,
+    input  ram_word_t                                              i_depth_rd_data,
+    output logic                                                   o_depth_wr_en,
+    output depth_addr_t                                            o_depth_wr_addr,
+    output ram_word_t                                              o_depth_wr_data,
+    output byte_mask_t                                             o_depth_wr_mask,
+    output logic                                                   o_stencil_rd_en,
+    output stencil_addr_t                                          o_stencil_rd_addr,
+    input  ram_word_t                                              i_stencil_rd_data,
+    output logic                                                   o_stencil_wr_en,
+    output stencil_addr_t                                          o_stencil_wr_addr,
+    output ram_word_t                                              o_stencil_wr_data,
+    output byte_mask_t                                             o_stencil_wr_mask
+);
+
+  localparam int unsigned SUM_LATENCY = 3;
+  localparam int unsigned UNITS = bkn_raster_pkg::DEPTH_UNITS;
+  localparam int unsigned OFFSET_WIDTH = bkn_raster_pkg::DEPTH_OFFSET_WIDTH;
+  localparam int unsigned TAG_DEPTH = 1 << TAG_WIDTH;
+
+  typedef logic signed [OFFSET_WIDTH-1:0] offset_t;
+
+  // A beat between the reads and the test
+  typedef struct packed {
+    logic                             test;
+    logic                             later;
+    logic                             float_depth;
+    samples_e                         samples;
+    depth_format_e                    depth_format;
+    logic [5:0]                       quad;
+    tag_t                             tag;
+    logic                             front;
+    quad_mask_t                       mask;
+    depth_addr_t                      depth_addr;
+    stencil_addr_t                    stencil_addr;
+  } carry_t;
+
+  // Place the beat and read its words, state and planes
+  bkn_tile_buffer_pkg::layout_t beat_layout;
+  carry_t                       beat_carry;
+  logic                         beat_test;
+
+  assign beat_layout = i_layout[i_retire_beat.copy];
+  assign beat_test = i_retire_beat_valid && i_retire_beat.late && i_retire_beat.first
+      && (beat_layout.depth_format != DEPTH_NONE);
+
+  always_comb begin
+    beat_carry.test = beat_test;
+    beat_carry.later = i_retire_beat_valid && i_retire_beat.late && !i_retire_beat.first
+        && (beat_layout.depth_format != DEPTH_NONE);
+    beat_carry.float_depth = (beat_layout.depth_format == DEPTH_D32F_S8);
+    beat_carry.samples = samples_e'(beat_layout.samples_log2);
+    beat_carry.depth_format = beat_layout.depth_format;
+    beat_carry.quad = bkn_tile_buffer_pkg::lane_quad_index(
+        beat_layout, i_retire_beat.qx, i_retire_beat.qy
+    );
+    beat_carry.tag = i_retire_beat.tag;
+    beat_carry.front = i_retire_beat.front;
+    beat_carry.mask = i_retire_beat.mask;
+    beat_carry.depth_addr = bkn_tile_buffer_pkg::depth_word(
+        beat_layout, i_retire_beat.slot, beat_carry.quad, 2'd0
+    );
+    beat_carry.stencil_addr = bkn_tile_buffer_pkg::stencil_word(
+        beat_layout, i_retire_beat.slot, beat_carry.quad
+    );
+  end
+
+  assign o_depth_rd_en = i_rst_n && beat_test;
+  assign o_depth_rd_addr = beat_carry.depth_addr;
+  assign o_stencil_rd_en = i_rst_n && beat_test && beat_carry.float_depth;
+  assign o_stencil_rd_addr = beat_carry.stencil_addr;
+
+  zs_state_t            state;
+  fp32_t     [     2:0] planes;
+  quad_mask_t           kept_read;
+
+  bkn_ram_1r1w #(
+      .WIDTH($bits(zs_state_t)),
+      .DEPTH(STATE_DEPTH)
+  ) u_state (
+      .i_clk    (i_clk),
+      .i_rd_en  (beat_test),
+      .i_rd_addr(STATE_ADDR_WIDTH'({i_retire_beat.copy, i_retire_beat.state_id})),
+      .o_rd_data(state),
+      .i_wr_en  (i_state_wr_en),
+      .i_wr_addr(i_state_wr_addr),
+      .i_wr_data(i_state_wr_data)
+  );
+
+  bkn_ram_1r1w #(
+      .WIDTH(3 * 32),
+      .DEPTH(PRIM_SLOTS)
+  ) u_planes (
+      .i_clk    (i_clk),
+      .i_rd_en  (beat_test),
+      .i_rd_addr(i_retire_beat.prim_slot),
+      .o_rd_data(planes),
+      .i_wr_en  (i_plane_wr_en),
+      .i_wr_addr(i_plane_wr_slot),
+      .i_wr_data(i_plane_wr_data)
+  );
+
+  // First stage: words meet the write of the clock they were read in
+  logic                                    first_valid_r;
+  carry_t                                  first_r;
+  logic          [QUAD_MASK_WIDTH-1:0][31:0] first_shader;
+  logic          [3:0][31:0]               shader_raw_r;
+  logic          [4:0]                     tile_qx_r;
+  logic          [4:0]                     tile_qy_r;
+  write_t                                  depth_write_r;
+  write_t                                  stencil_write_r;
+  write_t                                  depth_last_r;
+  write_t                                  stencil_last_r;
+  ram_word_t                               depth_word;
+  ram_word_t                               stencil_word;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      first_valid_r <= 1'b0;
+    end else begin
+      first_valid_r <= i_retire_beat_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_retire_beat_valid) begin
+      first_r <= beat_carry;
+      shader_raw_r <= i_retire_beat.depth;
+      tile_qx_r <= (beat_layout.tile_width_log2 == 3'd4) ? {2'd0, i_retire_beat.qx[2:0]}
+          : {1'b0, i_retire_beat.qx[3:0]};
+      tile_qy_r <= (beat_layout.tile_height_log2 == 3'd4) ? {2'd0, i_retire_beat.qy[2:0]}
+          : {1'b0, i_retire_beat.qy[3:0]};
+    end
+  end
+
+  assign depth_word = merge(i_depth_rd_data, 8'(first_r.depth_addr), depth_last_r);
+  assign stencil_word = merge(i_stencil_rd_data, 8'(first_r.stencil_addr), stencil_last_r);
+
+  // Convert the shader's depth, one value per pixel for each of its samples
+  logic [3:0][31:0] pixel_depth;
+
+  always_comb begin
+    for (int pixel = 0; pixel < 4; pixel++) begin
+      pixel_depth[pixel] = shader_depth(!first_r.float_depth, shader_raw_r[pixel]);
+      for (int sample = 0; sample < MAX_SAMPLES; sample++) begin
+        first_shader[MAX_SAMPLES*pixel+sample] = pixel_depth[pixel];
+      end
+    end
+  end
+
+  // Interpolate the depth of up to eight samples from the slot's plane
+  offset_t [UNITS-1:0] offset_x;
+  offset_t [UNITS-1:0] offset_y;
+  fp32_t   [UNITS-1:0] sum;
+
+  always_comb begin
+    for (int unit = 0; unit < UNITS; unit++) begin
+      logic [1:0] pixel;
+      logic [1:0] sample;
+      pixel  = (first_r.samples == SAMPLES_2) ? 2'(unit >> 1) : 2'(unit);
+      sample = (first_r.samples == SAMPLES_2) ? 2'(unit & 1) : 2'd0;
+      offset_x[unit] = offset_t'({tile_qx_r, pixel[0], 8'd128})
+          + offset_t'(bkn_raster_pkg::sample_offset_x(first_r.samples, sample));
+      offset_y[unit] = offset_t'({tile_qy_r, pixel[1], 8'd128})
+          + offset_t'(bkn_raster_pkg::sample_offset_y(first_r.samples, sample));
+    end
+  end
+
+  for (genvar unit = 0; unit < UNITS; unit++) begin : g_unit
+    /* verilator lint_off PINCONNECTEMPTY */
+    // The carry registers below already follow the sums
+    bkn_depth_sum #(
+        .OFFSET_WIDTH(OFFSET_WIDTH)
+    ) u_sum (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_valid   (first_valid_r && first_r.test),
+        .i_c       (planes[0]),
+        .i_a       (planes[1]),
+        .i_b       (planes[2]),
+        .i_dx      (offset_x[unit]),
+        .i_dy      (offset_y[unit]),
+        .i_int_mode(!first_r.float_depth),
+        .o_valid   (),
+        .o_result  (sum[unit])
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+  end
+
+  // Carry the beat, its words and state beside the sums
+  logic      [SUM_LATENCY-1:0]                        carry_valid_r;
+  carry_t    [SUM_LATENCY-1:0]                        carry_r;
+  zs_state_t [SUM_LATENCY-1:0]                        state_r;
+  ram_word_t [SUM_LATENCY-1:0]                        depth_held_r;
+  ram_word_t [SUM_LATENCY-1:0]                        stencil_held_r;
+  logic      [SUM_LATENCY-1:0][QUAD_MASK_WIDTH-1:0][31:0] shader_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      carry_valid_r <= '0;
+    end else begin
+      carry_valid_r <= {carry_valid_r[SUM_LATENCY-2:0], first_valid_r};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    carry_r <= {carry_r[SUM_LATENCY-2:0], first_r};
+    state_r <= {state_r[SUM_LATENCY-2:0], state};
+    depth_held_r <= {depth_held_r[SUM_LATENCY-2:0], depth_word};
+    stencil_held_r <= {stencil_held_r[SUM_LATENCY-2:0], stencil_word};
+    shader_r <= {shader_r[SUM_LATENCY-2:0], first_shader};
+  end
+
+  // Signals of the test stage
+  carry_t                                  test;
+  zs_state_t                               test_state;
+  logic       [QUAD_MASK_WIDTH-1:0][31:0] incoming;
+  ram_word_t                               depth_result;
+  ram_word_t                               stencil_result;
+  byte_mask_t                              depth_mask;
+  byte_mask_t                              stencil_mask;
+  quad_mask_t                              killed;
+  quad_mask_t                              test_mask;
+  logic                                    test_valid;
+
+  // Look up the kept mask of a later beat one clock before the test
+  logic       kept_write;
+  logic       kept_last_r;
+  tag_t       kept_last_tag_r;
+  quad_mask_t kept_last_mask_r;
+  quad_mask_t kept;
+
+  bkn_ram_1r1w #(
+      .WIDTH($bits(quad_mask_t)),
+      .DEPTH(TAG_DEPTH)
+  ) u_kept (
+      .i_clk    (i_clk),
+      .i_rd_en  (carry_valid_r[SUM_LATENCY-2] && carry_r[SUM_LATENCY-2].later),
+      .i_rd_addr(carry_r[SUM_LATENCY-2].tag),
+      .o_rd_data(kept_read),
+      .i_wr_en  (kept_write),
+      .i_wr_addr(carry_r[SUM_LATENCY-1].tag),
+      .i_wr_data(test_mask)
+  );
+
+  // Test stage
+  assign test = carry_r[SUM_LATENCY-1];
+  assign test_state = state_r[SUM_LATENCY-1];
+  assign test_valid = carry_valid_r[SUM_LATENCY-1];
+
+  always_comb begin
+    incoming = shader_r[SUM_LATENCY-1];
+    if (!test_state.writes_depth) begin
+      for (int unit = 0; unit < UNITS; unit++) begin
+        if (test.samples == SAMPLES_2) begin
+          incoming[4*(unit>>1)+(unit&1)] = sum_clamp(!test.float_depth, sum[unit]);
+        end else if (unit < 4) begin
+          incoming[4*unit] = sum_clamp(!test.float_depth, sum[unit]);
+        end
+      end
+    end
+  end
+
+  bkn_zs_word u_word (
+      .i_samples     (test.samples),
+      .i_depth_format(test.depth_format),
+      .i_quad_index  (test.quad[2:0]),
+      .i_word        (1'b0),
+      .i_mask        (test.mask),
+      .i_depth       (incoming),
+      .i_state       (test_state),
+      .i_front       (test.front),
+      .i_depth_word  (depth_held_r[SUM_LATENCY-1]),
+      .i_stencil_word(stencil_held_r[SUM_LATENCY-1]),
+      .o_depth_word  (depth_result),
+      .o_depth_mask  (depth_mask),
+      .o_stencil_word(stencil_result),
+      .o_stencil_mask(stencil_mask),
+      .o_killed      (killed)
+  );
+
+  assign test_mask = test.mask & ~killed;
+  assign kept_write = test_valid && test.test;
+  assign kept = (kept_last_r && (kept_last_tag_r == test.tag)) ? kept_last_mask_r : kept_read;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      kept_last_r <= 1'b0;
+    end else begin
+      kept_last_r <= kept_write;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    kept_last_tag_r  <= test.tag;
+    kept_last_mask_r <= test_mask;
+  end
+
+  // Hand the surviving samples to blend's write stage, held until the next beat
+  quad_mask_t survivors_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      survivors_r <= '1;
+    end else if (test_valid) begin
+      survivors_r <= test.test ? test_mask : test.later ? kept : '1;
+    end
+  end
+
+  assign o_survivors = survivors_r;
+
+  // Register the writes
+  bkn_zs_write u_depth_write (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(test_valid && test.test && (depth_mask != '0)),
+      .i_addr (8'(test.depth_addr)),
+      .i_data (depth_result),
+      .i_mask (depth_mask),
+      .o_write(depth_write_r),
+      .o_last (depth_last_r)
+  );
+
+  bkn_zs_write u_stencil_write (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(test_valid && test.test && test.float_depth && (stencil_mask != '0)),
+      .i_addr (8'(test.stencil_addr)),
+      .i_data (stencil_result),
+      .i_mask (stencil_mask),
+      .o_write(stencil_write_r),
+      .o_last (stencil_last_r)
+  );
+
+  assign o_depth_wr_en = depth_write_r.valid;
+  assign o_depth_wr_addr = depth_addr_t'(depth_write_r.addr);
+  assign o_depth_wr_data = depth_write_r.data;
+  assign o_depth_wr_mask = depth_write_r.mask;
+  assign o_stencil_wr_en = stencil_write_r.valid;
+  assign o_stencil_wr_addr = stencil_addr_t'(stencil_write_r.addr);
+  assign o_stencil_wr_data = stencil_write_r.data;
+  assign o_stencil_wr_mask = stencil_write_r.mask;
+
+  // Keep early tests off the ports while a late read is issued and two clocks before a late write
+  assign o_hold = o_depth_rd_en || (carry_valid_r[SUM_LATENCY-2] && carry_r[SUM_LATENCY-2].test);
+
+`ifdef BKN_ASSERT
+  // One word per quad, so 4x quads are not tested here
+  a_one_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_test |-> beat_carry.samples != SAMPLES_4)
+  else $error("bkn_zs_late: a late 4x quad needs two depth words");
+
+  // Beats at one quad position are at least five clocks apart, because a read is
+  // forwarded only the write of its own clock
+  a_spacing_1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      beat_test && first_valid_r && first_r.test |-> first_r.depth_addr != beat_carry.depth_addr
+      || first_r.quad != beat_carry.quad);
+
+  for (genvar stage = 0; stage < SUM_LATENCY; stage++) begin : g_spacing
+    a_spacing :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        beat_test && carry_valid_r[stage] && carry_r[stage].test
+        |-> (carry_r[stage].depth_addr != beat_carry.depth_addr) || (carry_r[stage].quad != beat_carry.quad))
+    else $error("bkn_zs_late: quad %0d tested %0d clocks after the last one", beat_carry.quad, stage + 2);
+  end
+`endif
+
+endmodule
