@@ -14,7 +14,7 @@ DR-01   A 4x RGBA16F pass still has quads in flight when a 1x RGBA8 pass starts.
         closely.
 DR-02   2x D32F_S8X24 with a discarding shader needs two depth-stencil words per quad against an   data corruption,     Depth and stencil of D32F_S8X24 sit in separate RAMs, and the interval counts colour,        No test yet (D32F not built)
         interval of one.                                                                           throughput           depth and stencil words.
-DR-03   A two-target quad with ``may_discard`` and stencil INCR is late-tested on each beat, so      data corruption      The late test runs on the first beat only, and its mask is kept with the tag.               No test yet (late Z not built)
+DR-03   A two-target quad with ``may_discard`` and stencil INCR is late-tested on each beat, so      data corruption      The late test runs on the first beat only, and its mask is kept with the tag.               ``zs_late_two_targets`` (unit)
         stencil is incremented twice.
 DR-04   In strip binning a ring wrap inside one long domain makes a later record's key smaller,    wrong order,         Each strip is its own ordering domain. Keys are relative to the domain's first block, and   ``list_writer_strip`` (unit)
         and a half-full record block spans two strips.                                             data corruption      record block and large list are closed at each strip end.
@@ -34,8 +34,8 @@ DR-11   Two whole-bank slots cannot cover 64 to 256 cycles of shader latency.   
 DR-12   A one-tile list prefetch is a chain of 100-cycle reads.                                    throughput           The list reader follows up to 16 tiles' chains at once and buffers records.                 ``list_reader_rate`` (unit): 0.619 pairs/clock
 DR-13   576-byte record blocks and 64-byte chunks needed 0.32 write bursts per triangle against    throughput           512-byte blocks of 14 records in two bursts, 128-byte chunks.                               ``list_writer_long_lists``, ``top_bin_rate_mesh``: 0.23 bursts per triangle
         0.31 available.
-DR-14   FP32 depth in eight stages and a late-Z retire in 16 cycles.                               timing, latency      One fused sum of products with one rounding in three stages, shared by early and late       ``quad_order_random``, ``blend_landing``: 3 + 5 cycles. Late half not built
-                                                                                                                        tests.
+DR-14   FP32 depth in eight stages and a late-Z retire in 16 cycles.                               timing, latency      One fused sum of products with one rounding in three stages, shared by early and late       ``quad_order_random``, ``blend_landing``: 3 + 5 cycles. ``zs_late_random``: late depth
+                                                                                                                        tests.                                                                                      written 5 cycles after the retire beat
 DR-15   Strict priority lets tile stores hold off a strip's low-priority writes past 320 cycles.   latency              Every write of an ended strip gets flush priority, and arbitration ages requests.           ``list_writer_strip_latency`` (unit): max 273 cycles
 ======  =========================================================================================  ===================  ==========================================================================================  ==========================================
 

@@ -55,8 +55,9 @@ Channel             Producer                 Consumer                  Payload  
 ``prim_token``      raster                   quad_dispatch             ``prim_token_t``   One per triangle-tile pair that produced a quad, in order
 ``zs_quad``         zs                       quad_dispatch             ``zs_quad_t``      Per lane, after the early test. Killed quads are not forwarded
 ``issue``           quad_dispatch            quad_order                ``issue_t``        Pulse per lane. Written into the tag table at dispatch
-``retire``          quad_order               quad_dispatch             ``retire_t``       Pulse per lane. Frees the tag, credits and primitive reference
-``retire_beat``     quad_order               blend                     ``retire_beat_t``  Pulse per lane, from the retire pipeline
+``retire``          quad_order               quad_dispatch, zs         ``retire_t``       Pulse per lane. Frees the tag, credits and primitive reference
+``retire_beat``     quad_order               blend, zs                 ``retire_beat_t``  Pulse per lane, from the retire pipeline
+``survivors``       zs                       blend                     ``quad_mask_t``    Level per lane. Samples of the beat in blend's write stage that passed the late test
 ``slot_done``       quad_order               resolve_store             ``tile_slot_t``    Pulse. Every quad of the slot has retired and the tile end has passed
 ``slot_free``       resolve_store            tile_sched                ``tile_slot_t``    Pulse. The slot's store has been issued and read out of the buffer
 ``pass_stored``     resolve_store            cmdq                      ``copy_t``         Pulse. Every store of the pass copy is acknowledged
@@ -81,12 +82,37 @@ Memory clients
 
 Read clients (``cmd``, ``list``, ``load``) have ``o_<client>_rd_req_valid``, ``i_<client>_rd_req_ready``, ``o_<client>_rd_req`` (``mem_req_t``) and the data channel ``i_<client>_rd_data_valid``, ``o_<client>_rd_data_ready``, ``i_<client>_rd_data`` (``mem_rdata_t``). Data returns in request order, one beat per clock at most, with ``last`` on each burst's final beat. Write clients (``bin``, ``store``) have the request channel (``mem_wreq_t``), the data channel ``o_<client>_wr_data_*`` (``mem_wdata_t``) in request order, and the pulse ``i_<client>_wr_ack_valid`` with ``i_<client>_wr_ack_tag``, one per acknowledged burst, in any order. A request must not cross a 256-byte boundary or exceed eight beats. The ``bin`` client has two request and data channels, element ``m`` carrying only bursts whose address bit 8 is ``m`` (the bursts of manager ``m``), each in request order, so that binning can write two beats per clock. Its acknowledgements stay one channel.
 
+Depth and stencil unit
+----------------------
+
+``bkn_zs`` has one early lane (``bkn_zs_lane``) and one late lane (``bkn_zs_late``) per quad lane. Both apply the per-sample test of ``bkn_zs_word`` and share the lane's depth and stencil ports of the tile buffer.
+
+The early lane tests a quad before dispatch. A quad whose state has ``writes_depth`` or ``may_discard``, or that finds a late quad pending at its position, leaves untested with ``late`` set, and dispatch sends it late. The lane keeps a 9-bit pending count for each of its 512 quad positions (first depth word of the quad and, at 1x, the half of that word). The count rises when a late quad leaves the early lane's input stage and falls six clocks after the order unit's retire notice with ``late`` set, which is after the quad's depth write has reached the RAM. Without a depth attachment two positions can share a count, which only demotes more quads.
+
+The late lane takes the retire beats of its lane. On the first beat of a late quad it reads the depth word (and for D32F_S8X24 the stencil word), the state and the depth plane of the beat's primitive slot, interpolates the samples with eight ``bkn_depth_sum`` instances or converts the shader's depth, and tests in the fifth clock. The planes are written from the side channel handshake (``o_prim_valid`` and ``i_prim_ready``) into a RAM per lane indexed by primitive slot. The passing mask is kept per tag for the quad's later beats.
+
+=============  =========================================================================================
+Clock          Late lane (beat in clock 0)
+=============  =========================================================================================
+0              Depth and stencil reads at retire priority, state, plane and kept-mask lookups
+1              Words merged with the write of clock 0, depth sums start, shader depth converted
+2, 3           Depth sums
+4              Test, kept mask written, depth and stencil writes registered
+5              Writes reach the RAM, ``o_survivors`` is shown to blend's write stage
+=============  =========================================================================================
+
+Blend computes beside the late test and, in its write stage (clock 5 of the beat), drops the bytes of every sample that is not in ``o_survivors``. A beat of a quad that is not late sees all survivors. The order unit adds 3 clocks, so a late quad reaches the tile buffer 8 clocks after its return.
+
+The late lane holds the ports in the clock of its read and in the clock three later, because the early lane writes two clocks after its own read and a late write lands five clocks after the late read. Two tests at one quad position must be at least five clocks apart, since a read is merged only with the write of its own clock. Blend relies on the same spacing for colour, and both units assert it.
+
+A late 4x quad needs two depth words and is not tested by the late lane. Its beat raises an assertion.
+
 Tile buffer
 -----------
 
 Each lane owns one colour RAM of 1,024 words, one depth RAM of 256 words and one stencil RAM of 64 words (256-bit words, 1R1W). The upper half of each RAM is bank 1. A pass cuts each bank into slots by its footprint, at most 16 per bank, and slot ``s`` lies in bank ``s[4]``.
 
-Within a slot, a lane's quads of the tile are numbered in raster order of the lane's quad positions, and their data is packed by bytes, so two quads can share a word at 1x. Depth sample ``i`` of lane quad ``q`` sits at byte (q x 4 x samples + i) x 4 of the slot, and a slot starts at byte ``slot[4]`` x 4096 + ``slot[3:0]`` x (4096 / slots per bank) of the lane's depth RAM. D24S8 keeps stencil in byte 3 of each depth sample. D32F_S8X24 keeps stencil at byte q x 4 x samples + i of the lane's stencil RAM, whose banks are 1,024 bytes. Colour is packed the same way per target, each target in its own region of the slot. Each RAM port has one requester with priority (retire) and the others wait for a grant.
+Within a slot, a lane's quads of the tile are numbered in raster order of the lane's quad positions, and their data is packed by bytes, so two quads can share a word at 1x. Depth sample ``i`` of lane quad ``q`` sits at byte (q x 4 x samples + i) x 4 of the slot, and a slot starts at byte ``slot[4]`` x 4096 + ``slot[3:0]`` x (4096 / slots per bank) of the lane's depth RAM. D24S8 keeps stencil in byte 3 of each depth sample. D32F_S8X24 keeps stencil at byte q x 4 x samples + i of the lane's stencil RAM, whose banks are 1,024 bytes. Colour is packed the same way per target, each target in its own region of the slot. Each RAM port has one requester with priority (retire) and the others wait for a grant. At the depth and stencil read ports the late test is the retire requester: ``i_late_depth_rd_en`` and ``i_late_stencil_rd_en`` mark a read of the shared ``zs`` port that store must not take.
 
 Budgets
 -------

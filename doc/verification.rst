@@ -121,7 +121,7 @@ Each top-level test builds ``bkn_top`` from ``rtl/bkn_top.f``. A test that fails
      - passes
    * - top_pass_discard
      - A tile whose every fragment is discarded, next to tiles with sparse discards
-     - fails, listed (late depth test not built)
+     - fails, listed (the retire beat does not carry the late fields yet)
    * - top_raster_rate
      - Raster throughput with the shader at 64 to 256 clocks, out of order
      - fails, listed (1.27 px/clock, parking not built)
