@@ -135,6 +135,8 @@ Port                Dir    Width  Description
 
 The handshake of a slot's planes completes before the first quad that names the slot is dispatched on any lane, and a slot is not given new planes until every quad that named it has been returned in full. A primitive that produces quads in several tiles gets a side channel beat per tile.
 
+The pass copy is 0 or 1. A pass takes the lower copy that no other pass holds when its descriptor fetch starts, and holds it until its PASS_DONE, or until it is consumed when the descriptor is rejected or the pass is cancelled. Two passes in flight therefore always carry different copies, and a pass that starts while no other pass holds a copy carries copy 0. A descriptor fetch waits while both copies are held.
+
 Quad return
 -----------
 
@@ -187,6 +189,21 @@ Offset      Name                 Access  Reset       Description
 0x08C       PERF_QUADS           RO      0           Quads dispatched, wraps
 0x090       PERF_TILES           RO      0           Tiles stored, wraps
 ==========  ===================  ======  ==========  ===============================================
+
+ERROR_INFO names the stream of the first bus error in [2:0] with these codes:
+
+=====  ========================================================
+Code   Stream
+=====  ========================================================
+0      Descriptors and state tables (ID 0)
+1      List prefetch (ID 1)
+2      Tile load (ID 2)
+3      Binning writes (ID 8)
+4      Tile store (ID 10)
+5      Flush writes (ID 9)
+=====  ========================================================
+
+SEGMENT_DONE and SEGMENT_COUNT count the segments that pool exhaustion ends. The final segment of a pass is not counted, so a pass that never exhausts the pool leaves SEGMENT_COUNT unchanged. STRIP_DONE is set when every write of a strip (records, chunks and headers) has been acknowledged, so the strip's lists are complete in memory.
 
 Note that the QOS reset value equals the default QoS of each stream, with QOS_OVERRIDE clear. Writes to RING_BASE_LO, RING_BASE_HI and RING_SIZE are refused with PSLVERR while CTRL.ENABLE is 1 or STATUS.BUSY is 1. A RING_TAIL value of RING_SIZE or more is refused with PSLVERR. The block fetches while ENABLE is 1 and RING_HEAD differs from RING_TAIL. RING_HEAD advances, modulo RING_SIZE, once a descriptor and its state table have been read, so software may then reuse that ring entry. Clearing ENABLE stops further fetches and lets started passes finish. A write that changes QOS or QOS_OVERRIDE applies to bursts arbitrated after the write. The performance counters count while the block runs and are reset only by ``i_rst_n``.
 
@@ -400,7 +417,7 @@ Interrupt set and W1C clear in one clock    The set wins, so no event is lost.
 Return timing and parking
 -------------------------
 
-A quad that finds no earlier quad pending at its position when it is dispatched takes no parking credit. It reaches the tile buffer within 10 cycles of its last beat's return. A quad that finds an earlier quad pending takes one parking credit per render target from a pool of 128, and dispatch stalls while the pool is short. Its beats are parked until the earlier quad has retired, and a beat whose quad has an earlier beat parked is parked behind it. Once its predecessor has retired, a parked quad becomes ready, and its beats retire in target order. Each lane keeps one queue of ready parked beats, oldest first. A ready beat with an interval of one clock starts in any clock in which no beat arrives on its lane, and a longer one starts only inside the reserved clocks of a frame. A ready parked beat therefore enters the retire pipeline within 64 x (p + 1) + 3 clocks, where p is the number of ready parked beats ahead of it in its lane, and reaches the tile buffer 10 cycles later. The ordering model document gives the proof.
+A quad's position is its quad coordinates within its pass, so quads of two passes never wait for each other. A quad that finds no earlier quad pending at its position when it is dispatched takes no parking credit. It reaches the tile buffer within 10 cycles of its last beat's return. A quad that finds an earlier quad pending takes one parking credit per render target from a pool of 128, and dispatch stalls while the pool is short. Its beats are parked until the earlier quad has retired, and a beat whose quad has an earlier beat parked is parked behind it. Once its predecessor has retired, a parked quad becomes ready, and its beats retire in target order. Each lane keeps one queue of ready parked beats, in the order in which their quads became ready. A ready beat with an interval of one clock starts in any clock in which no beat arrives on its lane, and a longer one starts only inside the reserved clocks of a frame. A ready parked beat therefore enters the retire pipeline within 64 x (p + 1) + 3 clocks, where p is the number of ready parked beats ahead of it in its lane, and reaches the tile buffer 10 cycles later. The ordering model document gives the proof.
 
 The shader array may return a quad from the clock after its dispatch handshake on.
 
@@ -412,7 +429,7 @@ When the pool has no unit left for a list write and no domain is waiting to be r
 Abort
 -----
 
-Writing CTRL.ABORT cancels every pass that the block has started. Fetch and dispatch stop, stream beats are consumed and dropped up to the TLAST of the newest started pass, every AXI transaction already issued completes, every dispatched quad's return is accepted and dropped, and no further target data is written. Each cancelled descriptor is consumed from the ring and counted in ABORT_COUNT, and ABORT_DONE is raised. A bus error or a return protocol violation runs the same sequence.
+Writing CTRL.ABORT cancels every pass that the block has started. Fetch and dispatch stop, stream beats are consumed and dropped up to the TLAST of the newest started pass, every AXI transaction already issued completes, every dispatched quad's return is accepted and dropped, and no further target data is written: no tile store burst has AWVALID rise later than 8 clocks after the access phase of the APB write of ABORT, or after the handshake of the response or return beat that started the abort. A burst whose AW is already valid completes with all its W beats. Each cancelled descriptor is consumed from the ring and counted in ABORT_COUNT, and ABORT_DONE is raised. A bus error or a return protocol violation runs the same sequence.
 
 
 Arithmetic
@@ -518,3 +535,5 @@ Resolve
 ^^^^^^^
 
 Resolve averages the samples of a pixel. For UNORM channels the stored integers are summed and divided with rounding half up: (sum + n/2) >> log2(n). For RGBA16F, 2x gives f16_mul(f16_add(s0, s1), 0.5) and 4x gives f16_mul(f16_add(f16_add(s0, s1), f16_add(s2, s3)), 0.25). R32F uses the same sequence in FP32. At 1x the sample is stored unchanged. A resolved store of depth writes sample 0 of each pixel.
+
+Resolve and write-out run at eight pixels per clock for every format, counted over the W beats of a tile's store with the memory always ready. RGBA16F needs two beats per clock for that, one on each manager, so its figure holds where consecutive rows of the target alternate managers (a pitch that is an odd multiple of 256 bytes).

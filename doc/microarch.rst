@@ -75,6 +75,7 @@ Payload conventions
 - ``edge_t.origin`` is the exact edge value at the first sample reference of the tile (the centre of its first pixel). ``step_x`` and ``step_y`` are per 1/256 pixel, so a pixel step is the step shifted left by 8. The pixel box of ``setup_t`` is inclusive, in tile pixel coordinates, and an empty box has x0 greater than x1. For D24 passes the planes carry the scaled plane. ``planes.slot`` is assigned by dispatch.
 - The pool fields of ``domain_t`` and ``release_t`` count 512-byte pool units from ``pool_base``, and an end is exclusive. Releases come in domain order. The list writer takes ``i_bin_pass`` at the first beat of a pass and holds ``o_bin_hits_ready`` low after the pass's end token until ``o_bin_done``.
 - A ``retire_beat`` carries the quad's tag, its first and last beat flags, the ``late`` flag and, on the first beat, the shader's depth and discard bits. Its mask is the dispatched mask less the discarded pixels, and the order unit keeps that mask for the quad's later beats. For a late quad the depth unit runs the late test on the first beat, keeps the passing mask per lane and tag, and applies it to the later beats, so blend writes only samples that passed. ``retire.late`` lets the depth unit count the late quads still pending at each position.
+- ``domain.segment`` marks a frame-binning domain that pool exhaustion ended. Its ``large_x0`` to ``large_y1`` give the union of the tile boxes of the domain's large primitives, inclusive, and the box is empty when ``large_x0`` is greater than ``large_x1``. A job with ``segment_final`` low stores every sample of every target and of depth-stencil unresolved to scratch and writes no target. A job with ``loaded`` high fills its slot from scratch instead of from the clear value or the target.
 - ``prim_sequence`` counts primitive tokens from 0 after reset and wraps. The rasterizer holds a quad until its token's handshake has completed in an earlier clock, so dispatch always sees a primitive's token before its quads. A tile token carries the sequence of the last token issued before it. The rasterizer is never more than 15 tokens ahead of the tokens that dispatch has taken, so at most 240 primitives are open at once. When the rasterizer issues a token, every lane that gets no quad with it, and whose last item carries a sequence 64 or more below the token's, receives a marker (``PAIR_MARKER``, no samples) carrying the token's sequence, so consecutive items on a lane differ by at most 64.
 
 Memory clients
@@ -107,8 +108,35 @@ The late lane holds the ports in the clock of its read and in the clock three la
 
 A late 4x quad needs two depth words and is not tested by the late lane. Its beat raises an assertion.
 
+Abort
+-----
+
+An abort runs in two phases that the command queue drives through ``o_abort`` (``abort_t``), a level that every unit takes. A write of CTRL.ABORT, an SLVERR or DECERR response and a return protocol violation all start it, and a trigger that arrives while an abort runs is merged into it.
+
+In the first phase ``cancel`` is high. Every unit stops starting new work in the clock after ``cancel`` rises, keeps every handshake that it has begun (a valid already raised stays up with its payload until taken) and drops the work that it holds. The units' duties are these:
+
+===========================  ==========================================================================================
+Unit                         While ``cancel`` is high
+===========================  ==========================================================================================
+``bkn_cmdq``                 No fetch after the current burst. Started passes are marked cancelled, and the stream is dropped up to the TLAST of the newest started pass
+``bkn_bin_setup``            Consumes and drops stream beats of cancelled passes, keeps TREADY high for them
+``bkn_list_writer``          Takes no hit, issues no new burst, completes the W beats of requests already taken and waits for their responses
+``bkn_tile_sched``           Issues no job, prep or store job
+``bkn_list_reader``          Issues no read, takes and drops the data of reads already issued
+``bkn_quad_dispatch``        Raises no new quad or planes valid, and frees tags, credits and primitive references as their returns retire
+``bkn_quad_order``           Takes every return beat (the channel never blocks), releases parked beats as dropped, and writes nothing to the tile buffer
+``bkn_zs``, ``bkn_blend``    Write nothing to the tile buffer
+``bkn_resolve_store``        Raises AWVALID for no new burst from the 8th clock after the trigger, and completes the W beats of every burst whose AW is valid
+``bkn_tile_load``            Issues no read, takes and drops the data of reads already issued
+``bkn_mem_port``             Completes every issued transaction. Its outstanding counts reach zero
+===========================  ==========================================================================================
+
+Each unit drives ``o_quiet`` high once it holds no work and expects no response or return. When every unit is quiet the command queue drops ``cancel`` and raises ``clear`` for one clock. On ``clear`` each unit returns its control state (free lists, tickets, credits, pool pointers, tile slots, pass copies) to its reset value, and a unit that must walk a table to do so keeps ``o_quiet`` low until the walk ends. The command queue then counts every cancelled descriptor in ABORT_COUNT, consumes it from the ring and raises ABORT_DONE. ``o_quiet`` is also high while the block is idle, so an abort with nothing started completes in a few clocks with ABORT_COUNT unchanged.
+
 Tile buffer
 -----------
+
+A tile's store start is counted from the later of its last retire and the clock in which its tile end reaches the order unit (the ``issue`` pulse of kind tile end), because triangles that produce no quad can still hold the tile open after its last quad has retired. A beat reaches the tile buffer in the clock in which blend writes its colour words, on the lane's colour write port (``color_wr_en`` at the top level). The retire latency of the specification is measured there.
 
 Each lane owns one colour RAM of 1,024 words, one depth RAM of 256 words and one stencil RAM of 64 words (256-bit words, 1R1W). The upper half of each RAM is bank 1. A pass cuts each bank into slots by its footprint, at most 16 per bank, and slot ``s`` lies in bank ``s[4]``.
 
