@@ -36,6 +36,7 @@ Working and tested at the top level, bit for bit against the C reference model:
 Built and tested in unit testbenches, not yet at the top level: strip binning, 2x and 4x masks and depth, RGB10A2 and RGBA16F blending, D32F_S8X24, Morton and strip tile orders, tile loads, resolve of every format (UNORM, FP16 and FP32), the unresolved store of an incremental render to scratch and its load back.
 
 Not built yet (see Known issues): quad parking and the late depth test, incremental render, abort, pass-to-pass store ordering, R32F blending, hierarchical Z, RAM macro mapping.
+Not built yet (see Known issues): quad parking, the late test of 4x quads, incremental render, abort, pass-to-pass store ordering, R32F blending and FP resolve, hierarchical Z, RAM macro mapping.
 
 ## Running
 
@@ -73,6 +74,9 @@ The software register header is `sw/include/bkn_regs.h`.
 | Store start after the last retire beat, store unit alone | 40 cycles | at most 29 cycles | 8 tiles of 32x32 RGBA8 at 1x finishing within 2 clocks, memory always ready | `make test-resolve_store_together` |
 | Store start after the last retire beat, store unit alone | 40 cycles | at most 33 cycles | as above, RGBA16F at 4x | `make test-resolve_store_together_fp` |
 | Store output, store unit alone | 8 px/clock | 3.85 px/clock (0.96 beats/clock) | RGBA16F at 4x, 32x32 tiles, memory always ready | `make test-resolve_store_together_fp` |
+| Return to tile buffer write, unparked late quad | 10 cycles | 8 cycles (3 in quad order, 5 in the late test beside blend) | 6,764 late quads of one to four beats, D24S8 and D32F_S8X24 at 1x and 2x | `make test-zs_late_random` |
+| Last return to first store burst | 50 cycles (10 retire + 40 store start) | worst 244, mean 19.2 cycles | 249 tiles, memory 20 cycles | `make test-top_retire_store` |
+| Store start after the last retire beat, store unit alone | 40 cycles | at most 23 cycles | 8 tiles of 32x32 finishing within 2 clocks, memory always ready | `make test-resolve_store_together` |
 | List reader | (feeds the rasterizer) | 0.619 triangle-tile pairs/clock | 16x16 tiles, mean list 138, memory 100 cycles | `make test-list_reader_rate` |
 | Layout of `bkn_depth_sum` on ASAP7 | 320 MHz | routed, 0 DRC, setup slack +48.8 ps, hold slack +50.8 ps, fmax 325 MHz, 15,881 cells | slow and fast corners | `make pnr PNR_TOP=bkn_depth_sum PNR_LIST=rtl/common.f` |
 
@@ -82,7 +86,7 @@ The quad ordering protocol is model-checked in Murphi (`make model`); `doc/order
 
 Every failing test is listed in `dv/known_failures.txt` with its reason; CI reports them as known failures and does not fail on them.
 
-- `top_pass_discard`: the late depth and stencil test is not built, so quads of a state with `may_discard` or `writes_depth` write no depth.
+- `top_pass_discard`: the order unit does not yet put the late flag, facing, primitive slot and shader depth on the retire beat, nor the late flag on the retire notice, so the late test never runs at the top level and quads of a state with `may_discard` or `writes_depth` write no depth.
 - `top_raster_rate`: 1.27 px/clock against 13.6. Quad parking is not built, so a quad whose position has an earlier quad pending waits at dispatch for the whole shader latency.
 - `top_retire_store`: worst 244 cycles from a tile's last return to its first store burst against 50, because store reads wait behind blend reads of tiles rendering in the same bank.
 - `top_bin_rate`: with no locality, triangles need 1.54 write bursts each, and the specification's 16 outstanding writes per manager at 100-cycle latency cap any design near 0.32 bursts per clock. The specification now limits the one-triangle-per-clock figure to mesh order and bounds scattered triangles by the outstanding writes (Binning rate), but the test still expects one triangle per clock.
@@ -92,6 +96,7 @@ Every failing test is listed in `dv/known_failures.txt` with its reason; CI repo
 - `list_writer_rate`: the list writer alone bins 0.966 triangles/clock against 1.0. The loss is in its tail cache pipeline.
 - `top_bin_rate`: with no locality, triangles need 1.54 write bursts each, and the specification's 16 outstanding writes per manager at 100-cycle latency cap any design near 0.32 bursts per clock. The workload of the binning-rate requirement needs to be stated.
 - Not built: quad parking and wake, the late depth test and the late-Z pending count, incremental render (the list writer stops cleanly on pool exhaustion), abort and the bus-error abort (an abort is handled only while idle), the pass-to-pass ordering of stores and loads, R32F blending, hierarchical Z. The store and load of an incremental render's scratch work in their unit test, but the scheduler does not send segment jobs yet.
+- Not built: quad parking and wake, the late test of 4x quads (two depth words per quad), incremental render (the list writer stops cleanly on pool exhaustion), abort and the bus-error abort (an abort is handled only while idle), the pass-to-pass ordering of stores and loads, R32F blending, FP16 and FP32 resolve, the unresolved scratch store and load, hierarchical Z.
 - Strip binning, MSAA, the other formats, D32F_S8X24, tile loads and the Morton and strip orders pass their unit tests but have no top-level test yet.
 - RAMs are behavioural arrays. The mapping of arrays over 4,096 bits to the ASAP7 macros is not written, so the whole design has not been synthesized (`make synth` does not exist yet) and only `bkn_depth_sum` has been laid out.
 - Coverage and the SymbiYosys proofs are not run in CI yet. The list-content property of the list writer is not proved (bounded to 13 clocks only), and the parked-quad bound holds only vacuously until parking lands. A list writer with `FRAME_RESERVE` below 2 can hang (found in the formal simulations with two ways), so it fails to elaborate. The mutant table holds 30 deliberate test bugs. CI runs the 23 rows of the units whose own tests all pass (21 caught, 2 waived with their reasons in the table), The list writer's own tests now pass, but only 4 of its 7 rows are caught (M10, M11 and M14 by `list_writer_frame`, M12 by `list_writer_rate`). M09 weakens an elaboration check that no legal size trips, and M13 and M15 run a loop one step past a two-element array, whose extra writes are dropped, so no simulation can catch them. The list writer stays out of the CI mutant run until they are proved equivalent or waived.
