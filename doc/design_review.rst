@@ -18,8 +18,8 @@ DR-03   A two-target quad with ``may_discard`` and stencil INCR is late-tested o
         stencil is incremented twice.
 DR-04   In strip binning a ring wrap inside one long domain makes a later record's key smaller,    wrong order,         Each strip is its own ordering domain. Keys are relative to the domain's first block, and   ``list_writer_strip`` (unit)
         and a half-full record block spans two strips.                                             data corruption      record block and large list are closed at each strip end.
-DR-05   After a parked quad is woken, a run of unparked beats on its lane leaves it no clock to     hang, unprovable     Reserved clocks on every return lane. The second review changed the rule to the last four    Murphi models (``make model``)
-        retire.                                                                                    bound                clocks of every 64-clock frame (case R2-4).
+DR-05   After a parked quad is woken, a run of unparked beats on its lane leaves it no clock to     hang, unprovable     Reserved clocks on every return lane. The second review changed the rule to the last four    Murphi models, ``quad_order_heavy``,
+        retire.                                                                                    bound                clocks of every 64-clock frame (case R2-4).                                                   ``quad_order_reverse_*``
 DR-06   At pool exhaustion, triangles behind the interrupted one already had records in the old   data corruption      Records are written at a triangle's first hit, so only the interrupted triangle's record     No test yet (incremental render not built)
         segment's block, which is released.                                                                             is written again.
 DR-07   A full-screen triangle in the large list is lost from the tiles that a non-final segment  data corruption      The incremental render also visits the union of the large primitives' tile boxes.            No test yet (incremental render not built)
@@ -45,15 +45,15 @@ Second review
 ======  =========================================================================================  ===================  ==========================================================================================  ==========================================
 Case    Failing case                                                                               Severity             Fix                                                                                         Covered by
 ======  =========================================================================================  ===================  ==========================================================================================  ==========================================
-R2-1    Two targets, quads A, B, C at one position. B's parked first beat waits for a free clock   data corruption      A beat goes straight to retire only when its ticket matches and no earlier beat of its      Murphi models, negative variant
-        while B's second beat, with a matching ticket, retires first with no late-test mask and                         quad is parked. Otherwise it parks on the credit that its quad already holds.               (``make model-neg``)
+R2-1    Two targets, quads A, B, C at one position. B's parked first beat waits for a free clock   data corruption      A beat goes straight to retire only when its ticket matches and no earlier beat of its      Murphi models (``make model-neg``),
+        while B's second beat, with a matching ticket, retires first with no late-test mask and                         quad is parked. Otherwise it parks on the credit that its quad already holds.               ``quad_order_case_same_quad_park*``
         lets C overtake B on target 0.
 R2-2    Hierarchical Z rejects B (LESS, z = 0.5) against a block maximum of 0.2 while A (ALWAYS,   data corruption      A block reject is allowed only when no quad that can still move the block's range is        No test yet (hierarchical Z not built)
         z = 0.9, depth write) waits in the lane queues to raise it.                                                     between block acceptance and its range update.
 R2-3    Pass N+1 clears and stores a tile of the same target before pass N's slow tile is         data corruption      A pass whose targets overlap the previous pass's waits for every store of that pass before  No test yet (pass overlap not built)
         stored, and pass N's store lands last.                                                                          it loads or stores.
-R2-4    A parked interval-2 beat never fits into single-clock gaps among interval-1 beats.        hang, unprovable     The last four clocks of every 64-clock frame carry no return beat, enough for the longest    Murphi models (``make model``)
-                                                                                                   bound                beat.
+R2-4    A parked interval-2 beat never fits into single-clock gaps among interval-1 beats.        hang, unprovable     The last four clocks of every 64-clock frame carry no return beat, enough for the longest    Murphi models, the window cases
+                                                                                                   bound                beat.                                                                                       ``quad_order_case_*window*``
 R2-5    With chunks bump-allocated, 40 of 60 dirty lines can sit on one manager and the strip      latency,             Chunks of even and odd tiles come from granules on different managers.                      ``list_writer_strip_latency`` (unit)
         flush ends after 340 cycles, and a smaller cap drops the binning rate.                     throughput
 R2-6    Two tiles finishing on one clock share one store path of 128 clocks per 32x32 tile, so     latency              A store position per slot, and each newly finished tile's first burst goes ahead of other   ``resolve_store_together`` (unit): at most 23 cycles. ``top_retire_store`` fails (listed)
