@@ -55,6 +55,7 @@ module bkn_tb_axi_mem
     int unsigned     beat;
     logic [1:0]      resp;
     longint unsigned ready_cycle;
+    longint unsigned request_cycle;
     longint unsigned serial;
   } burst_t;
 
@@ -95,6 +96,10 @@ module bkn_tb_axi_mem
   int unsigned reordered_responses = 0;
   longint unsigned first_write_cycle[16];
   longint unsigned last_write_cycle[16];
+
+  // Completed write bursts, kept while log_writes is set
+  bit log_writes = 0;
+  write_record_t write_log[$];
 
   // Transfers in progress
   burst_t write_data[$];
@@ -209,11 +214,23 @@ module bkn_tb_axi_mem
     burst.len = i_awlen;
     burst.beat = 0;
     burst.resp = response_for(1, i_awid);
+    burst.request_cycle = cycle;
     burst.serial = write_issued(i_awaddr, i_awaddr + addr_t'(32 * (i_awlen + 1) - 1), MANAGER);
     write_bursts[i_awid]++;
     if (first_write_cycle[i_awid] == 0) first_write_cycle[i_awid] = cycle;
     last_write_cycle[i_awid] = cycle;
     write_data.push_back(burst);
+  endfunction
+
+  function automatic void log_write(burst_t burst);
+    write_record_t entry;
+    entry.id = burst.id;
+    entry.addr = burst.addr;
+    entry.len = burst.len;
+    entry.resp = burst.resp;
+    entry.request_cycle = burst.request_cycle;
+    entry.response_cycle = cycle;
+    write_log.push_back(entry);
   endfunction
 
   function automatic void take_write_beat();
@@ -372,6 +389,7 @@ module bkn_tb_axi_mem
 
       // Responses taken by the manager
       if (o_bvalid && i_bready) begin
+        if (log_writes) log_write(write_active);
         write_done(write_active.serial);
         writes_outstanding--;
       end

@@ -81,6 +81,13 @@ package bkn_tb_pass_pkg;
     // Descriptor, state table and buffers in memory, then the pass opened in the model
     static function int load(pass_config_t pass, state_config_t states[STATES], int unsigned index,
                              random_source random);
+      load_memory(pass, states, index, random);
+      return bkn_dpi_begin_pass(longint'(RING_BASE + addr_t'(256 * index)));
+    endfunction
+
+    // Descriptor, state table and buffers in memory, with the model's pass left closed
+    static function void load_memory(pass_config_t pass, state_config_t states[STATES],
+                                     int unsigned index, random_source random);
       logic [31:0] words[64];
       logic [31:0] record[16];
       addr_t entry = RING_BASE + addr_t'(256 * index);
@@ -98,7 +105,6 @@ package bkn_tb_pass_pkg;
       end
       if (pass.depth_format != 0 && (pass.depth_load || !pass.depth_discard))
         preload_noise(random, pass.depth_base, pass.depth_pitch, pass.height);
-      return bkn_dpi_begin_pass(longint'(entry));
     endfunction
 
     static function void describe(pass_config_t pass);

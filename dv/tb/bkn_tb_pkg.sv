@@ -248,6 +248,16 @@ package bkn_tb_pkg;
     longint unsigned done_cycle;
   } axi_completion_t;
 
+  // One acknowledged write burst, as the memory model logs it
+  typedef struct {
+    axi_id_t         id;
+    addr_t           addr;
+    int unsigned     len;
+    logic [1:0]      resp;
+    longint unsigned request_cycle;
+    longint unsigned response_cycle;
+  } write_record_t;
+
   // Stream beats
   typedef struct packed {
     logic [TRI_TDATA_WIDTH-1:0] tdata;

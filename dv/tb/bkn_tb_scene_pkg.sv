@@ -140,6 +140,38 @@ package bkn_tb_scene_pkg;
         end
       end
     endfunction
+
+    // Group frame triangles by strip as the vertex stage sends them, each group ending with an
+    // end_of_strip beat. Strips from ended_strips on are left to TLAST, and a strip whose bit
+    // is set in empty_strips is sent as a lone marker.
+    static function void strip_scene(ref stream_beat_t frame[$], input int unsigned strip_height,
+                                     input int unsigned ended_strips,
+                                     input logic [63:0] empty_strips, ref stream_beat_t beats[$]);
+      for (int s = 0; s < ended_strips; s++) begin
+        int signed top = s * strip_height * PIXEL;
+        int signed bottom = (s + 1) * strip_height * PIXEL;
+        int unsigned first = beats.size();
+        if (!empty_strips[s]) begin
+          foreach (frame[i]) begin
+            triangle_t triangle = beat_triangle(frame[i]);
+            int signed low = triangle.y[0];
+            int signed high = triangle.y[0];
+            for (int v = 1; v < 3; v++) begin
+              if (triangle.y[v] < low) low = triangle.y[v];
+              if (triangle.y[v] > high) high = triangle.y[v];
+            end
+            if (high >= top && low < bottom) begin
+              stream_beat_t beat = frame[i];
+              beat.tlast = 0;
+              beats.push_back(beat);
+            end
+          end
+        end
+        if (beats.size() == first) beats.push_back(marker_beat(1, 0));
+        else beats[$].tuser[38] = 1'b1;
+      end
+      beats[$].tlast = 1'b1;
+    endfunction
   endclass
 
   function automatic void random_scene(random_source random, int unsigned count, int unsigned width,
@@ -166,6 +198,12 @@ package bkn_tb_scene_pkg;
                                           int unsigned tile_width, int unsigned tile_height,
                                           bit last, ref stream_beat_t beats[$]);
     scene_builder::tile_mesh_scene(columns, rows, tile_width, tile_height, last, beats);
+  endfunction
+
+  function automatic void strip_scene(ref stream_beat_t frame[$], input int unsigned strip_height,
+                                      input int unsigned ended_strips,
+                                      input logic [63:0] empty_strips, ref stream_beat_t beats[$]);
+    scene_builder::strip_scene(frame, strip_height, ended_strips, empty_strips, beats);
   endfunction
 
 endpackage

@@ -136,6 +136,65 @@ package bkn_tb_scoreboard_pkg;
       if (pointer != 0) mismatch($sformatf("%s: last chunk points on to 0x%08h", what, pointer));
     endfunction
 
+    // Every 32-byte line that holds a domain's headers, chunks or records, from its lists in memory
+    static function void domain_lines(pass_config_t pass, int domain, ref bit lines[addr_t]);
+      int unsigned tiles_x = tiles_x_of(pass);
+      int unsigned rows = tiles_y_of(pass);
+      int unsigned lists;
+      addr_t area = pass.header_base;
+      if (pass.strip_mode) begin
+        int unsigned stride = (32 + 8 * tiles_x * pass.strip_rows + 255) / 256 * 256;
+        int unsigned first_row = domain * pass.strip_rows;
+        rows = (rows - first_row < pass.strip_rows) ? rows - first_row : pass.strip_rows;
+        area = pass.header_base + addr_t'(domain * stride);
+      end
+      lists = 1 + rows * tiles_x;
+      for (addr_t line = area; line < area + addr_t'(32 + 8 * (lists - 1)); line += 32)
+      lines[line] = 1;
+      for (int list = 0; list < lists; list++) begin
+        addr_t header = (list == 0) ? area : area + addr_t'(32 + 8 * (list - 1));
+        logic [31:0] pointer = memory_read32(header);
+        int unsigned count = memory_read32(header + 40'd4);
+        int unsigned index = 0;
+        while (index < count && pointer[31]) begin
+          addr_t chunk_address = pass.pool_base + addr_t'(pointer[30:0]) * CHUNK_BYTES;
+          int unsigned in_chunk = (count - index < ENTRIES_PER_CHUNK) ? count - index : ENTRIES_PER_CHUNK;
+          for (int line = 0; line < CHUNK_BYTES / 32; line++)
+          lines[chunk_address+addr_t'(32*line)] = 1;
+          for (int i = 0; i < in_chunk; i++) begin
+            logic [31:0] entry = memory_read32(chunk_address + addr_t'(4 * i));
+            addr_t block_address = pass.pool_base + addr_t'(entry[27:4]) * RECORD_BLOCK_BYTES;
+            for (int line = 0; line < RECORD_BLOCK_BYTES / 32; line++)
+            lines[block_address+addr_t'(32*line)] = 1;
+          end
+          index += in_chunk;
+          pointer = memory_read32(chunk_address + 40'd124);
+        end
+      end
+    endfunction
+
+    // Times of the logged binning writes that touch a domain's lines
+    static function void domain_write_times(ref write_record_t log[$], ref bit lines[addr_t],
+                                            input addr_t header_low, input addr_t header_high,
+                                            inout longint unsigned last_ack,
+                                            inout longint unsigned last_entry_request,
+                                            inout longint unsigned first_header_request);
+      foreach (log[i]) begin
+        if (log[i].id != AXI_ID_BIN && log[i].id != AXI_ID_FLUSH) continue;
+        for (int beat = 0; beat <= log[i].len; beat++) begin
+          addr_t line = log[i].addr + addr_t'(32 * beat);
+          if (!lines.exists(line)) continue;
+          if (log[i].response_cycle > last_ack) last_ack = log[i].response_cycle;
+          if (line >= header_low && line < header_high) begin
+            if (log[i].request_cycle < first_header_request)
+              first_header_request = log[i].request_cycle;
+          end else if (log[i].request_cycle > last_entry_request) begin
+            last_entry_request = log[i].request_cycle;
+          end
+        end
+      end
+    endfunction
+
     // Every list of one ordering domain
     static function void check_domain(pass_config_t pass, int domain);
       int unsigned tiles_x = tiles_x_of(pass);

@@ -273,12 +273,63 @@ module tb_top;
   int unsigned last_beats_accepted = 0;
   bit model_enabled = 1;
 
+  // End-of-strip beats by the memory model's clock, and passes the model opens at a TLAST
+  longint unsigned strip_end_cycles[$];
+  longint model_next_pass[$];
+
+  // Write bursts and beats of each manager at every accepted beat, for the binning-rate bound
+  typedef struct {
+    int unsigned bursts[2];
+    int unsigned beats[2];
+  } write_count_t;
+  write_count_t write_counts[$];
+
+  function automatic write_count_t current_write_counts();
+    write_count_t counts;
+    counts.bursts = '{0, 0};
+    foreach (gen_memory[0].memory.write_bursts[id]) begin
+      counts.bursts[0] += gen_memory[0].memory.write_bursts[id];
+      counts.bursts[1] += gen_memory[1].memory.write_bursts[id];
+    end
+    counts.beats[0] = gen_memory[0].memory.write_beats;
+    counts.beats[1] = gen_memory[1].memory.write_beats;
+    return counts;
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n && tri_tvalid && tri_tready) begin
       beats_accepted++;
       if (tri_tlast) last_beats_accepted++;
-      if (model_enabled) void'(bkn_dpi_push_beat(tri_tdata, tri_tuser, int'(tri_tlast)));
+      if (tri_tuser[38]) strip_end_cycles.push_back(gen_memory[0].memory.cycle);
+      write_counts.push_back(current_write_counts());
+      if (model_enabled) begin
+        void'(bkn_dpi_push_beat(tri_tdata, tri_tuser, int'(tri_tlast)));
+        if (tri_tlast && model_next_pass.size() != 0) begin
+          void'(bkn_dpi_finish_pass());
+          if (bkn_dpi_begin_pass(model_next_pass.pop_front()) != 0)
+            fail("test", "the model refused a chained descriptor");
+        end
+      end
       watchdog.progress();
+    end
+  end
+
+  // Passes submitted back to back, each with its own regions and a primitive ID field
+  localparam int unsigned GROUP_PASSES = 3;
+  pass_config_t group_pass[GROUP_PASSES];
+  state_config_t group_states[GROUP_PASSES][STATES];
+  stream_beat_t group_beats[GROUP_PASSES][$];
+  int unsigned group_size = 0;
+  bit group_active = 0;
+  int group_copy_pass[PASS_COPIES];
+
+  // Give the shader model the modes of the pass behind each copy, found from the planes
+  always @(posedge clk) begin
+    if (rst_n && group_active && prim_valid && prim_ready &&
+        prim.prim_id[27:24] < group_size && group_copy_pass[prim.copy] != prim.prim_id[27:24]) begin
+      group_copy_pass[prim.copy] = prim.prim_id[27:24];
+      shader.set_modes(prim.copy, group_pass[prim.prim_id[27:24]],
+                       group_states[prim.prim_id[27:24]]);
     end
   end
 
@@ -417,6 +468,29 @@ module tb_top;
     register_write(REG_CTRL, 32'h1);
   endtask
 
+  // Wait for PASS_DONE; segment and strip interrupts on the way are counted and cleared
+  int unsigned segment_interrupts = 0;
+  int unsigned strip_interrupts = 0;
+
+  task automatic wait_pass_done();
+    logic [31:0] data;
+    forever begin
+      while (!irq) @(posedge clk);
+      register_read(REG_IRQ_STATUS, data);
+      if (data & IRQ_ERRORS) fail("test", $sformatf("IRQ_STATUS 0x%02h", data));
+      if (data[IRQ_SEGMENT_DONE_BIT]) segment_interrupts++;
+      if (data[IRQ_STRIP_DONE_BIT]) strip_interrupts++;
+      if (data & ~((1 << IRQ_PASS_DONE_BIT) | (1 << IRQ_SEGMENT_DONE_BIT) |
+                   (1 << IRQ_STRIP_DONE_BIT)) || data == 0) begin
+        fail("test", $sformatf("interrupt without PASS_DONE (0x%02h)", data));
+        register_write(REG_IRQ_STATUS, data);
+        break;
+      end
+      register_write(REG_IRQ_STATUS, data);
+      if (data[IRQ_PASS_DONE_BIT]) break;
+    end
+  endtask
+
   // Run the planned pass: submit, stream, then check lists, completion and images
   task automatic execute_plan();
     int unsigned lasts = last_beats_accepted + 1;
@@ -446,6 +520,7 @@ module tb_top;
       gen_memory[0].memory.clear_figures();
       gen_memory[1].memory.clear_figures();
       vertex.clear_figures();
+      write_counts.delete();
     end
     flush_bursts = write_bursts(AXI_ID_FLUSH, AXI_ID_FLUSH);
     foreach (plan_beats[i]) vertex.push(plan_beats[i]);
@@ -484,12 +559,7 @@ module tb_top;
     if (!plan_done) return;
 
     // Completion, then the stored buffers
-    while (!irq) @(posedge clk);
-    register_read(REG_IRQ_STATUS, data);
-    if (data & IRQ_ERRORS) fail("test", $sformatf("IRQ_STATUS 0x%02h", data));
-    if (!data[IRQ_PASS_DONE_BIT])
-      fail("test", $sformatf("interrupt without PASS_DONE (0x%02h)", data));
-    register_write(REG_IRQ_STATUS, data);
+    wait_pass_done();
     register_read(REG_LAST_PASS_ID, data);
     if (data != plan_pass.pass_id)
       fail("test", $sformatf("LAST_PASS_ID 0x%0h, expected 0x%0h", data, plan_pass.pass_id));
@@ -562,6 +632,131 @@ module tb_top;
         vertex.gap_percent   = 0;
         shader.ready_percent = 100;
       end
+      // Binning and pass sequencing tests
+      "strip_bin": begin
+        stream_beat_t frame[$];
+        int unsigned strips;
+        if (step > 3) return 0;
+        case (step)
+          0: plan_defaults(160, 96, 0, 1);
+          1: plan_defaults(192, 128, 1, 1);
+          2: plan_defaults(192, 160, 2, 1);
+          default: plan_defaults(128, 128, 0, 1);
+        endcase
+        strip_interrupts = 0;
+        plan_pass.strip_mode = 1;
+        plan_pass.strip_rows = (step == 0) ? 1 : ((step == 1) ? 2 : ((step == 2) ? 1 : 4));
+        plan_pass.tile_order = (step == 1) ? 1 : ((step == 2) ? 2 : 0);
+        plan_pass.large_threshold = (step == 3) ? 8 : 0;
+        plan_pass.header_bytes = header_area_bytes(plan_pass);
+        plan_states[0].depth_enable = 1;
+        plan_states[0].depth_func = 1;
+        plan_states[0].depth_write = 1;
+        strips = (tiles_y_of(plan_pass) + plan_pass.strip_rows - 1) / plan_pass.strip_rows;
+        random_scene(random, 300, plan_pass.width, plan_pass.height, 16, 1200, 1, frame);
+        case (step)
+          // Strip 1 empty, sent as a marker
+          1: strip_scene(frame, plan_pass.strip_rows * tile_height_of(plan_pass), strips, 64'h2,
+                         plan_beats);
+          // TLAST on the third of five strips, so the last two end empty
+          2: strip_scene(frame, plan_pass.strip_rows * tile_height_of(plan_pass), 3, 64'h0,
+                         plan_beats);
+          default: strip_scene(frame, plan_pass.strip_rows * tile_height_of(plan_pass), strips,
+                               64'h0, plan_beats);
+        endcase
+        if (step == 3) begin
+          // After the last strip: an end_of_strip with no effect, a culled triangle, then TLAST
+          plan_beats[$].tlast = 0;
+          plan_beats.push_back(frame[0]);
+          plan_beats[$].tuser[38] = 1'b1;
+          plan_beats[$].tlast = 0;
+          plan_beats.push_back(marker_beat(0, 1));
+        end
+      end
+      "strip_latency": begin
+        stream_beat_t frame[$];
+        if (step > 0) return 0;
+        plan_defaults(960, 128, 0, 1);
+        plan_pass.strip_mode = 1;
+        plan_pass.strip_rows = 1;
+        plan_pass.tile_order = 1;
+        plan_pass.color_load = 4'h1;
+        plan_pass.depth_load = 1;
+        plan_pass.header_bytes = header_area_bytes(plan_pass);
+        two_tile_scene(random, 2400, 60, 8, 16, 16, frame);
+        strip_scene(frame, 16, 8, 64'h0, plan_beats);
+        set_memory(100, 100, 100, 0);
+        vertex.gap_percent = 0;
+        strip_end_cycles.delete();
+        gen_memory[0].memory.write_log.delete();
+        gen_memory[1].memory.write_log.delete();
+        gen_memory[0].memory.log_writes = 1;
+        gen_memory[1].memory.log_writes = 1;
+      end
+      "strip_rate_mesh": begin
+        if (step > 0) return 0;
+        plan_defaults(1024, 512, 0, 0);
+        plan_pass.strip_mode = 1;
+        plan_pass.strip_rows = 4;
+        plan_pass.header_bytes = header_area_bytes(plan_pass);
+        plan_pass.color_discard = 4'h1;
+        plan_done = 0;
+        plan_fetch_first = 1;
+        for (int strip = 0; strip < 8; strip++) begin
+          stream_beat_t group[$];
+          mesh_walk_scene(random, 500, 64, 4, group);
+          foreach (group[i]) begin
+            triangle_t triangle = beat_triangle(group[i]);
+            for (int v = 0; v < 3; v++) triangle.y[v] += strip * 64 * PIXEL;
+            triangle.prim_id = plan_beats.size();
+            plan_beats.push_back(triangle_beat(triangle, i == group.size() - 1,
+                                               strip == 7 && i == group.size() - 1));
+          end
+        end
+        set_memory(100, 100, 100, 0);
+        vertex.gap_percent   = 0;
+        shader.ready_percent = 100;
+      end
+      "incremental": begin
+        triangle_t full_area;
+        if (step > 3) return 0;
+        // Chunks run out inside big triangles (steps 0 and 2), records inside small ones (1, 3)
+        plan_defaults((step % 2) ? 128 : 256, (step % 2) ? 128 : 192, 0,
+                      (step == 1 || step == 2) ? 2 : 1);
+        plan_pass.samples = (step >= 2) ? 2 : 0;
+        plan_pass.pool_bytes = 8192;
+        plan_pass.large_threshold = (step % 2) ? 32 : 64;
+        plan_pass.scratch_bytes = scratch_area_bytes(plan_pass);
+        plan_states[0].depth_enable = 1;
+        plan_states[0].depth_func = 1;
+        plan_states[0].depth_write = 1;
+        plan_states[0].stencil_enable = 1;
+        plan_states[0].pass_op[0] = 3;
+        plan_states[0].pass_op[1] = 3;
+        plan_states[0].write_mask[0] = 8'hff;
+        plan_states[0].write_mask[1] = 8'hff;
+        plan_states[0].stencil_func[0] = 7;
+        plan_states[0].stencil_func[1] = 7;
+        plan_lists = 0;
+
+        // A large primitive over the whole area opens the first segment
+        full_area.x = '{0, 2 * plan_pass.width * PIXEL, 0};
+        full_area.y = '{0, 0, 2 * plan_pass.height * PIXEL};
+        full_area.z = '{32'h3f40_0000, 32'h3f40_0000, 32'h3f40_0000};
+        full_area.prim_id = 0;
+        full_area.state_id = 0;
+        plan_beats.push_back(triangle_beat(full_area, 0, 0));
+        if (step % 2) random_scene(random, 700, plan_pass.width, plan_pass.height, 16, 64, 1,
+                                   plan_beats);
+        else random_scene(random, 60, plan_pass.width, plan_pass.height, 2000, 12000, 1,
+                          plan_beats);
+
+        // A second one halfway, in a later segment, drawn nearer
+        full_area.z = '{32'h3f00_0000, 32'h3f10_0000, 32'h3f20_0000};
+        full_area.prim_id = plan_beats.size() / 2;
+        plan_beats[plan_beats.size()/2] = triangle_beat(full_area, 0, 0);
+      end
+
       "pass_directed": begin
         if (step > 1) return 0;
         plan_defaults(128, 96, 0, 1);
@@ -672,10 +867,29 @@ module tb_top;
     return 1;
   endfunction
 
+  // Rate bound of the specification's Binning rate section, from the writes that each manager
+  // took between the accepted beat after the first skip beats and TLAST
+  function automatic real write_rate_bound(int unsigned skip, int unsigned latency);
+    real bound = 1.0;
+    real triangles;
+    if (write_counts.size() <= skip + 1) return 0.0;
+    triangles = $itor(write_counts.size() - 1 - skip);
+    for (int m = 0; m < 2; m++) begin
+      real bursts = $itor(write_counts[$].bursts[m] - write_counts[skip].bursts[m]);
+      real beats = $itor(write_counts[$].beats[m] - write_counts[skip].beats[m]);
+      note("bin_rate", $sformatf("m%0d: %0.0f write bursts of %0.0f beats over %0.0f triangles",
+           m, bursts, beats, triangles));
+      if (beats > 0 && triangles / beats < bound) bound = triangles / beats;
+      if (bursts > 0 && 16.0 * triangles / ($itor(latency + 2) * bursts + beats) < bound)
+        bound = 16.0 * triangles / ($itor(latency + 2) * bursts + beats);
+    end
+    return bound;
+  endfunction
+
   // Figures of each step
   function automatic void measure(string name);
     case (name)
-      "bin_rate", "bin_rate_mesh": begin
+      "bin_rate", "bin_rate_mesh", "strip_rate_mesh": begin
         real rate = vertex.rate(64);
         int unsigned bursts = write_bursts(AXI_ID_BIN, AXI_ID_FLUSH);
         note("bin_rate", $sformatf(
@@ -692,9 +906,70 @@ module tb_top;
              ),
              bursts
              ));
-        if (rate < 0.99)
+        if (name == "bin_rate") begin
+          // Scattered triangles are held to 90% of the outstanding-write bound
+          real bound = write_rate_bound(64, gen_memory[0].memory.latency_min);
+          note("bin_rate", $sformatf(
+               "%0.3f triangles per clock against the outstanding-write bound %0.3f, pass mark 90%% of it",
+               rate, bound));
+          if (rate < 0.9 * bound)
+            fail("bin_rate", $sformatf("binning rate %0.3f, below 90%% of the bound %0.3f", rate,
+                 bound));
+        end else if (rate < 0.99) begin
           fail("bin_rate", $sformatf("binning rate %0.3f, below one triangle per clock", rate));
+        end
       end
+      // Binning and pass sequencing tests
+      "strip_bin": begin
+        if (strip_interrupts == 0) fail("strip_bin", "no STRIP_DONE interrupt in a strip pass");
+        note("strip_bin", $sformatf("%0d strip interrupts", strip_interrupts));
+      end
+      "strip_latency": begin
+        int unsigned strips = tiles_y_of(plan_pass) / plan_pass.strip_rows;
+        int unsigned stride = (32 + 8 * tiles_x_of(plan_pass) * plan_pass.strip_rows + 255) / 256 * 256;
+        longint unsigned worst = 0;
+        longint unsigned total = 0;
+        if (strip_end_cycles.size() < strips)
+          fail("strip_latency", $sformatf("%0d end_of_strip beats seen, expected %0d",
+               strip_end_cycles.size(), strips));
+        for (int strip = 0; strip < strips && strip < strip_end_cycles.size(); strip++) begin
+          bit lines[addr_t];
+          addr_t header_low = plan_pass.header_base + addr_t'(strip * stride);
+          addr_t header_high = header_low + addr_t'(32 + 8 * tiles_x_of(plan_pass) * plan_pass.strip_rows);
+          longint unsigned last_ack = 0;
+          longint unsigned last_entry_request = 0;
+          longint unsigned first_header_request = '1;
+          longint unsigned latency;
+          scoreboard::domain_lines(plan_pass, strip, lines);
+          scoreboard::domain_write_times(gen_memory[0].memory.write_log, lines, header_low,
+                                         header_high, last_ack, last_entry_request,
+                                         first_header_request);
+          scoreboard::domain_write_times(gen_memory[1].memory.write_log, lines, header_low,
+                                         header_high, last_ack, last_entry_request,
+                                         first_header_request);
+          latency = (last_ack > strip_end_cycles[strip]) ? last_ack - strip_end_cycles[strip] : 0;
+          note("strip_latency", $sformatf(
+               "strip %0d: %0d lines, last write acknowledged %0d cycles after its end_of_strip beat",
+               strip, lines.size(), latency));
+          if (first_header_request == '1)
+            fail("strip_latency", $sformatf("strip %0d: no header write logged", strip));
+          else if (first_header_request < last_entry_request)
+            fail("strip_latency", $sformatf(
+                 "strip %0d: header written at cycle %0d before an entry write at %0d",
+                 strip, first_header_request, last_entry_request));
+          if (latency > worst) worst = latency;
+          total += latency;
+        end
+        note("strip_latency", $sformatf(
+             "worst %0d cycles, mean %0.1f over %0d strips, against 320 (60-tile strips, memory 100 cycles, tiles loading and storing)",
+             worst, $itor(total) / $itor(strips), strips));
+        if (worst > 320)
+          fail("strip_latency", $sformatf("a strip's lists were acknowledged %0d cycles after its end, above 320",
+               worst));
+        gen_memory[0].memory.log_writes = 0;
+        gen_memory[1].memory.log_writes = 0;
+      end
+
       "raster_rate": begin
         longint unsigned span = shader.last_dispatch_cycle - shader.first_dispatch_cycle;
         real quad_rate = 4.0 * $itor(shader.quads_dispatched) / $itor(span);
@@ -958,10 +1233,48 @@ module tb_top;
   endtask
 
   // Reset in mid-traffic, then an access on every port as reset ends
-  task automatic test_reset_traffic();
+  // Reset the block, the memory and the shader array together in mid-traffic, check the first
+  // cycle after it on every port, then run a clean pass that starts with the beat taken there
+  task automatic reset_and_resume();
     stream_beat_t first_beat;
     logic [31:0] data;
     bit error;
+
+    model_enabled = 0;
+    model_next_pass.delete();
+    group_active = 0;
+    gen_memory[0].memory.injections.delete();
+    gen_memory[1].memory.injections.delete();
+    rst_n <= 1'b0;
+    vertex.flush();
+    repeat (4) @(posedge clk);
+    bkn_dpi_reset();
+    ring_tail = 0;
+    plan_defaults(128, 128, 0, 1);
+    plan_states[0].depth_enable = 1;
+    plan_states[0].depth_func   = 1;
+    plan_states[0].depth_write  = 1;
+    random_scene(random, 120, 128, 128, 16, 800, 1, plan_beats);
+    first_beat = plan_beats.pop_front();
+    vertex.gap_percent = 0;
+    vertex.push(first_beat);
+    rst_n <= 1'b1;
+    apb.read(REG_ID, data, error);
+    if (error || data != BKN_ID_VALUE) fail("reset", "ID read right after reset");
+    if (vertex.accepted.size() == 0 || vertex.accepted[$] != first_beat)
+      fail("reset", "stream beat not taken right after reset");
+    register_read(REG_PASS_DONE_COUNT, data);
+    if (data != 0) fail("reset", "PASS_DONE_COUNT not reset");
+
+    // The beat taken after reset opens the next pass, which must complete normally
+    model_enabled = 1;
+    plan_prefix_valid = 1;
+    plan_prefix = first_beat;
+    setup_ring();
+    execute_plan();
+  endtask
+
+  task automatic test_reset_traffic();
     int unsigned round = 0;
 
     while (round < 2) begin
@@ -981,39 +1294,455 @@ module tb_top;
            writes_in_flight.size()
            ));
 
-      // Reset the block, the memory and the shader array together
-      model_enabled = 0;
-      rst_n <= 1'b0;
-      vertex.flush();
-      repeat (4) @(posedge clk);
-      bkn_dpi_reset();
-      ring_tail = 0;
-      plan_defaults(128, 128, 0, 1);
-      plan_states[0].depth_enable = 1;
-      plan_states[0].depth_func   = 1;
-      plan_states[0].depth_write  = 1;
-      random_scene(random, 120, 128, 128, 16, 800, 1, plan_beats);
-      first_beat = plan_beats.pop_front();
-      vertex.gap_percent = 0;
-      vertex.push(first_beat);
-      rst_n <= 1'b1;
-      apb.read(REG_ID, data, error);
-      if (error || data != BKN_ID_VALUE) fail("reset", "ID read right after reset");
-      if (vertex.accepted.size() == 0 || vertex.accepted[$] != first_beat)
-        fail("reset", "stream beat not taken right after reset");
-      register_read(REG_PASS_DONE_COUNT, data);
-      if (data != 0) fail("reset", "PASS_DONE_COUNT not reset");
-
-      // The beat taken after reset opens the next pass, which must complete normally
-      model_enabled = 1;
-      plan_prefix_valid = 1;
-      plan_prefix = first_beat;
-      setup_ring();
-      execute_plan();
+      reset_and_resume();
       vertex.gap_percent = 20;
       round++;
     end
     if (reset_check.first_cycles_checked < 2 || reset_check.reset_cycles_checked < 8)
+      fail("reset", "reset checks did not run");
+  endtask
+
+  // Pool units that the unbroken pass needs at least, from the model's lists
+  function automatic int unsigned pool_units_needed(pass_config_t pass);
+    bit records[int unsigned];
+    int unsigned chunks = 0;
+    for (int y = 0; y < tiles_y_of(pass); y++) begin
+      for (int x = 0; x < tiles_x_of(pass); x++) begin
+        int count = bkn_dpi_tile_count(x, y);
+        chunks += (count + ENTRIES_PER_CHUNK - 1) / ENTRIES_PER_CHUNK;
+        for (int i = 0; i < count; i++) records[bkn_dpi_tile_prim(x, y, i)] = 1;
+      end
+    end
+    for (int domain = 0; domain < bkn_dpi_domains(); domain++) begin
+      int count = bkn_dpi_large_count(domain);
+      chunks += (count + ENTRIES_PER_CHUNK - 1) / ENTRIES_PER_CHUNK;
+      for (int i = 0; i < count; i++) records[bkn_dpi_large_prim(domain, i)] = 1;
+    end
+    return (chunks + 3) / 4 + (records.size() + RECORDS_PER_BLOCK - 1) / RECORDS_PER_BLOCK;
+  endfunction
+
+  // Incremental render: each step must end at least as many segments as its pool forces
+  task automatic test_incremental();
+    int unsigned step = 0;
+    logic [31:0] segments_before;
+    logic [31:0] segments_after;
+    setup_ring();
+    while (prepare(
+        "incremental", step
+    )) begin
+      int unsigned units;
+      int unsigned least;
+      register_read(REG_SEGMENT_COUNT, segments_before);
+      segment_interrupts = 0;
+      execute_plan();
+      register_read(REG_SEGMENT_COUNT, segments_after);
+      units = pool_units_needed(plan_pass);
+      least = (units + plan_pass.pool_bytes / 512 - 1) / (plan_pass.pool_bytes / 512) - 1;
+      note("incremental", $sformatf(
+           "step %0d: %0d segments ended (SEGMENT_COUNT), %0d SEGMENT_DONE interrupts, at least %0d needed for %0d pool units against %0d",
+           step, segments_after - segments_before, segment_interrupts, least, units, plan_pass.pool_bytes / 512));
+      if (least == 0) fail("incremental", "the scene fits the pool, so it forces no segment");
+      if (segments_after - segments_before < least)
+        fail("incremental", $sformatf("SEGMENT_COUNT rose by %0d, at least %0d expected",
+             segments_after - segments_before, least));
+      if (segment_interrupts == 0) fail("incremental", "no SEGMENT_DONE interrupt");
+      step++;
+    end
+  endtask
+
+  // Move pass k of a group to regions of its own and mark its primitive IDs with k
+  function automatic void group_place(int unsigned index);
+    pass_config_t pass = group_pass[index];
+    addr_t offset = addr_t'(index) * 40'h0100_0000;
+    pass.state_base = STATE_BASE + addr_t'(index * 32'h1000);
+    pass.pool_base = POOL_BASE + offset;
+    pass.header_base = HEADER_BASE + offset;
+    pass.scratch_base = SCRATCH_BASE + offset;
+    pass.depth_base = DEPTH_BASE + offset;
+    for (int t = 0; t < MAX_TARGETS; t++)
+    pass.target_base[t] = TARGET_BASE + TARGET_STRIDE * t + addr_t'(index) * 40'h0400_0000;
+    pass.pass_id = 32'h0000_0200 + passes_done + index;
+    pass.header_bytes = header_area_bytes(pass);
+    pass.scratch_bytes = scratch_area_bytes(pass);
+    group_pass[index] = pass;
+    foreach (group_beats[index][i])
+    if (!group_beats[index][i].tuser[39]) group_beats[index][i].tuser[27:24] = 4'(index);
+  endfunction
+
+  // A pass of a group with a depth test and a random scene, strip-grouped in strip binning
+  function automatic void group_member(int unsigned index, int unsigned width, int unsigned height,
+                                       int unsigned tile_size, int unsigned depth_format,
+                                       int unsigned triangles);
+    stream_beat_t frame[$];
+    group_pass[index] = pass_builder::make_pass(width, height, tile_size, depth_format, 0);
+    foreach (group_states[index][s]) group_states[index][s] = default_state();
+    group_states[index][0].depth_enable = 1;
+    group_states[index][0].depth_func = 1;
+    group_states[index][0].depth_write = 1;
+    group_beats[index].delete();
+    random_scene(random, triangles, width, height, 16, 1000, 1, frame);
+    group_beats[index] = frame;
+  endfunction
+
+  function automatic void group_strips(int unsigned index, int unsigned rows);
+    stream_beat_t frame[$] = group_beats[index];
+    pass_config_t pass = group_pass[index];
+    pass.strip_mode = 1;
+    pass.strip_rows = rows;
+    group_pass[index] = pass;
+    group_beats[index].delete();
+    strip_scene(frame, rows * tile_height_of(pass), (tiles_y_of(pass) + rows - 1) / rows, 64'h0,
+                group_beats[index]);
+  endfunction
+
+  // Passes of each round of a group test; returns 0 when there are no more rounds
+  function automatic bit group_prepare(string name, int unsigned round);
+    case (name)
+      "pass_modes": begin
+        if (round > 1) return 0;
+        if (round == 0) begin
+          // 1x RGBA8 D24S8 raster frame, then 2x two targets D32F Morton strip, then 4x R32F
+          group_size = 3;
+          group_member(0, 192, 128, 0, 1, 400);
+          group_member(1, 192, 128, 2, 2, 300);
+          group_pass[1].samples = 1;
+          group_pass[1].targets = 2;
+          group_pass[1].target_format[0] = 2;
+          group_pass[1].target_format[1] = 1;
+          group_pass[1].target_pitch[0] = 192 * 8;
+          group_pass[1].tile_order = 2;
+          group_strips(1, 2);
+          group_member(2, 160, 96, 1, 0, 300);
+          group_pass[2].samples = 2;
+          group_pass[2].target_format[0] = 3;
+          group_pass[2].tile_order = 1;
+          group_pass[2].strip_rows = 2;
+        end else begin
+          // 4x RGBA8 D24S8 Morton strip binning, then 1x four targets of every format
+          group_size = 2;
+          group_member(0, 128, 96, 0, 1, 300);
+          group_pass[0].samples = 2;
+          group_pass[0].tile_order = 2;
+          group_strips(0, 1);
+          group_member(1, 128, 96, 1, 2, 300);
+          group_pass[1].targets = 4;
+          for (int t = 0; t < 4; t++) group_pass[1].target_format[t] = t;
+          group_pass[1].target_pitch[2] = 128 * 8;
+        end
+      end
+      "pass_overlap": begin
+        if (round > 0) return 0;
+        // Pass 1 clears the last four tiles of pass 0's target and draws nothing
+        group_size = 2;
+        group_member(0, 128, 128, 0, 1, 300);
+        for (int i = 0; i < 60; i++) begin
+          triangle_t triangle = scene_builder::random_triangle(random, 16, 16, 16, 200, 0, 1);
+          for (int v = 0; v < 3; v++) begin
+            triangle.x[v] += 112 * PIXEL;
+            triangle.y[v] += 112 * PIXEL;
+          end
+          triangle.prim_id = group_beats[0].size();
+          group_beats[0][$].tlast = 0;
+          group_beats[0].push_back(triangle_beat(triangle, 0, 1));
+        end
+        group_pass[1] = pass_builder::make_pass(64, 16, 0, 0, 0);
+        foreach (group_states[1][s]) group_states[1][s] = default_state();
+        group_beats[1].delete();
+        group_beats[1].push_back(marker_beat(0, 1));
+        shader.latency_min = 200;
+        shader.latency_max = 256;
+      end
+      default: begin
+        fail("test", {"unknown group test ", name});
+        return 0;
+      end
+    endcase
+    for (int k = 0; k < group_size; k++) begin
+      group_pass[k].color_discard = '0;
+      group_place(k);
+    end
+    if (name == "pass_overlap") begin
+      group_pass[1].target_base[0] = group_pass[0].target_base[0] + addr_t'(112 * 512 + 64 * 4);
+      group_pass[1].target_pitch[0] = 512;
+      group_pass[1].target_clear[0] = 64'h0000_0000_ff00_ff00;
+    end
+    return 1;
+  endfunction
+
+  // Submit every pass of the group at once; the model opens each at the TLAST before it
+  task automatic submit_group();
+    current_pass = group_pass[0];
+    for (int k = 0; k < group_size; k++) begin
+      pass_builder::load_memory(group_pass[k], group_states[k], (ring_tail + k) % RING_ENTRIES,
+                                random);
+      pass_builder::describe(group_pass[k]);
+      if (k > 0) model_next_pass.push_back(longint'(RING_BASE + addr_t'(256 * ((ring_tail + k) % RING_ENTRIES))));
+    end
+    if (bkn_dpi_begin_pass(longint'(RING_BASE + addr_t'(256 * ring_tail))) != 0)
+      fail("test", "the model refused the first descriptor of the group");
+    foreach (group_copy_pass[c]) group_copy_pass[c] = -1;
+    group_active = 1;
+    ring_tail = (ring_tail + group_size) % RING_ENTRIES;
+    register_write(REG_RING_TAIL, ring_tail);
+    for (int k = 0; k < group_size; k++) foreach (group_beats[k][i]) vertex.push(group_beats[k][i]);
+  endtask
+
+  // Wait for every pass of the group, then check every image
+  task automatic finish_group(int unsigned lasts, logic [31:0] done_before);
+    logic [31:0] data;
+    logic [31:0] status;
+    while (last_beats_accepted < lasts) @(posedge clk);
+    void'(bkn_dpi_finish_pass());
+    forever begin
+      register_read(REG_PASS_DONE_COUNT, data);
+      if (data - done_before >= group_size) break;
+      if (irq) begin
+        register_read(REG_IRQ_STATUS, status);
+        if (status & IRQ_ERRORS) begin
+          fail("test", $sformatf("IRQ_STATUS 0x%02h", status));
+          break;
+        end
+        register_write(REG_IRQ_STATUS, status);
+      end
+      repeat (20) @(posedge clk);
+    end
+    register_read(REG_IRQ_STATUS, status);
+    register_write(REG_IRQ_STATUS, status);
+    register_read(REG_LAST_PASS_ID, data);
+    if (data != group_pass[group_size-1].pass_id)
+      fail("test", $sformatf("LAST_PASS_ID 0x%0h, expected 0x%0h", data,
+           group_pass[group_size-1].pass_id));
+    group_active = 0;
+    passes_done += group_size;
+    for (int k = 0; k < group_size; k++) begin
+      note("test", $sformatf("pass 0x%0h image", group_pass[k].pass_id));
+      void'(check_images(group_pass[k]));
+    end
+  endtask
+
+  task automatic test_pass_group(string name);
+    int unsigned round = 0;
+    setup_ring();
+    while (group_prepare(
+        name, round
+    )) begin
+      int unsigned lasts = last_beats_accepted + group_size;
+      logic [31:0] done_before;
+      register_read(REG_PASS_DONE_COUNT, done_before);
+      note(name, $sformatf("round %0d: %0d passes back to back", round, group_size));
+      submit_group();
+      finish_group(lasts, done_before);
+      round++;
+    end
+  endtask
+
+  // Abort rounds: CTRL.ABORT in each phase and with two passes, then each error response.
+  // Stream codes are those of the register header; the flush stream has none of its own.
+  typedef struct packed {
+    logic       manager;
+    logic       is_write;
+    axi_id_t    id;
+    logic [1:0] resp;
+    logic [2:0] stream;
+  } error_case_t;
+
+  localparam error_case_t ERROR_CASES[5] = '{
+      '{1'b0, 1'b1, AXI_ID_BIN, AXI_RESP_SLVERR, 3'd3},
+      '{1'b1, 1'b0, AXI_ID_LIST, AXI_RESP_DECERR, 3'd1},
+      '{1'b0, 1'b1, AXI_ID_STORE, AXI_RESP_SLVERR, 3'd4},
+      '{1'b1, 1'b0, AXI_ID_LOAD, AXI_RESP_DECERR, 3'd2},
+      '{1'b1, 1'b1, AXI_ID_FLUSH, AXI_RESP_DECERR, 3'd3}
+  };
+  localparam int unsigned ABORT_ROUNDS = 4 + 5;
+
+  task automatic abort_round(int unsigned round);
+    logic [31:0] data;
+    logic [31:0] count_before;
+    logic [31:0] status;
+    int unsigned beats_before = beats_accepted;
+    int unsigned quads_before = shader.quads_dispatched;
+    int unsigned stores_before = write_bursts(AXI_ID_STORE, AXI_ID_STORE);
+    int unsigned stores_pending = 0;
+    int unsigned lasts;
+    int unsigned expected_count;
+    logic [31:0] expected_info = 0;
+    bit bus_error = (round >= 4);
+    string what;
+    int unsigned waited = 0;
+
+    // Traffic
+    group_size = (round == 3) ? 2 : 1;
+    group_member(0, 256, 192, 0, 1, 1000);
+    group_pass[0].color_load = (round == 7) ? 4'h1 : 4'h0;
+    if (round == 3) group_member(1, 256, 192, 1, 1, 600);
+    for (int k = 0; k < group_size; k++) group_place(k);
+    expected_count = group_size;
+    case (round)
+      0: what = "CTRL.ABORT in mid-binning";
+      1: what = "CTRL.ABORT in mid-render";
+      2: what = "CTRL.ABORT in mid-store";
+      3: what = "CTRL.ABORT with one pass rendering and the next binning";
+      default: begin
+        error_case_t error = ERROR_CASES[round-4];
+        what = $sformatf("%s on stream ID %0d of m%0d",
+                         (error.resp == AXI_RESP_SLVERR) ? "SLVERR" : "DECERR", error.id,
+                         error.manager);
+        if (error.manager) gen_memory[1].memory.inject(error.is_write, error.id, error.resp, 1);
+        else gen_memory[0].memory.inject(error.is_write, error.id, error.resp, 1);
+        expected_info = {1'b1, 13'b0, error.resp, 7'b0, error.manager, 5'b0, error.stream};
+      end
+    endcase
+    note("abort", $sformatf("round %0d: %s", round, what));
+    register_read(REG_ABORT_COUNT, count_before);
+    lasts = last_beats_accepted + group_size;
+    do register_read(REG_RING_HEAD, data); while (data != ring_tail);
+    submit_group();
+
+    // Trigger
+    forever begin
+      @(posedge clk);
+      waited++;
+      if (bus_error && ((bvalid[0] && bresp[0] != AXI_RESP_OKAY) ||
+                        (bvalid[1] && bresp[1] != AXI_RESP_OKAY) ||
+                        (rvalid[0] && rresp[0] != AXI_RESP_OKAY) ||
+                        (rvalid[1] && rresp[1] != AXI_RESP_OKAY)))
+        break;
+      if (round == 0 && beats_accepted - beats_before >= 200) break;
+      if (round == 1 && shader.quads_dispatched - quads_before >= 300) break;
+      if (round == 2 && write_bursts(AXI_ID_STORE, AXI_ID_STORE) != stores_before) break;
+      if (round == 3 && beats_accepted - beats_before >= group_beats[0].size() + 100) break;
+      if (irq || waited > 400_000) break;
+    end
+    if (irq) fail("abort", $sformatf("%s: interrupt before the abort started", what));
+    if (!bus_error) register_write(REG_CTRL, 32'h3);
+    stores_before = write_bursts(AXI_ID_STORE, AXI_ID_STORE);
+    for (int m = 0; m < 2; m++) if (awvalid[m] && awid[m] == AXI_ID_STORE) stores_pending++;
+    note("abort", $sformatf("abort after %0d beats, %0d quads, %0d stores of the round",
+         beats_accepted - beats_before, shader.quads_dispatched - quads_before,
+         stores_before));
+
+    // ABORT_DONE, with every transaction and every quad back
+    waited = 0;
+    while (!irq && waited < 200_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    register_read(REG_IRQ_STATUS, status);
+    if (!status[IRQ_ABORT_DONE_BIT])
+      fail("abort", $sformatf("%s: IRQ_STATUS 0x%02h without ABORT_DONE after %0d cycles", what,
+           status, waited));
+    if (status[IRQ_PASS_DONE_BIT]) fail("abort", $sformatf("%s: PASS_DONE of a cancelled pass", what));
+    if (status[IRQ_BUS_ERROR_BIT] != bus_error)
+      fail("abort", $sformatf("%s: BUS_ERROR %0d", what, status[IRQ_BUS_ERROR_BIT]));
+    if (status[IRQ_DESC_ERROR_BIT] || status[IRQ_PROTOCOL_ERROR_BIT])
+      fail("abort", $sformatf("%s: IRQ_STATUS 0x%02h", what, status));
+    if (gen_memory[0].memory.writes_outstanding + gen_memory[1].memory.writes_outstanding +
+        gen_memory[0].memory.reads_outstanding + gen_memory[1].memory.reads_outstanding != 0)
+      fail("abort", $sformatf("%s: transactions outstanding at ABORT_DONE", what));
+    if (shader.in_flight() != 0)
+      fail("abort", $sformatf("%s: %0d quads in the shader array at ABORT_DONE", what,
+           shader.in_flight()));
+    if (write_bursts(AXI_ID_STORE, AXI_ID_STORE) - stores_before > stores_pending)
+      fail("abort", $sformatf("%s: %0d target writes issued after the abort", what,
+           write_bursts(AXI_ID_STORE, AXI_ID_STORE) - stores_before));
+
+    // Registers
+    register_read(REG_ABORT_COUNT, data);
+    if (data - count_before != expected_count)
+      fail("abort", $sformatf("%s: ABORT_COUNT rose by %0d, expected %0d", what,
+           data - count_before, expected_count));
+    register_read(REG_ERROR_INFO, data);
+    if (bus_error && round == 8) begin
+      if ((data & 32'h8003_0100) != expected_info)
+        fail("abort", $sformatf("%s: ERROR_INFO 0x%08h", what, data));
+    end else if (data != expected_info) begin
+      fail("abort", $sformatf("%s: ERROR_INFO 0x%08h, expected 0x%08h", what, data,
+           expected_info));
+    end
+    register_write(REG_IRQ_STATUS, status);
+    register_read(REG_ERROR_INFO, data);
+    if (data != 0) fail("abort", $sformatf("%s: ERROR_INFO 0x%08h after BUS_ERROR cleared", what, data));
+
+    // Stream dropped up to the TLAST of the newest pass
+    waited = 0;
+    while (last_beats_accepted < lasts && waited < 100_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (last_beats_accepted < lasts)
+      fail("abort", $sformatf("%s: stream not dropped up to TLAST", what));
+    register_read(REG_STATUS, data);
+    if (data[4:0] != 0) fail("abort", $sformatf("%s: STATUS 0x%02h after the abort", what, data));
+
+    // The model drops its passes; the next pass loads fresh buffers
+    void'(bkn_dpi_finish_pass());
+    model_next_pass.delete();
+    group_active = 0;
+    gen_memory[0].memory.injections.delete();
+    gen_memory[1].memory.injections.delete();
+    passes_done += group_size;
+
+    // The following pass is checked in full
+    note("abort", "following pass");
+    plan_defaults(128, 96, 0, 1);
+    plan_states[0].depth_enable = 1;
+    plan_states[0].depth_func = 1;
+    plan_states[0].depth_write = 1;
+    random_scene(random, 200, 128, 96, 16, 800, 1, plan_beats);
+    execute_plan();
+  endtask
+
+  task automatic test_abort();
+    setup_ring();
+    for (int round = 0; round < ABORT_ROUNDS; round++) abort_round(round);
+  endtask
+
+  // Reset in mid-traffic in strip binning, in an incremental render, during an abort and
+  // with two passes in flight
+  task automatic test_reset_modes();
+    for (int round = 0; round < 4; round++) begin
+      int unsigned beats_before = beats_accepted;
+      setup_ring();
+      case (round)
+        0: begin
+          note("reset", "reset in strip binning");
+          group_size = 1;
+          group_member(0, 192, 128, 0, 1, 600);
+          group_strips(0, 2);
+        end
+        1: begin
+          note("reset", "reset in an incremental render");
+          group_size = 1;
+          group_member(0, 256, 192, 0, 1, 120);
+          group_pass[0].pool_bytes = 8192;
+        end
+        2: begin
+          note("reset", "reset during an abort");
+          group_size = 1;
+          group_member(0, 256, 192, 0, 1, 800);
+        end
+        default: begin
+          note("reset", "reset with two passes in flight");
+          group_size = 2;
+          group_member(0, 192, 128, 0, 1, 400);
+          group_member(1, 192, 128, 2, 2, 300);
+          group_pass[1].samples = 1;
+        end
+      endcase
+      for (int k = 0; k < group_size; k++) group_place(k);
+      submit_group();
+      while (beats_accepted - beats_before < 150) @(posedge clk);
+      if (round == 2) begin
+        register_write(REG_CTRL, 32'h3);
+        repeat (3) @(posedge clk);
+      end else begin
+        repeat (round * 700 + 500) @(posedge clk);
+      end
+      note("reset", $sformatf("%0d beats taken, %0d quads dispatched, %0d writes in flight",
+           beats_accepted - beats_before, shader.quads_dispatched, writes_in_flight.size()));
+      reset_and_resume();
+    end
+    if (reset_check.first_cycles_checked < 4)
       fail("reset", "reset checks did not run");
   endtask
 
@@ -1035,6 +1764,14 @@ module tb_top;
       test_regs();
     end else if (test_name == "reset_traffic") begin
       test_reset_traffic();
+    end else if (test_name == "incremental") begin
+      test_incremental();
+    end else if (test_name == "pass_modes" || test_name == "pass_overlap") begin
+      test_pass_group(test_name);
+    end else if (test_name == "abort") begin
+      test_abort();
+    end else if (test_name == "reset_modes") begin
+      test_reset_modes();
     end else begin
       bit rendered = 1;
       setup_ring();

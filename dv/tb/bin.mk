@@ -1,0 +1,36 @@
+# Strip binning, incremental render, overlapping passes, abort and reset at the top level
+
+# One test of tb_top: make name, +test name, seed name. This fragment is read ahead of
+# top.mk, so the file lists are expanded late.
+define bin_top_test
+TOP_TESTS += $(1)
+$(1)_TOP := tb_top
+$(1)_FILES = $$(TB_TOP_FILES)
+$(1)_ARGS := +test=$(2) +seed_name=$(3)
+$(1)_EXTRA = $$(TB_MODEL_EXTRA)
+test-$(1): $$(BUILD)/model/libbkn_model.a
+endef
+
+# Strip binning at every tile size, empty strips, an early TLAST and the tile orders
+$(eval $(call bin_top_test,top_strip_bin,strip_bin,strip_groups))
+
+# Strip end to every list entry acknowledged, 60-tile strips, 100-cycle memory
+$(eval $(call bin_top_test,top_strip_latency,strip_latency,strip_flush))
+
+# Binning rate in strip binning with triangles in mesh order
+$(eval $(call bin_top_test,top_strip_rate_mesh,strip_rate_mesh,strip_mesh_walk))
+
+# Incremental render on pool exhaustion, for chunks and records, at 1x and 4x
+$(eval $(call bin_top_test,top_incremental,incremental,pool_exhaustion))
+
+# Passes with new modes submitted while the previous one renders and stores
+$(eval $(call bin_top_test,top_pass_modes,pass_modes,mode_changes))
+
+# Two passes on one target, the second clearing tiles next to the first's slow last tile
+$(eval $(call bin_top_test,top_pass_overlap,pass_overlap,cleared_last_tile))
+
+# Abort by CTRL.ABORT in each phase and by error responses, then a clean pass
+$(eval $(call bin_top_test,top_abort,abort,abort_rounds))
+
+# Reset in mid-traffic in strip binning, incremental render, abort and overlapping passes
+$(eval $(call bin_top_test,top_reset_modes,reset_modes,reset_each_mode))
