@@ -105,8 +105,8 @@ Each top-level test builds ``bkn_top`` from ``rtl/bkn_top.f``. A test that fails
      - 1,500 random triangles with cull modes, the front-face flip, a scissor and the large list
      - passes
    * - top_bin_rate
-     - Binning rate with triangles on at most two tiles and 100-clock memory, and write bursts per triangle
-     - fails, listed (0.177 triangles per clock, see README)
+     - Binning rate with triangles on at most two tiles scattered over 2,048 tiles, 100-clock memory, against 90% of the outstanding-write bound of the specification's Binning rate section, computed from the bursts and beats that each manager took during the run
+     - fails, listed (0.177 triangles per clock against a bound of 0.200)
    * - top_bin_rate_mesh
      - Binning rate with triangles in mesh order (a cursor tile that steps to a neighbour about once in ten triangles), at most two tiles each, 100-clock memory, and write bursts per triangle
      - passes (0.992 triangles per clock)
@@ -128,6 +128,30 @@ Each top-level test builds ``bkn_top`` from ``rtl/bkn_top.f``. A test that fails
    * - top_retire_store
      - Last return of each tile to its first store burst
      - fails, listed (worst 244 cycles)
+   * - top_strip_bin
+     - Strip binning at 16x16 (1 row per strip), 32x16 (2 rows, strip tile order, an empty strip sent as a marker), 32x32 (1 row, Morton order, TLAST on the third of five strips) and 16x16 (4 rows, a large list per strip, an end of strip, a culled triangle and a marker after the last strip). Each strip's headers, lists and records against the model, the image bit for bit, and at least one STRIP_DONE
+     - fails, listed (assertion in the memory port on the last step)
+   * - top_strip_latency
+     - Eight 60-tile strips (960 x 128, 16x16, one row each), memory at 100 clocks, the renderer loading target and depth and storing while later strips bin. Per strip, from its end-of-strip beat to the last write response of its headers, chunks and record blocks, and every header write issued after the strip's last entry write
+     - fails, listed (assertion in the memory port)
+   * - top_strip_rate_mesh
+     - Binning rate in strip binning (8 strips of 4 tile rows) with triangles in mesh order, as top_bin_rate_mesh, and every strip's lists
+     - fails, listed (0.025 triangles per clock)
+   * - top_incremental
+     - Pool of 8,192 bytes (16 units): chunks run out inside triangles of 2,000 to 12,000 pixels (steps 0 and 2) and record blocks among 700 small triangles (steps 1 and 3), at 1x D24S8, 1x D32F_S8X24, 4x D32F_S8X24 and 4x D24S8, with stencil increments and two large primitives over the whole area, one of them in the first segment. The image bit for bit against the unbroken pass, SEGMENT_DONE, and SEGMENT_COUNT at least the pool units that the model's lists need divided by the pool units, minus one
+     - fails, listed (incremental render not built, the pass hangs)
+   * - top_pass_modes
+     - Passes submitted back to back and running together: 1x D24S8 raster frame, then 2x with two targets and D32F_S8X24 in Morton order with strip binning, then 4x without depth in strip order. Then 4x RGBA16F in Morton order with strip binning, then four targets of every format with D32F_S8X24. Every image bit for bit
+     - fails, listed (FP16 and FP32 resolve not built)
+   * - top_pass_overlap
+     - Review case R2-3: a pass with a slow last tile (shader 200 to 256 clocks) and a pass right behind it that clears and stores the last four tiles of the same target. Memory must end with the second pass's clear colour, the second pass completes last, and no two writes to one line are in flight together
+     - fails, listed (no ordering between the passes' stores)
+   * - top_abort
+     - CTRL.ABORT in mid-binning, mid-render (300 quads dispatched) and mid-store (first store burst), and with one pass rendering while the next bins, then SLVERR or DECERR on binning, list, store, load and flush transfers of either manager. Each round checks ABORT_DONE, ABORT_COUNT (one per cancelled pass), BUS_ERROR and ERROR_INFO, no transaction or quad outstanding at ABORT_DONE, no tile store issued after the abort, the stream dropped up to the newest TLAST, STATUS idle, ERROR_INFO cleared with BUS_ERROR, then a clean pass bit for bit
+     - fails, listed (abort of a started pass not built)
+   * - top_reset_modes
+     - Reset in mid-traffic during strip binning, an incremental render, an abort and two passes in flight, each followed by the first-cycle checks of top_reset_traffic and a clean pass
+     - see README
 
 Measured figures
 ^^^^^^^^^^^^^^^^
@@ -156,6 +180,12 @@ The tests print these, each with its conditions. The README lists the figures me
    * - Return to store start
      - One RGBA8 target, D24S8, 20-clock memory
      - 50 clocks, the 10-clock retire and 40-clock store budgets together
+   * - Strip latency
+     - 60-tile strips, 100-clock memory, loads and stores running, worst over every strip
+     - 320 clocks from the end-of-strip beat to the strip's last write response
+   * - Binning rate, scattered triangles
+     - As the binning rate, triangles over 2,048 tiles, with the write bound R_max of the specification
+     - 90% of R_max
 
 Retire latency and store start cannot be told apart at the ports, so the top level measures their sum, from the last beat returned for a tile to the first store burst of that tile.
 
@@ -196,6 +226,12 @@ Functional coverage is not collected yet. These are the conditions that the test
      - top_pass_discard
    * - Reset during binning and during rendering
      - top_reset_traffic
+   * - Reset during strip binning, an incremental render, an abort and two passes
+     - top_reset_modes
+   * - An empty strip, and TLAST before the last strip
+     - top_strip_bin
+   * - An error response on each stream kind and on each manager
+     - top_abort
 
 Corner cases of the requirements
 --------------------------------
@@ -211,11 +247,11 @@ Corner cases of the requirements
    * - Slivers and fans sharing edges on tile boundaries, with no sample hit twice or missed
      - top_bin_edges (lists), top_pass_directed (image of an additive mesh)
    * - Pool exhaustion in the middle of a triangle's tile hits
-     - No test yet
+     - top_incremental
    * - 64 quads at one position, returned in reverse order
      - No top-level test yet (tb_shader shows that the shader model can do it)
    * - A pass changing modes while the previous one stores
-     - No test yet
+     - top_pass_modes, top_pass_overlap
    * - A tile whose every fragment is discarded
      - top_pass_discard
 
@@ -235,17 +271,17 @@ Design review findings
    * - DR-03
      - No test yet (two targets with a late stencil test).
    * - DR-04
-     - No test yet (strip binning).
+     - top_strip_bin (large list and record blocks per strip, lists checked per strip)
    * - DR-05
      - No test yet at the top level. The shader model keeps the reserved clocks (tb_shader).
    * - DR-06
-     - No test yet (incremental render).
+     - top_incremental (record blocks run out among small triangles)
    * - DR-07
-     - No test yet (incremental render with a large primitive).
+     - top_incremental (a large primitive over the whole area in the first segment)
    * - DR-08
-     - No test yet. The memory model reports a read that overlaps a write in flight.
+     - top_incremental. The memory model reports a read that overlaps a write in flight.
    * - DR-09
-     - No test yet (abort with two passes).
+     - top_abort, round 3 (one pass rendering, the next binning)
    * - DR-10
      - top_raster_rate
    * - DR-11
@@ -257,17 +293,17 @@ Design review findings
    * - DR-14
      - top_retire_store (retire and store start together)
    * - DR-15
-     - No test yet (strip binning with stores).
+     - top_strip_latency (stores and loads running)
    * - R2-1
      - No test yet (two targets with parking).
    * - R2-2
      - No test yet (hierarchical Z). Planned: a block at depth 0.2, a triangle with ALWAYS and depth write at 0.9 held in the lane queues, then a LESS triangle at 0.5 over the same block, whose pixels must appear.
    * - R2-3
-     - No test yet (overlapping passes). Planned: pass N draws a whole target with a slow last tile (shader latency 256), pass N+1 clears only the last tile of the same target and draws nothing, and memory must end with the clear colour.
+     - top_pass_overlap
    * - R2-4
      - No test yet at the top level. The shader model keeps the last 4 clocks of each frame free.
    * - R2-5
-     - No test yet (strip binning).
+     - top_strip_latency
    * - R2-6
      - top_retire_store reports the worst tile.
 
@@ -280,6 +316,12 @@ The testbench takes these readings where the specification leaves room:
 - The interval of a late quad is the largest of each target's words and the depth-stencil words, and depth-stencil words count only when the pass has a depth attachment.
 - Register bits outside the fields of the register table are not checked.
 - Binning writes are over when no write of IDs 8 and 9 has been issued for 500 clocks and none is in flight. The lists are read then, before PASS_DONE, so the binning tests do not depend on the back end.
+- A strip's writes are the lines of its header area and of every chunk and record block that its lists reach in memory after binning. Its latency runs from the clock in which its end-of-strip beat is accepted to the last write response on any of those lines.
+- Passes of one group may complete in either order unless their buffers overlap, so LAST_PASS_ID must name one of them, and the last one only in top_pass_overlap.
+- The testbench learns which pass copy a pass uses from the planes of its first primitive (``o_prim.copy``), because the specification leaves the copy free.
+- After an abort no tile store burst (ID 10, target, depth or scratch) may be accepted, except one whose AWVALID was already high when the abort started. An abort by an error response starts with that response.
+- ERROR_INFO [2:0] holds the stream codes of the register header (0 descriptors, 1 list prefetch, 2 tile load, 3 binning writes, 4 tile store). The code of the flush stream is not checked.
+- STRIP_DONE is raised at least once in a strip-binning pass. Segment and strip interrupts that arrive before PASS_DONE are counted and cleared.
 
 CI
 --

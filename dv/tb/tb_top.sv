@@ -1401,28 +1401,27 @@ module tb_top;
       "pass_modes": begin
         if (round > 1) return 0;
         if (round == 0) begin
-          // 1x RGBA8 D24S8 raster frame, then 2x two targets D32F Morton strip, then 4x R32F
+          // 1x D24S8 raster frame, 2x two UNORM targets D32F Morton strip, 4x no depth strip order
           group_size = 3;
           group_member(0, 192, 128, 0, 1, 400);
           group_member(1, 192, 128, 2, 2, 300);
           group_pass[1].samples = 1;
           group_pass[1].targets = 2;
-          group_pass[1].target_format[0] = 2;
           group_pass[1].target_format[1] = 1;
-          group_pass[1].target_pitch[0] = 192 * 8;
           group_pass[1].tile_order = 2;
           group_strips(1, 2);
           group_member(2, 160, 96, 1, 0, 300);
           group_pass[2].samples = 2;
-          group_pass[2].target_format[0] = 3;
           group_pass[2].tile_order = 1;
           group_pass[2].strip_rows = 2;
         end else begin
-          // 4x RGBA8 D24S8 Morton strip binning, then 1x four targets of every format
+          // 4x RGBA16F D24S8 Morton strip binning, then 1x four targets of every format with D32F
           group_size = 2;
           group_member(0, 128, 96, 0, 1, 300);
           group_pass[0].samples = 2;
           group_pass[0].tile_order = 2;
+          group_pass[0].target_format[0] = 2;
+          group_pass[0].target_pitch[0] = 128 * 8;
           group_strips(0, 1);
           group_member(1, 128, 96, 1, 2, 300);
           group_pass[1].targets = 4;
@@ -1488,7 +1487,7 @@ module tb_top;
   endtask
 
   // Wait for every pass of the group, then check every image
-  task automatic finish_group(int unsigned lasts, logic [31:0] done_before);
+  task automatic finish_group(int unsigned lasts, logic [31:0] done_before, bit ordered);
     logic [31:0] data;
     logic [31:0] status;
     while (last_beats_accepted < lasts) @(posedge clk);
@@ -1508,8 +1507,10 @@ module tb_top;
     end
     register_read(REG_IRQ_STATUS, status);
     register_write(REG_IRQ_STATUS, status);
+    // Passes on separate buffers may complete in either order
     register_read(REG_LAST_PASS_ID, data);
-    if (data != group_pass[group_size-1].pass_id)
+    if (data != group_pass[group_size-1].pass_id &&
+        (ordered || data < group_pass[0].pass_id || data > group_pass[group_size-1].pass_id))
       fail("test", $sformatf("LAST_PASS_ID 0x%0h, expected 0x%0h", data,
            group_pass[group_size-1].pass_id));
     group_active = 0;
@@ -1531,7 +1532,7 @@ module tb_top;
       register_read(REG_PASS_DONE_COUNT, done_before);
       note(name, $sformatf("round %0d: %0d passes back to back", round, group_size));
       submit_group();
-      finish_group(lasts, done_before);
+      finish_group(lasts, done_before, name == "pass_overlap");
       round++;
     end
   endtask
@@ -1561,8 +1562,10 @@ module tb_top;
     logic [31:0] status;
     int unsigned beats_before = beats_accepted;
     int unsigned quads_before = shader.quads_dispatched;
-    int unsigned stores_before = write_bursts(AXI_ID_STORE, AXI_ID_STORE);
+    int unsigned stores_first = write_bursts(AXI_ID_STORE, AXI_ID_STORE);
+    int unsigned stores_before = stores_first;
     int unsigned stores_pending = 0;
+    logic [31:0] done_before;
     int unsigned lasts;
     int unsigned expected_count;
     logic [31:0] expected_info = 0;
@@ -1594,6 +1597,7 @@ module tb_top;
     endcase
     note("abort", $sformatf("round %0d: %s", round, what));
     register_read(REG_ABORT_COUNT, count_before);
+    register_read(REG_PASS_DONE_COUNT, done_before);
     lasts = last_beats_accepted + group_size;
     do register_read(REG_RING_HEAD, data); while (data != ring_tail);
     submit_group();
@@ -1609,7 +1613,7 @@ module tb_top;
         break;
       if (round == 0 && beats_accepted - beats_before >= 200) break;
       if (round == 1 && shader.quads_dispatched - quads_before >= 300) break;
-      if (round == 2 && write_bursts(AXI_ID_STORE, AXI_ID_STORE) != stores_before) break;
+      if (round == 2 && write_bursts(AXI_ID_STORE, AXI_ID_STORE) != stores_first) break;
       if (round == 3 && beats_accepted - beats_before >= group_beats[0].size() + 100) break;
       if (irq || waited > 400_000) break;
     end
@@ -1617,9 +1621,9 @@ module tb_top;
     if (!bus_error) register_write(REG_CTRL, 32'h3);
     stores_before = write_bursts(AXI_ID_STORE, AXI_ID_STORE);
     for (int m = 0; m < 2; m++) if (awvalid[m] && awid[m] == AXI_ID_STORE) stores_pending++;
-    note("abort", $sformatf("abort after %0d beats, %0d quads, %0d stores of the round",
+    note("abort", $sformatf("abort after %0d beats, %0d quads and %0d store bursts of the round",
          beats_accepted - beats_before, shader.quads_dispatched - quads_before,
-         stores_before));
+         stores_before - stores_first));
 
     // ABORT_DONE, with every transaction and every quad back
     waited = 0;
@@ -1673,6 +1677,18 @@ module tb_top;
       fail("abort", $sformatf("%s: stream not dropped up to TLAST", what));
     register_read(REG_STATUS, data);
     if (data[4:0] != 0) fail("abort", $sformatf("%s: STATUS 0x%02h after the abort", what, data));
+
+    // A pass that was not cancelled must finish before the next round uses the shader modes
+    if (!status[IRQ_ABORT_DONE_BIT]) begin
+      waited = 0;
+      do begin
+        repeat (100) @(posedge clk);
+        waited += 100;
+        register_read(REG_PASS_DONE_COUNT, data);
+      end while (data - done_before < group_size && waited < 400_000);
+      register_read(REG_IRQ_STATUS, status);
+      register_write(REG_IRQ_STATUS, status);
+    end
 
     // The model drops its passes; the next pass loads fresh buffers
     void'(bkn_dpi_finish_pass());

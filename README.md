@@ -60,7 +60,8 @@ The software register header is `sw/include/bkn_regs.h`.
 | Figure | Target | Measured | Conditions | Make target |
 |---|---|---|---|---|
 | Binning rate at the top level | 1 triangle/clock | 0.992 triangles/clock, 0.233 write bursts per triangle | 4,000 triangles of at most two 16x16 tiles in mesh order, memory 100 cycles | `make test-top_bin_rate_mesh` |
-| Binning rate at the top level, no locality | 1 triangle/clock | 0.177 triangles/clock, 1.544 bursts per triangle | triangles placed uniformly at random over 2,048 tiles | `make test-top_bin_rate` |
+| Binning rate at the top level, no locality | 90% of the write bound R_max (0.200 in this run) | 0.177 triangles/clock (88.5%), 1.544 bursts per triangle | triangles placed uniformly at random over 2,048 tiles, memory 100 cycles | `make test-top_bin_rate` |
+| Binning rate at the top level, strip binning | 1 triangle/clock | 0.025 triangles/clock | 8 strips of 4 tile rows, 500 triangles each in mesh order, memory 100 cycles | `make test-top_strip_rate_mesh` |
 | Bin setup and tile overlap | 1 triangle/clock | 1.000 triangles/clock | 1- to 2-tile triangles | `make test-tile_overlap_rate` |
 | List writer alone | 1 triangle/clock | 0.966 triangles/clock from the pass start | two-tile triangles on a random walk, memory 100 cycles | `make test-list_writer_rate` |
 | Strip flush latency, list writer alone | 320 cycles | max 273, mean 235.6 cycles from the last hit to the strip's lists acknowledged | 60-tile strips, memory 100 cycles | `make test-list_writer_strip_latency` |
@@ -84,9 +85,14 @@ Every failing test is listed in `dv/known_failures.txt` with its reason; CI repo
 - `top_raster_rate`: 1.27 px/clock against 13.6. Quad parking is not built, so a quad whose position has an earlier quad pending waits at dispatch for the whole shader latency.
 - `top_retire_store`: worst 244 cycles from a tile's last return to its first store burst against 50, because store reads wait behind blend reads of tiles rendering in the same bank.
 - `list_writer_rate`: the list writer alone bins 0.966 triangles/clock against 1.0. The loss is in its tail cache pipeline.
-- `top_bin_rate`: with no locality, triangles need 1.54 write bursts each, and the specification's 16 outstanding writes per manager at 100-cycle latency cap any design near 0.32 bursts per clock. The specification now limits the one-triangle-per-clock figure to mesh order and bounds scattered triangles by the outstanding writes (Binning rate), but the test still expects one triangle per clock.
+- `top_bin_rate`: scattered triangles bin at 0.177 triangles/clock, 88.5% of the outstanding-write bound of the specification's Binning rate section (0.200 for this run), against a pass mark of 90%.
+- `top_strip_rate_mesh`: strip binning of a mesh-order scene runs at 0.025 triangles/clock against 1, with lists matching the model. Each strip takes about as long as the rendering of the strip before it, so binning appears to wait for rendering.
+- `top_strip_bin`, `top_strip_latency`: an assertion in the memory port's write path (`bkn_mem_port_write.sv`, line 469) stops the strip pass with four tile rows per strip and the strip pass that loads while it stores. Strip binning at 1 and 2 rows per strip, with empty strips and an early TLAST, matches the model bit for bit. The strip latency has not been measured at the top level yet.
+- `top_pass_overlap` (review case R2-3): a pass that clears tiles of the previous pass's target stores them while the previous pass's stores are in flight, and the previous pass's last tile lands last.
+- `top_incremental`, `top_abort`: incremental render and the abort of a started pass are not built, so the pass hangs at pool exhaustion, and an abort lets the pass run to PASS_DONE.
+- `top_pass_modes`: the second round needs RGBA16F and R32F resolve, which is not built.
 - Not built: quad parking and wake, the late depth test and the late-Z pending count, incremental render (the list writer stops cleanly on pool exhaustion), abort and the bus-error abort (an abort is handled only while idle), the pass-to-pass ordering of stores and loads, R32F blending, FP16 and FP32 resolve, the unresolved scratch store and load, hierarchical Z.
-- Strip binning, MSAA, the other formats, D32F_S8X24, tile loads and the Morton and strip orders pass their unit tests but have no top-level test yet.
+- MSAA, the other formats, D32F_S8X24 and tile loads have top-level tests (`top_pass_modes`, `top_strip_latency`) that stop on the failures above before they check those modes.
 - RAMs are behavioural arrays. The mapping of arrays over 4,096 bits to the ASAP7 macros is not written, so the whole design has not been synthesized (`make synth` does not exist yet) and only `bkn_depth_sum` has been laid out.
 - Coverage and the SymbiYosys proofs are not run in CI yet. The list-content property of the list writer is not proved (bounded to 13 clocks only), and the parked-quad bound holds only vacuously until parking lands. A list writer built with two ways and `FRAME_RESERVE` of 1 hangs (found in the formal simulations); the default sizes are safe, but no parameter check guards it. The mutant table holds 30 deliberate test bugs. CI runs the 23 rows of the units whose own tests all pass (21 caught, 2 waived with their reasons in the table), and the 7 rows of the list writer join once `list_writer_rate` passes.
 - CI takes about 35 minutes on 8 cores, against the aim of ten.
