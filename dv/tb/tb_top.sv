@@ -224,9 +224,24 @@ module tb_top;
       .i_prim_valid(prim_valid),
       .o_prim_ready(prim_ready),
       .i_prim(prim),
-      .o_ret_valid(ret_valid),
-      .o_ret(ret)
+      .o_ret_valid(shader_ret_valid),
+      .o_ret(shader_ret)
   );
+
+  // Return beats of the shader model, and one beat that the abort test can add
+  logic [LANES-1:0] shader_ret_valid;
+  quad_return_t [LANES-1:0] shader_ret;
+  logic inject_return = 1'b0;
+  quad_return_t injected_return;
+
+  always_comb begin
+    ret_valid = shader_ret_valid;
+    ret = shader_ret;
+    if (inject_return) begin
+      ret_valid[0] = 1'b1;
+      ret[0] = injected_return;
+    end
+  end
 
   bkn_tb_apb apb (
       .i_clk(clk),
@@ -1554,7 +1569,26 @@ module tb_top;
       '{1'b1, 1'b0, AXI_ID_LOAD, AXI_RESP_DECERR, 3'd2},
       '{1'b1, 1'b1, AXI_ID_FLUSH, AXI_RESP_DECERR, 3'd3}
   };
-  localparam int unsigned ABORT_ROUNDS = 4 + 5;
+  localparam int unsigned ABORT_ROUNDS = 4 + 5 + 1;
+
+  // Return one beat on lane 0 with a tag that is not in flight, in an open clock of the frame
+  task automatic inject_bad_return();
+    shader.hold = 1;
+    repeat (8) @(posedge clk);
+    while (shader.frame_clock + 4 > RETURN_FRAME_CLOCKS - RETURN_RESERVED_CLOCKS) @(posedge clk);
+    injected_return = '0;
+    for (int tag = 255; tag >= 0; tag--) begin
+      if (!shader.flight[0].exists(tag)) begin
+        injected_return.tag = tag_t'(tag);
+        break;
+      end
+    end
+    injected_return.last = 1'b1;
+    inject_return = 1'b1;
+    @(posedge clk);
+    inject_return = 1'b0;
+    shader.hold = 0;
+  endtask
 
   task automatic abort_round(int unsigned round);
     logic [31:0] data;
@@ -1569,7 +1603,8 @@ module tb_top;
     int unsigned lasts;
     int unsigned expected_count;
     logic [31:0] expected_info = 0;
-    bit bus_error = (round >= 4);
+    bit bus_error = (round >= 4 && round < 9);
+    bit protocol = (round == 9);
     string what;
     int unsigned waited = 0;
 
@@ -1585,6 +1620,7 @@ module tb_top;
       1: what = "CTRL.ABORT in mid-render";
       2: what = "CTRL.ABORT in mid-store";
       3: what = "CTRL.ABORT with one pass rendering and the next binning";
+      9: what = "a return beat whose tag is not in flight";
       default: begin
         error_case_t error = ERROR_CASES[round-4];
         what = $sformatf("%s on stream ID %0d of m%0d",
@@ -1615,10 +1651,12 @@ module tb_top;
       if (round == 1 && shader.quads_dispatched - quads_before >= 300) break;
       if (round == 2 && write_bursts(AXI_ID_STORE, AXI_ID_STORE) != stores_first) break;
       if (round == 3 && beats_accepted - beats_before >= group_beats[0].size() + 100) break;
+      if (round == 9 && shader.quads_dispatched - quads_before >= 100) break;
       if (irq || waited > 400_000) break;
     end
     if (irq) fail("abort", $sformatf("%s: interrupt before the abort started", what));
-    if (!bus_error) register_write(REG_CTRL, 32'h3);
+    if (protocol) inject_bad_return();
+    else if (!bus_error) register_write(REG_CTRL, 32'h3);
     stores_before = write_bursts(AXI_ID_STORE, AXI_ID_STORE);
     for (int m = 0; m < 2; m++) if (awvalid[m] && awid[m] == AXI_ID_STORE) stores_pending++;
     note("abort", $sformatf("abort after %0d beats, %0d quads and %0d store bursts of the round",
@@ -1638,7 +1676,7 @@ module tb_top;
     if (status[IRQ_PASS_DONE_BIT]) fail("abort", $sformatf("%s: PASS_DONE of a cancelled pass", what));
     if (status[IRQ_BUS_ERROR_BIT] != bus_error)
       fail("abort", $sformatf("%s: BUS_ERROR %0d", what, status[IRQ_BUS_ERROR_BIT]));
-    if (status[IRQ_DESC_ERROR_BIT] || status[IRQ_PROTOCOL_ERROR_BIT])
+    if (status[IRQ_DESC_ERROR_BIT] || status[IRQ_PROTOCOL_ERROR_BIT] != protocol)
       fail("abort", $sformatf("%s: IRQ_STATUS 0x%02h", what, status));
     if (gen_memory[0].memory.writes_outstanding + gen_memory[1].memory.writes_outstanding +
         gen_memory[0].memory.reads_outstanding + gen_memory[1].memory.reads_outstanding != 0)
