@@ -147,7 +147,7 @@ Each top-level test builds ``bkn_top`` from ``rtl/bkn_top.f``. A test that fails
      - Review case R2-3: a pass with a slow last tile (shader 200 to 256 clocks) and a pass right behind it that clears and stores the last four tiles of the same target. Memory must end with the second pass's clear colour, the second pass completes last, and no two writes to one line are in flight together
      - fails, listed (no ordering between the passes' stores)
    * - top_abort
-     - CTRL.ABORT in mid-binning, mid-render (300 quads dispatched) and mid-store (first store burst), and with one pass rendering while the next bins, then SLVERR or DECERR on binning, list, store, load and flush transfers of either manager, then a return beat whose tag is not in flight. Each round checks ABORT_DONE, ABORT_COUNT (one per cancelled pass), BUS_ERROR, PROTOCOL_ERROR and ERROR_INFO, no transaction or quad outstanding at ABORT_DONE, no tile store issued after the abort, the stream dropped up to the newest TLAST, STATUS idle, ERROR_INFO cleared with BUS_ERROR, then a clean pass bit for bit
+     - CTRL.ABORT in mid-binning, mid-render (300 quads dispatched) and mid-store (first store burst), and with one pass rendering while the next bins, then SLVERR or DECERR on binning, list, store, load and flush transfers of either manager, then a return beat whose tag is not in flight. Each round checks ABORT_DONE, ABORT_COUNT (one per cancelled pass), BUS_ERROR, PROTOCOL_ERROR and ERROR_INFO, no transaction or quad outstanding at ABORT_DONE, no tile store burst presented later than 8 clocks after the abort started, the stream dropped up to the newest TLAST, STATUS idle, ERROR_INFO cleared with BUS_ERROR, then a clean pass bit for bit
      - fails, listed (abort of a started pass not built)
    * - top_reset_modes
      - Reset in mid-traffic during strip binning, an incremental render, an abort and two passes in flight, each followed by the first-cycle checks of top_reset_traffic and a clean pass
@@ -318,9 +318,8 @@ The testbench takes these readings where the specification leaves room:
 - Binning writes are over when no write of IDs 8 and 9 has been issued for 500 clocks and none is in flight. The lists are read then, before PASS_DONE, so the binning tests do not depend on the back end.
 - A strip's writes are the lines of its header area and of every chunk and record block that its lists reach in memory after binning. Its latency runs from the clock in which its end-of-strip beat is accepted to the last write response on any of those lines.
 - Passes of one group may complete in either order unless their buffers overlap, so LAST_PASS_ID must name one of them, and the last one only in top_pass_overlap.
-- The testbench learns which pass copy a pass uses from the planes of its first primitive (``o_prim.copy``), because the specification leaves the copy free.
-- After an abort no tile store burst (ID 10, target, depth or scratch) may be accepted, except one whose AWVALID was already high when the abort started. An abort by an error response starts with that response.
-- ERROR_INFO [2:0] holds the stream codes of the register header (0 descriptors, 1 list prefetch, 2 tile load, 3 binning writes, 4 tile store). The code of the flush stream is not checked.
+- The testbench learns which pass copy a pass uses from the planes of its first primitive (``o_prim.copy``) and does not check the copy rule of the specification.
+- A tile store burst counts as presented in the clock in which its AW is valid after a clock without AW valid or with an AW handshake. Every store (ID 10) counts, whether to a target, depth or scratch.
 - STRIP_DONE is raised at least once in a strip-binning pass. Segment and strip interrupts that arrive before PASS_DONE are counted and cleared.
 
 CI

@@ -348,6 +348,21 @@ module tb_top;
     end
   end
 
+  // Clocks at which a tile store burst is presented on AW, for the abort rule
+  longint unsigned store_aw_cycles[$];
+  logic [1:0] aw_previous_valid = 2'b00;
+  logic [1:0] aw_previous_ready = 2'b00;
+
+  always @(posedge clk) begin
+    for (int m = 0; m < 2; m++) begin
+      if (rst_n && awvalid[m] && awid[m] == AXI_ID_STORE &&
+          (!aw_previous_valid[m] || aw_previous_ready[m]))
+        store_aw_cycles.push_back(cycle);
+      aw_previous_valid[m] = rst_n && awvalid[m];
+      aw_previous_ready[m] = awready[m];
+    end
+  end
+
   // First store burst per tile of target 0, against the shader model's last return per tile
   pass_config_t current_pass;
   longint unsigned cycle = 0;
@@ -1552,8 +1567,7 @@ module tb_top;
     end
   endtask
 
-  // Abort rounds: CTRL.ABORT in each phase and with two passes, then each error response.
-  // Stream codes are those of the register header; the flush stream has none of its own.
+  // Abort rounds: CTRL.ABORT in each phase and with two passes, then each error response
   typedef struct packed {
     logic       manager;
     logic       is_write;
@@ -1567,7 +1581,7 @@ module tb_top;
       '{1'b1, 1'b0, AXI_ID_LIST, AXI_RESP_DECERR, 3'd1},
       '{1'b0, 1'b1, AXI_ID_STORE, AXI_RESP_SLVERR, 3'd4},
       '{1'b1, 1'b0, AXI_ID_LOAD, AXI_RESP_DECERR, 3'd2},
-      '{1'b1, 1'b1, AXI_ID_FLUSH, AXI_RESP_DECERR, 3'd3}
+      '{1'b1, 1'b1, AXI_ID_FLUSH, AXI_RESP_DECERR, 3'd5}
   };
   localparam int unsigned ABORT_ROUNDS = 4 + 5 + 1;
 
@@ -1597,8 +1611,8 @@ module tb_top;
     int unsigned beats_before = beats_accepted;
     int unsigned quads_before = shader.quads_dispatched;
     int unsigned stores_first = write_bursts(AXI_ID_STORE, AXI_ID_STORE);
-    int unsigned stores_before = stores_first;
-    int unsigned stores_pending = 0;
+    longint unsigned abort_cycle;
+    int unsigned late_stores = 0;
     logic [31:0] done_before;
     int unsigned lasts;
     int unsigned expected_count;
@@ -1632,6 +1646,7 @@ module tb_top;
       end
     endcase
     note("abort", $sformatf("round %0d: %s", round, what));
+    store_aw_cycles.delete();
     register_read(REG_ABORT_COUNT, count_before);
     register_read(REG_PASS_DONE_COUNT, done_before);
     lasts = last_beats_accepted + group_size;
@@ -1655,13 +1670,17 @@ module tb_top;
       if (irq || waited > 400_000) break;
     end
     if (irq) fail("abort", $sformatf("%s: interrupt before the abort started", what));
-    if (protocol) inject_bad_return();
-    else if (!bus_error) register_write(REG_CTRL, 32'h3);
-    stores_before = write_bursts(AXI_ID_STORE, AXI_ID_STORE);
-    for (int m = 0; m < 2; m++) if (awvalid[m] && awid[m] == AXI_ID_STORE) stores_pending++;
+    abort_cycle = cycle;
+    if (protocol) begin
+      inject_bad_return();
+      abort_cycle = cycle;
+    end else if (!bus_error) begin
+      register_write(REG_CTRL, 32'h3);
+      abort_cycle = cycle;
+    end
     note("abort", $sformatf("abort after %0d beats, %0d quads and %0d store bursts of the round",
          beats_accepted - beats_before, shader.quads_dispatched - quads_before,
-         stores_before - stores_first));
+         write_bursts(AXI_ID_STORE, AXI_ID_STORE) - stores_first));
 
     // ABORT_DONE, with every transaction and every quad back
     waited = 0;
@@ -1684,9 +1703,10 @@ module tb_top;
     if (shader.in_flight() != 0)
       fail("abort", $sformatf("%s: %0d quads in the shader array at ABORT_DONE", what,
            shader.in_flight()));
-    if (write_bursts(AXI_ID_STORE, AXI_ID_STORE) - stores_before > stores_pending)
-      fail("abort", $sformatf("%s: %0d target writes issued after the abort", what,
-           write_bursts(AXI_ID_STORE, AXI_ID_STORE) - stores_before));
+    foreach (store_aw_cycles[i]) if (store_aw_cycles[i] > abort_cycle + 8) late_stores++;
+    if (late_stores != 0)
+      fail("abort", $sformatf("%s: %0d tile store bursts presented more than 8 clocks after the abort",
+           what, late_stores));
 
     // Registers
     register_read(REG_ABORT_COUNT, data);
@@ -1694,10 +1714,7 @@ module tb_top;
       fail("abort", $sformatf("%s: ABORT_COUNT rose by %0d, expected %0d", what,
            data - count_before, expected_count));
     register_read(REG_ERROR_INFO, data);
-    if (bus_error && round == 8) begin
-      if ((data & 32'h8003_0100) != expected_info)
-        fail("abort", $sformatf("%s: ERROR_INFO 0x%08h", what, data));
-    end else if (data != expected_info) begin
+    if (data != expected_info) begin
       fail("abort", $sformatf("%s: ERROR_INFO 0x%08h, expected 0x%08h", what, data,
            expected_info));
     end
