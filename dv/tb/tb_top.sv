@@ -1802,7 +1802,11 @@ module tb_top;
       endcase
       for (int k = 0; k < group_size; k++) group_place(k);
       submit_group();
-      while (beats_accepted - beats_before < 150) @(posedge clk);
+
+      // A stalled stream (a hung incremental render) must not keep the reset from coming
+      for (int wait_cycles = 0; wait_cycles < 5000 && beats_accepted - beats_before < 60;
+           wait_cycles++)
+      @(posedge clk);
       if (round == 2) begin
         register_write(REG_CTRL, 32'h3);
         repeat (3) @(posedge clk);
