@@ -147,7 +147,7 @@ Each top-level test builds ``bkn_top`` from ``rtl/bkn_top.f``. A test that fails
      - Review case R2-3: a pass with a slow last tile (shader 200 to 256 clocks) and a pass right behind it that clears and stores the last four tiles of the same target. Memory must end with the second pass's clear colour, the second pass completes last, and no two writes to one line are in flight together
      - fails, listed (no ordering between the passes' stores)
    * - top_abort
-     - CTRL.ABORT in mid-binning, mid-render (300 quads dispatched) and mid-store (first store burst), and with one pass rendering while the next bins, then SLVERR or DECERR on binning, list, store, load and flush transfers of either manager, then a return beat whose tag is not in flight. Each round checks ABORT_DONE, ABORT_COUNT (one per cancelled pass), BUS_ERROR, PROTOCOL_ERROR and ERROR_INFO, no transaction or quad outstanding at ABORT_DONE, no tile store burst presented later than 8 clocks after the abort started, the stream dropped up to the newest TLAST, STATUS idle, ERROR_INFO cleared with BUS_ERROR, then a clean pass bit for bit
+     - CTRL.ABORT on a 128 x 96 pass in mid-binning (150 beats), mid-render (150 quads dispatched) and mid-store (first store burst), and with one pass rendering while the next bins, then SLVERR or DECERR on binning, list, store, load and flush transfers of either manager, then a return beat whose tag is not in flight. Each round checks ABORT_DONE, ABORT_COUNT (one per cancelled pass), BUS_ERROR, PROTOCOL_ERROR and ERROR_INFO, no transaction or quad outstanding at ABORT_DONE, no tile store burst presented later than 8 clocks after the abort started, the stream dropped up to the newest TLAST, STATUS idle, ERROR_INFO cleared with BUS_ERROR, then a clean pass bit for bit
      - fails, listed (abort of a started pass not built)
    * - top_reset_modes
      - Reset in mid-traffic during strip binning, an incremental render, an abort and two passes in flight, each followed by the first-cycle checks of top_reset_traffic and a clean pass

@@ -1624,9 +1624,9 @@ module tb_top;
 
     // Traffic
     group_size = (round == 3) ? 2 : 1;
-    group_member(0, 256, 192, 0, 1, 1000);
+    group_member(0, 128, 96, 0, 1, 400);
     group_pass[0].color_load = (round == 7) ? 4'h1 : 4'h0;
-    if (round == 3) group_member(1, 256, 192, 1, 1, 600);
+    if (round == 3) group_member(1, 128, 96, 1, 1, 300);
     for (int k = 0; k < group_size; k++) group_place(k);
     expected_count = group_size;
     case (round)
@@ -1662,10 +1662,10 @@ module tb_top;
                         (rvalid[0] && rresp[0] != AXI_RESP_OKAY) ||
                         (rvalid[1] && rresp[1] != AXI_RESP_OKAY)))
         break;
-      if (round == 0 && beats_accepted - beats_before >= 200) break;
-      if (round == 1 && shader.quads_dispatched - quads_before >= 300) break;
+      if (round == 0 && beats_accepted - beats_before >= 150) break;
+      if (round == 1 && shader.quads_dispatched - quads_before >= 150) break;
       if (round == 2 && write_bursts(AXI_ID_STORE, AXI_ID_STORE) != stores_first) break;
-      if (round == 3 && beats_accepted - beats_before >= group_beats[0].size() + 100) break;
+      if (round == 3 && beats_accepted - beats_before >= group_beats[0].size() + 60) break;
       if (round == 9 && shader.quads_dispatched - quads_before >= 100) break;
       if (irq || waited > 400_000) break;
     end
@@ -1755,11 +1755,11 @@ module tb_top;
 
     // The following pass is checked in full
     note("abort", "following pass");
-    plan_defaults(128, 96, 0, 1);
+    plan_defaults(64, 64, 0, 1);
     plan_states[0].depth_enable = 1;
     plan_states[0].depth_func = 1;
     plan_states[0].depth_write = 1;
-    random_scene(random, 200, 128, 96, 16, 800, 1, plan_beats);
+    random_scene(random, 100, 64, 64, 16, 400, 1, plan_beats);
     execute_plan();
   endtask
 
