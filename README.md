@@ -32,8 +32,10 @@ Working and tested at the top level, bit for bit against the C reference model:
 - Descriptor ring with the descriptor check, state tables and pass copies, APB4 registers with interrupts.
 - Frame binning: culls (zero area, facing, scissor and render area, no sample in the box), tile box, conservative tile test, large-primitive list, record blocks, list chunks and tile headers in memory.
 - Rendering at 1x with one RGBA8 target and D24S8: exact edge functions with the top-left rule, the fused FP32 depth interpolation, early depth and stencil with every function and operation, quads to the shader array with the primitive side channel, in-order retire, blending with every factor and equation, write masks, fast clear and tile store.
+- Strip binning with 1 and 2 tile rows per strip, empty strips and an early TLAST (`top_strip_bin`, first three steps).
+- Passes with new modes running while the pass before them stores: 1x D24S8 in raster order, then 2x with RGBA8 and RGB10A2 targets and D32F_S8X24 in Morton order with strip binning, then 4x in strip order (`top_pass_modes`, first round).
 
-Built and tested in unit testbenches, not yet at the top level: strip binning, 2x and 4x masks and depth, RGB10A2 and RGBA16F blending, D32F_S8X24, Morton and strip tile orders, tile loads, resolve of UNORM targets.
+Built and tested in unit testbenches, not yet at the top level: RGBA16F blending, depth loads.
 
 Not built yet (see Known issues): quad parking and the late depth test, incremental render, abort, pass-to-pass store ordering, R32F blending and FP resolve, hierarchical Z, RAM macro mapping.
 
@@ -89,9 +91,9 @@ Every failing test is listed in `dv/known_failures.txt` with its reason; CI repo
 - `top_strip_bin`, `top_strip_latency`: an assertion in the memory port's write path (`bkn_mem_port_write.sv`, line 469) stops the strip pass with four tile rows per strip and the strip pass that loads while it stores. Strip binning at 1 and 2 rows per strip, with empty strips and an early TLAST, matches the model bit for bit. The strip latency has not been measured at the top level yet.
 - `top_pass_overlap` (review case R2-3): a pass that clears tiles of the previous pass's target stores them while the previous pass's stores are in flight, and the previous pass's last tile lands last.
 - `top_incremental`, `top_abort`: incremental render and the abort of a started pass are not built, so the pass hangs at pool exhaustion, and an abort lets the pass run to PASS_DONE.
-- `top_pass_modes`: the second round needs RGBA16F and R32F resolve, which is not built.
+- `top_pass_modes`: the first round (three passes with new modes back to back) matches the model bit for bit. The second round needs RGBA16F and R32F resolve, which is not built.
 - Not built: quad parking and wake, the late depth test and the late-Z pending count, incremental render (the list writer stops cleanly on pool exhaustion), abort and the bus-error abort (an abort is handled only while idle), the pass-to-pass ordering of stores and loads, R32F blending, FP16 and FP32 resolve, the unresolved scratch store and load, hierarchical Z.
-- MSAA, the other formats, D32F_S8X24 and tile loads have top-level tests (`top_pass_modes`, `top_strip_latency`) that stop on the failures above before they check those modes.
+- RGBA16F and R32F targets and depth loads have top-level tests (`top_pass_modes`, `top_strip_latency`) that stop on the failures above before they check them.
 - RAMs are behavioural arrays. The mapping of arrays over 4,096 bits to the ASAP7 macros is not written, so the whole design has not been synthesized (`make synth` does not exist yet) and only `bkn_depth_sum` has been laid out.
 - Coverage and the SymbiYosys proofs are not run in CI yet. The list-content property of the list writer is not proved (bounded to 13 clocks only), and the parked-quad bound holds only vacuously until parking lands. A list writer with `FRAME_RESERVE` below 2 can hang (found in the formal simulations with two ways), so it fails to elaborate. The mutant table holds 30 deliberate test bugs. CI runs the 23 rows of the units whose own tests all pass (21 caught, 2 waived with their reasons in the table), and the 7 rows of the list writer join once `list_writer_rate` passes.
 - CI takes about 35 minutes on 8 cores, against the aim of ten.
