@@ -16,7 +16,7 @@ DR-02   2x D32F_S8X24 with a discarding shader needs two depth-stencil words per
         interval of one.                                                                           throughput           depth and stencil words.
 DR-03   A two-target quad with ``may_discard`` and stencil INCR is late-tested on each beat, so      data corruption      The late test runs on the first beat only, and its mask is kept with the tag.               No test yet (late Z not built)
         stencil is incremented twice.
-DR-04   In strip binning a ring wrap inside one long domain makes a later record's key smaller,    wrong order,         Each strip is its own ordering domain. Keys are relative to the domain's first block, and   ``list_writer_strip`` (unit), ``top_strip_bin`` (fails, listed)
+DR-04   In strip binning a ring wrap inside one long domain makes a later record's key smaller,    wrong order,         Each strip is its own ordering domain. Keys are relative to the domain's first block, and   ``list_writer_strip`` (unit), ``top_strip_bin``
         and a half-full record block spans two strips.                                             data corruption      record block and large list are closed at each strip end.
 DR-05   After a parked quad is woken, a run of unparked beats on its lane leaves it no clock to     hang, unprovable     Reserved clocks on every return lane. The second review changed the rule to the last four    Murphi models (``make model``)
         retire.                                                                                    bound                clocks of every 64-clock frame (case R2-4).
@@ -36,7 +36,7 @@ DR-13   576-byte record blocks and 64-byte chunks needed 0.32 write bursts per t
         0.31 available.
 DR-14   FP32 depth in eight stages and a late-Z retire in 16 cycles.                               timing, latency      One fused sum of products with one rounding in three stages, shared by early and late       ``quad_order_random``, ``blend_landing``: 3 + 5 cycles. Late half not built
                                                                                                                         tests.
-DR-15   Strict priority lets tile stores hold off a strip's low-priority writes past 320 cycles.   latency              Every write of an ended strip gets flush priority, and arbitration ages requests.           ``list_writer_strip_latency`` (unit): max 273 cycles. ``top_strip_latency`` (fails, listed)
+DR-15   Strict priority lets tile stores hold off a strip's low-priority writes past 320 cycles.   latency              Every write of an ended strip gets flush priority, and arbitration ages requests.           ``list_writer_strip_latency`` (unit): max 273 cycles. ``top_strip_latency``: worst 23,192 cycles (fails, listed)
 ======  =========================================================================================  ===================  ==========================================================================================  ==========================================
 
 Second review

@@ -106,7 +106,7 @@ Each top-level test builds ``bkn_top`` from ``rtl/bkn_top.f``. A test that fails
      - passes
    * - top_bin_rate
      - Binning rate with triangles on at most two tiles scattered over 2,048 tiles, 100-clock memory, against 90% of the outstanding-write bound of the specification's Binning rate section, computed from the bursts and beats that each manager took during the run
-     - fails, listed (0.177 triangles per clock against a bound of 0.200)
+     - fails, listed (0.176 triangles per clock against a bound of 0.200)
    * - top_bin_rate_mesh
      - Binning rate with triangles in mesh order (a cursor tile that steps to a neighbour about once in ten triangles), at most two tiles each, 100-clock memory, and write bursts per triangle
      - passes (0.992 triangles per clock)
@@ -130,10 +130,10 @@ Each top-level test builds ``bkn_top`` from ``rtl/bkn_top.f``. A test that fails
      - fails, listed (worst 244 cycles)
    * - top_strip_bin
      - Strip binning at 16x16 (1 row per strip), 32x16 (2 rows, strip tile order, an empty strip sent as a marker), 32x32 (1 row, Morton order, TLAST on the third of five strips) and 16x16 (4 rows, a large list per strip, an end of strip, a culled triangle and a marker after the last strip). Each strip's headers, lists and records against the model, the image bit for bit, and at least one STRIP_DONE
-     - fails, listed (assertion in the memory port on the last step)
+     - passes
    * - top_strip_latency
      - Eight 60-tile strips (960 x 128, 16x16, one row each), memory at 100 clocks, the renderer loading target and depth and storing while later strips bin. Per strip, from its end-of-strip beat to the last write response of its headers, chunks and record blocks, and every header write issued after the strip's last entry write
-     - fails, listed (assertion in the memory port)
+     - fails, listed (worst 23,192 cycles)
    * - top_strip_rate_mesh
      - Binning rate in strip binning (8 strips of 4 tile rows) with triangles in mesh order, as top_bin_rate_mesh, and every strip's lists
      - fails, listed (0.025 triangles per clock)
@@ -151,7 +151,7 @@ Each top-level test builds ``bkn_top`` from ``rtl/bkn_top.f``. A test that fails
      - fails, listed (abort of a started pass not built)
    * - top_reset_modes
      - Reset in mid-traffic during strip binning, an incremental render, an abort and two passes in flight, each followed by the first-cycle checks of top_reset_traffic and a clean pass
-     - see README
+     - passes
 
 Measured figures
 ^^^^^^^^^^^^^^^^

@@ -1682,13 +1682,14 @@ module tb_top;
          beats_accepted - beats_before, shader.quads_dispatched - quads_before,
          write_bursts(AXI_ID_STORE, AXI_ID_STORE) - stores_first));
 
-    // ABORT_DONE, with every transaction and every quad back
+    // ABORT_DONE, with every transaction and every quad back; BUS_ERROR may come first
     waited = 0;
-    while (!irq && waited < 200_000) begin
+    status = 0;
+    while (!status[IRQ_ABORT_DONE_BIT] && !status[IRQ_PASS_DONE_BIT] && waited < 200_000) begin
       @(posedge clk);
       waited++;
+      if (irq) register_read(REG_IRQ_STATUS, status);
     end
-    register_read(REG_IRQ_STATUS, status);
     if (!status[IRQ_ABORT_DONE_BIT])
       fail("abort", $sformatf("%s: IRQ_STATUS 0x%02h without ABORT_DONE after %0d cycles", what,
            status, waited));

@@ -32,10 +32,11 @@ Working and tested at the top level, bit for bit against the C reference model:
 - Descriptor ring with the descriptor check, state tables and pass copies, APB4 registers with interrupts.
 - Frame binning: culls (zero area, facing, scissor and render area, no sample in the box), tile box, conservative tile test, large-primitive list, record blocks, list chunks and tile headers in memory.
 - Rendering at 1x with one RGBA8 target and D24S8: exact edge functions with the top-left rule, the fused FP32 depth interpolation, early depth and stencil with every function and operation, quads to the shader array with the primitive side channel, in-order retire, blending with every factor and equation, write masks, fast clear and tile store.
-- Strip binning with 1 and 2 tile rows per strip, empty strips and an early TLAST (`top_strip_bin`, first three steps).
+- Strip binning at every tile size with 1 to 4 tile rows per strip, empty strips, an early TLAST, a large list per strip and beats after the last strip (`top_strip_bin`).
 - Passes with new modes running while the pass before them stores: 1x D24S8 in raster order, then 2x with RGBA8 and RGB10A2 targets and D32F_S8X24 in Morton order with strip binning, then 4x in strip order (`top_pass_modes`, first round).
+- Target and depth loads in strip binning while later strips bin, 960 x 128 in strip order (`top_strip_latency`, image and lists; its latency figure fails).
 
-Built and tested in unit testbenches, not yet at the top level: RGBA16F blending, depth loads.
+Built and tested in unit testbenches, not yet at the top level: RGBA16F blending.
 
 Not built yet (see Known issues): quad parking and the late depth test, incremental render, abort, pass-to-pass store ordering, R32F blending and FP resolve, hierarchical Z, RAM macro mapping.
 
@@ -62,10 +63,11 @@ The software register header is `sw/include/bkn_regs.h`.
 | Figure | Target | Measured | Conditions | Make target |
 |---|---|---|---|---|
 | Binning rate at the top level | 1 triangle/clock | 0.992 triangles/clock, 0.233 write bursts per triangle | 4,000 triangles of at most two 16x16 tiles in mesh order, memory 100 cycles | `make test-top_bin_rate_mesh` |
-| Binning rate at the top level, no locality | 90% of the write bound R_max (0.200 in this run) | 0.177 triangles/clock (88.5%), 1.544 bursts per triangle | triangles placed uniformly at random over 2,048 tiles, memory 100 cycles | `make test-top_bin_rate` |
+| Binning rate at the top level, no locality | 90% of the write bound R_max (0.200 in this run) | 0.176 triangles/clock (88%), 1.544 bursts per triangle | triangles placed uniformly at random over 2,048 tiles, memory 100 cycles | `make test-top_bin_rate` |
 | Binning rate at the top level, strip binning | 1 triangle/clock | 0.025 triangles/clock | 8 strips of 4 tile rows, 500 triangles each in mesh order, memory 100 cycles | `make test-top_strip_rate_mesh` |
 | Bin setup and tile overlap | 1 triangle/clock | 1.000 triangles/clock | 1- to 2-tile triangles | `make test-tile_overlap_rate` |
 | List writer alone | 1 triangle/clock | 0.995 triangles/clock from the pass start | two-tile triangles on a random walk, memory 100 cycles | `make test-list_writer_rate` |
+| Strip latency at the top level | 320 cycles | worst 23,192 cycles; 343 to 431 cycles for five of eight strips | 60-tile strips, memory 100 cycles, the renderer loading and storing | `make test-top_strip_latency` |
 | Strip flush latency, list writer alone | 320 cycles | max 273, mean 235.6 cycles from the last hit to the strip's lists acknowledged | 60-tile strips, memory 100 cycles | `make test-list_writer_strip_latency` |
 | Rasterizer alone, 1x | 13.6 px/clock | 14.22 / 15.06 / 15.29 / 15.31 px/clock (4 per quad) | 16 / 64 / 256 / 1,024-pixel triangles, 16x16 tiles, ready always | `make test-raster_perf_1x` |
 | Rasterizer alone, 2x | 13.6 px/clock | 14.46 / 14.96 / 15.18 / 15.24 px/clock | as above | `make test-raster_perf_2x` |
@@ -86,14 +88,14 @@ Every failing test is listed in `dv/known_failures.txt` with its reason; CI repo
 - `top_pass_discard`: the late depth and stencil test is not built, so quads of a state with `may_discard` or `writes_depth` write no depth.
 - `top_raster_rate`: 1.27 px/clock against 13.6. Quad parking is not built, so a quad whose position has an earlier quad pending waits at dispatch for the whole shader latency.
 - `top_retire_store`: worst 244 cycles from a tile's last return to its first store burst against 50, because store reads wait behind blend reads of tiles rendering in the same bank.
-- `top_bin_rate`: scattered triangles bin at 0.177 triangles/clock, 88.5% of the outstanding-write bound of the specification's Binning rate section (0.200 for this run), against a pass mark of 90%.
+- `top_bin_rate`: scattered triangles bin at 0.176 triangles/clock, 88% of the outstanding-write bound of the specification's Binning rate section (0.200 for this run), against a pass mark of 90%.
 - `top_strip_rate_mesh`: strip binning of a mesh-order scene runs at 0.025 triangles/clock against 1, with lists matching the model. Each strip takes about as long as the rendering of the strip before it, so binning appears to wait for rendering.
-- `top_strip_bin`, `top_strip_latency`: an assertion in the memory port's write path (`bkn_mem_port_write.sv`, line 469) stops the strip pass with four tile rows per strip and the strip pass that loads while it stores. Strip binning at 1 and 2 rows per strip, with empty strips and an early TLAST, matches the model bit for bit. The strip latency has not been measured at the top level yet.
+- `top_strip_latency`: a strip's lists are complete 343 to 431 cycles after its end-of-strip beat for five of the eight strips, against 320, and 5,723 to 23,192 cycles for the other three, while the renderer loads and stores.
 - `top_pass_overlap` (review case R2-3): a pass that clears tiles of the previous pass's target stores them while the previous pass's stores are in flight, and the previous pass's last tile lands last.
 - `top_incremental`, `top_abort`: incremental render and the abort of a started pass are not built, so the pass hangs at pool exhaustion, and an abort lets the pass run to PASS_DONE.
 - `top_pass_modes`: the first round (three passes with new modes back to back) matches the model bit for bit. The second round needs RGBA16F and R32F resolve, which is not built.
 - Not built: quad parking and wake, the late depth test and the late-Z pending count, incremental render (the list writer stops cleanly on pool exhaustion), abort and the bus-error abort (an abort is handled only while idle), the pass-to-pass ordering of stores and loads, R32F blending, FP16 and FP32 resolve, the unresolved scratch store and load, hierarchical Z.
-- RGBA16F and R32F targets and depth loads have top-level tests (`top_pass_modes`, `top_strip_latency`) that stop on the failures above before they check them.
+- RGBA16F and R32F targets have a top-level test (`top_pass_modes`, second round) that stops on the missing resolve before it checks them.
 - RAMs are behavioural arrays. The mapping of arrays over 4,096 bits to the ASAP7 macros is not written, so the whole design has not been synthesized (`make synth` does not exist yet) and only `bkn_depth_sum` has been laid out.
 - Coverage and the SymbiYosys proofs are not run in CI yet. The list-content property of the list writer is not proved (bounded to 13 clocks only), and the parked-quad bound holds only vacuously until parking lands. A list writer with `FRAME_RESERVE` below 2 can hang (found in the formal simulations with two ways), so it fails to elaborate. The mutant table holds 30 deliberate test bugs. CI runs the 23 rows of the units whose own tests all pass (21 caught, 2 waived with their reasons in the table), and the 7 rows of the list writer join once `list_writer_rate` passes.
 - CI takes about 35 minutes on 8 cores, against the aim of ten.
