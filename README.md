@@ -32,8 +32,12 @@ Working and tested at the top level, bit for bit against the C reference model:
 - Descriptor ring with the descriptor check, state tables and pass copies, APB4 registers with interrupts.
 - Frame binning: culls (zero area, facing, scissor and render area, no sample in the box), tile box, conservative tile test, large-primitive list, record blocks, list chunks and tile headers in memory.
 - Rendering at 1x with one RGBA8 target and D24S8: exact edge functions with the top-left rule, the fused FP32 depth interpolation, early depth and stencil with every function and operation, quads to the shader array with the primitive side channel, in-order retire, blending with every factor and equation, write masks, fast clear and tile store.
+- Strip binning at every tile size with 1 to 4 tile rows per strip, empty strips, an early TLAST, a large list per strip and beats after the last strip (`top_strip_bin`).
+- Passes with new modes running while the pass before them stores: 1x D24S8 in raster order, then 2x with RGBA8 and RGB10A2 targets and D32F_S8X24 in Morton order with strip binning, then 4x in strip order (`top_pass_modes`, first round).
+- Target and depth loads in strip binning while later strips bin, 960 x 128 in strip order (`top_strip_latency`, image and lists; its latency figure fails).
 
 Built and tested in unit testbenches, not yet at the top level: strip binning, 2x and 4x masks and depth, RGB10A2 and RGBA16F blending, D32F_S8X24, Morton and strip tile orders, tile loads, resolve of every format (UNORM, FP16 and FP32), the unresolved store of an incremental render to scratch and its load back.
+Built and tested in unit testbenches, not yet at the top level: RGBA16F blending.
 
 Not built yet (see Known issues): quad parking and the late depth test, incremental render, abort, pass-to-pass store ordering, R32F blending, hierarchical Z, RAM macro mapping.
 Not built yet (see Known issues): quad parking, the late test of 4x quads, incremental render, abort, pass-to-pass store ordering, R32F blending and FP resolve, hierarchical Z, RAM macro mapping.
@@ -64,9 +68,11 @@ The software register header is `sw/include/bkn_regs.h`.
 | Figure | Target | Measured | Conditions | Make target |
 |---|---|---|---|---|
 | Binning rate at the top level | 1 triangle/clock | 0.992 triangles/clock, 0.233 write bursts per triangle | 4,000 triangles of at most two 16x16 tiles in mesh order, memory 100 cycles | `make test-top_bin_rate_mesh` |
-| Binning rate at the top level, no locality | 1 triangle/clock | 0.177 triangles/clock, 1.544 bursts per triangle | triangles placed uniformly at random over 2,048 tiles | `make test-top_bin_rate` |
+| Binning rate at the top level, no locality | 90% of the write bound R_max (0.200 in this run) | 0.176 triangles/clock (88%), 1.544 bursts per triangle | triangles placed uniformly at random over 2,048 tiles, memory 100 cycles | `make test-top_bin_rate` |
+| Binning rate at the top level, strip binning | 1 triangle/clock | 0.025 triangles/clock | 8 strips of 4 tile rows, 500 triangles each in mesh order, memory 100 cycles | `make test-top_strip_rate_mesh` |
 | Bin setup and tile overlap | 1 triangle/clock | 1.000 triangles/clock | 1- to 2-tile triangles | `make test-tile_overlap_rate` |
 | List writer alone | 1 triangle/clock | 0.995 triangles/clock from the pass start | two-tile triangles on a random walk, memory 100 cycles | `make test-list_writer_rate` |
+| Strip latency at the top level | 320 cycles | worst 23,192 cycles; 343 to 431 cycles for five of eight strips | 60-tile strips, memory 100 cycles, the renderer loading and storing | `make test-top_strip_latency` |
 | Strip flush latency, list writer alone | 320 cycles | max 273, mean 235.6 cycles from the last hit to the strip's lists acknowledged | 60-tile strips, memory 100 cycles | `make test-list_writer_strip_latency` |
 | Rasterizer alone, 1x | 13.6 px/clock | 14.22 / 15.06 / 15.29 / 15.31 px/clock (4 per quad) | 16 / 64 / 256 / 1,024-pixel triangles, 16x16 tiles, ready always | `make test-raster_perf_1x` |
 | Rasterizer alone, 2x | 13.6 px/clock | 14.46 / 14.96 / 15.18 / 15.24 px/clock | as above | `make test-raster_perf_2x` |
@@ -94,7 +100,12 @@ Every failing test is listed in `dv/known_failures.txt` with its reason; CI repo
 - `top_pass_discard`: the late depth and stencil test is not built, so quads of a state with `may_discard` or `writes_depth` write no depth.
 - `top_raster_rate`: 1.61 px/clock against 13.6, with parking built (1.27 before). The images match the model. Where the remaining rate is lost is not measured yet.
 - `top_retire_store`: worst 244 cycles from a tile's last return to its first store burst against 50, because store reads wait behind blend reads of tiles rendering in the same bank.
-- `top_bin_rate`: with no locality, triangles need 1.54 write bursts each, and the specification's 16 outstanding writes per manager at 100-cycle latency cap any design near 0.32 bursts per clock. The specification now limits the one-triangle-per-clock figure to mesh order and bounds scattered triangles by the outstanding writes (Binning rate), but the test still expects one triangle per clock.
+- `top_bin_rate`: scattered triangles bin at 0.176 triangles/clock, 88% of the outstanding-write bound of the specification's Binning rate section (0.200 for this run), against a pass mark of 90%.
+- `top_strip_rate_mesh`: strip binning of a mesh-order scene runs at 0.025 triangles/clock against 1, with lists matching the model. Each strip takes about as long as the rendering of the strip before it, so binning appears to wait for rendering.
+- `top_strip_latency`: a strip's lists are complete 343 to 431 cycles after its end-of-strip beat for five of the eight strips, against 320, and 5,723 to 23,192 cycles for the other three, while the renderer loads and stores.
+- `top_pass_overlap` (review case R2-3): a pass that clears tiles of the previous pass's target stores them while the previous pass's stores are in flight, and the previous pass's last tile lands last.
+- `top_incremental`, `top_abort`: incremental render and the abort of a started pass are not built, so the pass hangs at pool exhaustion, and an abort lets the pass run to PASS_DONE.
+- `top_pass_modes`: the first round (three passes with new modes back to back) matches the model bit for bit. The second round needs RGBA16F and R32F resolve, which is not built.
 - Not built: quad parking and wake, the late depth test and the late-Z pending count, incremental render (the list writer stops cleanly on pool exhaustion), abort and the bus-error abort (an abort is handled only while idle), the pass-to-pass ordering of stores and loads, R32F blending, FP16 and FP32 resolve, the unresolved scratch store and load, hierarchical Z.
 - `top_retire_store`: worst 250 cycles from a tile's last return to its first store burst against 50, on one tile of 249 (every other tile within 40). That tile's `slot_done` comes 231 cycles after its last return, because its tile end tokens reach quad order late, and its first store burst request follows `slot_done` after 17 cycles. Store reads no longer wait for tiles rendering in the same bank.
 - RGBA16F resolves at 3.85 pixels per clock against 8 (4x, store unit alone). The store client has one 32-byte data channel into the memory port, which caps RGBA16F at 4 pixels per clock, and at 4x the tile buffer reads (one 32-byte word per lane and clock, a whole pixel's samples) cap it at 4 as well. Eight pixels per clock need a store data channel per manager, as the binning client has, and at 4x two reads per lane and clock.
@@ -103,6 +114,7 @@ Every failing test is listed in `dv/known_failures.txt` with its reason; CI repo
 - Not built: quad parking and wake, the late depth test and the late-Z pending count, incremental render (the list writer stops cleanly on pool exhaustion), abort and the bus-error abort (an abort is handled only while idle), the pass-to-pass ordering of stores and loads, R32F blending, hierarchical Z. The store and load of an incremental render's scratch work in their unit test, but the scheduler does not send segment jobs yet.
 - Not built: quad parking and wake, the late test of 4x quads (two depth words per quad), incremental render (the list writer stops cleanly on pool exhaustion), abort and the bus-error abort (an abort is handled only while idle), the pass-to-pass ordering of stores and loads, R32F blending, FP16 and FP32 resolve, the unresolved scratch store and load, hierarchical Z.
 - Strip binning, MSAA, the other formats, D32F_S8X24, tile loads and the Morton and strip orders pass their unit tests but have no top-level test yet.
+- RGBA16F and R32F targets have a top-level test (`top_pass_modes`, second round) that stops on the missing resolve before it checks them.
 - RAMs are behavioural arrays. The mapping of arrays over 4,096 bits to the ASAP7 macros is not written, so the whole design has not been synthesized (`make synth` does not exist yet) and only `bkn_depth_sum` has been laid out.
 - Coverage and the SymbiYosys proofs are not run in CI yet. The list-content property of the list writer is not proved (bounded to 13 clocks only), and the parked-quad bound holds only vacuously until parking lands. A list writer with `FRAME_RESERVE` below 2 can hang (found in the formal simulations with two ways), so it fails to elaborate. The mutant table holds 30 deliberate test bugs. CI runs the 23 rows of the units whose own tests all pass (21 caught, 2 waived with their reasons in the table), The list writer's own tests now pass, but only 4 of its 7 rows are caught (M10, M11 and M14 by `list_writer_frame`, M12 by `list_writer_rate`). M09 weakens an elaboration check that no legal size trips, and M13 and M15 run a loop one step past a two-element array, whose extra writes are dropped, so no simulation can catch them. The list writer stays out of the CI mutant run until they are proved equivalent or waived.
 - `quad_order_case_gap_overlap_window`: the ordering model case gives the two beats of one quad intervals of 4 and 1 clocks, which the return interface (one interval per quad) cannot carry, so its replay against the order unit stops on a spacing error.
