@@ -23,8 +23,15 @@ module bkn_tb_shader
     longint unsigned dispatch_cycle;
     longint unsigned ready_cycle;
     longint unsigned serial;
+    int unsigned     lane_rank;
     int unsigned     next_target;
   } flight_t;
+
+  typedef struct {
+    int unsigned lane;
+    int unsigned rank;
+    int unsigned gap;
+  } script_step_t;
 
   // Settings
   int unsigned latency_min = 64;
@@ -34,6 +41,23 @@ module bkn_tb_shader
   int unsigned gap_percent = 10;
   return_order_e return_order = RETURN_RANDOM;
   bit hold = 0;
+
+  // Hold every return until no quad has been taken for hold_quiet clocks, again after each
+  // later dispatch when hold_repeat is set
+  int unsigned hold_quiet = 0;
+  bit hold_repeat = 0;
+  bit quiet_released = 0;
+  longint unsigned last_take_cycle = 0;
+  int unsigned quiet_points = 0;
+  longint unsigned quiet_cycle = 0;
+  int unsigned quiet_dispatched = 0;
+
+  // Scripted returns: beats go one at a time in script order, after script_quads are in flight
+  script_step_t script[$];
+  int unsigned script_quads = 0;
+  bit script_started = 0;
+  longint unsigned script_next_cycle = 0;
+  int unsigned lane_ranks[LANES];
 
   // Modes of each pass copy, for the dispatch checks
   bit modes_valid[PASS_COPIES];
@@ -100,6 +124,25 @@ module bkn_tb_shader
     out_of_order_returns = 0;
     max_in_flight = 0;
     positions.delete();
+    quiet_points = 0;
+    quiet_released = 0;
+  endfunction
+
+  // Number the quads of each lane from 1 as they are taken, and return them as scripted
+  function automatic void script_arm(int unsigned quads);
+    script.delete();
+    script_quads = quads;
+    script_started = 0;
+    script_next_cycle = 0;
+    foreach (lane_ranks[lane]) lane_ranks[lane] = 0;
+  endfunction
+
+  function automatic void script_beat(int unsigned lane, int unsigned rank, int unsigned gap);
+    script_step_t step;
+    step.lane = lane;
+    step.rank = rank;
+    step.gap  = gap;
+    script.push_back(step);
   endfunction
 
   function automatic int unsigned in_flight();
@@ -187,6 +230,7 @@ module bkn_tb_shader
     entry.dispatch_cycle = cycle;
     entry.ready_cycle = cycle + random.range(latency_min, latency_max);
     entry.serial = ++dispatch_serial;
+    entry.lane_rank = ++lane_ranks[lane];
     entry.next_target = 0;
     flight[lane][quad.tag] = entry;
     slot_users[quad.prim_slot]++;
@@ -194,6 +238,8 @@ module bkn_tb_shader
     samples_dispatched += $countones(quad.mask);
     if (first_dispatch_cycle == 0) first_dispatch_cycle = cycle;
     last_dispatch_cycle = cycle;
+    last_take_cycle = cycle;
+    if (hold_repeat) quiet_released = 0;
     if (positions.exists(position)) positions[position]++;
     else positions[position] = 1;
   endfunction
@@ -219,17 +265,55 @@ module bkn_tb_shader
     return best;
   endfunction
 
+  // Returns wait for a quiet dispatch side; the release is counted once per hold
+  function automatic bit quiet_holding();
+    if (hold_quiet == 0 || quiet_released) return 0;
+    if (in_flight() == 0 || cycle - last_take_cycle < hold_quiet) return 1;
+    quiet_released = 1;
+    quiet_points++;
+    quiet_cycle = cycle;
+    quiet_dispatched = quads_dispatched;
+    return 0;
+  endfunction
+
+  // The tag of the scripted quad when its beat is due on this lane, else -1
+  function automatic int scripted(int unsigned lane);
+    if (!script_started) begin
+      if (in_flight() < script_quads) return -1;
+      script_started = 1;
+      script_next_cycle = cycle + script[0].gap;
+    end
+    if (script[0].lane != lane || cycle < script_next_cycle) return -1;
+    foreach (flight[lane][tag]) begin
+      if (flight[lane][tag].lane_rank == script[0].rank) return tag;
+    end
+    violation($sformatf("script names quad %0d of lane %0d, which is not in flight", script[0].rank,
+                        lane));
+    void'(script.pop_front());
+    return -1;
+  endfunction
+
   function automatic void return_beat(int unsigned lane);
     quad_return_t beat;
     int tag;
     int unsigned interval;
     o_ret_valid[lane] <= 1'b0;
-    if (hold || cycle < lane_free_cycle[lane] || random.chance(gap_percent)) return;
-    tag = pick(lane);
-    if (tag < 0) return;
+    if (hold || quiet_holding() || cycle < lane_free_cycle[lane]) return;
+    if (script.size() != 0) begin
+      tag = scripted(lane);
+      if (tag < 0) return;
+    end else begin
+      if (random.chance(gap_percent)) return;
+      tag = pick(lane);
+      if (tag < 0) return;
+    end
     interval = flight[lane][tag].quad.interval;
     if (interval == 0) interval = 1;
     if (frame_clock + interval > FRAME_OPEN) return;
+    if (script.size() != 0) begin
+      void'(script.pop_front());
+      if (script.size() != 0) script_next_cycle = cycle + interval + script[0].gap;
+    end
 
     beat.tag = tag_t'(tag);
     beat.target = 2'(flight[lane][tag].next_target);
@@ -282,6 +366,10 @@ module bkn_tb_shader
       slot_users[s]   = 0;
     end
     frame_clock = RETURN_FRAME_CLOCKS - 1;
+    script.delete();
+    script_started = 0;
+    foreach (lane_ranks[lane]) lane_ranks[lane] = 0;
+    quiet_released = 0;
     o_quad_ready <= '0;
     o_prim_ready <= 1'b0;
     o_ret_valid <= '0;

@@ -41,8 +41,16 @@ module tb_shader_selftest;
     int unsigned     state_id;
     longint unsigned dispatch_edge;
     longint unsigned serial;
+    int unsigned     rank;
     int unsigned     next_target;
   } sent_t;
+
+  typedef struct {
+    int unsigned     lane;
+    int unsigned     rank;
+    int unsigned     target;
+    longint unsigned clock;
+  } beat_seen_t;
 
   random_source random;
 
@@ -67,6 +75,11 @@ module tb_shader_selftest;
   longint unsigned latency_most = 0;
   int unsigned interval_seen[5];
   int unsigned reverse_order[$];
+  int unsigned lane_count[LANES];
+  longint unsigned last_dispatch_edge = 0;
+  longint unsigned prior_dispatch_edge = 0;
+  int unsigned hold_breaks = 0;
+  beat_seen_t beat_log[$];
 
   // Handshakes, planes first so that a slot always has its planes before its quads
   always @(posedge clk) begin
@@ -81,6 +94,7 @@ module tb_shader_selftest;
         release_edge = edge_count;
         foreach (lane_free_edge[lane]) lane_free_edge[lane] = 0;
       end
+      prior_dispatch_edge = last_dispatch_edge;
 
       for (int lane = 0; lane < LANES; lane++) begin
         if (quad_valid[lane] && quad_ready[lane]) begin
@@ -90,8 +104,10 @@ module tb_shader_selftest;
           entry.state_id = slot_planes[entry.quad.prim_slot].state_id;
           entry.dispatch_edge = edge_count;
           entry.serial = ++serial;
+          entry.rank = ++lane_count[lane];
           entry.next_target = 0;
           sent[lane][entry.quad.tag] = entry;
+          last_dispatch_edge = edge_count;
         end
       end
       if (prim_valid && prim_ready) void'(planes_queue.pop_front());
@@ -129,6 +145,10 @@ module tb_shader_selftest;
         entry = sent[lane][beat.tag];
         interval = entry.quad.interval;
         interval_seen[interval]++;
+        beat_log.push_back('{lane, entry.rank, beat.target, edge_count});
+        if (shader.hold_quiet != 0 && shader.hold_repeat &&
+            edge_count - prior_dispatch_edge <= shader.hold_quiet)
+          hold_breaks++;
         if (edge_count < lane_free_edge[lane])
           fail("selftest", $sformatf(
                "lane %0d beat %0d clocks after an interval-%0d beat",
@@ -261,9 +281,37 @@ module tb_shader_selftest;
       for (int tag = 0; tag < TAGS_PER_LANE; tag++) free_tags[lane].push_back(tag);
     end
     foreach (slot_users[s]) slot_users[s] = 0;
+    foreach (lane_count[lane]) lane_count[lane] = 0;
     planes_queue.delete();
     @(posedge clk);
   endtask
+
+  // Compare the logged beats with the expected lane, rank and target sequence
+  function automatic void check_beats(string what, int unsigned lanes[$], int unsigned ranks[$],
+                                      int unsigned targets[$]);
+    if (beat_log.size() != ranks.size()) begin
+      fail("selftest", $sformatf("%s: %0d beats, expected %0d", what, beat_log.size(), ranks.size()
+           ));
+      return;
+    end
+    foreach (ranks[i]) begin
+      if (beat_log[i].lane != lanes[i] || beat_log[i].rank != ranks[i] ||
+          beat_log[i].target != targets[i]) begin
+        fail("selftest", $sformatf(
+             "%s: beat %0d is lane %0d quad %0d target %0d, expected lane %0d quad %0d target %0d",
+             what,
+             i,
+             beat_log[i].lane,
+             beat_log[i].rank,
+             beat_log[i].target,
+             lanes[i],
+             ranks[i],
+             targets[i]
+             ));
+        return;
+      end
+    end
+  endfunction
 
   // One bad dispatch, which the model must report
   task automatic provoke(string what, int unsigned lane, quad_dispatch_t entry, bit new_planes);
@@ -365,6 +413,94 @@ module tb_shader_selftest;
     end
     if (reverse_order.size() != 64) fail("selftest", "not all 64 quads returned");
     shader.return_order = RETURN_RANDOM;
+
+    // Quiet hold: nothing returns until dispatch has been idle, then newest first per lane
+    note("selftest", "returns held until dispatch is quiet for 200 clocks, then newest first");
+    apply_reset();
+    shader.return_order = RETURN_NEWEST;
+    shader.hold_quiet = 200;
+    beat_log.delete();
+    new_primitive(11, 1, 1);
+    for (int quad_index = 0; quad_index < 48; quad_index++) begin
+      send_quad(11, 8 + random.range(0, 7), 8 + random.range(0, 7), 1, 1);
+      repeat (random.range(0, 30)) @(posedge clk);
+    end
+    drain();
+    if (shader.quiet_points != 1 || beat_log.size() != 48)
+      fail("selftest", $sformatf(
+           "%0d quiet releases and %0d beats, expected 1 and 48", shader.quiet_points, beat_log.size()
+           ));
+    else if (beat_log[0].clock <= last_dispatch_edge + 200)
+      fail("selftest", $sformatf(
+           "first beat %0d clocks after the last dispatch", beat_log[0].clock - last_dispatch_edge));
+    for (int i = 1; i < beat_log.size(); i++) begin
+      for (int j = 0; j < i; j++) begin
+        if (beat_log[j].lane == beat_log[i].lane && beat_log[j].rank < beat_log[i].rank)
+          fail("selftest", $sformatf(
+               "lane %0d returned quad %0d before quad %0d after the hold",
+               beat_log[i].lane,
+               beat_log[j].rank,
+               beat_log[i].rank
+               ));
+      end
+    end
+
+    // Repeated hold: no beat within 150 clocks of any dispatch
+    note("selftest", "hold repeated after every dispatch");
+    shader.hold_quiet  = 150;
+    shader.hold_repeat = 1;
+    hold_breaks = 0;
+    for (int burst = 0; burst < 4; burst++) begin
+      for (int quad_index = 0; quad_index < 30; quad_index++)
+      send_quad(11, 8 + random.range(0, 7), 8 + random.range(0, 7), 1, 2);
+      repeat (random.range(150, 400)) @(posedge clk);
+    end
+    drain();
+    note("selftest", $sformatf("%0d quiet releases over 4 bursts", shader.quiet_points));
+    if (hold_breaks != 0)
+      fail("selftest", $sformatf("%0d beats within the hold after a dispatch", hold_breaks));
+    if (shader.quiet_points < 2) fail("selftest", "the hold was not repeated");
+    shader.hold_quiet  = 0;
+    shader.hold_repeat = 0;
+    shader.return_order = RETURN_RANDOM;
+
+    // Scripted returns: three two-target quads at one position, then a dense run on lane 2
+    note("selftest", "scripted beat order with a gap");
+    begin
+      int unsigned lanes[$];
+      int unsigned ranks[$];
+      int unsigned targets[$];
+      apply_reset();
+      beat_log.delete();
+      shader.script_arm(43);
+      shader.script_beat(0, 2, 0);
+      shader.script_beat(0, 1, 0);
+      shader.script_beat(0, 1, 0);
+      shader.script_beat(0, 2, 5);
+      shader.script_beat(0, 3, 0);
+      shader.script_beat(0, 3, 0);
+      lanes = '{0, 0, 0, 0, 0, 0};
+      ranks = '{2, 1, 1, 2, 3, 3};
+      targets = '{0, 0, 1, 1, 0, 1};
+      for (int rank = 40; rank >= 1; rank--) begin
+        shader.script_beat(2, rank, 0);
+        lanes.push_back(2);
+        ranks.push_back(rank);
+        targets.push_back(0);
+      end
+      new_primitive(12, 0, 0);
+      for (int quad_index = 0; quad_index < 3; quad_index++) send_quad(12, 2, 4, 1, 2);
+      for (int quad_index = 0; quad_index < 40; quad_index++)
+      send_quad(12, 2 * random.range(0, 3), 2 * random.range(0, 3) + 1, 1, 1);
+      drain();
+      check_beats("script", lanes, ranks, targets);
+      if (beat_log.size() == ranks.size() && beat_log[3].clock < beat_log[2].clock + 6)
+        fail("selftest", $sformatf(
+             "scripted gap of 5 gave %0d clocks between beats", beat_log[3].clock - beat_log[2].clock));
+      if (beat_log.size() == ranks.size())
+        note("selftest", $sformatf(
+             "dense scripted run of 40 beats took %0d clocks", beat_log[$].clock - beat_log[6].clock));
+    end
 
     // Dispatch rules
     note("selftest", "dispatch checks");
