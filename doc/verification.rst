@@ -17,7 +17,9 @@ The testbench is plain SystemVerilog run in Verilator. Each component is a modul
    * - ``bkn_tb_vertex.sv``
      - Vertex stage: AXI4-Stream driver with random gaps, fed beat by beat from a scene
    * - ``bkn_tb_shader.sv``
-     - Shader array: four lanes, programmable latency (64 to 256 clocks by default), return in random, oldest-first or newest-first order, a hold switch, colour, depth and discard from the test shader, the primitive side channel, each quad's interval and the 64-clock frame rule with its last 4 clocks reserved
+     - Shader array: four lanes, programmable latency (64 to 256 clocks by default), return in random, oldest-first or newest-first order, a hold switch, a hold until dispatch has been quiet for a set number of clocks (once, or again after every dispatch), a scripted beat order with set gaps, colour, depth and discard from the test shader, the primitive side channel, each quad's interval and the 64-clock frame rule with its last 4 clocks reserved
+   * - ``bkn_tb_order_monitor.sv``
+     - Parking credits seen at the ports, and per-position retire order, parked-quad wake times and retire latency seen on the ``retire`` and ``retire_beat`` channels (below)
    * - ``bkn_tb_axi_mem.sv``
      - AXI4 subordinate, one per manager, on one shared sparse memory: random latency, random READY on AW, W and AR, random gaps on B and R, reordering across IDs, and error responses on request
    * - ``bkn_tb_apb.sv``
@@ -41,9 +43,29 @@ The testbench checks these protocol rules as the tests run, and a violation fail
 - Memory order: two writes to overlapping bytes are never in flight together, and no read overlaps a write in flight, on either manager.
 - Quad dispatch: the lane matches the position class, the mask is not empty and has no sample beyond the pass's count, the tag is not in flight on its lane, the slot's planes were delivered on an earlier clock, the quad lies in the tile of its planes, ``targets_m1`` matches the pass, ``late`` is set for a state with ``writes_depth`` or ``may_discard``, and the interval equals the specification's formula.
 - Side channel: a slot gets new planes only when none of its quads is in flight.
+- Parking credits: the credits that are surely in use never exceed 128 (see Quad ordering monitor).
 - Reset: every valid and ready output and ``o_irq`` are low in each cycle after an edge that sampled reset, PREADY, BREADY and RREADY are high outside reset, and TREADY is high in the first cycle after reset.
 
 Every test prints its progress and measured figures and ends with ``TEST PASSED`` or ``TEST FAILED: <reason>``. A test stops at 40 errors.
+
+Quad ordering monitor
+^^^^^^^^^^^^^^^^^^^^^
+
+The monitor sees every dispatch handshake and every returned beat at the ports. It counts the parking credits that are surely in use, which is a lower bound of the block's own count:
+
+- A quad surely takes credits when, at its dispatch handshake, an earlier quad at its quad position has not yet returned all of its beats, because that quad cannot have retired.
+- It surely still holds them while it or an earlier quad at its position has beats to return.
+- It then holds its number of targets in credits.
+
+The bound is checked in every clock against the pool of 128. Once returns have started, a quad whose predecessor returned shortly before its dispatch is not counted, so the bound can lie below the true count. Before the first return of a pass nothing can have retired, so the bound is exact. The credit tests hold every return until dispatch has been quiet for 500 clocks, and at that first stall the credits in use must exceed 128 less the quad's target count, with quads still to be dispatched.
+
+Retire is not seen at the ports. For the figures that need it, the monitor observes the ``retire`` and ``retire_beat`` channels of the microarchitecture document through hierarchical references to the nets of those names in ``bkn_top`` (``dut.retire_valid``, ``dut.retire``, ``dut.retire_beat_valid`` and ``dut.retire_beat``). With them it checks the following:
+
+- Quads retire at each position in dispatch order, and only after all of their beats have returned.
+- A quad whose beats had all returned when its predecessor's retire notice was seen is woken in that clock. Its own retire notice must follow within 64 x (p + 1) + 3 + 10 clocks, where p counts the beats of earlier woken quads of its lane that have returned and not yet left the retire pipeline, plus the quad's own beats before its last.
+- A quad whose predecessor had retired before its first beat returned is unparked. The clocks from its last return to its retire notice are printed, and top_order_late_retire checks them against 10. The retire notice can come before the blend pipeline has written the tile buffer, which is not seen at these channels.
+
+The monitor also counts, from the retire notices, the credits taken by quads that found an earlier quad not yet retired. That count is printed but not checked, because the clock in which the block takes its decision is not visible.
 
 Running the tests
 -----------------
@@ -128,6 +150,42 @@ Each top-level test builds ``bkn_top`` from ``rtl/bkn_top.f``. A test that fails
    * - top_retire_store
      - Last return of each tile to its first store burst
      - fails, listed (worst 244 cycles)
+   * - top_order_reverse
+     - 64 quads at one quad position (three-pixel triangles over quad (5, 3)), every return held until dispatch has been quiet for 300 clocks and then returned newest first, in four steps: one target early, one target late, four targets early, four targets late. Order-dependent blending, stencil INCR_WRAP and a depth write make any reordering visible in the image. At least 63 quads must be dispatched behind an earlier quad
+     - fails, listed (parking and the late test not built)
+   * - top_order_discard
+     - The scene of top_pass_discard with two and with four targets, a late state that writes depth, stencil REPLACE and INVERT operations, returned in random and newest-first order
+     - fails, listed (late test not built)
+   * - top_order_random
+     - 500 random triangles on a 64 x 64 area with four states (early, discard, shader depth, both), random stencil, one, two and four targets, shader latency 1 to 400 clocks, newest-first returns in three steps and random in one
+     - fails, listed (late test not built)
+   * - top_order_credits
+     - 400 one-pixel triangles on four positions (one and four targets) and on sixteen positions (two targets). Returns are held until dispatch has been quiet for 500 clocks. The credits surely in use stay at or below 128 in every clock, and at the first stall they exceed 128 less the target count while quads are still to be dispatched
+     - fails, listed (parking not built)
+   * - top_order_parked_bound
+     - 400 overlapping triangles on a 64 x 64 area, early and late states, one and two targets, newest-first returns. Every woken quad's retire against 64 x (p + 1) + 3 + 10 clocks from its predecessor's retire
+     - fails, listed (parking and the late test not built)
+   * - top_order_late_retire
+     - 300 small triangles on a 256 x 256 area, early and late states, random return order. Last return to retire notice of every unparked quad, at most 10 clocks for early and for late quads
+     - fails, listed (late test not built)
+   * - top_order_two_target_stencil
+     - Two targets, a state with ``may_discard``, depth LESS, stencil INCR_SAT on pass and INCR_WRAP on depth fail, 300 overlapping triangles returned newest first and at random. A second late test on the second beat changes the stencil image
+     - fails, listed (late test not built)
+   * - top_order_wake_run
+     - Quads A and B at one position and 200 unparked one-pixel quads on the same lane. The script returns B, then A, then the 200 quads back to back, so B is woken ahead of a dense run and must retire within 77 clocks of A
+     - fails, listed (parking not built)
+   * - top_order_wake_interval
+     - As top_order_wake_run with an R32F target, where B's state blends (interval 2) and every other quad's does not (interval 1)
+     - fails, listed (parking and R32F blending not built)
+   * - top_order_beat_parked
+     - Two targets, quads A, B and C at one position, 40 passes. B's first beat returns before A, and its second beat 0 to 16 clocks after A's last beat, before or after C's first beat. B fails its late depth test in half of the passes and passes in the others
+     - fails, listed (parking and the late test not built)
+   * - top_raster_rate_16x16
+     - Raster rate of right triangles of 16, 64, 256 and 1,024 pixels (one step each), 16x16 tiles, shader 64 to 256 clocks out of order, each step against 13.6 pixels per clock
+     - fails, listed (parking not built)
+   * - top_raster_rate_32x32
+     - As top_raster_rate_16x16 with 32x32 tiles
+     - fails, listed (parking not built)
 
 Measured figures
 ^^^^^^^^^^^^^^^^
@@ -156,6 +214,18 @@ The tests print these, each with its conditions. The README lists the figures me
    * - Return to store start
      - One RGBA8 target, D24S8, 20-clock memory
      - 50 clocks, the 10-clock retire and 40-clock store budgets together
+   * - Raster rate per triangle size
+     - As above, with right triangles of exactly 16, 64, 256 or 1,024 pixels, at 16x16 and at 32x32 tiles
+     - 13.6 pixels per clock in every step, covered samples per clock printed beside it
+   * - Parked quad wake to retire
+     - Retire notice of the predecessor to the quad's own, with p beats ahead in its lane
+     - 64 x (p + 1) + 3 + 10 clocks
+   * - Unparked quad return to retire
+     - Last returned beat to the retire notice, early and late quads apart
+     - 10 clocks (top_order_late_retire), printed by every ordering test
+   * - Parking credits in use
+     - Lower bound from the ports, and the count from the retire notices
+     - 128 for the lower bound, in every clock
 
 Retire latency and store start cannot be told apart at the ports, so the top level measures their sum, from the last beat returned for a tile to the first store burst of that tile.
 
@@ -181,7 +251,11 @@ Functional coverage is not collected yet. These are the conditions that the test
    * - Quads returned out of order on one lane
      - tb_shader (counted), top-level passes (not counted)
    * - 64 quads at one position returned in reverse order
-     - tb_shader; no top-level test yet
+     - tb_shader, top_order_reverse (counted, must be 64)
+   * - Parking credits exhausted, dispatch stalled
+     - top_order_credits (checked at the first stall)
+   * - A parked quad woken ahead of a run of unparked beats
+     - top_order_wake_run, top_order_wake_interval (a woken quad must be measured)
    * - Every cull reason
      - top_bin_random and top_bin_edges, not counted
    * - A triangle with no tile hit
@@ -193,7 +267,7 @@ Functional coverage is not collected yet. These are the conditions that the test
    * - Every stencil operation and compare function
      - top_pass_random, random choice, not counted
    * - Every fragment of a tile discarded
-     - top_pass_discard
+     - top_pass_discard, top_order_discard
    * - Reset during binning and during rendering
      - top_reset_traffic
 
@@ -213,11 +287,11 @@ Corner cases of the requirements
    * - Pool exhaustion in the middle of a triangle's tile hits
      - No test yet
    * - 64 quads at one position, returned in reverse order
-     - No top-level test yet (tb_shader shows that the shader model can do it)
+     - top_order_reverse
    * - A pass changing modes while the previous one stores
      - No test yet
    * - A tile whose every fragment is discarded
-     - top_pass_discard
+     - top_pass_discard (one target), top_order_discard (two and four targets, stencil, shader depth)
 
 Design review findings
 ----------------------
@@ -233,11 +307,11 @@ Design review findings
    * - DR-02
      - No test yet (D32F and 2x are in no top-level test).
    * - DR-03
-     - No test yet (two targets with a late stencil test).
+     - top_order_two_target_stencil
    * - DR-04
      - No test yet (strip binning).
    * - DR-05
-     - No test yet at the top level. The shader model keeps the reserved clocks (tb_shader).
+     - top_order_wake_run. The shader model keeps the reserved clocks (tb_shader).
    * - DR-06
      - No test yet (incremental render).
    * - DR-07
@@ -255,17 +329,17 @@ Design review findings
    * - DR-13
      - top_bin_rate (write bursts per triangle)
    * - DR-14
-     - top_retire_store (retire and store start together)
+     - top_retire_store (retire and store start together), top_order_late_retire (late quads, return to retire notice)
    * - DR-15
      - No test yet (strip binning with stores).
    * - R2-1
-     - No test yet (two targets with parking).
+     - top_order_beat_parked
    * - R2-2
      - No test yet (hierarchical Z). Planned: a block at depth 0.2, a triangle with ALWAYS and depth write at 0.9 held in the lane queues, then a LESS triangle at 0.5 over the same block, whose pixels must appear.
    * - R2-3
      - No test yet (overlapping passes). Planned: pass N draws a whole target with a slow last tile (shader latency 256), pass N+1 clears only the last tile of the same target and draws nothing, and memory must end with the clear colour.
    * - R2-4
-     - No test yet at the top level. The shader model keeps the last 4 clocks of each frame free.
+     - top_order_wake_interval. The shader model keeps the last 4 clocks of each frame free.
    * - R2-5
      - No test yet (strip binning).
    * - R2-6
@@ -279,6 +353,9 @@ The testbench takes these readings where the specification leaves room:
 - The return frame starts in the first cycle whose inputs the block samples out of reset, that is the cycle after the first rising edge with ``i_rst_n`` high.
 - The interval of a late quad is the largest of each target's words and the depth-stencil words, and depth-stencil words count only when the pass has a depth attachment.
 - Register bits outside the fields of the register table are not checked.
+- A quad's position for parking is its quad coordinates within its own pass, so quads of two passes in flight at the same coordinates do not wait for each other. The ordering monitor takes the pass copy from the primitive side channel.
+- The ready parked beats of a lane are queued in the order in which their quads were woken.
+- A quad retires when its ``retire`` notice is seen. The budget of 10 cycles from return to the tile buffer is checked at that notice, which comes before blend writes the tile buffer.
 - Binning writes are over when no write of IDs 8 and 9 has been issued for 500 clocks and none is in flight. The lists are read then, before PASS_DONE, so the binning tests do not depend on the back end.
 
 CI

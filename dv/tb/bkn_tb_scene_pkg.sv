@@ -140,7 +140,78 @@ package bkn_tb_scene_pkg;
         end
       end
     endfunction
+
+    // A right triangle of legs `size` pixels at the top-left pixel of quad (qx, qy). Size 2
+    // covers that pixel alone, size 4 the whole quad and a pixel of each neighbour.
+    static function void push_quad_triangle(int unsigned qx, int unsigned qy, int unsigned size,
+                                            logic [31:0] prim_id, int unsigned state_id,
+                                            logic [31:0] z, bit last, ref stream_beat_t beats[$]);
+      triangle_t triangle;
+      triangle.x[0] = 2 * qx * PIXEL;
+      triangle.y[0] = 2 * qy * PIXEL;
+      triangle.x[1] = (2 * qx + size) * PIXEL;
+      triangle.y[1] = 2 * qy * PIXEL;
+      triangle.x[2] = 2 * qx * PIXEL;
+      triangle.y[2] = (2 * qy + size) * PIXEL;
+      for (int v = 0; v < 3; v++) triangle.z[v] = z;
+      triangle.prim_id  = prim_id;
+      triangle.state_id = state_id;
+      beats.push_back(triangle_beat(triangle, 0, last));
+    endfunction
+
+    // Right triangles of the given area in pixels, in random orientation and position
+    static function void sized_scene(random_source random, int unsigned count, int unsigned width,
+                                     int unsigned height, int unsigned area,
+                                     ref stream_beat_t beats[$]);
+      int signed leg = 0;
+      while (leg * leg < 2 * area * PIXEL * PIXEL) leg++;
+      for (int i = 0; i < count; i++) begin
+        triangle_t triangle;
+        int signed x = random.signed_range(0, width * PIXEL - leg - 1);
+        int signed y = random.signed_range(0, height * PIXEL - leg - 1);
+        int signed step_x = random.chance(50) ? leg : -leg;
+        int signed step_y = random.chance(50) ? leg : -leg;
+        if (step_x < 0) x += leg;
+        if (step_y < 0) y += leg;
+        triangle.x = '{x, x + step_x, x};
+        triangle.y = '{y, y, y + step_y};
+        for (int v = 0; v < 3; v++) triangle.z[v] = random_depth(random);
+        triangle.prim_id  = beats.size();
+        triangle.state_id = 0;
+        beats.push_back(triangle_beat(triangle, 0, i == count - 1));
+      end
+    endfunction
+
+    // The first primitive ID from `first` on whose shader keeps pixel (x, y)
+    static function logic [31:0] kept_prim_id(logic [31:0] first, int unsigned state_id,
+                                              int unsigned x, int unsigned y);
+      logic [63:0] color;
+      logic [31:0] depth;
+      bit discard;
+      for (logic [31:0] prim_id = first; prim_id < first + 64; prim_id++) begin
+        shader_function(prim_id, state_id, x, y, 0, color, depth, discard);
+        if (!discard) return prim_id;
+      end
+      return first;
+    endfunction
   endclass
+
+  function automatic void push_quad_triangle(int unsigned qx, int unsigned qy, int unsigned size,
+                                             logic [31:0] prim_id, int unsigned state_id,
+                                             logic [31:0] z, bit last, ref stream_beat_t beats[$]);
+    scene_builder::push_quad_triangle(qx, qy, size, prim_id, state_id, z, last, beats);
+  endfunction
+
+  function automatic void sized_scene(random_source random, int unsigned count,
+                                      int unsigned width, int unsigned height, int unsigned area,
+                                      ref stream_beat_t beats[$]);
+    scene_builder::sized_scene(random, count, width, height, area, beats);
+  endfunction
+
+  function automatic logic [31:0] kept_prim_id(logic [31:0] first, int unsigned state_id,
+                                               int unsigned x, int unsigned y);
+    return scene_builder::kept_prim_id(first, state_id, x, y);
+  endfunction
 
   function automatic void random_scene(random_source random, int unsigned count, int unsigned width,
                                        int unsigned height, int unsigned min_area,

@@ -52,9 +52,11 @@ module bkn_tb_shader
   longint unsigned quiet_cycle = 0;
   int unsigned quiet_dispatched = 0;
 
-  // Scripted returns: beats go one at a time in script order, after script_quads are in flight
+  // Scripted returns: beats go one at a time in script order, once script_quads are in flight
+  // or dispatch has been quiet for script_wait clocks
   script_step_t script[$];
   int unsigned script_quads = 0;
+  int unsigned script_wait = 2000;
   bit script_started = 0;
   longint unsigned script_next_cycle = 0;
   int unsigned lane_ranks[LANES];
@@ -279,7 +281,12 @@ module bkn_tb_shader
   // The tag of the scripted quad when its beat is due on this lane, else -1
   function automatic int scripted(int unsigned lane);
     if (!script_started) begin
-      if (in_flight() < script_quads) return -1;
+      if (in_flight() == 0 ||
+          (in_flight() < script_quads && cycle - last_take_cycle < script_wait))
+        return -1;
+      if (in_flight() < script_quads)
+        violation($sformatf("script started with %0d of its %0d quads in flight", in_flight(),
+                            script_quads));
       script_started = 1;
       script_next_cycle = cycle + script[0].gap;
     end

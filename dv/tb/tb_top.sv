@@ -228,6 +228,23 @@ module tb_top;
       .o_ret(ret)
   );
 
+  bkn_tb_order_monitor order_monitor (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_quad_valid(quad_valid),
+      .i_quad_ready(quad_ready),
+      .i_quad(quad),
+      .i_prim_valid(prim_valid),
+      .i_prim_ready(prim_ready),
+      .i_prim(prim),
+      .i_ret_valid(ret_valid),
+      .i_ret(ret),
+      .i_retire_valid(dut.retire_valid),
+      .i_retire(dut.retire),
+      .i_retire_beat_valid(dut.retire_beat_valid),
+      .i_retire_beat(dut.retire_beat)
+  );
+
   bkn_tb_apb apb (
       .i_clk(clk),
       .i_rst_n(rst_n),
@@ -498,6 +515,70 @@ module tb_top;
     if (plan_images) void'(check_images(plan_pass));
   endtask
 
+  // Ordering test helpers
+  function automatic state_config_t order_state(bit late, int unsigned targets);
+    state_config_t state = default_state();
+    state.depth_enable = 1;
+    state.depth_func = 7;
+    state.depth_write = 1;
+    state.stencil_enable = 1;
+    state.pass_op = '{6, 6};
+    state.writes_depth = late;
+    state.may_discard = late;
+    for (int t = 0; t < targets; t++) begin
+      state.blend_enable[t] = 1;
+      state.src_color[t] = 6;
+      state.dst_color[t] = 7;
+      state.src_alpha[t] = 1;
+      state.dst_alpha[t] = 7;
+    end
+    return state;
+  endfunction
+
+  // Size scratch for the step's targets, then set the shader's return order and the monitor
+  function automatic void order_setup(return_order_e order, int unsigned latency_min,
+                                      int unsigned latency_max, int unsigned hold_quiet,
+                                      bit hold_repeat);
+    plan_pass.scratch_bytes = scratch_area_bytes(plan_pass);
+    shader.return_order = order;
+    shader.latency_min = latency_min;
+    shader.latency_max = latency_max;
+    shader.hold_quiet = hold_quiet;
+    shader.hold_repeat = hold_repeat;
+    shader.script_arm(0);
+    shader.clear_figures();
+    order_monitor.quiet_clocks = (hold_quiet > 100) ? hold_quiet - 50 : 400;
+    order_monitor.clear_figures();
+  endfunction
+
+  // Raster rate passes: depth always passing, 100-clock memory, shader 64 to 256 clocks
+  function automatic void raster_plan(int unsigned tile_size);
+    plan_defaults(512, 512, tile_size, 1);
+    plan_states[0].depth_enable = 1;
+    plan_states[0].depth_func   = 7;
+    set_memory(100, 100, 100, 0);
+    shader.latency_min   = 64;
+    shader.latency_max   = 256;
+    shader.ready_percent = 100;
+    shader.gap_percent   = 0;
+    shader.clear_figures();
+    vertex.gap_percent = 0;
+  endfunction
+
+  // Random stencil state on both faces
+  function automatic state_config_t random_stencil(state_config_t state);
+    for (int f = 0; f < 2; f++) begin
+      state.stencil_func[f] = random.range(0, 7);
+      state.fail_op[f] = random.range(0, 7);
+      state.depth_fail_op[f] = random.range(0, 7);
+      state.pass_op[f] = random.range(0, 7);
+      state.reference[f] = 8'(random.next());
+      state.read_mask[f] = 8'(random.next());
+      state.write_mask[f] = 8'(random.next());
+    end
+    return state;
+  endfunction
+
   // Steps of each test; a step returns 0 once the test has no more passes
   function automatic bit prepare(string name, int unsigned step);
     case (name)
@@ -593,15 +674,7 @@ module tb_top;
           plan_states[s].depth_write = (s != 3);
           plan_states[s].stencil_enable = (s >= 2);
           plan_states[s].cull = (s == 1) ? 2 : 0;
-          for (int f = 0; f < 2; f++) begin
-            plan_states[s].stencil_func[f] = random.range(0, 7);
-            plan_states[s].fail_op[f] = random.range(0, 7);
-            plan_states[s].depth_fail_op[f] = random.range(0, 7);
-            plan_states[s].pass_op[f] = random.range(0, 7);
-            plan_states[s].reference[f] = 8'(random.next());
-            plan_states[s].read_mask[f] = 8'(random.next());
-            plan_states[s].write_mask[f] = 8'(random.next());
-          end
+          plan_states[s] = random_stencil(plan_states[s]);
         end
         plan_states[0].depth_func = 1;
         plan_states[1].depth_func = 3;
@@ -640,19 +713,171 @@ module tb_top;
         plan_states[0].depth_write  = 1;
         void'(load_scene("dv/tests/cases/discard_tile.scene", plan_beats));
       end
+      // Ordering tests
+      "order_reverse": begin
+        // Steps: one target early, one target late, four targets early, four targets late
+        if (step > 3) return 0;
+        plan_defaults(32, 32, 0, 1);
+        plan_pass.targets = (step >= 2) ? 4 : 1;
+        plan_states[0] = order_state(step % 2, plan_pass.targets);
+        for (int i = 0; i < 64; i++) begin
+          push_quad_triangle(5, 3, 3, kept_prim_id(32'h100 * i, 0, 10, 6), 0,
+                             32'h3e80_0000 + 32'(i << 16), i == 63, plan_beats);
+        end
+        order_setup(RETURN_NEWEST, 64, 256, 300, 1);
+      end
+      "order_discard": begin
+        // A tile discarded in full, with two and with four targets, stencil and shader depth
+        if (step > 1) return 0;
+        plan_defaults(64, 64, 0, 1);
+        plan_pass.targets = step ? 4 : 2;
+        plan_states[0] = order_state(1, plan_pass.targets);
+        plan_states[0].stencil_func[0] = 7;
+        plan_states[0].pass_op[0] = 2;
+        plan_states[0].fail_op[0] = 5;
+        plan_states[0].depth_fail_op[0] = 5;
+        plan_states[0].reference[0] = 8'h5a;
+        plan_states[0].stencil_func[1] = 7;
+        plan_states[0].pass_op[1] = 2;
+        plan_states[0].reference[1] = 8'ha5;
+        plan_pass.stencil_clear = 8'h11;
+        void'(load_scene("dv/tests/cases/discard_tile.scene", plan_beats));
+        order_setup(step ? RETURN_NEWEST : RETURN_RANDOM, 1, 400, 0, 0);
+      end
+      "order_random": begin
+        // Steps: one, two and four targets, newest first or random, latency 1 to 400
+        if (step > 3) return 0;
+        plan_defaults(64, 64, 0, 1);
+        plan_pass.targets = (step == 0) ? 1 : (step == 1) ? 2 : 4;
+        for (int s = 0; s < 4; s++) begin
+          plan_states[s] = order_state(s != 0, plan_pass.targets);
+          plan_states[s].may_discard = (s == 1 || s == 3);
+          plan_states[s].writes_depth = (s >= 2);
+          plan_states[s].depth_func = (s == 2) ? 7 : 3;
+          plan_states[s] = random_stencil(plan_states[s]);
+        end
+        plan_pass.state_count = 4;
+        plan_pass.stencil_clear = 8'h80;
+        plan_pass.depth_clear = 32'h3f40_0000;
+        random_scene(random, 500, 64, 64, 8, 400, 4, plan_beats);
+        order_setup(step == 3 ? RETURN_RANDOM : RETURN_NEWEST, 1, 400, 0, 0);
+      end
+      "order_credits": begin
+        // Steps: four positions with one and with four targets, sixteen positions with two
+        if (step > 2) return 0;
+        plan_defaults(32, 32, 0, 1);
+        plan_pass.targets = (step == 0) ? 1 : (step == 1) ? 4 : 2;
+        plan_states[0] = order_state(0, plan_pass.targets);
+        for (int i = 0; i < 400; i++) begin
+          int unsigned spot = (step == 2) ? i % 16 : i % 4;
+          int unsigned qx = 2 + spot % 4;
+          int unsigned qy = 2 + spot / 4 + ((step == 2) ? 0 : spot / 2);
+          push_quad_triangle(qx, qy, 2, 32'(i), 0, 32'h3e80_0000 + 32'(i << 12), i == 399,
+                             plan_beats);
+        end
+        order_setup(RETURN_NEWEST, 64, 256, 500, 0);
+      end
+      "raster_rate_16x16", "raster_rate_32x32": begin
+        // Steps: 16-, 64-, 256- and 1,024-pixel triangles
+        int unsigned area = 16 << (2 * step);
+        if (step > 3) return 0;
+        raster_plan(name == "raster_rate_16x16" ? 0 : 2);
+        sized_scene(random, 40_000 / area + 20, 512, 512, area, plan_beats);
+      end
+      "order_parked_bound", "order_late_retire": begin
+        // Early and late states mixed. The bound test overlaps heavily, with one and two targets,
+        // and returns newest first. The late retire test overlaps little and returns at random.
+        bit bound = (name == "order_parked_bound");
+        int unsigned size = bound ? 64 : 256;
+        if (step > (bound ? 1 : 0)) return 0;
+        plan_defaults(size, size, 0, 1);
+        plan_pass.targets = step + 1;
+        plan_states[0] = order_state(0, plan_pass.targets);
+        plan_states[1] = order_state(1, plan_pass.targets);
+        plan_pass.state_count = 2;
+        random_scene(random, bound ? 400 : 300, size, size, 16, bound ? 200 : 64, 2, plan_beats);
+        order_setup(bound ? RETURN_NEWEST : RETURN_RANDOM, 64, 256, 0, 0);
+      end
+      "order_two_target_stencil": begin
+        // Two targets, may_discard and stencil INCR_SAT on pass and depth fail
+        if (step > 1) return 0;
+        plan_defaults(64, 64, 0, 1);
+        plan_pass.targets = 2;
+        plan_states[0] = order_state(1, 2);
+        plan_states[0].depth_func = 1;
+        plan_states[0].pass_op = '{3, 3};
+        plan_states[0].depth_fail_op = '{6, 6};
+        random_scene(random, 300, 64, 64, 16, 300, 1, plan_beats);
+        order_setup(step ? RETURN_RANDOM : RETURN_NEWEST, 1, 300, 0, 0);
+      end
+      "order_wake_run", "order_wake_interval": begin
+        // A parked quad woken ahead of a dense run of unparked interval-1 beats on its lane.
+        // In order_wake_interval the parked quad blends into an R32F target, so its interval is 2.
+        bit wide = (name == "order_wake_interval");
+        if (step > 0) return 0;
+        plan_defaults(128, 64, 2, 1);
+        plan_states[0] = order_state(0, 1);
+        plan_states[1] = plan_states[0];
+        if (wide) begin
+          plan_pass.target_format[0] = 3;
+          plan_pass.target_clear[0] = 64'h3e80_0000;
+          plan_states[0].blend_enable[0] = 1;
+          plan_states[1].blend_enable[0] = 0;
+        end
+        plan_pass.state_count = 2;
+        push_quad_triangle(4, 6, 2, 32'h10, 1, 32'h3f00_0000, 0, plan_beats);
+        push_quad_triangle(4, 6, 2, 32'h11, 0, 32'h3e80_0000, 0, plan_beats);
+        for (int i = 0; i < 200; i++) begin
+          push_quad_triangle(2 * (i % 32), 2 * (i / 32) + 10, 2, 32'h100 + 32'(i), 1,
+                             32'h3e00_0000, i == 199, plan_beats);
+        end
+        order_setup(RETURN_RANDOM, 1, 1, 0, 0);
+        shader.script_arm(202);
+        shader.script_beat(0, 2, 0);
+        shader.script_beat(0, 1, 20);
+        for (int i = 0; i < 200; i++) shader.script_beat(0, 3 + i, 0);
+      end
+      "order_beat_parked": begin
+        // Two targets, quads A, B and C at one position. B's first beat parks behind A, and its
+        // second beat comes g clocks after A's last, before or after C's first beat. B fails its
+        // depth test in the even steps and passes in the odd ones.
+        int unsigned gaps[10] = '{0, 1, 2, 3, 4, 5, 6, 8, 11, 16};
+        int unsigned gap = gaps[(step / 4) % 10];
+        bit c_first = step[1];
+        logic [31:0] b_depth = step[0] ? 32'h3e00_0000 : 32'h3f40_0000;
+        if (step >= 40) return 0;
+        plan_defaults(32, 32, 0, 1);
+        plan_pass.targets = 2;
+        plan_states[0] = order_state(1, 2);
+        plan_states[0].depth_func = 1;
+        plan_states[0].pass_op = '{6, 6};
+        plan_states[0].depth_fail_op = '{3, 3};
+        push_quad_triangle(3, 5, 2, kept_prim_id(32'h1000 + 32'(step << 8), 0, 6, 10), 0,
+                           32'h3f00_0000, 0, plan_beats);
+        push_quad_triangle(3, 5, 2, kept_prim_id(32'h1040 + 32'(step << 8), 0, 6, 10), 0,
+                           b_depth, 0, plan_beats);
+        push_quad_triangle(3, 5, 2, kept_prim_id(32'h1080 + 32'(step << 8), 0, 6, 10), 0,
+                           32'h3d00_0000, 1, plan_beats);
+        note("order", $sformatf("B's second beat %0d clocks after A's last, %0s C's first beat, B %0s",
+                                gap, c_first ? "after" : "before", step[0] ? "passes" : "fails"));
+        order_setup(RETURN_RANDOM, 1, 1, 0, 0);
+        shader.script_arm(3);
+        shader.script_beat(3, 2, 0);
+        shader.script_beat(3, 1, 0);
+        shader.script_beat(3, 1, 0);
+        if (c_first) begin
+          shader.script_beat(3, 3, gap);
+          shader.script_beat(3, 2, 0);
+        end else begin
+          shader.script_beat(3, 2, gap);
+          shader.script_beat(3, 3, 0);
+        end
+        shader.script_beat(3, 3, 0);
+      end
       "raster_rate": begin
         if (step > 0) return 0;
-        plan_defaults(512, 512, 2, 1);
-        plan_states[0].depth_enable = 1;
-        plan_states[0].depth_func   = 7;
+        raster_plan(2);
         random_scene(random, 1500, 512, 512, 16, 1024, 1, plan_beats);
-        set_memory(100, 100, 100, 0);
-        shader.latency_min   = 64;
-        shader.latency_max   = 256;
-        shader.ready_percent = 100;
-        shader.gap_percent   = 0;
-        shader.clear_figures();
-        vertex.gap_percent = 0;
       end
       "retire_store": begin
         if (step > 0) return 0;
@@ -675,6 +900,87 @@ module tb_top;
   // Figures of each step
   function automatic void measure(string name);
     case (name)
+      // Ordering tests
+      "order_reverse", "order_discard", "order_random", "order_credits", "order_parked_bound",
+          "order_late_retire", "order_two_target_stencil", "order_wake_run", "order_wake_interval",
+          "order_beat_parked": begin
+        note("order", $sformatf(
+             "%0d quads, %0d behind an earlier quad at their position, %0d returned out of order",
+             order_monitor.quads_taken,
+             order_monitor.quads_parked,
+             shader.out_of_order_returns
+             ));
+        note("order", $sformatf(
+             "credits in use: at most %0d seen at the ports, %0d from the retire notices (pool %0d)",
+             order_monitor.max_credits_lower,
+             order_monitor.max_credits_exact,
+             PARK_CREDITS
+             ));
+        if (order_monitor.woken_measured != 0)
+          note("order", $sformatf(
+               "parked quads: %0d woken, worst %0d cycles from the predecessor's retire with %0d beats ahead; least slack %0d cycles (%0d against %0d)",
+               order_monitor.woken_measured,
+               order_monitor.worst_wake_delay,
+               order_monitor.worst_wake_ahead,
+               order_monitor.worst_wake_slack,
+               order_monitor.worst_slack_delay,
+               order_monitor.wake_bound(
+                   order_monitor.worst_slack_ahead
+               )
+               ));
+        note("order", $sformatf(
+             "unparked quads, last return to retire notice: early worst %0d over %0d, late worst %0d over %0d (last retire beat: %0d and %0d)",
+             order_monitor.worst_unparked[0],
+             order_monitor.unparked_measured[0],
+             order_monitor.worst_unparked[1],
+             order_monitor.unparked_measured[1],
+             order_monitor.worst_unparked_beat[0],
+             order_monitor.worst_unparked_beat[1]
+             ));
+        if (order_monitor.quads_taken == 0) fail("order", "no quad dispatched");
+        if (name == "order_reverse") begin
+          longint unsigned position = {10'd5, 10'd3};
+          int unsigned count = shader.positions.exists(position) ? shader.positions[position] : 0;
+          if (count != 64) fail("order", $sformatf("%0d quads at quad (5, 3), expected 64", count));
+          if (order_monitor.quads_parked < 63)
+            fail("order", $sformatf("%0d quads parked, expected at least 63", order_monitor.quads_parked
+                 ));
+        end
+        if (name == "order_credits") begin
+          int unsigned short_at = PARK_CREDITS - plan_pass.targets;
+          note("order", $sformatf(
+               "first stall: %0d credits in use with %0d of %0d quads dispatched, %0d target(s)",
+               order_monitor.first_quiet_credits,
+               order_monitor.first_quiet_quads,
+               order_monitor.quads_taken,
+               plan_pass.targets
+               ));
+          if (!order_monitor.first_quiet_seen) fail("order", "dispatch never stalled");
+          else if (order_monitor.first_quiet_credits <= short_at ||
+                   order_monitor.first_quiet_quads >= order_monitor.quads_taken)
+            fail("order", $sformatf(
+                 "dispatch stalled with %0d credits in use and %0d quads to go",
+                 order_monitor.first_quiet_credits,
+                 order_monitor.quads_taken - order_monitor.first_quiet_quads
+                 ));
+        end
+        if (name == "order_parked_bound" || name == "order_wake_run" ||
+            name == "order_wake_interval" || name == "order_beat_parked") begin
+          if (order_monitor.woken_measured == 0) fail("order", "no parked quad was woken");
+        end
+        if (name == "order_late_retire") begin
+          for (int late = 0; late < 2; late++) begin
+            if (order_monitor.unparked_measured[late] == 0)
+              fail("order", $sformatf("no unparked %0s quad measured", late ? "late" : "early"));
+            if (order_monitor.worst_unparked[late] > 10)
+              fail("order", $sformatf(
+                   "an unparked %0s quad retired %0d cycles after its return, above 10",
+                   late ? "late" : "early",
+                   order_monitor.worst_unparked[late]
+                   ));
+          end
+        end
+      end
       "bin_rate", "bin_rate_mesh": begin
         real rate = vertex.rate(64);
         int unsigned bursts = write_bursts(AXI_ID_BIN, AXI_ID_FLUSH);
@@ -695,7 +1001,7 @@ module tb_top;
         if (rate < 0.99)
           fail("bin_rate", $sformatf("binning rate %0.3f, below one triangle per clock", rate));
       end
-      "raster_rate": begin
+      "raster_rate", "raster_rate_16x16", "raster_rate_32x32": begin
         longint unsigned span = shader.last_dispatch_cycle - shader.first_dispatch_cycle;
         real quad_rate = 4.0 * $itor(shader.quads_dispatched) / $itor(span);
         real pixel_rate = $itor(bkn_dpi_counter(6)) / $itor(span);
@@ -706,8 +1012,26 @@ module tb_top;
              span,
              pixel_rate
              ));
-        note("raster_rate",
-             "conditions: 1x, RGBA8, D24S8, 32x32 tiles, 16- to 1024-pixel triangles, shader 64-256 cycles out of order, memory 100 cycles");
+        if (name == "raster_rate")
+          note("raster_rate",
+               "conditions: 1x, RGBA8, D24S8, 32x32 tiles, 16- to 1024-pixel triangles, shader 64-256 cycles out of order, memory 100 cycles");
+        else
+          note("raster_rate", $sformatf(
+               "conditions: 1x, RGBA8, D24S8, %0dx%0d tiles, %0d right triangles of %0d pixels (%0.1f samples covered each), shader 64-256 cycles out of order, memory 100 cycles",
+               tile_width_of(
+                   plan_pass
+               ),
+               tile_height_of(
+                   plan_pass
+               ),
+               plan_beats.size(),
+               16 << (2 * (passes_done - 1)),
+               $itor(
+                   bkn_dpi_counter(6)
+               ) / $itor(
+                   plan_beats.size()
+               )
+               ));
         if (quad_rate < 0.85 * 16)
           fail("raster_rate", $sformatf("%0.2f pixels per clock, below 13.6", quad_rate));
       end

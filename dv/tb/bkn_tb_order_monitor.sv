@@ -1,0 +1,327 @@
+// Quad ordering monitor
+
+module bkn_tb_order_monitor
+  import bkn_pkg::*;
+(
+    input logic                       i_clk,
+    input logic                       i_rst_n,
+    input logic           [LANES-1:0] i_quad_valid,
+    input logic           [LANES-1:0] i_quad_ready,
+    input quad_dispatch_t [LANES-1:0] i_quad,
+    input logic                       i_prim_valid,
+    input logic                       i_prim_ready,
+    input prim_planes_t               i_prim,
+    input logic           [LANES-1:0] i_ret_valid,
+    input quad_return_t   [LANES-1:0] i_ret,
+    input logic           [LANES-1:0] i_retire_valid,
+    input retire_t        [LANES-1:0] i_retire,
+    input logic           [LANES-1:0] i_retire_beat_valid,
+    input retire_beat_t   [LANES-1:0] i_retire_beat
+);
+
+  import bkn_tb_pkg::*;
+
+  typedef struct {
+    int unsigned     lane;
+    longint unsigned position;
+    int unsigned     targets;
+    bit              late;
+    bit              credit_seen;
+    bit              credit_taken;
+    int unsigned     beats_returned;
+    int unsigned     beats_retired;
+    longint unsigned first_return;
+    longint unsigned last_return;
+    longint unsigned retire_edge;
+    longint unsigned last_beat_edge;
+    longint signed   predecessor;
+    bit              woken;
+    longint unsigned wake_edge;
+    int unsigned     beats_ahead;
+  } quad_record_t;
+
+  // Dispatch is quiet when no quad has been taken for this many clocks
+  int unsigned quiet_clocks = 400;
+
+  // Pass copy of each primitive slot, so that two passes' quads at one position stay apart
+  copy_t slot_copy[PRIM_SLOTS];
+
+  // Quads in flight and, per position, the quads not yet returned or not yet retired
+  quad_record_t records[longint unsigned];
+  longint unsigned lane_tag[LANES][int unsigned];
+  longint unsigned unreturned[longint unsigned][$];
+  longint unsigned unretired[longint unsigned][$];
+  longint unsigned ready_parked[LANES][$];
+  longint unsigned next_id = 0;
+  longint unsigned edge_count = 0;
+  longint unsigned last_dispatch = 0;
+
+  // Credits seen at the ports and credits from the retire notices
+  int unsigned credits_lower = 0;
+  int unsigned credits_exact = 0;
+
+  // Figures of a step
+  int unsigned max_credits_lower;
+  int unsigned max_credits_exact;
+  int unsigned quads_taken;
+  int unsigned quads_parked;
+  int unsigned returns_seen;
+  bit first_quiet_seen;
+  int unsigned first_quiet_credits;
+  int unsigned first_quiet_quads;
+  int unsigned woken_measured;
+  int unsigned woken_partial;
+  longint unsigned worst_wake_delay;
+  int unsigned worst_wake_ahead;
+  longint signed worst_wake_slack;
+  int unsigned worst_slack_ahead;
+  longint unsigned worst_slack_delay;
+  int unsigned unparked_measured[2];
+  longint unsigned worst_unparked[2];
+  longint unsigned worst_unparked_beat[2];
+  int unsigned order_errors;
+
+  function automatic void clear_figures();
+    max_credits_lower = credits_lower;
+    max_credits_exact = credits_exact;
+    quads_taken = 0;
+    quads_parked = 0;
+    returns_seen = 0;
+    first_quiet_seen = 0;
+    first_quiet_credits = 0;
+    first_quiet_quads = 0;
+    woken_measured = 0;
+    woken_partial = 0;
+    worst_wake_delay = 0;
+    worst_wake_ahead = 0;
+    worst_wake_slack = 1 << 30;
+    worst_slack_ahead = 0;
+    worst_slack_delay = 0;
+    unparked_measured = '{0, 0};
+    worst_unparked = '{0, 0};
+    worst_unparked_beat = '{0, 0};
+    order_errors = 0;
+  endfunction
+
+  initial clear_figures();
+
+  // The specification's bound from a predecessor's retire to a parked beat in the tile buffer
+  function automatic longint unsigned wake_bound(int unsigned beats_ahead);
+    return 64 * (beats_ahead + 1) + 3 + 10;
+  endfunction
+
+  function automatic void order_error(string message);
+    order_errors++;
+    fail("order", message);
+  endfunction
+
+  function automatic void take(int unsigned lane, quad_dispatch_t quad);
+    quad_record_t record;
+    longint unsigned id = next_id++;
+    longint unsigned position = {slot_copy[quad.prim_slot], quad.qx, quad.qy};
+    record.lane = lane;
+    record.position = position;
+    record.targets = quad.targets_m1 + 1;
+    record.late = quad.late;
+    record.beats_returned = 0;
+    record.beats_retired = 0;
+    record.first_return = 0;
+    record.last_return = 0;
+    record.retire_edge = 0;
+    record.last_beat_edge = 0;
+    record.woken = 0;
+    record.wake_edge = 0;
+    record.beats_ahead = 0;
+
+    // An earlier quad still in the shader array is surely pending, so this quad surely takes
+    // credits; one that retired is known only from the retire notices
+    record.credit_seen = unreturned.exists(position) && unreturned[position].size() != 0;
+    record.credit_taken = unretired.exists(position) && unretired[position].size() != 0;
+    record.predecessor = record.credit_taken ? longint'(unretired[position][$]) : -1;
+    if (record.credit_seen) credits_lower += record.targets;
+    if (record.credit_taken) begin
+      credits_exact += record.targets;
+      quads_parked++;
+    end
+    unreturned[position].push_back(id);
+    unretired[position].push_back(id);
+    records[id] = record;
+    lane_tag[lane][quad.tag] = id;
+    quads_taken++;
+    last_dispatch = edge_count;
+  endfunction
+
+  function automatic void returned(int unsigned lane, quad_return_t beat);
+    longint unsigned id;
+    longint unsigned position;
+    if (!lane_tag[lane].exists(beat.tag)) return;
+    id = lane_tag[lane][beat.tag];
+    position = records[id].position;
+    records[id].beats_returned++;
+    if (records[id].beats_returned == 1) records[id].first_return = edge_count;
+    if (records[id].beats_returned < records[id].targets) return;
+    records[id].last_return = edge_count;
+    returns_seen++;
+
+    // Quads leave the unreturned list once they and every earlier quad at the position are back
+    while (unreturned[position].size() != 0 &&
+           records[unreturned[position][0]].beats_returned == records[unreturned[position][0]].targets)
+    begin
+      longint unsigned done = unreturned[position].pop_front();
+      if (records[done].credit_seen) credits_lower -= records[done].targets;
+    end
+  endfunction
+
+  function automatic void beat_retired(int unsigned lane, retire_beat_t beat);
+    if (!lane_tag[lane].exists(beat.tag)) return;
+    records[lane_tag[lane][beat.tag]].beats_retired++;
+    records[lane_tag[lane][beat.tag]].last_beat_edge = edge_count;
+  endfunction
+
+  // Count the beats that wait ahead of a newly woken quad in its lane's queue
+  function automatic void wake(longint unsigned id);
+    int unsigned ahead = 0;
+    int unsigned lane = records[id].lane;
+    foreach (ready_parked[lane][i]) begin
+      longint unsigned other = ready_parked[lane][i];
+      ahead += records[other].beats_returned - records[other].beats_retired;
+    end
+    records[id].woken = 1;
+    records[id].wake_edge = edge_count;
+    records[id].beats_ahead = ahead + records[id].targets - 1;
+    ready_parked[lane].push_back(id);
+  endfunction
+
+  function automatic void retired(int unsigned lane, retire_t notice);
+    longint unsigned id;
+    longint unsigned position;
+    quad_record_t record;
+    if (!lane_tag[lane].exists(notice.tag)) begin
+      order_error($sformatf("lane %0d retire of tag %0d, which is not in flight", lane, notice.tag));
+      return;
+    end
+    id = lane_tag[lane][notice.tag];
+    record = records[id];
+    position = record.position;
+    if (record.beats_returned != record.targets)
+      order_error($sformatf(
+                  "lane %0d tag %0d retired after %0d of its %0d beats",
+                  lane,
+                  notice.tag,
+                  record.beats_returned,
+                  record.targets
+                  ));
+    if (unretired[position][0] != id)
+      order_error($sformatf(
+                  "lane %0d tag %0d at quad (%0d, %0d) retired ahead of an earlier quad there",
+                  lane,
+                  notice.tag,
+                  position[2*QUAD_COORD_WIDTH-1:QUAD_COORD_WIDTH],
+                  position[QUAD_COORD_WIDTH-1:0]
+                  ));
+    foreach (unretired[position][i]) begin
+      if (unretired[position][i] == id) begin
+        unretired[position].delete(i);
+        break;
+      end
+    end
+    if (record.credit_taken) credits_exact -= record.targets;
+    foreach (ready_parked[lane][i]) begin
+      if (ready_parked[lane][i] == id) begin
+        ready_parked[lane].delete(i);
+        break;
+      end
+    end
+
+    // A quad parked in full when its predecessor retired is measured from that retire
+    if (record.woken) begin
+      longint unsigned delay = edge_count - record.wake_edge;
+      longint signed slack = longint'(wake_bound(record.beats_ahead)) - longint'(delay);
+      woken_measured++;
+      if (delay > worst_wake_delay) begin
+        worst_wake_delay = delay;
+        worst_wake_ahead = record.beats_ahead;
+      end
+      if (slack < worst_wake_slack) begin
+        worst_wake_slack  = slack;
+        worst_slack_ahead = record.beats_ahead;
+        worst_slack_delay = delay;
+      end
+      if (slack < 0)
+        order_error($sformatf(
+                    "lane %0d tag %0d retired %0d cycles after its predecessor, above %0d for %0d beats ahead",
+                    lane,
+                    notice.tag,
+                    delay,
+                    wake_bound(
+                        record.beats_ahead
+                    ),
+                    record.beats_ahead
+                    ));
+    end else if (record.predecessor < 0 ||
+                 records[record.predecessor].retire_edge < record.first_return) begin
+      longint unsigned delay = edge_count - record.last_return;
+      unparked_measured[record.late]++;
+      if (delay > worst_unparked[record.late]) worst_unparked[record.late] = delay;
+      if (record.last_beat_edge >= record.last_return &&
+          record.last_beat_edge - record.last_return > worst_unparked_beat[record.late])
+        worst_unparked_beat[record.late] = record.last_beat_edge - record.last_return;
+    end
+    records[id].retire_edge = edge_count;
+
+    // The next quad at the position becomes ready if all of its beats are parked
+    if (unretired[position].size() != 0) begin
+      longint unsigned next = unretired[position][0];
+      if (records[next].beats_returned == records[next].targets) wake(next);
+      else if (records[next].beats_returned != 0) woken_partial++;
+    end
+    lane_tag[lane].delete(notice.tag);
+    if (record.predecessor >= 0) records.delete(record.predecessor);
+  endfunction
+
+  function automatic void reset_state();
+    records.delete();
+    unreturned.delete();
+    unretired.delete();
+    foreach (lane_tag[lane]) lane_tag[lane].delete();
+    foreach (ready_parked[lane]) ready_parked[lane].delete();
+    credits_lower = 0;
+    credits_exact = 0;
+  endfunction
+
+  always @(posedge i_clk) begin
+    edge_count++;
+    if (!i_rst_n) begin
+      reset_state();
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (i_retire_beat_valid[lane]) beat_retired(lane, i_retire_beat[lane]);
+      end
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (i_retire_valid[lane]) retired(lane, i_retire[lane]);
+      end
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (i_ret_valid[lane]) returned(lane, i_ret[lane]);
+      end
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (i_quad_valid[lane] && i_quad_ready[lane]) take(lane, i_quad[lane]);
+      end
+      if (i_prim_valid && i_prim_ready) slot_copy[i_prim.slot] = i_prim.copy;
+
+      // Credits never exceed the pool, and the first quiet dispatch side shows the pool short
+      if (credits_lower > max_credits_lower) max_credits_lower = credits_lower;
+      if (credits_exact > max_credits_exact) max_credits_exact = credits_exact;
+      if (credits_lower > PARK_CREDITS)
+        order_error($sformatf(
+                    "%0d credits surely in use, above the %0d of the pool", credits_lower, PARK_CREDITS
+                    ));
+      if (!first_quiet_seen && returns_seen == 0 && quads_taken != 0 &&
+          edge_count - last_dispatch >= quiet_clocks) begin
+        first_quiet_seen = 1;
+        first_quiet_credits = credits_lower;
+        first_quiet_quads = quads_taken;
+      end
+    end
+  end
+
+endmodule

@@ -83,6 +83,9 @@ Every failing test is listed in `dv/known_failures.txt` with its reason; CI repo
 - `top_pass_discard`: the late depth and stencil test is not built, so quads of a state with `may_discard` or `writes_depth` write no depth.
 - `top_raster_rate`: 1.27 px/clock against 13.6. Quad parking is not built, so a quad whose position has an earlier quad pending waits at dispatch for the whole shader latency.
 - `top_retire_store`: worst 244 cycles from a tile's last return to its first store burst against 50, because store reads wait behind blend reads of tiles rendering in the same bank.
+- `top_order_reverse`, `top_order_credits`, `top_order_wake_run`, `top_order_beat_parked`, `top_raster_rate_16x16`, `top_raster_rate_32x32`: quad parking is not built, so no quad is dispatched while an earlier quad at its position is pending, no parking credit is ever used, and a scripted return order that holds the earlier quad cannot start.
+- `top_order_discard`, `top_order_random`, `top_order_parked_bound`, `top_order_late_retire`, `top_order_two_target_stencil`: the late depth and stencil test is not built, so late quads write no depth or stencil and discarded pixels are blended.
+- `top_order_wake_interval`: needs parking and R32F blending, neither of which is built.
 - `list_writer_rate`: the list writer alone bins 0.966 triangles/clock against 1.0. The loss is in its tail cache pipeline.
 - `top_bin_rate`: with no locality, triangles need 1.54 write bursts each, and the specification's 16 outstanding writes per manager at 100-cycle latency cap any design near 0.32 bursts per clock. The workload of the binning-rate requirement needs to be stated.
 - Not built: quad parking and wake, the late depth test and the late-Z pending count, incremental render (the list writer stops cleanly on pool exhaustion), abort and the bus-error abort (an abort is handled only while idle), the pass-to-pass ordering of stores and loads, R32F blending, FP16 and FP32 resolve, the unresolved scratch store and load, hierarchical Z.
