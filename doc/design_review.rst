@@ -15,6 +15,7 @@ DR-01   A 4x RGBA16F pass still has quads in flight when a 1x RGBA8 pass starts.
 DR-02   2x D32F_S8X24 with a discarding shader needs two depth-stencil words per quad against an   data corruption,     Depth and stencil of D32F_S8X24 sit in separate RAMs, and the interval counts colour,        No test yet (D32F not built)
         interval of one.                                                                           throughput           depth and stencil words.
 DR-03   A two-target quad with ``may_discard`` and stencil INCR is late-tested on each beat, so      data corruption      The late test runs on the first beat only, and its mask is kept with the tag.               ``zs_late_two_targets`` (unit)
+DR-03   A two-target quad with ``may_discard`` and stencil INCR is late-tested on each beat, so      data corruption      The late test runs on the first beat only, and its mask is kept with the tag.               ``top_order_two_target_stencil``, failing (listed)
         stencil is incremented twice.
 DR-04   In strip binning a ring wrap inside one long domain makes a later record's key smaller,    wrong order,         Each strip is its own ordering domain. Keys are relative to the domain's first block, and   ``list_writer_strip`` (unit), ``top_strip_bin``
         and a half-full record block spans two strips.                                             data corruption      record block and large list are closed at each strip end.
@@ -22,6 +23,7 @@ DR-05   After a parked quad is woken, a run of unparked beats on its lane leaves
         retire.                                                                                    bound                clocks of every 64-clock frame (case R2-4).                                                   ``quad_order_reverse_*``
 DR-06   At pool exhaustion, triangles behind the interrupted one already had records in the old   data corruption      Records are written at a triangle's first hit, so only the interrupted triangle's record     No test yet (incremental render not built)
 DR-05   After a parked quad is woken, a run of unparked beats on its lane leaves it no clock to     hang, unprovable     Reserved clocks on every return lane. The second review changed the rule to the last four    Murphi models (``make model``)
+DR-05   After a parked quad is woken, a run of unparked beats on its lane leaves it no clock to     hang, unprovable     Reserved clocks on every return lane. The second review changed the rule to the last four    Murphi models (``make model``), ``top_order_wake_run``, failing (listed)
         retire.                                                                                    bound                clocks of every 64-clock frame (case R2-4).
 DR-06   At pool exhaustion, triangles behind the interrupted one already had records in the old   data corruption      Records are written at a triangle's first hit, so only the interrupted triangle's record     ``top_incremental`` (fails, listed: incremental render not built)
         segment's block, which is released.                                                                             is written again.
@@ -44,6 +46,7 @@ DR-14   FP32 depth in eight stages and a late-Z retire in 16 cycles.            
                                                                                                                         tests.                                                                                      written 5 cycles after the retire beat
 DR-15   Strict priority lets tile stores hold off a strip's low-priority writes past 320 cycles.   latency              Every write of an ended strip gets flush priority, and arbitration ages requests.           ``list_writer_strip_latency`` (unit): max 273 cycles
 DR-14   FP32 depth in eight stages and a late-Z retire in 16 cycles.                               timing, latency      One fused sum of products with one rounding in three stages, shared by early and late       ``quad_order_random``, ``blend_landing``: 3 + 5 cycles. Late half not built
+DR-14   FP32 depth in eight stages and a late-Z retire in 16 cycles.                               timing, latency      One fused sum of products with one rounding in three stages, shared by early and late       ``quad_order_random``, ``blend_landing``: 3 + 5 cycles. Late half: ``top_order_late_retire``, failing (listed)
                                                                                                                         tests.
 DR-15   Strict priority lets tile stores hold off a strip's low-priority writes past 320 cycles.   latency              Every write of an ended strip gets flush priority, and arbitration ages requests.           ``list_writer_strip_latency`` (unit): max 273 cycles. ``top_strip_latency``: worst 23,192 cycles (fails, listed)
 ======  =========================================================================================  ===================  ==========================================================================================  ==========================================
@@ -56,6 +59,8 @@ Case    Failing case                                                            
 ======  =========================================================================================  ===================  ==========================================================================================  ==========================================
 R2-1    Two targets, quads A, B, C at one position. B's parked first beat waits for a free clock   data corruption      A beat goes straight to retire only when its ticket matches and no earlier beat of its      Murphi models (``make model-neg``),
         while B's second beat, with a matching ticket, retires first with no late-test mask and                         quad is parked. Otherwise it parks on the credit that its quad already holds.               ``quad_order_case_same_quad_park*``
+R2-1    Two targets, quads A, B, C at one position. B's parked first beat waits for a free clock   data corruption      A beat goes straight to retire only when its ticket matches and no earlier beat of its      Murphi models, negative variant
+        while B's second beat, with a matching ticket, retires first with no late-test mask and                         quad is parked. Otherwise it parks on the credit that its quad already holds.               (``make model-neg``), ``top_order_beat_parked``, failing (listed)
         lets C overtake B on target 0.
 R2-2    Hierarchical Z rejects B (LESS, z = 0.5) against a block maximum of 0.2 while A (ALWAYS,   data corruption      A block reject is allowed only when no quad that can still move the block's range is        No test yet (hierarchical Z not built)
         z = 0.9, depth write) waits in the lane queues to raise it.                                                     between block acceptance and its range update.
@@ -65,6 +70,7 @@ R2-4    A parked interval-2 beat never fits into single-clock gaps among interva
                                                                                                    bound                beat.                                                                                       ``quad_order_case_*window*``
 R2-5    With chunks bump-allocated, 40 of 60 dirty lines can sit on one manager and the strip      latency,             Chunks of even and odd tiles come from granules on different managers.                      ``list_writer_strip_latency`` (unit)
 R2-4    A parked interval-2 beat never fits into single-clock gaps among interval-1 beats.        hang, unprovable     The last four clocks of every 64-clock frame carry no return beat, enough for the longest    Murphi models (``make model``)
+R2-4    A parked interval-2 beat never fits into single-clock gaps among interval-1 beats.        hang, unprovable     The last four clocks of every 64-clock frame carry no return beat, enough for the longest    Murphi models (``make model``), ``top_order_wake_interval``, failing (listed)
                                                                                                    bound                beat.
 R2-5    With chunks bump-allocated, 40 of 60 dirty lines can sit on one manager and the strip      latency,             Chunks of even and odd tiles come from granules on different managers.                      ``list_writer_strip_latency`` (unit), ``top_strip_latency`` (fails, listed)
         flush ends after 340 cycles, and a smaller cap drops the binning rate.                     throughput
