@@ -21,7 +21,7 @@ Every C file of the model is compiled with ``cc -O2 -std=c11 -ffp-contract=off -
    * - Entry
      - What it runs
    * - ``model_softfloat``
-     - ``check_softfloat.py`` against a shared object of the model: every FP16 and FP32 operation, the UNORM conversions, the depth conversions, the fused sums and the plane setup, compared bit for bit with softfloatpy and with exact fractions
+     - ``check_softfloat.py`` against a shared object of the model: every FP16 and FP32 operation, the UNORM conversions, the depth conversions, the fused sums, the plane setup, blend in every format and resolve in every format, compared bit for bit with softfloatpy and with exact fractions
    * - ``model_selftest``
      - ``model_selftest.c``: directed cases worked by hand (shared edges, a fan on a tile corner, a triangle at the coordinate limits, slivers, strips, culls, the descriptor check, blend and resolve)
    * - ``model_dpi``
@@ -215,7 +215,7 @@ These results are from the checks above as last run:
      - Cases
      - Result
    * - ``model_softfloat``
-     - 801,632 cases in 28 checks, 20,000 or more random cases each, plus directed and exhaustive ones (every UNORM value, every FP16 value to UNORM)
+     - 961,632 cases in 36 checks, 20,000 or more random cases each, plus directed and exhaustive ones (every UNORM value, every FP16 value to UNORM)
      - PASS
    * - ``model_selftest``
      - 5,560 checks in 11 directed cases
@@ -224,4 +224,4 @@ These results are from the checks above as last run:
      - 40 checks on two passes, 2,000 shader evaluations
      - PASS
 
-The fused sums were compared with softfloat's f128 in 13,241 FP32 and 15,325 integer cases whose f128 additions were exact, and with exact fractions in all 40,040. The checker and the self-test were run once with faults put into the model by hand (ties rounded up, no subnormal floor, a lost carry, a flipped fill rule, a strict tile test, a wrong pixel box, a lost facing flip, a lost stencil pass operation, a lost strip advance), and each fault was reported. Ties in the UNORM and D24 conversions could not be told apart from rounding half up, because the only exact ties, 0.5 x (2^n - 1), round up either way.
+The fused sums were compared with softfloat's f128 in 13,241 FP32 and 15,325 integer cases whose f128 additions were exact, and with exact fractions in all 40,040. The checker and the self-test were run once with faults put into the model by hand (ties rounded up, no subnormal floor, a lost carry, a flipped fill rule, a strict tile test, a wrong pixel box, a lost facing flip, a lost stencil pass operation, a lost strip advance), and each fault was reported. The blend and resolve checks use a second implementation of the Arithmetic section written in Python on softfloatpy operations, with random factors, equations (the undefined encodings included), write masks, constants and NaN, infinite and subnormal inputs. They were run once against a model with a wrong 4x FP16 resolve scale, a wrong R32F destination alpha, a lost SRC_ALPHA_SATURATE and a swapped minimum, and reported each. Ties in the UNORM and D24 conversions could not be told apart from rounding half up, because the only exact ties, 0.5 x (2^n - 1), round up either way.

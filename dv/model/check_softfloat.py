@@ -24,6 +24,8 @@ EXPECTED_CHECKS = [
     "unorm_to_f16", "f16_to_unorm", "shader_depth_d32", "shader_depth_d24",
     "fused_f32", "fused_d32", "fused_f32_f128", "fused_int", "fused_d24", "fused_int_f128",
     "double_area", "plane_nx", "plane_ny", "plane_reciprocal",
+    "blend_rgba8", "blend_rgb10a2", "blend_rgba16f", "blend_r32f",
+    "resolve_rgba8", "resolve_rgb10a2", "resolve_rgba16f", "resolve_r32f",
 ]
 
 F16 = (11, 15, 16)
@@ -120,6 +122,12 @@ def round_integer(value):
 
 # Model library
 
+class BlendState(ctypes.Structure):
+    _fields_ = [(name, ctypes.c_uint32) for name in (
+        "enable", "src_color", "dst_color", "color_equation", "src_alpha", "dst_alpha", "alpha_equation",
+        "write_mask")]
+
+
 def load_model(path):
     lib = ctypes.CDLL(path)
     u16, u32, i32, i64 = ctypes.c_uint16, ctypes.c_uint32, ctypes.c_int, ctypes.c_int64
@@ -151,6 +159,9 @@ def load_model(path):
                                        ctypes.POINTER(ctypes.c_uint32), i64, ctypes.POINTER(u32),
                                        ctypes.POINTER(u32), ctypes.POINTER(u32)]),
     }
+    signatures["bkn_blend"] = (ctypes.c_uint64, [u32, ctypes.POINTER(BlendState), ctypes.POINTER(u32),
+                                                 ctypes.c_uint64, ctypes.c_uint64])
+    signatures["bkn_resolve"] = (ctypes.c_uint64, [u32, u32, ctypes.POINTER(ctypes.c_uint64)])
     for name, (result, arguments) in signatures.items():
         function = getattr(lib, name)
         function.restype = result
@@ -546,6 +557,207 @@ def check_plane(lib, tally):
         tally.report(name, started)
 
 
+# Blend and resolve, written from the specification with softfloatpy operations
+
+FORMATS = {"rgba8": 0, "rgb10a2": 1, "rgba16f": 2, "r32f": 3}
+
+
+class FloatOps:
+    def __init__(self, fmt):
+        self.fmt = fmt
+        if fmt == F16:
+            self.value, self.add, self.sub, self.mul, self.lt = f16, sf.f16_add, sf.f16_sub, sf.f16_mul, sf.f16_lt
+            self.one = 0x3C00
+        else:
+            self.value, self.add, self.sub, self.mul, self.lt = f32, sf.f32_add, sf.f32_sub, sf.f32_mul, sf.f32_lt
+            self.one = 0x3F800000
+
+    def op(self, function, x, y):
+        return bits_of(function(self.value(x), self.value(y)))
+
+    def min(self, x, y):
+        return y if self.lt(self.value(y), self.value(x)) else x
+
+    def max(self, x, y):
+        return y if self.lt(self.value(x), self.value(y)) else x
+
+
+def blend_factor(ops, factor, channel, source, destination, constant):
+    one_minus = lambda x: ops.op(ops.sub, ops.one, x)
+    table = {
+        1: lambda: ops.one,
+        2: lambda: source[channel],
+        3: lambda: one_minus(source[channel]),
+        4: lambda: destination[channel],
+        5: lambda: one_minus(destination[channel]),
+        6: lambda: source[3],
+        7: lambda: one_minus(source[3]),
+        8: lambda: destination[3],
+        9: lambda: one_minus(destination[3]),
+        10: lambda: constant[channel],
+        11: lambda: one_minus(constant[channel]),
+        12: lambda: constant[3],
+        13: lambda: one_minus(constant[3]),
+        14: lambda: ops.one if channel == 3 else ops.min(source[3], one_minus(destination[3])),
+    }
+    return table.get(factor, lambda: 0)()
+
+
+def blend_channel(ops, state, channel, source, destination, constant):
+    alpha = channel == 3
+    equation = state["alpha_equation"] if alpha else state["color_equation"]
+    source_factor = blend_factor(ops, state["src_alpha"] if alpha else state["src_color"], channel, source,
+                                 destination, constant)
+    destination_factor = blend_factor(ops, state["dst_alpha"] if alpha else state["dst_color"], channel, source,
+                                      destination, constant)
+    s, d = source[channel], destination[channel]
+    if equation == 3:
+        return ops.min(s, d)
+    if equation == 4:
+        return ops.max(s, d)
+    weighted_source = ops.op(ops.mul, s, source_factor)
+    weighted_destination = ops.op(ops.mul, d, destination_factor)
+    if equation == 1:
+        return ops.op(ops.sub, weighted_source, weighted_destination)
+    if equation == 2:
+        return ops.op(ops.sub, weighted_destination, weighted_source)
+    return ops.op(ops.add, weighted_source, weighted_destination)
+
+
+def unorm_fields(name):
+    if name == "rgb10a2":
+        return [(0, 10), (10, 10), (20, 10), (30, 2)]
+    return [(0, 8), (8, 8), (16, 8), (24, 8)]
+
+
+def saturate_f16(bits):
+    if is_nan(bits, F16):
+        return 0
+    value = exact_f16_or_infinity(bits)
+    if value < 0:
+        return 0
+    return 0x3C00 if value > 1 else bits
+
+
+def unorm_from_f16(bits, width):
+    maximum = (1 << width) - 1
+    if is_nan(bits, F16):
+        return 0
+    return round_integer(max(Fraction(0), min(Fraction(1), exact_f16_or_infinity(bits))) * maximum)
+
+
+def expected_blend(name, state, constant, source, destination):
+    if name == "r32f":
+        ops = FloatOps(F32)
+        s = [source & 0xFFFFFFFF, 0, 0, source >> 32]
+        d = [destination & 0xFFFFFFFF, 0, 0, 0x3F800000]
+        k = [constant[0], 0, 0, constant[3]]
+        red = blend_channel(ops, state, 0, s, d, k) if state["enable"] else s[0]
+        return canonical(red, F32) if state["write_mask"] & 1 else destination & 0xFFFFFFFF
+    ops = FloatOps(F16)
+    k = [bits_of(sf.f32_to_f16(f32(value))) for value in constant]
+    s = [(source >> (16 * channel)) & 0xFFFF for channel in range(4)]
+    if name == "rgba16f":
+        d = [(destination >> (16 * channel)) & 0xFFFF for channel in range(4)]
+        result = destination
+        for channel in range(4):
+            if state["write_mask"] >> channel & 1:
+                value = blend_channel(ops, state, channel, s, d, k) if state["enable"] else s[channel]
+                result = result & ~(0xFFFF << (16 * channel)) | canonical(value, F16) << (16 * channel)
+        return result
+    fields = unorm_fields(name)
+    s = [saturate_f16(value) for value in s]
+    k = [saturate_f16(value) for value in k]
+    d = [round_fraction(Fraction((destination >> shift) & ((1 << width) - 1), (1 << width) - 1), F16)
+         for shift, width in fields]
+    result = destination & 0xFFFFFFFF
+    for channel, (shift, width) in enumerate(fields):
+        if state["write_mask"] >> channel & 1:
+            value = blend_channel(ops, state, channel, s, d, k) if state["enable"] else s[channel]
+            result = result & ~(((1 << width) - 1) << shift) | unorm_from_f16(value, width) << shift
+    return result
+
+
+def random_color(rng, name):
+    if name == "r32f":
+        return random_f32(rng, 100, 135) | random_f32(rng, 100, 135) << 32
+    return sum(random_f16(rng) << (16 * channel) for channel in range(4))
+
+
+def check_blend(lib, tally):
+    fields = [name for name, _ in BlendState._fields_]
+    for name, code in FORMATS.items():
+        op = "blend_" + name
+        started = time.time()
+        rng = seeded(op + "_random")
+        for index in range(RANDOM_CASES):
+            state = {
+                "enable": int(rng.randrange(8) != 0),
+                "src_color": rng.randrange(16), "dst_color": rng.randrange(16),
+                "color_equation": rng.randrange(8),
+                "src_alpha": rng.randrange(16), "dst_alpha": rng.randrange(16),
+                "alpha_equation": rng.randrange(8),
+                "write_mask": 0xF if rng.randrange(2) else rng.getrandbits(4),
+            }
+            constant = [random_f32(rng, 100, 130) for _ in range(4)]
+            source = random_color(rng, name)
+            if name in ("rgba8", "rgb10a2"):
+                destination = rng.getrandbits(32)
+            else:
+                destination = random_color(rng, name)
+                if name == "r32f":
+                    destination &= 0xFFFFFFFF
+            mask = 0xFFFFFFFFFFFFFFFF if name == "rgba16f" else 0xFFFFFFFF
+            got = lib.bkn_blend(code, ctypes.byref(BlendState(*[state[f] for f in fields])),
+                                (ctypes.c_uint32 * 4)(*constant), source, destination) & mask
+            expected = expected_blend(name, state, constant, source, destination)
+            tally.check(op, (index, source, destination), got, expected)
+        tally.report(op, started)
+
+
+def expected_resolve(name, samples, values):
+    if samples == 1:
+        return values[0]
+    if name in ("rgba8", "rgb10a2"):
+        result = 0
+        for shift, width in unorm_fields(name):
+            total = sum((value >> shift) & ((1 << width) - 1) for value in values)
+            result |= ((total + samples // 2) // samples) << shift
+        return result
+    fmt, lanes, width = (F32, 1, 32) if name == "r32f" else (F16, 4, 16)
+    ops = FloatOps(fmt)
+    scale = {2: 0x3F000000, 4: 0x3E800000} if fmt == F32 else {2: 0x3800, 4: 0x3400}
+    result = 0
+    for lane in range(lanes):
+        sample = [(value >> (width * lane)) & ((1 << width) - 1) for value in values]
+        total = ops.op(ops.add, sample[0], sample[1])
+        if samples == 4:
+            total = ops.op(ops.add, total, ops.op(ops.add, sample[2], sample[3]))
+        result |= canonical(ops.op(ops.mul, total, scale[samples]), fmt) << (width * lane)
+    return result
+
+
+def check_resolve(lib, tally):
+    for name, code in FORMATS.items():
+        op = "resolve_" + name
+        started = time.time()
+        rng = seeded(op + "_random")
+        mask = 0xFFFFFFFFFFFFFFFF if name == "rgba16f" else 0xFFFFFFFF
+        for index in range(RANDOM_CASES):
+            samples = (1, 2, 4)[index % 3]
+            if name == "r32f" and rng.randrange(4):
+                # Nearby magnitudes, for cancellation and ties
+                base = finite_f32(rng, 100, 140)
+                values = [(base ^ rng.getrandbits(8) ^ (rng.getrandbits(1) << 31)) for _ in range(4)]
+            elif name in ("rgba8", "rgb10a2"):
+                values = [rng.getrandbits(32) for _ in range(4)]
+            else:
+                values = [random_color(rng, name) & mask for _ in range(4)]
+            got = lib.bkn_resolve(code, samples, (ctypes.c_uint64 * 4)(*values)) & mask
+            tally.check(op, (index, samples), got, expected_resolve(name, samples, values[:samples]))
+        tally.report(op, started)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--library", required=True, help="shared object of the model")
@@ -568,6 +780,8 @@ def main():
     check_shader_depth(lib, tally)
     check_fused(lib, tally)
     check_plane(lib, tally)
+    check_blend(lib, tally)
+    check_resolve(lib, tally)
 
     cases = sum(tally.cases.values())
     mismatches = sum(tally.mismatches.values())
