@@ -9,10 +9,10 @@ First review
 ======  =========================================================================================  ===================  ==========================================================================================  ==========================================
 Case    Failing case                                                                               Severity             Fix                                                                                         Covered by
 ======  =========================================================================================  ===================  ==========================================================================================  ==========================================
-DR-01   A 4x RGBA16F pass still has quads in flight when a 1x RGBA8 pass starts. A return           data corruption,     The interval travels with every dispatched quad. Two rendering copies of the pass state,      No test yet (MSAA and formats not built)
+DR-01   A 4x RGBA16F pass still has quads in flight when a 1x RGBA8 pass starts. A return           data corruption,     The interval travels with every dispatched quad. Two rendering copies of the pass state,      ``top_pass_change``, failing (listed)
         interval published per pass makes the shader array space the old pass's beats too           hang                 and every piece of work names its copy.
         closely.
-DR-02   2x D32F_S8X24 with a discarding shader needs two depth-stencil words per quad against an   data corruption,     Depth and stencil of D32F_S8X24 sit in separate RAMs, and the interval counts colour,        No test yet (D32F not built)
+DR-02   2x D32F_S8X24 with a discarding shader needs two depth-stencil words per quad against an   data corruption,     Depth and stencil of D32F_S8X24 sit in separate RAMs, and the interval counts colour,        ``top_discard_d32f``, failing (listed)
         interval of one.                                                                           throughput           depth and stencil words.
 DR-03   A two-target quad with ``may_discard`` and stencil INCR is late-tested on each beat, so      data corruption      The late test runs on the first beat only, and its mask is kept with the tag.               No test yet (late Z not built)
         stencil is incremented twice.
@@ -56,6 +56,6 @@ R2-4    A parked interval-2 beat never fits into single-clock gaps among interva
                                                                                                    bound                beat.
 R2-5    With chunks bump-allocated, 40 of 60 dirty lines can sit on one manager and the strip      latency,             Chunks of even and odd tiles come from granules on different managers.                      ``list_writer_strip_latency`` (unit)
         flush ends after 340 cycles, and a smaller cap drops the binning rate.                     throughput
-R2-6    Two tiles finishing on one clock share one store path of 128 clocks per 32x32 tile, so     latency              A store position per slot, and each newly finished tile's first burst goes ahead of other   ``resolve_store_together`` (unit): at most 23 cycles. ``top_retire_store`` fails (listed)
+R2-6    Two tiles finishing on one clock share one store path of 128 clocks per 32x32 tile, so     latency              A store position per slot, and each newly finished tile's first burst goes ahead of other   ``resolve_store_together`` (unit): at most 23 cycles. ``top_store_together``: at most 31 cycles. ``top_retire_store`` fails (listed)
         the second starts late.                                                                                         stores.
 ======  =========================================================================================  ===================  ==========================================================================================  ==========================================

@@ -31,7 +31,7 @@ The testbench is plain SystemVerilog run in Verilator. Each component is a modul
    * - ``bkn_tb_scene_pkg.sv``
      - Generated scenes (random triangles, two-tile triangles, tile-aligned meshes)
    * - ``bkn_tb_pass_pkg.sv``
-     - Memory map, descriptor, state table and buffer preload of a pass
+     - Memory map, descriptor, state table and buffer preload of a pass, and random modes, formats and states that fit the footprints
    * - ``tb_top.sv``
      - The block with every model, and the test steps
 
@@ -66,6 +66,8 @@ Tests
 -----
 
 Each top-level test builds ``bkn_top`` from ``rtl/bkn_top.f``. A test that fails is listed in ``dv/known_failures.txt`` with its reason.
+
+The mode tests (top_msaa_2x to top_pass_change) run several passes each, one theme per test. Random passes draw the unspecified modes, formats that fit the specification's footprints and four random states. Only top_formats_color, top_targets_four and top_pass_change use RGBA16F and R32F targets, so that a fault of an FP format shows in those tests and not in every other theme.
 
 .. list-table::
    :header-rows: 1
@@ -128,6 +130,48 @@ Each top-level test builds ``bkn_top`` from ``rtl/bkn_top.f``. A test that fails
    * - top_retire_store
      - Last return of each tile to its first store burst
      - fails, listed (worst 244 cycles)
+   * - top_msaa_2x
+     - Four random passes at 2x, one per tile size and a second 16x16 one, with one to four RGBA8 and RGB10A2 targets, every depth format, random tile order, and four random states each (depth function and write, stencil, blend enable, factors, equations and write mask per target)
+     - passes
+   * - top_msaa_4x
+     - The same at 4x, where D32F_S8X24 falls back to D24S8 when it does not fit
+     - fails, listed (D32F_S8X24 stencil)
+   * - top_formats_color
+     - One target of each format at 1x, then each format at 4x, random blend states, random tile size and depth format
+     - fails, listed (D32F_S8X24 stencil, R32F blending not built)
+   * - top_targets_four
+     - Four passes of four targets in formats drawn from all four until the footprint fits, random sample count and tile size
+     - fails, listed (R32F blending not built)
+   * - top_depth_d32f
+     - D32F_S8X24 at 1x and 2x with 32x32 tiles, at 4x with 32x16 and 16x16 tiles, random depth and stencil states
+     - fails, listed (D32F_S8X24 stencil)
+   * - top_tile_sizes
+     - One random pass at each tile size
+     - passes
+   * - top_tile_orders
+     - Raster, strip (1 to 3 tile rows) and Morton order on a 144 x 112 area, which leaves partial tiles and Morton codes outside the grid
+     - fails, listed (D32F_S8X24 stencil)
+   * - top_limits_images
+     - The coordinate-limit scene drawn with additive blending at every tile size and sample count on a 160 x 96 area, so both windings add into every sample of every tile
+     - passes
+   * - top_msaa_edges
+     - The sliver and fan scene and a mesh of 32 x 32 squares, drawn additively at 2x and 4x with 16x16 and 32x16 tiles, so a sample hit twice or missed changes the image
+     - passes
+   * - top_raster_rate_2x, top_raster_rate_4x
+     - The scene and conditions of top_raster_rate at 2x and 4x
+     - fail, listed (1.18 and 0.81 px/clock)
+   * - top_resolve_rate
+     - Store rate per format on a 128 x 128 area, 16x16 tiles, at 4x and 2x, with the area drawn by two triangles and then cleared only
+     - fails, listed (7.52 px/clock cleared, 4.62 at 4x and 5.68 at 2x drawn, FP resolve not built)
+   * - top_store_together
+     - One quad in each of two 32x32 tiles, held in the shader model and returned on one clock, at 1x, at 4x with D24S8 and with RGBA16F
+     - passes (worst 31 cycles)
+   * - top_discard_d32f
+     - 2x D32F_S8X24 with a discarding shader, stencil increment on pass and invert on depth fail, and a tile whose every fragment is discarded
+     - fails, listed (late depth test not built)
+   * - top_pass_change
+     - A 4x pass (RGBA8, interval 2, then RGBA16F, interval 4) followed by a 1x RGBA8 pass (interval 1) submitted while the first has quads in flight, both images checked
+     - fails, listed (the second pass does not dispatch while the first has quads in flight)
 
 Measured figures
 ^^^^^^^^^^^^^^^^
@@ -156,8 +200,19 @@ The tests print these, each with its conditions. The README lists the figures me
    * - Return to store start
      - One RGBA8 target, D24S8, 20-clock memory
      - 50 clocks, the 10-clock retire and 40-clock store budgets together
+   * - Raster rate at 2x and 4x
+     - As the raster rate at 1x, with 2 or 4 samples
+     - 13.6 pixels per clock at 2x, 6.8 at 4x, four per quad
+   * - Resolve rate
+     - One target of each format, 2x and 4x, 16x16 tiles, 20-clock memory, no backpressure, rows on alternate managers
+     - 8 pixels per clock
+   * - Return to store start, two tiles on one clock
+     - Two 32x32 tiles whose only quads return on one clock, 20-clock memory
+     - 50 clocks for each tile
 
 Retire latency and store start cannot be told apart at the ports, so the top level measures their sum, from the last beat returned for a tile to the first store burst of that tile.
+
+The resolve rate is taken from the write data on both AXI ports. Each write burst of ID 10 into a colour target is attributed to its tile, and each tile's window runs from its first to its last write beat. The rate is the number of stored pixels (strobed bytes divided by the bytes per pixel) over the number of cycles inside at least one window. No internal channel is observed.
 
 Cover points
 ------------
@@ -207,17 +262,17 @@ Corner cases of the requirements
    * - Corner case
      - Test
    * - A triangle with vertices at the coordinate limits, covering every tile
-     - top_bin_limits
+     - top_bin_limits (lists), top_limits_images (images at every tile size and sample count)
    * - Slivers and fans sharing edges on tile boundaries, with no sample hit twice or missed
-     - top_bin_edges (lists), top_pass_directed (image of an additive mesh)
+     - top_bin_edges (lists), top_pass_directed (image of an additive mesh), top_msaa_edges (images at 2x and 4x)
    * - Pool exhaustion in the middle of a triangle's tile hits
      - No test yet
    * - 64 quads at one position, returned in reverse order
      - No top-level test yet (tb_shader shows that the shader model can do it)
    * - A pass changing modes while the previous one stores
-     - No test yet
+     - top_pass_change
    * - A tile whose every fragment is discarded
-     - top_pass_discard
+     - top_pass_discard, top_discard_d32f (2x, D32F_S8X24)
 
 Design review findings
 ----------------------
@@ -229,9 +284,9 @@ Design review findings
    * - Case
      - Test
    * - DR-01
-     - No test yet. The shader model checks each quad's interval against the quad's own pass, so a pass-change test will catch a wrong interval.
+     - top_pass_change. The shader model checks each quad's interval against the modes of the quad's own pass copy. The test fails when no quad of the first pass is in flight at the second pass's first dispatch, because the case is then not reached.
    * - DR-02
-     - No test yet (D32F and 2x are in no top-level test).
+     - top_discard_d32f. Every quad of the discarding state is late and must carry the interval of the specification's formula.
    * - DR-03
      - No test yet (two targets with a late stencil test).
    * - DR-04
@@ -269,7 +324,7 @@ Design review findings
    * - R2-5
      - No test yet (strip binning).
    * - R2-6
-     - top_retire_store reports the worst tile.
+     - top_store_together, and top_retire_store reports the worst tile.
 
 Readings of the specification
 -----------------------------
@@ -280,6 +335,8 @@ The testbench takes these readings where the specification leaves room:
 - The interval of a late quad is the largest of each target's words and the depth-stencil words, and depth-stencil words count only when the pass has a depth attachment.
 - Register bits outside the fields of the register table are not checked.
 - Binning writes are over when no write of IDs 8 and 9 has been issued for 500 clocks and none is in flight. The lists are read then, before PASS_DONE, so the binning tests do not depend on the back end.
+- The specification does not say which pass copy a pass takes. The testbench reads the copy of a pass from its first quads in flight and expects a pass started while those are in flight on the other copy.
+- The resolve rate of eight pixels per clock applies to every format, RGBA16F included.
 
 CI
 --

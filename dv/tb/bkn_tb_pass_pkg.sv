@@ -5,6 +5,7 @@ package bkn_tb_pass_pkg;
   import bkn_pkg::*;
   import bkn_tb_pkg::*;
   import bkn_tb_model_pkg::*;
+  import bkn_tb_scene_pkg::*;
 
   // Memory map of every pass
   localparam addr_t RING_BASE = 40'h00_1000_0000;
@@ -17,6 +18,8 @@ package bkn_tb_pass_pkg;
   localparam addr_t DEPTH_BASE = 40'h00_5000_0000;
   localparam addr_t TARGET_BASE = 40'h00_6000_0000;
   localparam addr_t TARGET_STRIDE = 40'h00_0100_0000;
+  localparam int unsigned COLOR_FOOTPRINT_BYTES = 65536;
+  localparam int unsigned DEPTH_FOOTPRINT_BYTES = 16384;
 
   // Kept in a class so that Verilator compiles each step once
   class pass_builder;
@@ -119,6 +122,155 @@ package bkn_tb_pass_pkg;
            pass.targets,
            pass.depth_format,
            pass.strip_mode ? "strip" : "frame"
+           ));
+    endfunction
+
+  endclass
+
+  // Random modes, formats and states of the mode tests
+  class mode_builder;
+
+    // A finite value of each format, for clear colours
+    static function logic [63:0] random_clear(random_source random, int unsigned format);
+      logic [31:0] bits = random.next();
+      case (format)
+        2: return {shader_channel(16'(random.next())), shader_channel(16'(random.next())),
+                   shader_channel(16'(random.next())), shader_channel(16'(random.next()))};
+        3: return 64'({bits[31], 8'(random.range(100, 127)), bits[22:0]});
+        default: return 64'(random.next());
+      endcase
+    endfunction
+
+    static function void set_target(random_source random, ref pass_config_t pass,
+                                    input int unsigned t, input int unsigned format);
+      pass.target_format[t] = format;
+      pass.target_pitch[t]  = (pass.width * format_bytes_of(format) + 255) / 256 * 256;
+      pass.target_clear[t]  = random_clear(random, format);
+    endfunction
+
+    // Pitches and areas that depend on the modes
+    static function void finish_layout(ref pass_config_t pass);
+      pass.depth_pitch   = (pass.width * ((pass.depth_format == 2) ? 8 : 4) + 255) / 256 * 256;
+      pass.header_bytes  = header_area_bytes(pass);
+      pass.scratch_bytes = scratch_area_bytes(pass);
+    endfunction
+
+    static function bit fits(pass_config_t pass);
+      return color_footprint_of(pass) <= COLOR_FOOTPRINT_BYTES &&
+          depth_footprint_of(pass) <= DEPTH_FOOTPRINT_BYTES;
+    endfunction
+
+    // Choose every mode given as negative, then formats that fit the footprints. A format of -1
+    // draws from all four, and -2 from the UNORM formats alone.
+    static function void random_modes(random_source random, ref pass_config_t pass,
+                                      input int tile_size, input int samples, input int targets,
+                                      input int format, input int depth_format,
+                                      input int tile_order);
+      int unsigned tries = 0;
+      pass.tile_size = (tile_size < 0) ? random.range(0, 2) : tile_size;
+      pass.samples = (samples < 0) ? random.range(0, 2) : samples;
+      pass.targets = (targets < 0) ? random.range(1, MAX_TARGETS) : targets;
+      pass.depth_format = (depth_format < 0) ? random.range(0, 2) : depth_format;
+      pass.tile_order = (tile_order < 0) ? random.range(0, 2) : tile_order;
+      pass.strip_rows = random.range(1, 3);
+
+      // Draw formats until the colour footprint fits, and fall back to RGBA8
+      do begin
+        for (int t = 0; t < pass.targets; t++)
+        set_target(random, pass, t, (format >= 0) ? format : random.range(0, (format == -1) ? 3 : 1));
+        tries++;
+      end while (color_footprint_of(pass) > COLOR_FOOTPRINT_BYTES && tries < 100);
+      if (color_footprint_of(pass) > COLOR_FOOTPRINT_BYTES)
+        for (int t = 0; t < pass.targets; t++) set_target(random, pass, t, 0);
+      if (depth_footprint_of(pass) > DEPTH_FOOTPRINT_BYTES) pass.depth_format = 1;
+      pass.depth_clear = 32'h3f00_0000 + (random.next() & 32'h007f_ffff);
+      pass.stencil_clear = 8'(random.next());
+      finish_layout(pass);
+    endfunction
+
+    // Depth, stencil, blend and write masks of each state at random
+    static function void random_states(random_source random, pass_config_t pass,
+                                       ref state_config_t states[STATES], input int unsigned count);
+      for (int s = 0; s < count; s++) begin
+        states[s] = default_state();
+        states[s].depth_enable = random.chance(80);
+        states[s].depth_func = random.range(1, 7);
+        states[s].depth_write = random.chance(70);
+        states[s].stencil_enable = random.chance(30);
+        for (int f = 0; f < 2; f++) begin
+          states[s].stencil_func[f] = random.range(0, 7);
+          states[s].fail_op[f] = random.range(0, 7);
+          states[s].depth_fail_op[f] = random.range(0, 7);
+          states[s].pass_op[f] = random.range(0, 7);
+          states[s].reference[f] = 8'(random.next());
+          states[s].read_mask[f] = 8'(random.next());
+          states[s].write_mask[f] = 8'(random.next());
+        end
+        for (int t = 0; t < MAX_TARGETS; t++) begin
+          states[s].blend_enable[t] = random.chance(60);
+          states[s].src_color[t] = random.range(0, 14);
+          states[s].dst_color[t] = random.range(0, 14);
+          states[s].color_equation[t] = random.range(0, 4);
+          states[s].src_alpha[t] = random.range(0, 14);
+          states[s].dst_alpha[t] = random.range(0, 14);
+          states[s].alpha_equation[t] = random.range(0, 4);
+          states[s].color_mask[t] = random.chance(70) ? 4'hf : 4'(random.next());
+        end
+        for (int c = 0; c < 4; c++)
+        states[s].blend_constant[c] = 32'h3e00_0000 + (random.next() & 32'h01ff_ffff);
+      end
+    endfunction
+
+    // A random pass of four random states over random triangles of 16 to 800 pixels
+    static function void random_plan(random_source random, ref pass_config_t pass,
+                                     ref state_config_t states[STATES], ref stream_beat_t beats[$],
+                                     input int tile_size, input int samples, input int targets,
+                                     input int format, input int depth_format,
+                                     input int tile_order, input int unsigned triangles);
+      random_modes(random, pass, tile_size, samples, targets, format, depth_format, tile_order);
+      random_states(random, pass, states, 4);
+      pass.state_count = 4;
+      scene_builder::random_scene(random, triangles, pass.width, pass.height, 16, 800, 4, beats);
+    endfunction
+
+    // Additive blend into every target, so a sample hit twice or missed changes the image
+    static function state_config_t additive_state();
+      state_config_t state = default_state();
+      for (int t = 0; t < MAX_TARGETS; t++) begin
+        state.blend_enable[t] = 1;
+        state.src_color[t] = 1;
+        state.dst_color[t] = 1;
+        state.src_alpha[t] = 1;
+        state.dst_alpha[t] = 1;
+      end
+      return state;
+    endfunction
+
+    static function string format_name(int unsigned format);
+      case (format)
+        0: return "RGBA8";
+        1: return "RGB10A2";
+        2: return "RGBA16F";
+        default: return "R32F";
+      endcase
+    endfunction
+
+    static function void describe_modes(pass_config_t pass);
+      string formats = "";
+      for (int t = 0; t < pass.targets; t++)
+      formats = {formats, (t == 0) ? "" : " ", format_name(pass.target_format[t])};
+      note("modes", $sformatf(
+           "formats %0s, depth %0s, tile order %0s (strip rows %0d), footprints %0d and %0d bytes",
+           formats,
+           (pass.depth_format == 0) ? "none" : ((pass.depth_format == 1) ? "D24S8" : "D32F_S8X24"),
+           (pass.tile_order == 0) ? "raster" : ((pass.tile_order == 1) ? "strip" : "Morton"),
+           pass.strip_rows,
+           color_footprint_of(
+               pass
+           ),
+           depth_footprint_of(
+               pass
+           )
            ));
     endfunction
 

@@ -660,6 +660,118 @@ module tb_top;
         random_scene(random, 400, 256, 256, 16, 1024, 1, plan_beats);
         set_memory(20, 20, 100, 0);
       end
+      // Mode tests
+      // Only the format and target tests draw FP formats, so the others fail on their own modes
+      "msaa_2x", "msaa_4x": begin
+        if (step > 3) return 0;
+        plan_defaults(96 + 16 * step, 112 - 16 * step, 0, 1);
+        mode_builder::random_plan(random, plan_pass, plan_states, plan_beats, step % 3,
+                                  (name == "msaa_2x") ? 1 : 2, -1, -2, -1, -1, 150);
+      end
+      "formats_color": begin
+        if (step > 7) return 0;
+        plan_defaults(96, 80, 0, 1);
+        mode_builder::random_plan(random, plan_pass, plan_states, plan_beats, -1,
+                                  (step < 4) ? 0 : 2, 1, step % 4, -1, 0, 150);
+      end
+      "targets_four": begin
+        if (step > 3) return 0;
+        plan_defaults(80, 64, 0, 1);
+        mode_builder::random_plan(random, plan_pass, plan_states, plan_beats, -1, -1, 4, -1, -1,
+                                  -1, 120);
+      end
+      "depth_d32f": begin
+        if (step > 3) return 0;
+        plan_defaults(96, 80, 0, 2);
+        mode_builder::random_plan(random, plan_pass, plan_states, plan_beats,
+                                  (step < 2) ? 2 : 3 - step, (step < 2) ? step : 2, -1, -2, 2, -1,
+                                  200);
+      end
+      "tile_sizes": begin
+        if (step > 2) return 0;
+        plan_defaults(112, 80, 0, 1);
+        mode_builder::random_plan(random, plan_pass, plan_states, plan_beats, step, -1, -1, -2, -1,
+                                  -1, 150);
+      end
+      "tile_orders": begin
+        if (step > 3) return 0;
+        plan_defaults(144, 112, 0, 1);
+        mode_builder::random_plan(random, plan_pass, plan_states, plan_beats, step % 3, -1, -1, -2,
+                                  -1, step % 3, 150);
+      end
+      "limits_images": begin
+        // Both windings of the full-range triangle add into every sample of every tile
+        if (step > 8) return 0;
+        plan_defaults(160, 96, step % 3, 0);
+        plan_pass.samples = step / 3;
+        mode_builder::finish_layout(plan_pass);
+        plan_states[0] = mode_builder::additive_state();
+        void'(load_scene("dv/tests/cases/coordinate_limits.scene", plan_beats));
+      end
+      "msaa_edges": begin
+        if (step > 3) return 0;
+        plan_defaults(256, 128, step / 2, 0);
+        plan_pass.samples = 1 + step % 2;
+        mode_builder::finish_layout(plan_pass);
+        plan_states[0] = mode_builder::additive_state();
+        void'(load_scene("dv/tests/cases/tile_edges.scene", plan_beats));
+        tile_mesh_scene(8, 4, 32, 32, 1, plan_beats);
+        foreach (plan_beats[i]) plan_beats[i].tlast = (i == plan_beats.size() - 1);
+      end
+      "raster_rate_2x", "raster_rate_4x": begin
+        // The scene and conditions of raster_rate, at another sample count
+        if (!prepare("raster_rate", step)) return 0;
+        plan_pass.samples = (name == "raster_rate_2x") ? 1 : 2;
+        mode_builder::finish_layout(plan_pass);
+      end
+      "resolve_rate": begin
+        // Rows alternate between the managers, so memory can take two beats per clock. UNORM
+        // formats come first, drawn over and then cleared only, and FP formats last.
+        if (step > 11) return 0;
+        plan_defaults(128, 128, 0, 0);
+        mode_builder::set_target(random, plan_pass, 0, (step < 8) ? step % 2 : 2 + step % 2);
+        plan_pass.samples = (step % 4 < 2) ? 2 : 1;
+        plan_pass.target_pitch[0] += 256;
+        mode_builder::finish_layout(plan_pass);
+        if (step / 4 == 1) plan_beats.push_back(marker_beat(0, 1));
+        else tile_mesh_scene(1, 1, 128, 128, 1, plan_beats);
+        set_memory(20, 20, 100, 0);
+        shader.ready_percent = 100;
+        store_figures_clear();
+      end
+      "store_together": begin
+        // One quad in each of two tiles, held and then returned on one clock
+        if (step > 2) return 0;
+        plan_defaults(64, 32, 2, (step == 1) ? 1 : 0);
+        plan_pass.samples = (step == 1) ? 2 : 0;
+        if (step == 2) mode_builder::set_target(random, plan_pass, 0, 2);
+        mode_builder::finish_layout(plan_pass);
+        void'(load_scene("dv/tests/cases/store_together.scene", plan_beats));
+        set_memory(20, 20, 100, 0);
+        shader.latency_min = 1;
+        shader.latency_max = 1;
+        shader.gap_percent = 0;
+        shader.clear_figures();
+        shader.hold = 1;
+        hold_until_quads = 2;
+      end
+      "discard_d32f": begin
+        if (step > 1) return 0;
+        plan_defaults(96, 64, step, 2);
+        plan_pass.samples = 1;
+        mode_builder::finish_layout(plan_pass);
+        plan_states[0].may_discard = 1;
+        plan_states[0].depth_enable = 1;
+        plan_states[0].depth_func = 1;
+        plan_states[0].depth_write = 1;
+        plan_states[0].stencil_enable = 1;
+        plan_states[0].pass_op = '{3, 3};
+        plan_states[0].depth_fail_op = '{5, 5};
+        plan_pass.depth_clear = 32'h3f40_0000;
+        random_scene(random, 150, 96, 64, 16, 800, 1, plan_beats);
+        void'(load_scene("dv/tests/cases/discard_tile.scene", plan_beats));
+        foreach (plan_beats[i]) plan_beats[i].tlast = (i == plan_beats.size() - 1);
+      end
       default: begin
         fail("test", {"unknown test ", name});
         return 0;
@@ -743,9 +855,311 @@ module tb_top;
                  ));
         end
       end
+      // Mode tests
+      "raster_rate_2x", "raster_rate_4x": begin
+        longint unsigned span = shader.last_dispatch_cycle - shader.first_dispatch_cycle;
+        real target = (name == "raster_rate_2x") ? 0.85 * 16 : 0.85 * 8;
+        real quad_rate = 4.0 * $itor(shader.quads_dispatched) / $itor(span);
+        real sample_rate = $itor(bkn_dpi_counter(6)) / $itor(span);
+        note("raster_rate", $sformatf(
+             "%0.2f pixels per clock (4 per quad) over %0d quads in %0d cycles, %0.2f covered samples per clock",
+             quad_rate,
+             shader.quads_dispatched,
+             span,
+             sample_rate
+             ));
+        note("raster_rate", $sformatf(
+             "conditions: %0dx, RGBA8, D24S8, 32x32 tiles, 16- to 1024-pixel triangles, shader 64-256 cycles out of order, memory 100 cycles",
+             sample_count_of(
+                 plan_pass
+             )
+             ));
+        if (quad_rate < target)
+          fail("raster_rate", $sformatf(
+               "%0.2f pixels per clock, below %0.1f", quad_rate, target));
+      end
+      "resolve_rate": begin
+        real rate = store_pixel_rate();
+        note("resolve_rate", $sformatf(
+             "%0s at %0dx, %0s: %0.2f pixels per clock over %0d tiles (%0d pixels in %0d busy cycles), memory 20 cycles, no backpressure",
+             mode_builder::format_name(
+                 plan_pass.target_format[0]
+             ),
+             sample_count_of(
+                 plan_pass
+             ),
+             (plan_beats.size() == 1) ? "cleared only" : "drawn",
+             rate,
+             store_tile_first.size(),
+             store_pixels_total,
+             store_busy_cycles
+             ));
+        if (store_tile_first.size() != tiles_x_of(plan_pass) * tiles_y_of(plan_pass))
+          fail("resolve_rate", $sformatf(
+               "store beats seen for %0d tiles, expected %0d",
+               store_tile_first.size(),
+               tiles_x_of(
+                   plan_pass
+               ) * tiles_y_of(
+                   plan_pass
+               )
+               ));
+        if (rate < 8.0) fail("resolve_rate", $sformatf("%0.2f pixels per clock, below 8", rate));
+      end
+      "store_together": begin
+        if (!shader.tile_last_return.exists(0) || !shader.tile_last_return.exists(1) ||
+            shader.tile_last_return[0] != shader.tile_last_return[1]) begin
+          fail("store_together", "the two tiles did not get their last return on one clock");
+        end else begin
+          for (int key = 0; key < 2; key++) begin
+            if (!tile_first_store.exists(key)) begin
+              fail("store_together", $sformatf("tile %0d has no store burst", key));
+            end else begin
+              longint unsigned delay = tile_first_store[key] - shader.tile_last_return[key];
+              note("store_together", $sformatf(
+                   "tile %0d: %0d cycles from its last return to its first store burst (%0dx, %0s, 32x32 tiles, memory 20 cycles)",
+                   key,
+                   delay,
+                   sample_count_of(
+                       plan_pass
+                   ),
+                   mode_builder::format_name(
+                       plan_pass.target_format[0]
+                   )
+                   ));
+              if (delay > 50)
+                fail("store_together", $sformatf(
+                     "tile %0d stored %0d cycles after its last return, above 10 for retire and 40 for the store start",
+                     key,
+                     delay
+                     ));
+            end
+          end
+        end
+      end
       default: ;
     endcase
   endfunction
+
+  // Mode tests: store beats of the colour targets per tile, and the shader hold
+  typedef struct {
+    int          key;
+    int unsigned bytes_per_pixel;
+  } store_burst_t;
+
+  store_burst_t store_bursts[2][$];
+  longint unsigned store_tile_first[int];
+  longint unsigned store_tile_last[int];
+  int unsigned store_pixels_total = 0;
+  longint unsigned store_busy_cycles = 0;
+  int unsigned hold_until_quads = 0;
+
+  function automatic void store_figures_clear();
+    store_tile_first.delete();
+    store_tile_last.delete();
+    store_pixels_total = 0;
+    store_busy_cycles  = 0;
+  endfunction
+
+  // Target and tile of a store burst, or -1 for any other write
+  function automatic int store_tile_key(addr_t address, axi_id_t id,
+                                        output int unsigned bytes_per_pixel);
+    bytes_per_pixel = 0;
+    if (id != AXI_ID_STORE) return -1;
+    for (int t = 0; t < current_pass.targets; t++) begin
+      addr_t size = addr_t'(current_pass.target_pitch[t]) * addr_t'(current_pass.height);
+      if (address >= current_pass.target_base[t] && address < current_pass.target_base[t] + size)
+      begin
+        int unsigned offset = 32'(address - current_pass.target_base[t]);
+        int unsigned y = offset / current_pass.target_pitch[t];
+        int unsigned x;
+        bytes_per_pixel = format_bytes_of(current_pass.target_format[t]);
+        x = (offset % current_pass.target_pitch[t]) / bytes_per_pixel;
+        return t * 65536 + (y / tile_height_of(current_pass)) * 256 + x / tile_width_of(current_pass);
+      end
+    end
+    return -1;
+  endfunction
+
+  // Stored pixels per cycle in which some tile's store is under way
+  function automatic real store_pixel_rate();
+    longint unsigned first[$];
+    longint unsigned last[$];
+    longint unsigned covered_to = 0;
+    foreach (store_tile_first[key]) begin
+      int position = 0;
+      while (position < first.size() && first[position] < store_tile_first[key]) position++;
+      first.insert(position, store_tile_first[key]);
+      last.insert(position, store_tile_last[key]);
+    end
+    store_busy_cycles = 0;
+    foreach (first[i]) begin
+      longint unsigned start = (first[i] > covered_to) ? first[i] : covered_to;
+      if (last[i] + 1 > start) begin
+        store_busy_cycles += last[i] + 1 - start;
+        covered_to = last[i] + 1;
+      end
+    end
+    if (store_busy_cycles == 0) return 0.0;
+    return $itor(store_pixels_total) / $itor(store_busy_cycles);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      store_bursts[0].delete();
+      store_bursts[1].delete();
+    end else begin
+      if (hold_until_quads != 0 && shader.quads_dispatched >= hold_until_quads) begin
+        shader.hold = 0;
+        hold_until_quads = 0;
+      end
+
+      // Write data follows the order of the write requests on each manager
+      for (int m = 0; m < 2; m++) begin
+        if (wvalid[m] && wready[m] && store_bursts[m].size() != 0) begin
+          automatic store_burst_t burst = store_bursts[m][0];
+          if (burst.key >= 0) begin
+            if (!store_tile_first.exists(burst.key)) store_tile_first[burst.key] = cycle;
+            store_tile_last[burst.key] = cycle;
+            store_pixels_total += $countones(wstrb[m]) / burst.bytes_per_pixel;
+          end
+          if (wlast[m]) void'(store_bursts[m].pop_front());
+        end
+        if (awvalid[m] && awready[m]) begin
+          automatic store_burst_t burst;
+          automatic int unsigned bytes_per_pixel;
+          burst.key = store_tile_key(awaddr[m], awid[m], bytes_per_pixel);
+          burst.bytes_per_pixel = bytes_per_pixel;
+          store_bursts[m].push_back(burst);
+        end
+      end
+    end
+  end
+
+  // Mode tests: a pass with new modes starts while the previous one has quads in flight
+  function automatic int unsigned copy_in_flight(int unsigned copy);
+    int unsigned count = 0;
+    for (int lane = 0; lane < LANES; lane++)
+    foreach (shader.flight[lane][tag]) if (shader.flight[lane][tag].planes.copy == copy) count++;
+    return count;
+  endfunction
+
+  task automatic test_pass_change();
+    pass_config_t  passes[2];
+    state_config_t states[2][STATES];
+    stream_beat_t  beats[2][$];
+    logic [31:0]   data;
+    int unsigned   done_before;
+    int unsigned   old_copy = 0;
+    int unsigned   overlap = 0;
+    bit            new_seen;
+    bit            first_done;
+
+    setup_ring();
+    shader.latency_min = 200;
+    shader.latency_max = 256;
+    for (int round = 0; round < 3; round++) begin
+      // A 4x pass of interval 2 (RGBA8) or 4 (RGBA16F), then a 1x RGBA8 pass of interval 1. A
+      // first pass of one tile leaves the other bank free for the second pass.
+      for (int p = 0; p < 2; p++) begin
+        bit wide = (p == 0);
+        bit one_tile = wide && round != 1;
+        passes[p] = pass_builder::make_pass(one_tile ? 16 : 128, one_tile ? 16 : 96, 0, 1,
+                                            32'h0000_0200 + 2 * round + p);
+        passes[p].samples = wide ? 2 : 0;
+        mode_builder::set_target(random, passes[p], 0, (wide && round == 2) ? 2 : 0);
+        passes[p].pool_base += addr_t'(p * POOL_BYTES);
+        passes[p].header_base += addr_t'(p) << 24;
+        passes[p].scratch_base += addr_t'(p) << 26;
+        passes[p].depth_base += addr_t'(p) << 24;
+        passes[p].target_base[0] += addr_t'(p) * TARGET_STRIDE * MAX_TARGETS;
+        passes[p].state_base += addr_t'(p) << 12;
+        mode_builder::finish_layout(passes[p]);
+        mode_builder::random_states(random, passes[p], states[p], 4);
+        passes[p].state_count = 4;
+        beats[p].delete();
+        scene_builder::random_scene(random, one_tile ? 40 : (wide ? 200 : 120), passes[p].width,
+                                    passes[p].height, 16, 800, 4, beats[p]);
+      end
+      register_read(REG_PASS_DONE_COUNT, data);
+      done_before = data;
+      register_write(REG_IRQ_STATUS, 32'h7f);
+
+      // Submit the first pass and stream it
+      for (int p = 0; p < 2; p++) begin
+        int lasts = last_beats_accepted + 1;
+        current_pass = passes[p];
+        if (pass_builder::load(passes[p], states[p], ring_tail, random) != 0)
+          fail("pass_change", "the model refused a descriptor");
+        if (p == 0) begin
+          shader.set_modes(0, passes[0], states[0]);
+          shader.set_modes(1, passes[0], states[0]);
+        end else begin
+          shader.set_modes(1 - old_copy, passes[1], states[1]);
+        end
+        pass_builder::describe(passes[p]);
+        ring_tail = (ring_tail + 1) % RING_ENTRIES;
+        register_write(REG_RING_TAIL, ring_tail);
+        foreach (beats[p][i]) vertex.push(beats[p][i]);
+        while (last_beats_accepted < lasts) @(posedge clk);
+        void'(bkn_dpi_finish_pass());
+
+        // Learn the copy of the first pass from its quads in flight
+        if (p == 0) begin
+          repeat (20000) begin
+            if (shader.in_flight() >= 8) break;
+            @(posedge clk);
+          end
+          for (int lane = 0; lane < LANES; lane++)
+          foreach (shader.flight[lane][tag]) old_copy = shader.flight[lane][tag].planes.copy;
+          note("pass_change", $sformatf(
+               "first pass renders in copy %0d, %0d quads in flight", old_copy, shader.in_flight()));
+        end
+      end
+
+      // The first quad of the second pass must find quads of the first still in flight
+      new_seen = 0;
+      repeat (200000) begin
+        if (new_seen) break;
+        @(posedge clk);
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (!new_seen && quad_valid[lane] && quad_ready[lane] &&
+              shader.planes[quad[lane].prim_slot].copy == 1 - old_copy) begin
+            new_seen = 1;
+            overlap  = copy_in_flight(old_copy);
+            first_done = irq;
+          end
+        end
+      end
+      if (!new_seen) fail("pass_change", "no quad of the second pass named the other copy");
+      note("pass_change", $sformatf(
+           "round %0d: %0d quads of the first pass in flight at the second pass's first dispatch, first pass %0s",
+           round,
+           overlap,
+           first_done ? "complete" : "still storing"
+           ));
+      if (new_seen && first_done)
+        fail("pass_change", "the second pass dispatched only after the first had completed");
+      if (new_seen && overlap == 0)
+        fail("pass_change",
+             "case not reached: no quad of the first pass was in flight when the second dispatched");
+
+      // Both passes complete, then both images
+      do begin
+        repeat (100) @(posedge clk);
+        register_read(REG_PASS_DONE_COUNT, data);
+      end while (data - done_before < 2);
+      register_read(REG_IRQ_STATUS, data);
+      if (data & IRQ_ERRORS) fail("pass_change", $sformatf("IRQ_STATUS 0x%02h", data));
+      register_write(REG_IRQ_STATUS, data);
+      register_read(REG_LAST_PASS_ID, data);
+      if (data != passes[1].pass_id)
+        fail("pass_change", $sformatf(
+             "LAST_PASS_ID 0x%0h, expected 0x%0h", data, passes[1].pass_id));
+      passes_done += 2;
+      for (int p = 0; p < 2; p++) void'(check_images(passes[p]));
+    end
+  endtask
 
   // Registers: every register's reset value and access type
   typedef struct packed {
@@ -1035,6 +1449,8 @@ module tb_top;
       test_regs();
     end else if (test_name == "reset_traffic") begin
       test_reset_traffic();
+    end else if (test_name == "pass_change") begin
+      test_pass_change();
     end else begin
       bit rendered = 1;
       setup_ring();

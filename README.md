@@ -32,8 +32,9 @@ Working and tested at the top level, bit for bit against the C reference model:
 - Descriptor ring with the descriptor check, state tables and pass copies, APB4 registers with interrupts.
 - Frame binning: culls (zero area, facing, scissor and render area, no sample in the box), tile box, conservative tile test, large-primitive list, record blocks, list chunks and tile headers in memory.
 - Rendering at 1x with one RGBA8 target and D24S8: exact edge functions with the top-left rule, the fused FP32 depth interpolation, early depth and stencil with every function and operation, quads to the shader array with the primitive side channel, in-order retire, blending with every factor and equation, write masks, fast clear and tile store.
+- 2x and 4x MSAA with UNORM resolve, up to four RGBA8 and RGB10A2 targets, every tile size, raster, strip and Morton tile order, and D32F depth, in random passes with blending and write masks per target.
 
-Built and tested in unit testbenches, not yet at the top level: strip binning, 2x and 4x masks and depth, RGB10A2 and RGBA16F blending, D32F_S8X24, Morton and strip tile orders, tile loads, resolve of UNORM targets.
+Built and tested in unit testbenches, not yet passing at the top level: strip binning, RGBA16F blending, D32F_S8X24 stencil, tile loads.
 
 Not built yet (see Known issues): quad parking and the late depth test, incremental render, abort, pass-to-pass store ordering, R32F blending and FP resolve, hierarchical Z, RAM macro mapping.
 
@@ -70,6 +71,10 @@ The software register header is `sw/include/bkn_regs.h`.
 | Raster rate at the top level | 13.6 px/clock | 1.27 px/clock (0.94 covered samples per clock) | 1x, 32x32 tiles, shader 64 to 256 cycles out of order | `make test-top_raster_rate` |
 | Return to tile buffer write, unparked quad | 10 cycles | 8 cycles (3 in quad order, 5 in blend) | every beat of the unit tests | `make test-quad_order_random`, `make test-blend_landing` |
 | Last return to first store burst | 50 cycles (10 retire + 40 store start) | worst 244, mean 19.2 cycles | 249 tiles, memory 20 cycles | `make test-top_retire_store` |
+| Raster rate at the top level, 2x | 13.6 px/clock | 1.18 px/clock (1.59 covered samples per clock) | 2x, 32x32 tiles, shader 64 to 256 cycles out of order | `make test-top_raster_rate_2x` |
+| Raster rate at the top level, 4x | 6.8 px/clock | 0.81 px/clock (2.02 covered samples per clock) | 4x, as above | `make test-top_raster_rate_4x` |
+| Last return to first store burst, two tiles on one clock | 50 cycles | worst 31 cycles | two 32x32 tiles, 1x and 4x RGBA8, 1x RGBA16F, memory 20 cycles | `make test-top_store_together` |
+| Resolve rate | 8 px/clock | 7.52 px/clock cleared only, 4.62 (4x) and 5.68 (2x) drawn, RGBA8 and RGB10A2 (FP resolve not built) | 16x16 tiles, memory 20 cycles, no backpressure | `make test-top_resolve_rate` |
 | Store start after the last retire beat, store unit alone | 40 cycles | at most 23 cycles | 8 tiles of 32x32 finishing within 2 clocks, memory always ready | `make test-resolve_store_together` |
 | List reader | (feeds the rasterizer) | 0.619 triangle-tile pairs/clock | 16x16 tiles, mean list 138, memory 100 cycles | `make test-list_reader_rate` |
 | Layout of `bkn_depth_sum` on ASAP7 | 320 MHz | routed, 0 DRC, setup slack +48.8 ps, hold slack +50.8 ps, fmax 325 MHz, 15,881 cells | slow and fast corners | `make pnr PNR_TOP=bkn_depth_sum PNR_LIST=rtl/common.f` |
@@ -82,11 +87,17 @@ Every failing test is listed in `dv/known_failures.txt` with its reason; CI repo
 
 - `top_pass_discard`: the late depth and stencil test is not built, so quads of a state with `may_discard` or `writes_depth` write no depth.
 - `top_raster_rate`: 1.27 px/clock against 13.6. Quad parking is not built, so a quad whose position has an earlier quad pending waits at dispatch for the whole shader latency.
+- `top_msaa_4x`, `top_formats_color`, `top_depth_d32f`, `top_tile_orders`: D32F_S8X24 stores stencil 0 at pixels where a stencil operation changed it, in passes with 16x16 tiles or 32x16 tiles at 1x. Depth matches, and so do the 32x32 passes.
+- `top_formats_color`, `top_targets_four`: R32F blending is not built, and an assertion stops the simulation at the first R32F target with blending enabled.
+- `top_raster_rate_2x`, `top_raster_rate_4x`: 1.18 and 0.81 px/clock against 13.6 and 6.8, for the reason given for `top_raster_rate`.
+- `top_resolve_rate`: 7.52 px/clock against 8 with the area cleared only, and 4.62 (4x) and 5.68 (2x) while neighbouring tiles render. FP16 and FP32 resolve are not built.
+- `top_discard_d32f`: fails for the reason given for `top_pass_discard`.
+- `top_pass_change`: the 1x pass dispatches its first quad only after every quad of the 4x pass before it has returned, so the case of review row DR-01 is not reached at the top level.
 - `top_retire_store`: worst 244 cycles from a tile's last return to its first store burst against 50, because store reads wait behind blend reads of tiles rendering in the same bank.
 - `list_writer_rate`: the list writer alone bins 0.966 triangles/clock against 1.0. The loss is in its tail cache pipeline.
 - `top_bin_rate`: with no locality, triangles need 1.54 write bursts each, and the specification's 16 outstanding writes per manager at 100-cycle latency cap any design near 0.32 bursts per clock. The workload of the binning-rate requirement needs to be stated.
 - Not built: quad parking and wake, the late depth test and the late-Z pending count, incremental render (the list writer stops cleanly on pool exhaustion), abort and the bus-error abort (an abort is handled only while idle), the pass-to-pass ordering of stores and loads, R32F blending, FP16 and FP32 resolve, the unresolved scratch store and load, hierarchical Z.
-- Strip binning, MSAA, the other formats, D32F_S8X24, tile loads and the Morton and strip orders pass their unit tests but have no top-level test yet.
+- Strip binning and tile loads pass their unit tests but have no top-level test yet. MSAA at 2x and 4x with RGBA8 and RGB10A2, every tile size, the Morton and strip orders and D32F_S8X24 depth are tested at the top level (`top_msaa_2x`, `top_tile_sizes`, `top_limits_images`, `top_msaa_edges`), D32F_S8X24 stencil excepted.
 - RAMs are behavioural arrays. The mapping of arrays over 4,096 bits to the ASAP7 macros is not written, so the whole design has not been synthesized (`make synth` does not exist yet) and only `bkn_depth_sum` has been laid out.
 - Coverage and the SymbiYosys proofs are not run in CI yet. The list-content property of the list writer is not proved (bounded to 13 clocks only), and the parked-quad bound holds only vacuously until parking lands. A list writer built with two ways and `FRAME_RESERVE` of 1 hangs (found in the formal simulations); the default sizes are safe, but no parameter check guards it. The mutant table holds 30 deliberate test bugs. CI runs the 23 rows of the units whose own tests all pass (21 caught, 2 waived with their reasons in the table), and the 7 rows of the list writer join once `list_writer_rate` passes.
 - CI takes about 35 minutes on 8 cores, against the aim of ten.
