@@ -27,7 +27,7 @@ The testbench is plain SystemVerilog run in Verilator. Each component is a modul
    * - ``bkn_tb_watchdog.sv``
      - Cycle limit and progress limit of every test
    * - ``bkn_tb_scoreboard_pkg.sv``
-     - Tile lists, large lists, stored targets and depth against the model
+     - Tile lists, large lists, stored targets and depth against the model, with the mismatching words of a buffer counted per tile
    * - ``bkn_tb_scene_pkg.sv``
      - Generated scenes (random triangles, two-tile triangles, tile-aligned meshes)
    * - ``bkn_tb_pass_pkg.sv``
@@ -170,8 +170,8 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - 2x D32F_S8X24 with a discarding shader, stencil increment on pass and invert on depth fail, and a tile whose every fragment is discarded
      - fails, listed (late depth test not built)
    * - top_pass_change
-     - A 4x pass (RGBA8, interval 2, then RGBA16F, interval 4) followed by a 1x RGBA8 pass (interval 1) submitted while the first has quads in flight, both images checked
-     - fails, listed (the second pass does not dispatch while the first has quads in flight)
+     - A 4x pass followed by a 1x RGBA8 pass (interval 1) submitted while the first has quads in flight, in three rounds: a one-tile 4x RGBA8 pass (interval 2), a 128 x 96 one, and a one-tile 4x RGBA16F pass (interval 4). Both images are checked
+     - fails, listed (after the 128 x 96 pass the second pass dispatches only once the first has completed, FP resolve not built). The one-tile round reaches the case with 31 quads in flight and matches
 
 Measured figures
 ^^^^^^^^^^^^^^^^
@@ -204,7 +204,7 @@ The tests print these, each with its conditions. The README lists the figures me
      - As the raster rate at 1x, with 2 or 4 samples
      - 13.6 pixels per clock at 2x, 6.8 at 4x, four per quad
    * - Resolve rate
-     - One target of each format, 2x and 4x, 16x16 tiles, 20-clock memory, no backpressure, rows on alternate managers
+     - One target of each format, 2x and 4x, 16x16 tiles, 20-clock memory always ready, rows on alternate managers
      - 8 pixels per clock
    * - Return to store start, two tiles on one clock
      - Two 32x32 tiles whose only quads return on one clock, 20-clock memory
@@ -212,7 +212,7 @@ The tests print these, each with its conditions. The README lists the figures me
 
 Retire latency and store start cannot be told apart at the ports, so the top level measures their sum, from the last beat returned for a tile to the first store burst of that tile.
 
-The resolve rate is taken from the write data on both AXI ports. Each write burst of ID 10 into a colour target is attributed to its tile, and each tile's window runs from its first to its last write beat. The rate is the number of stored pixels (strobed bytes divided by the bytes per pixel) over the number of cycles inside at least one window. No internal channel is observed.
+The resolve rate is taken from the write data on both AXI ports. Each write burst of ID 10 into a colour target is attributed to its tile, and each tile's window runs from its first to its last write beat. The store writes many tiles interleaved, so the windows are merged, and the rate is the number of stored pixels (strobed bytes divided by the bytes per pixel) over the cycles inside at least one window. The mean number of tiles storing at once is printed beside it. The target pitch is an odd multiple of 256 bytes, so consecutive rows alternate between the managers. No internal channel is observed.
 
 Cover points
 ------------
@@ -284,7 +284,7 @@ Design review findings
    * - Case
      - Test
    * - DR-01
-     - top_pass_change. The shader model checks each quad's interval against the modes of the quad's own pass copy. The test fails when no quad of the first pass is in flight at the second pass's first dispatch, because the case is then not reached.
+     - top_pass_change. The shader model checks each quad's interval against the modes of the quad's own pass copy, and the test checks that the first pass takes copy 0 and the second copy 1. The test fails when no quad of the first pass is in flight at the second pass's first dispatch, because the case is then not reached, and when the second pass dispatches only after the first has completed.
    * - DR-02
      - top_discard_d32f. Every quad of the discarding state is late and must carry the interval of the specification's formula.
    * - DR-03
@@ -335,8 +335,6 @@ The testbench takes these readings where the specification leaves room:
 - The interval of a late quad is the largest of each target's words and the depth-stencil words, and depth-stencil words count only when the pass has a depth attachment.
 - Register bits outside the fields of the register table are not checked.
 - Binning writes are over when no write of IDs 8 and 9 has been issued for 500 clocks and none is in flight. The lists are read then, before PASS_DONE, so the binning tests do not depend on the back end.
-- The specification does not say which pass copy a pass takes. The testbench reads the copy of a pass from its first quads in flight and expects a pass started while those are in flight on the other copy.
-- The resolve rate of eight pixels per clock applies to every format, RGBA16F included.
 
 CI
 --

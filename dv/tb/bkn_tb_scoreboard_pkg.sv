@@ -178,14 +178,19 @@ package bkn_tb_scoreboard_pkg;
 
     // Every word of a buffer, inside the render area or not, against the model's image
     static function void check_buffer(string what, addr_t base, int unsigned pitch,
-                                      int unsigned height, int unsigned bytes_per_pixel);
+                                      int unsigned height, int unsigned bytes_per_pixel,
+                                      int unsigned tile_width, int unsigned tile_height);
+      int unsigned tile_mismatches[int unsigned];
+      string tiles = "";
       for (int y = 0; y < height; y++) begin
         for (int offset = 0; offset < pitch; offset += 4) begin
           addr_t address = base + addr_t'(y * pitch + offset);
           logic [31:0] seen = memory_read32(address);
           logic [31:0] expected = bkn_dpi_mem_read32(longint'(address));
           words_checked++;
-          if (seen !== expected)
+          if (seen !== expected) begin
+            int unsigned tile = (y / tile_height) * 1024 + offset / bytes_per_pixel / tile_width;
+            tile_mismatches[tile] = tile_mismatches.exists(tile) ? tile_mismatches[tile] + 1 : 1;
             mismatch($sformatf(
                      "%s pixel (%0d, %0d) word %0d: 0x%08h, expected 0x%08h",
                      what,
@@ -195,8 +200,18 @@ package bkn_tb_scoreboard_pkg;
                      seen,
                      expected
                      ));
+          end
         end
       end
+
+      // Summarize the mismatches per tile, for the designers
+      foreach (tile_mismatches[tile]) begin
+        if (tiles.len() < 200)
+          tiles = {tiles, $sformatf(" (%0d, %0d): %0d", tile % 1024, tile / 1024, tile_mismatches[tile])};
+      end
+      if (tile_mismatches.size() != 0)
+        note("scoreboard", $sformatf(
+             "%s: mismatching words in %0d tiles:%s", what, tile_mismatches.size(), tiles));
     endfunction
 
     static function int unsigned check_images(pass_config_t pass);
@@ -207,10 +222,12 @@ package bkn_tb_scoreboard_pkg;
       for (int t = 0; t < pass.targets; t++) begin
         if (pass.color_load[t] || !pass.color_discard[t])
           check_buffer($sformatf("target %0d", t), pass.target_base[t], pass.target_pitch[t],
-                       pass.height, format_bytes_of(pass.target_format[t]));
+                       pass.height, format_bytes_of(pass.target_format[t]), tile_width_of(pass),
+                       tile_height_of(pass));
       end
       if (pass.depth_format != 0 && (pass.depth_load || !pass.depth_discard))
-        check_buffer("depth", pass.depth_base, pass.depth_pitch, pass.height, depth_bytes_of(pass));
+        check_buffer("depth", pass.depth_base, pass.depth_pitch, pass.height, depth_bytes_of(pass),
+                     tile_width_of(pass), tile_height_of(pass));
       note("scoreboard", $sformatf(
            "images: %0d words checked, %0d mismatches", words_checked, mismatches));
       if (words_checked == 0) fail("scoreboard", "no image word checked");

@@ -725,8 +725,8 @@ module tb_top;
         mode_builder::finish_layout(plan_pass);
       end
       "resolve_rate": begin
-        // Rows alternate between the managers, so memory can take two beats per clock. UNORM
-        // formats come first, drawn over and then cleared only, and FP formats last.
+        // A pitch of an odd multiple of 256 bytes puts consecutive rows on alternate managers.
+        // UNORM formats come first, drawn over and then cleared only, and FP formats last.
         if (step > 11) return 0;
         plan_defaults(128, 128, 0, 0);
         mode_builder::set_target(random, plan_pass, 0, (step < 8) ? step % 2 : 2 + step % 2);
@@ -881,7 +881,7 @@ module tb_top;
       "resolve_rate": begin
         real rate = store_pixel_rate();
         note("resolve_rate", $sformatf(
-             "%0s at %0dx, %0s: %0.2f pixels per clock over %0d tiles (%0d pixels in %0d busy cycles), memory 20 cycles, no backpressure",
+             "%0s at %0dx, %0s: %0.2f pixels per clock over %0d tiles (%0d pixels in %0d cycles with a tile storing, %0d tiles storing at once on average), memory 20 cycles, always ready",
              mode_builder::format_name(
                  plan_pass.target_format[0]
              ),
@@ -892,7 +892,8 @@ module tb_top;
              rate,
              store_tile_first.size(),
              store_pixels_total,
-             store_busy_cycles
+             store_busy_cycles,
+             (store_busy_cycles == 0) ? 0 : store_window_cycles / store_busy_cycles
              ));
         if (store_tile_first.size() != tiles_x_of(plan_pass) * tiles_y_of(plan_pass))
           fail("resolve_rate", $sformatf(
@@ -951,6 +952,7 @@ module tb_top;
   longint unsigned store_tile_first[int];
   longint unsigned store_tile_last[int];
   int unsigned store_pixels_total = 0;
+  longint unsigned store_window_cycles = 0;
   longint unsigned store_busy_cycles = 0;
   int unsigned hold_until_quads = 0;
 
@@ -981,16 +983,19 @@ module tb_top;
     return -1;
   endfunction
 
-  // Stored pixels per cycle in which some tile's store is under way
+  // Stored pixels per cycle in which some tile's store is under way. Tiles store interleaved, so
+  // the windows from each tile's first to its last write beat are merged before they are counted.
   function automatic real store_pixel_rate();
     longint unsigned first[$];
     longint unsigned last[$];
     longint unsigned covered_to = 0;
+    store_window_cycles = 0;
     foreach (store_tile_first[key]) begin
       int position = 0;
       while (position < first.size() && first[position] < store_tile_first[key]) position++;
       first.insert(position, store_tile_first[key]);
       last.insert(position, store_tile_last[key]);
+      store_window_cycles += store_tile_last[key] + 1 - store_tile_first[key];
     end
     store_busy_cycles = 0;
     foreach (first[i]) begin
@@ -1055,7 +1060,9 @@ module tb_top;
     bit            new_seen;
     bit            first_done;
 
+    // Let only PASS_DONE and the errors raise the interrupt, which marks the first pass complete
     setup_ring();
+    register_write(REG_IRQ_ENABLE, 32'h1 | IRQ_ERRORS);
     shader.latency_min = 200;
     shader.latency_max = 256;
     for (int round = 0; round < 3; round++) begin
@@ -1085,7 +1092,7 @@ module tb_top;
       done_before = data;
       register_write(REG_IRQ_STATUS, 32'h7f);
 
-      // Submit the first pass and stream it
+      // Submit each pass and stream it
       for (int p = 0; p < 2; p++) begin
         int lasts = last_beats_accepted + 1;
         current_pass = passes[p];
@@ -1114,6 +1121,9 @@ module tb_top;
           foreach (shader.flight[lane][tag]) old_copy = shader.flight[lane][tag].planes.copy;
           note("pass_change", $sformatf(
                "first pass renders in copy %0d, %0d quads in flight", old_copy, shader.in_flight()));
+          if (old_copy != 0)
+            fail("pass_change", $sformatf(
+                 "a pass started with no other pass in flight carries copy %0d", old_copy));
         end
       end
 

@@ -92,7 +92,7 @@ Every failing test is listed in `dv/known_failures.txt` with its reason; CI repo
 - `top_raster_rate_2x`, `top_raster_rate_4x`: 1.18 and 0.81 px/clock against 13.6 and 6.8, for the reason given for `top_raster_rate`.
 - `top_resolve_rate`: 7.52 px/clock against 8 with the area cleared only, and 4.62 (4x) and 5.68 (2x) while neighbouring tiles render. FP16 and FP32 resolve are not built.
 - `top_discard_d32f`: fails for the reason given for `top_pass_discard`.
-- `top_pass_change`: the 1x pass dispatches its first quad only after every quad of the 4x pass before it has returned, so the case of review row DR-01 is not reached at the top level.
+- `top_pass_change`: after a 128x96 4x pass, the next pass (1x) dispatches its first quad only once the 4x pass has completed, so it does not start while the previous pass stores. After a one-tile 4x pass the overlap of review row DR-01 is reached and both images match. The RGBA16F round needs FP16 resolve.
 - `top_retire_store`: worst 244 cycles from a tile's last return to its first store burst against 50, because store reads wait behind blend reads of tiles rendering in the same bank.
 - `list_writer_rate`: the list writer alone bins 0.966 triangles/clock against 1.0. The loss is in its tail cache pipeline.
 - `top_bin_rate`: with no locality, triangles need 1.54 write bursts each, and the specification's 16 outstanding writes per manager at 100-cycle latency cap any design near 0.32 bursts per clock. The workload of the binning-rate requirement needs to be stated.
