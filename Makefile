@@ -57,5 +57,9 @@ PNR_LIST ?= rtl/common.f
 pnr:
 	@syn/pnr.sh $(PNR_TOP) $(PNR_LIST) finish
 
+# Synthesize the full-size top and time it before placement
+synth:
+	@syn/synth.sh
+
 clean:
 	rm -rf $(BUILD)

@@ -103,24 +103,26 @@ Synthesis and timing
 ``make synth`` runs the flow's synthesis (slang front end, ``SYNTH_ARGS``
 ``-noabc``, the flow's ABC mapping to the slow-corner cells) on every unit that
 ``bkn_top`` instantiates, at full size and with the RAM macros, then times each
-netlist with OpenSTA at the slow corner. The units run one flow each, two at a
-time, because a flat ``bkn_top`` does not fit the machine's memory (the flow's
-first step alone grew past 10 GB). The top level adds only wiring between the
-units, so a path between units is timed in two halves, each against the port
-delays of ``syn/constraint.sdc`` (30% of the period outside the unit on every
-input and output).
+netlist with OpenROAD at the slow corner. The units run one flow each, two at a
+time, because the first step of a flat ``bkn_top`` grew past the 10 GB that the
+machine allows it. The top level adds only wiring between the units, so a path
+between units is timed in two halves, each against the port delays of
+``syn/constraint.sdc`` (30% of the period outside the unit on every input and
+output).
 
 The timing is taken before placement. The clock is ideal, wires have no
 parasitics, and no cell is resized or buffered after synthesis. The reset
-input is not timed, because its net is not buffered until placement. Each
-report separates paths that start at a flop or macro (internal paths) from
-paths that start at an input port or end at an output port, which depend on the
-port budget.
+input is not timed, because its net is not buffered until placement.
 
 ``make synth`` fails when a unit has no report. A unit whose report is newer
 than its sources, the common blocks and the flow files is not run again, and a
 unit whose netlist is still current is only timed again. The summary gives per
-unit the cell count, macros, area, worst internal slack and logic depth, worst
-slacks from inputs and to outputs, and the number of failing endpoints. The
-worst internal path of every block inside the unit is in
+unit the cell count, macros, area, worst slack with its logic depth and end
+points, the worst slack at the output ports, and the number of failing
+endpoints. The worst path of every block inside the unit is in
 ``build/synth/<unit>/reports/asap7/<unit>/base/bkn_timing.txt``.
+
+So far only ``bkn_tile_buffer`` has been synthesized this way (161,786 cells,
+65,891 um2 with 208 macros). Its timing step and the other units had not
+finished when this was written, so no unit has a timing report from
+``make synth`` yet.

@@ -1,0 +1,98 @@
+#!/usr/bin/env bash
+# Synthesize every unit of the top on ASAP7 and time it before placement
+# usage: syn/synth.sh [unit module ...], by default every unit that bkn_top instantiates
+set -u
+root=$(cd "$(dirname "$0")/.." && pwd)
+work=$root/build/synth
+export TMPDIR=/tmp
+
+fail() {
+  echo "synth: $1"
+  echo "synth: FAIL"
+  exit 1
+}
+
+[ -n "${FLOW_HOME:-}" ] || fail "FLOW_HOME is not set"
+[ -f "$root/rtl/bkn_top.f" ] || fail "rtl/bkn_top.f missing"
+mkdir -p "$work"
+files=$(sed -e 's/#.*//' -e '/^[[:space:]]*$/d' -e '/^+/d' "$root/rtl/bkn_top.f" | sed "s|^|$root/|" | tr '\n' ' ')
+
+# List the units
+if [ $# -gt 0 ]; then
+  units="$*"
+else
+  # Start the units with the most source first, because they run longest
+  units=$(sed -n 's/^\s*\(bkn_[a-z0-9_]*\)\s\+u_[a-z0-9_]*\s*(.*/\1/p' "$root/rtl/bkn_top.sv" | sort -u |
+    while read -r unit; do echo "$(cat "$root"/rtl/"$unit"*.sv | wc -c) $unit"; done | sort -rn | cut -d' ' -f2 | tr '\n' ' ')
+fi
+[ -n "$units" ] || fail "no unit found in rtl/bkn_top.sv"
+
+# Synthesize and time one unit in its own flow directory
+run_unit() {
+  local unit=$1
+  local dir=$work/$unit
+  local flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" BKN_ROOT="$root"
+    DESIGN_NAME="$unit" VERILOG_FILES="$files" NUM_CORES=1 WORK_HOME="$dir")
+  local report=$dir/reports/asap7/$unit/base/bkn_timing.txt
+  mkdir -p "$dir"
+  cd "$dir" || return 1
+
+  # Keep a report, or a netlist, that is newer than its sources
+  local netlist=$dir/results/asap7/$unit/base/1_2_yosys.v
+  local sources=("$root"/rtl/"$unit"*.sv "$root"/rtl/*pkg.sv "$root"/rtl/common/*.sv "$root"/syn/config.mk
+    "$root"/syn/constraint.sdc "$root"/syn/flops.tcl)
+  if [ -s "$report" ] &&
+      [ -z "$(find "${sources[@]}" "$root"/syn/timing.tcl -newer "$report" | head -n 1)" ]; then
+    echo "synth: $unit is up to date"
+    return 0
+  fi
+  if [ -s "$netlist" ] && [ -z "$(find "${sources[@]}" -newer "$netlist" | head -n 1)" ]; then
+    echo "synth: $unit netlist is up to date, timing again"
+  else
+    rm -rf "$dir/results" "$dir/logs" "$dir/reports" "$dir/objects"
+    echo "synth: $unit started"
+    if ! "${flow[@]}" synth >"$dir/synth.log" 2>&1; then
+      echo "synth: $unit synthesis failed (log $dir/synth.log)"
+      return 1
+    fi
+  fi
+  rm -f "$report"
+  if ! "${flow[@]}" run RUN_SCRIPT="$root/syn/timing.tcl" RUN_LOG_NAME_STEM=bkn_timing \
+      >"$dir/timing.log" 2>&1; then
+    echo "synth: $unit timing failed (log $dir/timing.log)"
+    return 1
+  fi
+  echo "synth: $unit done"
+}
+export -f run_unit
+export root work files FLOW_HOME TMPDIR
+
+# Run two units at a time
+echo "synth: units $units"
+echo "synth: logs and reports under $work"
+printf '%s\n' $units | xargs -P "${SYNTH_JOBS:-2}" -I{} bash -c 'run_unit {}'
+
+# Print what was measured, and fail where a unit has no report
+status=0
+echo "synth: clock 3125 ps, corner WC, before placement, reset paths not timed"
+printf '%-18s %9s %6s %11s %9s %6s %9s %8s  %s\n' unit cells macros area_um2 slack_ps depth out_ps failing \
+  "worst path"
+for unit in $units; do
+  report=$work/$unit/reports/asap7/$unit/base/bkn_timing.txt
+  if [ ! -s "$report" ] || ! grep -q '^design ' "$report"; then
+    printf '%-18s  no report\n' "$unit"
+    status=1
+    continue
+  fi
+  awk -v unit="$unit" '
+    $1 == "design" { cells = $4; macros = $6; area = $8; slack = $10; depth = $12; path = $14 " -> " $16 }
+    $1 == "block" && $2 == "outputs" { outputs = $8 }
+    $1 == "failing-endpoints" { failing = $2 }
+    END {
+      printf "%-18s %9s %6s %11s %9s %6s %9s %8s  %s\n", unit, cells, macros, area, slack, depth, outputs,
+        failing, path
+    }' "$report"
+done
+echo "synth: per-block worst paths in $work/<unit>/reports/asap7/<unit>/base/bkn_timing.txt"
+[ $status -eq 0 ] || fail "some units have no report"
+echo "synth: done"

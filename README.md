@@ -35,7 +35,7 @@ Working and tested at the top level, bit for bit against the C reference model:
 
 Built and tested in unit testbenches, not yet at the top level: strip binning, 2x and 4x masks and depth, RGB10A2 and RGBA16F blending, D32F_S8X24, Morton and strip tile orders, tile loads, resolve of UNORM targets.
 
-Not built yet (see Known issues): quad parking and the late depth test, incremental render, abort, pass-to-pass store ordering, R32F blending and FP resolve, hierarchical Z, RAM macro mapping.
+Not built yet (see Known issues): quad parking and the late depth test, incremental render, abort, pass-to-pass store ordering, R32F blending and FP resolve, hierarchical Z.
 
 ## Running
 
@@ -50,6 +50,7 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with `softfloat
 | `make formal` | SymbiYosys proofs, about 12 minutes (see `doc/formal.rst`) |
 | `make model`, `make model-neg` | Murphi models of the quad ordering protocol, and the variants that must fail |
 | `make mutants` | deliberate one-line test bugs from `dv/mutants/mutants.tsv` |
+| `make synth` | OpenROAD flow synthesis of every unit of `bkn_top` at full size on ASAP7, with RAMs on the register file macros, and timing before placement (`doc/implementation.rst`) |
 | `make pnr PNR_TOP=<module> PNR_LIST=<file list>` | OpenROAD layout of one module on ASAP7 |
 | `bash .ci/run` | what CI runs: lint, test, elab and mutants |
 
@@ -73,6 +74,8 @@ The software register header is `sw/include/bkn_regs.h`.
 | Store start after the last retire beat, store unit alone | 40 cycles | at most 23 cycles | 8 tiles of 32x32 finishing within 2 clocks, memory always ready | `make test-resolve_store_together` |
 | List reader | (feeds the rasterizer) | 0.619 triangle-tile pairs/clock | 16x16 tiles, mean list 138, memory 100 cycles | `make test-list_reader_rate` |
 | Layout of `bkn_depth_sum` on ASAP7 | 320 MHz | routed, 0 DRC, setup slack +48.8 ps, hold slack +50.8 ps, fmax 325 MHz, 15,881 cells | slow and fast corners | `make pnr PNR_TOP=bkn_depth_sum PNR_LIST=rtl/common.f` |
+| Synthesis of `bkn_tile_buffer` on ASAP7 | (none) | 161,786 cells, 65,891 um2, of which 208 register file macros (47,986 um2) | full size, RAMs on macros, flow synthesis only (its timing step did not finish) | `make synth` |
+| Timing of `bkn_tri_setup` before placement | 320 MHz | worst slack +38.7 ps, no failing endpoint, fmax 324 MHz, 221,638 cells, 28,990 um2 | slow corner, after the flow's floorplan step, geometry FIFO in flops (before the macro mapping); the layout stopped in global placement | `make pnr PNR_TOP=bkn_tri_setup PNR_LIST=rtl/bkn_top.f` |
 
 The quad ordering protocol is model-checked in Murphi (`make model`); `doc/ordering_model.rst` gives the models, their sizes and the bound on parked quads. `make formal` proves by k-induction, at a 4x4-pixel tile with 16 tags and 4 credits, that quads retire per position in issue order with none lost or duplicated, that the return channel never blocks, and that tags and credits are conserved, and it proves that the pool allocator never hands out a unit twice. That every hit appears exactly once and in order in its tile's list is checked only to a depth of 13 clocks, which ends before any list completes, and in simulation (`doc/formal.rst`).
 
@@ -87,6 +90,6 @@ Every failing test is listed in `dv/known_failures.txt` with its reason; CI repo
 - `top_bin_rate`: with no locality, triangles need 1.54 write bursts each, and the specification's 16 outstanding writes per manager at 100-cycle latency cap any design near 0.32 bursts per clock. The workload of the binning-rate requirement needs to be stated.
 - Not built: quad parking and wake, the late depth test and the late-Z pending count, incremental render (the list writer stops cleanly on pool exhaustion), abort and the bus-error abort (an abort is handled only while idle), the pass-to-pass ordering of stores and loads, R32F blending, FP16 and FP32 resolve, the unresolved scratch store and load, hierarchical Z.
 - Strip binning, MSAA, the other formats, D32F_S8X24, tile loads and the Morton and strip orders pass their unit tests but have no top-level test yet.
-- RAMs are behavioural arrays. The mapping of arrays over 4,096 bits to the ASAP7 macros is not written, so the whole design has not been synthesized (`make synth` does not exist yet) and only `bkn_depth_sum` has been laid out.
+- `make synth` has not completed. Only `bkn_tile_buffer` has been synthesized with the RAM macros, its timing step did not finish within 15 minutes on the loaded machine, and `bkn_raster` was still in the flow's ABC mapping after an hour. No unit has a timing report from `make synth`, so no path of the full-size design is known to meet 320 MHz except those of `bkn_tri_setup` (flow floorplan step, before the macro mapping). Only `bkn_depth_sum` has been laid out to the end.
 - Coverage and the SymbiYosys proofs are not run in CI yet. The list-content property of the list writer is not proved (bounded to 13 clocks only), and the parked-quad bound holds only vacuously until parking lands. A list writer built with two ways and `FRAME_RESERVE` of 1 hangs (found in the formal simulations); the default sizes are safe, but no parameter check guards it. The mutant table holds 30 deliberate test bugs. CI runs the 23 rows of the units whose own tests all pass (21 caught, 2 waived with their reasons in the table), and the 7 rows of the list writer join once `list_writer_rate` passes.
 - CI takes about 35 minutes on 8 cores, against the aim of ten.
