@@ -1399,7 +1399,7 @@ module tb_top;
     if (!group_beats[index][i].tuser[39]) group_beats[index][i].tuser[27:24] = 4'(index);
   endfunction
 
-  // A pass of a group with a depth test and a random scene, strip-grouped in strip binning
+  // A pass of a group with a depth test and a random scene
   function automatic void group_member(int unsigned index, int unsigned width, int unsigned height,
                                        int unsigned tile_size, int unsigned depth_format,
                                        int unsigned triangles);
@@ -1414,6 +1414,7 @@ module tb_top;
     group_beats[index] = frame;
   endfunction
 
+  // Switch a pass of a group to strip binning and regroup its beats by strip
   function automatic void group_strips(int unsigned index, int unsigned rows);
     stream_beat_t frame[$] = group_beats[index];
     pass_config_t pass = group_pass[index];
