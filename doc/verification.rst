@@ -151,7 +151,7 @@ Each top-level test builds ``bkn_top`` from ``rtl/bkn_top.f``. A test that fails
      - Last return of each tile to its first store burst
      - fails, listed (worst 244 cycles)
    * - top_order_reverse
-     - 64 quads at one quad position (three-pixel triangles over quad (5, 3)), every return held until dispatch has been quiet for 300 clocks and then returned newest first, in four steps: one target early, one target late, four targets early, four targets late. Order-dependent blending, stencil INCR_WRAP and a depth write make any reordering visible in the image. At least 63 quads must be dispatched behind an earlier quad
+     - 64 quads at one quad position (three-pixel triangles over quad (5, 3)), every return held until dispatch has been quiet for 300 clocks and then returned newest first, in four steps: one target early, one target late, four targets early, four targets late. Order-dependent blending, stencil INCR_WRAP and a depth write make any reordering visible in the image. At least 63 quads with one target, and 32 with four (one pool of credits), must be dispatched behind an earlier quad, and with four targets the quads return newest first in batches that the pool allows
      - fails, listed (parking and the late test not built)
    * - top_order_discard
      - The scene of top_pass_discard with two and with four targets, a late state that writes depth, stencil REPLACE and INVERT operations, returned in random and newest-first order
@@ -181,7 +181,7 @@ Each top-level test builds ``bkn_top`` from ``rtl/bkn_top.f``. A test that fails
      - Two targets, quads A, B and C at one position, 40 passes. B's first beat returns before A, and its second beat 0 to 16 clocks after A's last beat, before or after C's first beat. B fails its late depth test in half of the passes and passes in the others
      - fails, listed (parking and the late test not built)
    * - top_raster_rate_16x16
-     - Raster rate of right triangles of 16, 64, 256 and 1,024 pixels (one step each), 16x16 tiles, shader 64 to 256 clocks out of order, each step against 13.6 pixels per clock
+     - Raster rate of right triangles of exactly 16, 64, 256 and 1,024 pixels (one step each, about 64,000 pixels per step on a 256 x 256 area), 16x16 tiles, shader 64 to 256 clocks out of order, each step against 13.6 pixels per clock
      - fails, listed (parking not built)
    * - top_raster_rate_32x32
      - As top_raster_rate_16x16 with 32x32 tiles
@@ -215,7 +215,7 @@ The tests print these, each with its conditions. The README lists the figures me
      - One RGBA8 target, D24S8, 20-clock memory
      - 50 clocks, the 10-clock retire and 40-clock store budgets together
    * - Raster rate per triangle size
-     - As above, with right triangles of exactly 16, 64, 256 or 1,024 pixels, at 16x16 and at 32x32 tiles
+     - As above on a 256 x 256 area, with right triangles of exactly 16, 64, 256 or 1,024 pixels, at 16x16 and at 32x32 tiles
      - 13.6 pixels per clock in every step, covered samples per clock printed beside it
    * - Parked quad wake to retire
      - Retire notice of the predecessor to the quad's own, with p beats ahead in its lane

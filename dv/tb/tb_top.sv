@@ -552,8 +552,8 @@ module tb_top;
   endfunction
 
   // Raster rate passes: depth always passing, 100-clock memory, shader 64 to 256 clocks
-  function automatic void raster_plan(int unsigned tile_size);
-    plan_defaults(512, 512, tile_size, 1);
+  function automatic void raster_plan(int unsigned tile_size, int unsigned size);
+    plan_defaults(size, size, tile_size, 1);
     plan_states[0].depth_enable = 1;
     plan_states[0].depth_func   = 7;
     set_memory(100, 100, 100, 0);
@@ -781,8 +781,8 @@ module tb_top;
         // Steps: 16-, 64-, 256- and 1,024-pixel triangles
         int unsigned area = 16 << (2 * step);
         if (step > 3) return 0;
-        raster_plan(name == "raster_rate_16x16" ? 0 : 2);
-        sized_scene(random, 40_000 / area + 20, 512, 512, area, plan_beats);
+        raster_plan(name == "raster_rate_16x16" ? 0 : 2, 256);
+        sized_scene(random, 64_000 / area + 16, 256, 256, area, plan_beats);
       end
       "order_parked_bound", "order_late_retire": begin
         // Early and late states mixed. The bound test overlaps heavily, with one and two targets,
@@ -876,7 +876,7 @@ module tb_top;
       end
       "raster_rate": begin
         if (step > 0) return 0;
-        raster_plan(2);
+        raster_plan(2, 512);
         random_scene(random, 1500, 512, 512, 16, 1024, 1, plan_beats);
       end
       "retire_store": begin
@@ -941,10 +941,13 @@ module tb_top;
         if (name == "order_reverse") begin
           longint unsigned position = {10'd5, 10'd3};
           int unsigned count = shader.positions.exists(position) ? shader.positions[position] : 0;
+
+          // Four-target quads take the whole pool 32 at a time, so a later batch can start unparked
+          int unsigned least = (plan_pass.targets == 1) ? 63 : PARK_CREDITS / plan_pass.targets;
           if (count != 64) fail("order", $sformatf("%0d quads at quad (5, 3), expected 64", count));
-          if (order_monitor.quads_parked < 63)
-            fail("order", $sformatf("%0d quads parked, expected at least 63", order_monitor.quads_parked
-                 ));
+          if (order_monitor.quads_parked < least)
+            fail("order", $sformatf(
+                 "%0d quads parked, expected at least %0d", order_monitor.quads_parked, least));
         end
         if (name == "order_credits") begin
           int unsigned short_at = PARK_CREDITS - plan_pass.targets;
@@ -1017,7 +1020,7 @@ module tb_top;
                "conditions: 1x, RGBA8, D24S8, 32x32 tiles, 16- to 1024-pixel triangles, shader 64-256 cycles out of order, memory 100 cycles");
         else
           note("raster_rate", $sformatf(
-               "conditions: 1x, RGBA8, D24S8, %0dx%0d tiles, %0d right triangles of %0d pixels (%0.1f samples covered each), shader 64-256 cycles out of order, memory 100 cycles",
+               "conditions: 1x, RGBA8, D24S8, %0dx%0d tiles, %0d right triangles of %0d pixels (%0.1f samples covered each) on 256 x 256 pixels, shader 64-256 cycles out of order, memory 100 cycles",
                tile_width_of(
                    plan_pass
                ),

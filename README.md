@@ -68,6 +68,8 @@ The software register header is `sw/include/bkn_regs.h`.
 | Rasterizer alone, 2x | 13.6 px/clock | 14.46 / 14.96 / 15.18 / 15.24 px/clock | as above | `make test-raster_perf_2x` |
 | Rasterizer alone, 4x | 6.8 px/clock | 9.20 / 8.68 / 8.27 / 8.04 px/clock | as above | `make test-raster_perf_4x` |
 | Raster rate at the top level | 13.6 px/clock | 1.27 px/clock (0.94 covered samples per clock) | 1x, 32x32 tiles, shader 64 to 256 cycles out of order | `make test-top_raster_rate` |
+| Raster rate per triangle size, 32x32 tiles | 13.6 px/clock | 0.83 / 1.07 / 1.46 / 2.03 px/clock (0.48 / 0.79 / 1.25 / 1.85 covered samples per clock) | right triangles of 16 / 64 / 256 / 1,024 pixels, about 64,000 pixels per step on 256 x 256, 1x, shader 64 to 256 cycles out of order | `make test-top_raster_rate_32x32` |
+| Raster rate per triangle size, 16x16 tiles | 13.6 px/clock | not measured (wall-clock time-out) | as above with 16x16 tiles | `make test-top_raster_rate_16x16` |
 | Return to tile buffer write, unparked quad | 10 cycles | 8 cycles (3 in quad order, 5 in blend) | every beat of the unit tests | `make test-quad_order_random`, `make test-blend_landing` |
 | Last return to first store burst | 50 cycles (10 retire + 40 store start) | worst 244, mean 19.2 cycles | 249 tiles, memory 20 cycles | `make test-top_retire_store` |
 | Store start after the last retire beat, store unit alone | 40 cycles | at most 23 cycles | 8 tiles of 32x32 finishing within 2 clocks, memory always ready | `make test-resolve_store_together` |
@@ -83,7 +85,7 @@ Every failing test is listed in `dv/known_failures.txt` with its reason; CI repo
 - `top_pass_discard`: the late depth and stencil test is not built, so quads of a state with `may_discard` or `writes_depth` write no depth.
 - `top_raster_rate`: 1.27 px/clock against 13.6. Quad parking is not built, so a quad whose position has an earlier quad pending waits at dispatch for the whole shader latency.
 - `top_retire_store`: worst 244 cycles from a tile's last return to its first store burst against 50, because store reads wait behind blend reads of tiles rendering in the same bank.
-- `top_order_reverse`, `top_order_credits`, `top_order_wake_run`, `top_order_beat_parked`, `top_raster_rate_16x16`, `top_raster_rate_32x32`: quad parking is not built, so no quad is dispatched while an earlier quad at its position is pending, no parking credit is ever used, and a scripted return order that holds the earlier quad cannot start.
+- `top_order_reverse`, `top_order_credits`, `top_order_wake_run`, `top_order_beat_parked`, `top_raster_rate_16x16`, `top_raster_rate_32x32`: quad parking is not built (0.83 to 2.03 px/clock per triangle size at 32x32 tiles against 13.6, and the 16x16 test runs past its 600 s limit), so no quad is dispatched while an earlier quad at its position is pending, no parking credit is ever used, and a scripted return order that holds the earlier quad cannot start.
 - `top_order_discard`, `top_order_random`, `top_order_parked_bound`, `top_order_late_retire`, `top_order_two_target_stencil`: the late depth and stencil test is not built, so late quads write no depth or stencil and discarded pixels are blended.
 - `top_order_wake_interval`: needs parking and R32F blending, neither of which is built.
 - `list_writer_rate`: the list writer alone bins 0.966 triangles/clock against 1.0. The loss is in its tail cache pipeline.
