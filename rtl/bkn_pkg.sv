@@ -566,7 +566,6 @@ package bkn_pkg;
     quad_mask_t  mask;
     ticket_t     ticket;
     logic        parked;
-    tag_t        predecessor;
     logic [1:0]  targets_m1;
     interval_t   interval;
     logic        late;
