@@ -1,5 +1,7 @@
 # Quad dispatch and order
 
+QUAD_ORDER_TESTS_BEFORE := $(UNIT_TESTS)
+
 QUAD_ORDER_FILES := rtl/bkn_pkg.sv $(shell cat rtl/common.f) rtl/bkn_quad_dispatch_pkg.sv \
   rtl/bkn_quad_dispatch_lane.sv rtl/bkn_quad_dispatch.sv rtl/bkn_quad_order_lane.sv rtl/bkn_quad_order.sv \
   dv/unit/quad_order/tb_quad_order_pkg.sv dv/unit/quad_order/tb_quad_order.sv
@@ -46,3 +48,7 @@ UNIT_TESTS += quad_order_idle_lane
 quad_order_idle_lane_TOP   := tb_quad_order
 quad_order_idle_lane_FILES := $(QUAD_ORDER_FILES)
 quad_order_idle_lane_ARGS  := +seed_name=order_idle_lane +mode=idle_lane +max_cycles=200000
+
+# Compile without C++ optimization, because the testbench's test program becomes one
+# coroutine that takes gcc minutes at -O1 and seconds at -O0
+$(foreach test,$(filter-out $(QUAD_ORDER_TESTS_BEFORE),$(UNIT_TESTS)),$(eval $(test)_EXTRA += -CFLAGS -O0))
