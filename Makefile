@@ -28,9 +28,15 @@ list-tests:
 test-%:
 	@scripts/vtest.sh $* "$($*_TOP)" "$($*_FILES)" "$($*_ARGS)" "$($*_EXTRA)"
 
-# Run every test and check, then summarize
+# Build one test's simulator without running it
+build-%: $(BUILD)/model/libbkn_model.a
+	@VTEST_BUILD_ONLY=1 scripts/vtest.sh $* "$($*_TOP)" "$($*_FILES)" "$($*_ARGS)" "$($*_EXTRA)"
+
+# Build every simulator first, so that tests waiting for a shared build hold no job slot,
+# then run every test and check, and summarize
 test:
 	@rm -rf $(BUILD)/results; mkdir -p $(BUILD)/results
+	-@$(MAKE) --no-print-directory -k -j$${JOBS:-4} $(addprefix build-,$(ALL_TESTS))
 	-@$(MAKE) --no-print-directory -k -j$${JOBS:-4} $(addprefix test-,$(ALL_TESTS)) $(addprefix check-,$(CHECKS))
 	@scripts/summarize.sh $(ALL_TESTS) $(CHECKS)
 

@@ -70,7 +70,7 @@ The monitor also counts, from the retire notices, the credits taken by quads tha
 Running the tests
 -----------------
 
-``make test`` runs every test, and ``make test-<name>`` runs one. Each test has a named seed (``+seed_name=``), which ``scripts/vtest.sh`` hashes into the Verilator seed and which every component hashes into its own random stream, so a run can be repeated exactly. Simulations start from random register contents (``+verilator+rand+reset+2``). Tests with the same sources share one build.
+``make test`` runs every test, and ``make test-<name>`` runs one. Each test has a named seed (``+seed_name=``), which ``scripts/vtest.sh`` hashes into the Verilator seed and which every component hashes into its own random stream, so a run can be repeated exactly. Simulations start from random register contents (``+verilator+rand+reset+2``). Tests with the same sources share one build. ``make test`` first builds every distinct simulator in parallel and then runs the tests, so that no test holds a job slot while it waits for a shared build. A build that fails is not tried again for the same sources.
 
 Directed scenes are text files in ``dv/tests/cases/``, one beat per line::
 

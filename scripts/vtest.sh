@@ -45,12 +45,15 @@ mkdir -p "$out"
 digest=$({ printf '%s|%s|%s\n' "$top" "$files" "$extra"; cat $(sources) 2>&1; } | cksum | cut -d' ' -f1)
 
 # One test builds while the others with the same sources wait for it, and a build
-# that failed while a test waited is not tried again by that test
-waiting_since=$(date +%s)
+# that failed is not tried again for the same sources
 exec 9>"$out/lock"
-flock 9
-if [ "$(cat "$out/failed" 2>/dev/null)" = "$digest" ] &&
-    [ "$(stat -c %Y "$out/failed")" -ge "$waiting_since" ]; then
+if [ -n "${VTEST_BUILD_ONLY:-}" ]; then
+  # Leave a build that another test has started to that test
+  flock -n 9 || exit 0
+else
+  flock 9
+fi
+if [ "$(cat "$out/failed" 2>/dev/null)" = "$digest" ]; then
   echo "[$name] build of these sources already failed (see $out/build.log)"
 elif [ "$(cat "$out/digest" 2>/dev/null)" != "$digest" ] || [ ! -x "$out/Vsim" ]; then
   echo "[$name] building (top $top)"
@@ -69,6 +72,7 @@ else
 fi
 flock -u 9
 exec 9>&-
+[ -z "${VTEST_BUILD_ONLY:-}" ] || exit 0
 
 if [ "$(cat "$out/digest" 2>/dev/null)" != "$digest" ]; then
   tail -n 40 "$out/build.log"

@@ -149,6 +149,7 @@ module tb_resolve_store;
         .i_rst_n            (rst_n),
         .i_retire_beat_valid(beat_valid[lane]),
         .i_retire_beat      (beat[lane]),
+        .i_survivors        ('1),
         .i_rnd_valid        (rnd_valid),
         .i_rnd_pass         (rnd_pass),
         .i_state_write_valid(state_write_valid),
