@@ -188,6 +188,14 @@ Offset      Name                 Access  Reset       Description
 0x088       PERF_HITS            RO      0           Entries written to tile lists and large lists, wraps
 0x08C       PERF_QUADS           RO      0           Quads dispatched, wraps
 0x090       PERF_TILES           RO      0           Tiles stored, wraps
+0x094       PERF_HIZ_REJECTS     RO      0           8x8 blocks rejected by hierarchical Z, wraps
+0x098       PERF_PARKED          RO      0           Quads that took parking credits at dispatch, wraps
+0x09C       PERF_CREDIT_STALLS   RO      0           Clocks in which a quad waited at dispatch because the parking pool was short, wraps
+0x0A0       PERF_SHADER_STALLS   RO      0           Clocks in which some lane's ``o_quad_valid`` was high and its ``i_quad_ready`` low, wraps
+0x0A4       PERF_STREAM_STALLS   RO      0           Clocks in which TVALID was high and TREADY low on the triangle stream, wraps
+0x0A8       PERF_READ_BEATS      RO      0           AXI read data beats accepted on both managers, wraps
+0x0AC       PERF_WRITE_BEATS     RO      0           AXI write data beats sent on both managers, wraps
+0x0B0       PERF_BUSY_CLOCKS     RO      0           Clocks with STATUS.BUSY set, wraps
 ==========  ===================  ======  ==========  ===============================================
 
 ERROR_INFO names the stream of the first bus error in [2:0] with these codes:
@@ -221,6 +229,7 @@ Word    Bits     Field
 0       [7:6]    ``depth_format``: 0 none, 1 D24S8, 2 D32F_S8X24
 0       [9:8]    ``tile_order``: 0 raster, 1 strip, 2 Morton
 0       [10]     ``strip_mode``: 0 frame binning, 1 strip binning
+0       [11]     ``hiz_off``: 1 turns hierarchical Z off for the pass. The image is the same either way
 0       [23:16]  ``strip_rows``: tile rows per strip, 1 to 255
 1       [11:0]   ``width`` minus 1, in pixels (render area width 1 to 2048)
 1       [27:16]  ``height`` minus 1
@@ -433,7 +442,7 @@ Interrupt set and W1C clear in one clock    The set wins, so no event is lost.
 Return timing and parking
 -------------------------
 
-A quad's position is its quad coordinates within its pass, so quads of two passes never wait for each other. A quad that finds no earlier quad pending at its position when it is dispatched takes no parking credit. It reaches the tile buffer within 10 cycles of its last beat's return. A quad that finds an earlier quad pending takes one parking credit per render target from a pool of 128, and dispatch stalls while the pool is short. Its beats are parked until the earlier quad has retired, and a beat whose quad has an earlier beat parked is parked behind it. Once its predecessor has retired, a parked quad becomes ready, and its beats retire in target order. Each lane keeps one queue of ready parked beats, in the order in which their quads became ready. A ready beat with an interval of one clock starts in any clock in which no beat arrives on its lane, and a longer one starts only inside the reserved clocks of a frame. A ready parked beat therefore enters the retire pipeline within 64 x (p + 1) + 3 clocks, where p is the number of ready parked beats ahead of it in its lane, and reaches the tile buffer 10 cycles later. The ordering model document gives the proof.
+A quad's position is its quad coordinates within its pass, so quads of two passes never wait for each other. An earlier quad is pending at the position from its dispatch until its last beat has been written to the tile buffer. Blend reads the stored value of a position when a beat enters and writes it at the end of the pipeline, so a beat that followed its predecessor more closely would blend with a stale value. A quad that finds no earlier quad pending at its position when it is dispatched takes no parking credit. It reaches the tile buffer within 10 cycles of its last beat's return. A quad that finds an earlier quad pending takes one parking credit per render target from a pool of 128, and dispatch stalls while the pool is short. Its beats are parked until the earlier quad has retired, and a beat whose quad has an earlier beat parked is parked behind it. Once its predecessor has retired, a parked quad becomes ready, and its beats retire in target order. Each lane keeps one queue of ready parked beats, in the order in which their quads became ready. A ready beat with an interval of one clock starts in any clock in which no beat arrives on its lane, and a longer one starts only inside the reserved clocks of a frame. A ready parked beat therefore enters the retire pipeline within 64 x (p + 1) + 3 clocks, where p is the number of ready parked beats ahead of it in its lane, and reaches the tile buffer 10 cycles later. The ordering model document gives the proof.
 
 The shader array may return a quad from the clock after its dispatch handshake on.
 

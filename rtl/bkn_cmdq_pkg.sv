@@ -19,6 +19,7 @@ package bkn_cmdq_pkg;
         d.depth_format = depth_format_e'(w[0][7:6]);
         d.tile_order = tile_order_e'(w[0][9:8]);
         d.strip_mode = w[0][10];
+        d.hiz_off = w[0][11];
         d.strip_rows = w[0][23:16];
         d.width = {1'b0, w[1][11:0]} + 13'd1;
         d.height = {1'b0, w[1][27:16]} + 13'd1;

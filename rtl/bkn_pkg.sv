@@ -175,6 +175,7 @@ package bkn_pkg;
     depth_format_e             depth_format;
     tile_order_e               tile_order;
     logic                      strip_mode;
+    logic                      hiz_off;
     logic [7:0]                strip_rows;
     logic [PIXEL_COORD_WIDTH:0] width;
     logic [PIXEL_COORD_WIDTH:0] height;
