@@ -58,11 +58,14 @@ if [ "$(cat "$out/failed" 2>/dev/null)" = "$digest" ]; then
 elif [ "$(cat "$out/digest" 2>/dev/null)" != "$digest" ] || [ ! -x "$out/Vsim" ]; then
   echo "[$name] building (top $top)"
   rm -f "$out/digest" "$out/failed"
+  # Verilate first and compile in a second step, so that Verilator's memory is
+  # freed before the C++ jobs start
   # shellcheck disable=SC2086
-  if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  if verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       +define+BKN_ASSERT -x-initial unique -x-assign unique \
-      -CFLAGS "-O1" -O2 --build-jobs "${VTEST_BUILD_JOBS:-4}" --top-module "$top" -Mdir "$out" -o Vsim \
-      $files $extra >"$out/build.log" 2>&1; then
+      -CFLAGS "-O1" -O2 --top-module "$top" -Mdir "$out" -o Vsim \
+      $files $extra >"$out/build.log" 2>&1 &&
+      make -C "$out" -f "V$top.mk" -j "${VTEST_BUILD_JOBS:-4}" >>"$out/build.log" 2>&1; then
     echo "$digest" >"$out/digest"
   else
     echo "$digest" >"$out/failed"
