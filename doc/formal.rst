@@ -1,7 +1,7 @@
 Formal verification
 ===================
 
-Two parts of the block are verified with SymbiYosys: the quad dispatch and order units, which keep quads in primitive order at each quad position, and the tile list writer, which turns triangle-tile hits into lists in memory. Each proof wraps its units at a small size, constrains the inputs to what the specification allows, and states every property as an assertion over the unit ports and a few helper registers. The quad ordering proof and the pool allocator proof are complete. The list contents of the list writer are checked to a bounded depth only, and in simulation.
+Two parts of the block are verified with SymbiYosys: the quad dispatch and order units, which keep quads in primitive order at each quad position, and the tile list writer, which turns triangle-tile hits into lists in memory. Each proof wraps its units at a small size, constrains the inputs to what the specification allows, and states every property as an assertion over the unit ports and a few helper registers. The pool allocator proof is complete. The quad ordering properties and the list contents of the list writer are checked to a bounded depth only, and in simulation.
 
 Running the proofs
 ------------------
@@ -19,15 +19,15 @@ You need Yosys with its ``read_slang`` front end, SymbiYosys and the Yices SMT s
      - Result
      - Time
    * - ``quad_order``
-     - ``dv/formal/quad_order/quad_order.sby``, ``prove``
+     - ``dv/formal/quad_order/quad_order.sby``, ``bmc``
      - dispatch and order, 16 tags, 4 credits
-     - proved, k-induction at depth 2
-     - 130 s
+     - not run on the parking RTL yet
+     - --
    * - ``quad_order_cover``
      - ``quad_order.sby``, ``cover``
      - the same
-     - every cover point reached within 34 clocks
-     - 554 s alone, 650 s in ``make formal``
+     - fails: stopped by hand after 813 s at step 19 of 34 with no cover point reached (the ticket tables take the first 16 clocks)
+     - more than 813 s
    * - ``list_writer_pool``
      - ``dv/formal/list_writer/list_writer.sby``, ``pool``
      - pool allocator, 8 units
@@ -113,11 +113,11 @@ The environment follows the specification. The rasterizer hands out primitive to
      - proved
    * - A parked quad retires within the bound of its predecessor's retire
      - ``a_retire_bound`` for quads that hold credits: 64 x 4 + 6 + 10 = 272 clocks, the ordering model's bound at four parking entries.
-     - pending: parking is not built, and the invariant ``h_parking_absent`` proves that no quad takes a credit, so the property holds vacuously. It will apply when parking lands, and its invariants will have to be extended then.
+     - not proved. The bounded task is shorter than the bound, and the cover points that show a parked quad retiring were not reached in the run above. In the ``formal_sva_quad_order`` simulations the test fails unless a quad with credits retires.
 
-The induction needs invariants for each lane. They state that each ticket table entry equals the count of quads of its position that have passed the table, that the tag table, the kept-mask table and every pipeline register of the order unit match the helper registers of the quad they hold, that at most one quad per position is between its ticket and its retire, and how the age of a quad follows its last beat down the retire pipeline.
+Every result of this table other than the bound is bounded to the depth of the ``bmc`` task. The k-induction invariants of the unit before parking tied every table and pipeline register of the order unit to the helper registers. They do not hold for the parking storage, its lists and its wake, and they were removed with it. A new set for the parking lists is not written, so the quad ordering properties are not proved for every reachable state.
 
-The cover task reaches, within 34 clocks, a quad accepted while an earlier quad waits at its position, all four tags of a lane in flight, a four-target quad retiring, a position used a second time, and back-to-back beats on a lane.
+The cover task reaches, within 34 clocks, a quad accepted while an earlier quad waits at its position, all four tags of a lane in flight, a four-target quad retiring, a position used a second time, back-to-back beats on a lane, a parked quad retiring from parking (``c_parked_retire``) and a parked two-target quad retiring from parking (``c_parked_two_targets``). The last two show that the parked-quad bound is not vacuous at the proof size.
 
 Tile list writer
 ----------------
@@ -170,7 +170,7 @@ The cover tasks reach a unit given back and handed out again and a spare half ta
 Simulation of the properties
 ----------------------------
 
-Every property above is also written as a concurrent assertion (``p_*``), in ``formal_quad_order_sva.sv`` and ``formal_list_writer_sva.sv``, each bound into its wrapper. The ``formal_sva_*`` tests run each wrapper in Verilator with random legal stimulus, so the assumptions, the immediate properties, the invariants and the concurrent assertions all run as checks. They are part of ``make test``.
+Every property above is also written as a concurrent assertion (``p_*``), in ``formal_quad_order_sva.sv`` and ``formal_list_writer_sva.sv``, each bound into its wrapper. The ``formal_sva_*`` tests run each wrapper in Verilator with random legal stimulus, so the assumptions, the immediate properties, the invariants (of the list writer) and the concurrent assertions all run as checks. They are part of ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -194,6 +194,6 @@ Known limits
 ------------
 
 - The list contents of the list writer are not formally proved. A full proof needs invariants for the update pipeline, the ways, the tail table, the chunk images and the write launcher.
-- The parked-quad bound is proved only vacuously, because parking is not built.
+- The quad ordering properties are bounded, not proved. The parked-quad bound (272 clocks) is longer than the depth of the bounded task, so no counterexample to it can appear there. The bound is measured in simulation by the quad order unit tests (``quad_order_heavy``, the ``quad_order_reverse_*`` tests and the case replays), which print the worst delay beside it.
 - No property checks the slot completion output of the order unit (``o_slot_done``).
 - The frame length is a package constant, so the proof runs the full 64-clock frame. The induction covers it in full.

@@ -133,6 +133,24 @@ Unit                         While ``cancel`` is high
 
 Each unit drives ``o_quiet`` high once it holds no work and expects no response or return. When every unit is quiet the command queue drops ``cancel`` and raises ``clear`` for one clock. On ``clear`` each unit returns its control state (free lists, tickets, credits, pool pointers, tile slots, pass copies) to its reset value, and a unit that must walk a table to do so keeps ``o_quiet`` low until the walk ends. The command queue then counts every cancelled descriptor in ABORT_COUNT, consumes it from the ring and raises ABORT_DONE. ``o_quiet`` is also high while the block is idle, so an abort with nothing started completes in a few clocks with ABORT_COUNT unchanged.
 
+Quad dispatch and parking
+-------------------------
+
+Each dispatch lane reads one word per quad position from its issue table: the next issue ticket and the tag of the last quad issued there. A quad whose issue ticket differs from dispatch's copy of the retire ticket has an earlier quad pending. It asks the shared pool for one credit per target and leaves only with them. The pool grants lanes in a rotating order. When the lane at the head of that order is short, no lane is granted in that clock, so the credits it waits for collect in the pool. The issue record carries ``parked`` and the predecessor's tag.
+
+In the order unit, an issue with ``parked`` set writes a successor link into the predecessor's tag entry. If the predecessor has already retired, or retires in that clock, the link is dropped, because the new quad then holds the retire ticket and needs no wake. Every lane keeps its own parking storage:
+
+=======================  =========  ===========================================================================
+Storage                  Entries    Contents
+=======================  =========  ===========================================================================
+Parked beats             128        The beat with every field of its quad, in ``bkn_ram_1r1w``
+Entry links              128        Next entry of the list that the entry is on, its tag and its interval
+Quad lists               256 tags   Head, tail and count of the quad's parked beats, successor link
+Ready list               1          Head, tail and count of the lane's ready parked beats, oldest first
+=======================  =========  ===========================================================================
+
+A returned beat reads its tag entry in the clock after its return and the position's retire ticket in the clock after that, with the retire writes of both clocks forwarded. It goes straight to the retire stage when its quad holds the ticket and has no beat parked. Otherwise it is written into a free entry and appended to the ready list if its quad holds the ticket, or to its quad's own list if not. When a quad's last beat enters the retire stage, the retire ticket advances and the successor's list, if it has one, is spliced onto the tail of the ready list in the same clock. Parked beats leave from the head of the ready list through a one-clock read of the parking RAM, so a pick is made only for a clock whose beat slot (the clock before the pick) carries no return and no running interval. A beat longer than one clock is picked only for a slot in the reserved clocks of a frame from which its interval ends with the frame. Blend forwards a stored word only from the write of the clock in which it reads it, so beats of one position and target must enter blend at least five clocks apart. The order unit keeps the keys (position and target) of the last four beats that entered the retire stage. A returned beat that would follow one of them too closely is parked as a ready beat, and a pick whose head is too close waits. Only quads that took credits can meet this case, because a quad issued after its predecessor's retire notice returns at least six clocks after that retire. The return path takes 3 clocks from the return to the retire beat (``o_retire_beat``), and every unit test measures each ready parked beat against the specification's 64 x (p + 1) + 3 clocks from becoming ready to the retire stage. The spacing can hold a pick back by up to four clocks after the predecessor's beat, and it has not been shown that the bound absorbs this in every case.
+
 Tile buffer
 -----------
 

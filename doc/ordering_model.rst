@@ -283,6 +283,24 @@ replays every case and compares its retire lines with the model.
 ``make model-neg`` also replays both same-quad cases with the condition removed
 and passes only when the model stops on the beat order check.
 
+The same case files are replayed against the order unit by
+``tb_quad_order_case`` (``make test-quad_order_case_<case>``). The testbench
+drives the issue records and returns of each case from the first frame after
+the ticket tables are cleared, and it gives every quad a tag of its own,
+because the order unit frees a tag a few clocks later than the model. It takes
+credits as dispatch would, from the retires that the order unit has reported.
+It checks that the beats of every position retire in the model's order, that
+every beat retires, and that every parked beat retires within 64 · (*p* + 1) +
+3 clocks of becoming ready. The interleaving of beats of different positions
+on one lane may differ from the model, because the order unit uses the cheaper
+rule for long parked beats, and the testbench reports it without failing.
+
+``gap_overlap_window`` cannot be replayed. Its quad with tag 2 has beats of 4
+and 1 clocks, and the next beat arrives one clock after the second. The return
+interface carries one interval per quad (the largest over its targets), so the
+order unit flags that beat as a spacing error. The test is listed as a known
+failure.
+
 Each case file begins with a comment that describes the case and defines the
 format. Every other line is one event:
 

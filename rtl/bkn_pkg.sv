@@ -567,6 +567,7 @@ package bkn_pkg;
     quad_mask_t  mask;
     ticket_t     ticket;
     logic        parked;
+    tag_t        predecessor;
     logic [1:0]  targets_m1;
     interval_t   interval;
     logic        late;

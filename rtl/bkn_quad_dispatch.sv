@@ -41,6 +41,7 @@ module bkn_quad_dispatch
   localparam int unsigned PRIM_SLOT_BITS = $clog2(PRIM_SLOT_COUNT);
   localparam int unsigned REF_WIDTH = $clog2(LANES * TAGS + 1);
   localparam int unsigned CREDIT_WIDTH = $clog2(CREDITS + 1);
+  localparam int unsigned LANE_BITS = $clog2(LANES);
 
   // Token counts carry one bit above the 8-bit sequence, so a full ring of slots is told from none
   localparam int unsigned COUNT_WIDTH = 9;
@@ -95,6 +96,9 @@ module bkn_quad_dispatch
   prim_slot_t      [LANES-1:0]                        accept_slot;
   logic            [LANES-1:0][STATE_INDEX_WIDTH-1:0] state_index;
   dispatch_flags_t [LANES-1:0]                        state_flags;
+  logic            [LANES-1:0]                        credit_request;
+  logic            [LANES-1:0][                  2:0] credit_need;
+  logic            [LANES-1:0]                        credit_grant;
   logic                                               unsent_valid;
   logic                                               prim_valid_r;
   prim_token_t                                        prim_r;
@@ -129,6 +133,9 @@ module bkn_quad_dispatch
         .o_quad           (o_quad[lane]),
         .o_issue_valid    (o_issue_valid[lane]),
         .o_issue          (o_issue[lane]),
+        .o_credit_request (credit_request[lane]),
+        .o_credit_need    (credit_need[lane]),
+        .i_credit_grant   (credit_grant[lane]),
         .i_retire_valid   (i_retire_valid[lane]),
         .i_retire         (i_retire[lane])
     );
@@ -228,18 +235,38 @@ module bkn_quad_dispatch
   assign o_prim_valid = prim_valid_r;
   assign o_prim = prim_r.planes;
 
-  // Parking credits: only parked quads take them
+  // Parking credits, granted from the lane of the rotating priority onward
   logic [CREDIT_WIDTH-1:0] credits_r;
   logic [CREDIT_WIDTH-1:0] credits_taken;
   logic [CREDIT_WIDTH-1:0] credits_returned;
+  logic [CREDIT_WIDTH-1:0] credits_left;
+  logic [ LANE_BITS-1:0] first_lane_r;
+  logic                    first_short;
+
+  // A short priority lane holds every grant back, so the credits it waits for collect in the pool
+  always_comb begin
+    credits_left = credits_r;
+    credits_taken = '0;
+    credit_grant = '0;
+    first_short = 1'b0;
+    for (int rank = 0; rank < LANES; rank++) begin
+      logic [LANE_BITS-1:0] lane;
+      lane = first_lane_r + LANE_BITS'(rank);
+      if (credit_request[lane]) begin
+        if (!first_short && (CREDIT_WIDTH'(credit_need[lane]) <= credits_left)) begin
+          credit_grant[lane] = 1'b1;
+          credits_left = credits_left - CREDIT_WIDTH'(credit_need[lane]);
+          credits_taken = credits_taken + CREDIT_WIDTH'(credit_need[lane]);
+        end else if (rank == 0) begin
+          first_short = 1'b1;
+        end
+      end
+    end
+  end
 
   always_comb begin
-    credits_taken = '0;
     credits_returned = '0;
     for (int lane = 0; lane < LANES; lane++) begin
-      if (o_issue_valid[lane] && o_issue[lane].parked) begin
-        credits_taken = credits_taken + CREDIT_WIDTH'(o_issue[lane].targets_m1) + 1'b1;
-      end
       if (i_retire_valid[lane]) begin
         credits_returned = credits_returned + CREDIT_WIDTH'(i_retire[lane].credits);
       end
@@ -249,8 +276,10 @@ module bkn_quad_dispatch
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       credits_r <= CREDIT_WIDTH'(CREDITS);
+      first_lane_r <= '0;
     end else begin
       credits_r <= credits_r - credits_taken + credits_returned;
+      if (!first_short) first_lane_r <= first_lane_r + 1'b1;
     end
   end
 
@@ -299,9 +328,21 @@ module bkn_quad_dispatch
         i_retire_valid[lane] |-> refs_r[i_retire[lane].prim_slot[PRIM_SLOT_BITS-1:0]] != '0);
   end
 
-  // Credits and references stay in range
+  // Credits stay in the pool, and a request is refused only when the pool is short for it
   a_credit_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) credits_r <= CREDIT_WIDTH'(CREDITS));
+  a_credit_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      credits_returned <= CREDIT_WIDTH'(CREDITS) - credits_r);
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_credit
+    a_stall_short :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        credit_request[lane] && !credit_grant[lane]
+        |-> first_short || (CREDIT_WIDTH'(credit_need[lane]) > credits_left));
+  end
+  a_first_short :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      first_short |-> CREDIT_WIDTH'(credit_need[first_lane_r]) > credits_r);
 `endif
 
 endmodule

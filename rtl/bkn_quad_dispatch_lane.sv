@@ -31,6 +31,9 @@ module bkn_quad_dispatch_lane
     output quad_dispatch_t                          o_quad,
     output logic                                    o_issue_valid,
     output issue_t                                  o_issue,
+    output logic                                    o_credit_request,
+    output logic            [                  2:0] o_credit_need,
+    input  logic                                    i_credit_grant,
     input  logic                                    i_retire_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // Primitive references and credits of a retire are counted by the parent
@@ -108,35 +111,43 @@ module bkn_quad_dispatch_lane
     a_lookup.targets_m1 = a_pass.desc.targets_m1;
   end
 
+  // Issue table word: the next ticket and the tag of the last quad issued at the position
+  typedef struct packed {
+    tag_t    last_tag;
+    ticket_t ticket;
+  } issue_word_t;
+
   // Ticket tables: issue tickets and the shadow of the retire tickets
   logic        b_valid_r;
   lookup_t     b_r;
   logic        b_to_c;
   logic        b_triangle;
+  issue_word_t issue_word;
   ticket_t     issue_ticket;
   ticket_t     shadow_ticket;
-  ticket_t     issue_read;
+  issue_word_t issue_read;
   ticket_t     shadow_read;
   logic        issue_write;
   table_addr_t issue_write_addr;
-  ticket_t     issue_write_data;
+  issue_word_t issue_write_data;
   logic        shadow_write;
   table_addr_t shadow_write_addr;
   ticket_t     shadow_write_data;
   table_addr_t retire_addr;
+  logic        [TAG_BITS-1:0] tag_pick;
 
   assign a_to_b = a_valid_r && (!b_valid_r || b_to_c);
   assign retire_addr = position_addr(i_retire.slot, i_retire.qx, i_retire.qy);
 
   assign issue_write = i_init_valid || (b_to_c && b_triangle);
   assign issue_write_addr = i_init_valid ? i_init_addr : b_r.addr;
-  assign issue_write_data = i_init_valid ? '0 : issue_ticket + 1'b1;
+  assign issue_write_data = i_init_valid ? '0 : '{last_tag: tag_t'(tag_pick), ticket: issue_ticket + 1'b1};
   assign shadow_write = i_init_valid || i_retire_valid;
   assign shadow_write_addr = i_init_valid ? i_init_addr : retire_addr;
   assign shadow_write_data = i_init_valid ? '0 : i_retire.retire_ticket;
 
   bkn_ram_1r1w #(
-      .WIDTH($bits(ticket_t)),
+      .WIDTH($bits(issue_word_t)),
       .DEPTH(TABLE_DEPTH)
   ) u_issue (
       .i_clk    (i_clk),
@@ -163,11 +174,11 @@ module bkn_quad_dispatch_lane
 
   // Writes of the clock of the read are not in the read data, so forward them
   logic        b_fresh_r;
-  ticket_t     b_issue_r;
+  issue_word_t b_issue_r;
   ticket_t     b_shadow_r;
   logic        issue_last_r;
   table_addr_t issue_last_addr_r;
-  ticket_t     issue_last_data_r;
+  issue_word_t issue_last_data_r;
   logic        shadow_last_r;
   table_addr_t shadow_last_addr_r;
   ticket_t     shadow_last_data_r;
@@ -190,17 +201,18 @@ module bkn_quad_dispatch_lane
   end
 
   always_comb begin
-    issue_ticket  = b_issue_r;
+    issue_word    = b_issue_r;
     shadow_ticket = b_shadow_r;
     if (b_fresh_r) begin
-      issue_ticket  = (issue_last_r && issue_last_addr_r == b_r.addr) ? issue_last_data_r : issue_read;
+      issue_word    = (issue_last_r && issue_last_addr_r == b_r.addr) ? issue_last_data_r : issue_read;
       shadow_ticket = (shadow_last_r && shadow_last_addr_r == b_r.addr) ? shadow_last_data_r : shadow_read;
     end
   end
 
+  assign issue_ticket = issue_word.ticket;
+
   // Free tags, lowest first
   logic [TAGS-1:0] tag_free_r;
-  logic [TAG_BITS-1:0] tag_pick;
 
   always_comb begin
     tag_pick = '0;
@@ -223,9 +235,11 @@ module bkn_quad_dispatch_lane
     end
   end
 
-  // A quad goes on once no earlier quad at its position is in flight, a tag is free and its planes are out
+  // A quad goes on once a tag is free and its planes are out. With an earlier quad pending at its
+  // position it also needs one parking credit per target from the shared pool.
   logic pending;
   logic planes_out;
+  logic b_ready;
   logic b_go;
   logic c_valid_r;
   logic c_leaves;
@@ -233,8 +247,11 @@ module bkn_quad_dispatch_lane
   assign b_triangle = (b_r.quad.kind == PAIR_TRIANGLE);
   assign pending = (issue_ticket != shadow_ticket);
   assign planes_out = !(i_unsent_valid && (i_unsent_sequence == b_r.quad.prim_sequence));
-  assign b_go = !b_triangle || (!pending && (tag_free_r != '0) && planes_out);
-  assign b_to_c = b_valid_r && b_go && (!c_valid_r || c_leaves);
+  assign b_ready = b_valid_r && (!c_valid_r || c_leaves);
+  assign o_credit_request = b_ready && b_triangle && pending && (tag_free_r != '0) && planes_out;
+  assign o_credit_need = 3'(b_r.targets_m1) + 3'd1;
+  assign b_go = !b_triangle || ((tag_free_r != '0) && planes_out && (!pending || i_credit_grant));
+  assign b_to_c = b_ready && b_go;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -253,7 +270,7 @@ module bkn_quad_dispatch_lane
     if (a_to_b) begin
       b_r <= a_lookup;
     end
-    b_issue_r <= issue_ticket;
+    b_issue_r <= issue_word;
     b_shadow_r <= (i_retire_valid && (retire_addr == b_r.addr)) ? i_retire.retire_ticket : shadow_ticket;
   end
 
@@ -269,7 +286,8 @@ module bkn_quad_dispatch_lane
     b_issue.qy = b_r.quad.qy;
     b_issue.mask = b_r.quad.mask;
     b_issue.ticket = issue_ticket;
-    b_issue.parked = 1'b0;
+    b_issue.parked = pending;
+    b_issue.predecessor = issue_word.last_tag;
     b_issue.targets_m1 = b_r.targets_m1;
     b_issue.interval = b_r.interval;
     b_issue.late = b_r.quad.late;
@@ -339,9 +357,12 @@ module bkn_quad_dispatch_lane
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_quad_valid |-> (o_quad.interval >= 3'd1) && (o_quad.interval <= 3'd4));
 
-  // No quad goes while an earlier one at its position is in flight
-  a_position_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_to_c && b_triangle |-> !pending);
+  // A quad with an earlier quad pending leaves only with its credits
+  a_parked_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      b_to_c && b_triangle && pending |-> i_credit_grant && o_credit_request);
+  a_grant_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_credit_grant |-> o_credit_request);
 
   // Only tile ends and quads come through
   a_token_kind :

@@ -5,7 +5,8 @@ module bkn_quad_order
 #(
     parameter int unsigned TAGS = TAGS_PER_LANE,
     parameter int unsigned TILE_SLOT_COUNT = TILE_SLOTS,
-    parameter int unsigned POSITION_BITS = 3
+    parameter int unsigned POSITION_BITS = 3,
+    parameter int unsigned CREDITS = PARK_CREDITS
 ) (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
@@ -31,6 +32,7 @@ module bkn_quad_order
   localparam int unsigned FRAME_WIDTH = $clog2(RETURN_FRAME_CLOCKS);
   localparam int unsigned COUNT_WIDTH = $clog2(LANES * TAGS + 1);
   localparam int unsigned SLOT_BITS = $clog2(TILE_SLOT_COUNT);
+  localparam int unsigned PARKED_WIDTH = $clog2(CREDITS + 1);
 
   // Return frames count from the first clock after reset
   logic [FRAME_WIDTH-1:0] frame_r;
@@ -72,12 +74,14 @@ module bkn_quad_order
   // Lanes
   logic [LANES-1:0][STATE_INDEX_WIDTH-1:0] state_index;
   logic [LANES-1:0]                        lane_error;
+  logic [LANES-1:0][PARKED_WIDTH-1:0]      lane_parked;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     bkn_quad_order_lane #(
         .TAGS           (TAGS),
         .TILE_SLOT_COUNT(TILE_SLOT_COUNT),
-        .POSITION_BITS  (POSITION_BITS)
+        .POSITION_BITS  (POSITION_BITS),
+        .PARK_DEPTH     (CREDITS)
     ) u_lane (
         .i_clk              (i_clk),
         .i_rst_n            (i_rst_n),
@@ -94,7 +98,8 @@ module bkn_quad_order
         .o_retire           (o_retire[lane]),
         .o_retire_beat_valid(o_retire_beat_valid[lane]),
         .o_retire_beat      (o_retire_beat[lane]),
-        .o_error            (lane_error[lane])
+        .o_error            (lane_error[lane]),
+        .o_parked           (lane_parked[lane])
     );
   end
 
@@ -181,6 +186,36 @@ module bkn_quad_order
     a_no_double_done :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) complete[slot] |-> !done_r[slot]);
   end
+
+  // Parked beats of a lane never exceed the credits that its quads hold
+  logic [LANES-1:0][PARKED_WIDTH:0] held_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= '0;
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        logic [PARKED_WIDTH:0] taken;
+        logic [PARKED_WIDTH:0] freed;
+        taken = '0;
+        freed = '0;
+        if (i_issue_valid[lane] && (i_issue[lane].kind == PAIR_TRIANGLE) && i_issue[lane].parked) begin
+          taken = (PARKED_WIDTH + 1)'(i_issue[lane].targets_m1) + 1'b1;
+        end
+        if (o_retire_valid[lane]) freed = (PARKED_WIDTH + 1)'(o_retire[lane].credits);
+        held_r[lane] <= held_r[lane] + taken - freed;
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_held
+    a_parked_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (PARKED_WIDTH + 1)'(lane_parked[lane]) <= held_r[lane]);
+  end
+  a_pool :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(held_r[0]) + 32'(held_r[1]) + 32'(held_r[2]) + 32'(held_r[3]) <= CREDITS);
 
   // No return arrives while the tables are cleared
   a_quiet_init :

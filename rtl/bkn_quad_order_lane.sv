@@ -2,10 +2,12 @@
 
 module bkn_quad_order_lane
   import bkn_pkg::*;
+  import bkn_quad_order_pkg::*;
 #(
     parameter int unsigned TAGS = TAGS_PER_LANE,
     parameter int unsigned TILE_SLOT_COUNT = TILE_SLOTS,
     parameter int unsigned POSITION_BITS = 3,
+    parameter int unsigned PARK_DEPTH = PARK_CREDITS,
     localparam int unsigned TABLE_DEPTH = TILE_SLOT_COUNT << (2 * POSITION_BITS),
     localparam int unsigned TABLE_ADDR_WIDTH = $clog2(TABLE_DEPTH),
     localparam int unsigned STATE_INDEX_WIDTH = $clog2(PASS_COPIES * STATES),
@@ -18,21 +20,19 @@ module bkn_quad_order_lane
     input  logic         [      FRAME_WIDTH-1:0] i_frame,
     input  logic                                 i_issue_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Facing and the late flag are for the late depth test, which is not in this pipeline yet
+    // The tile coordinates of the job are not needed past dispatch
     input  issue_t                               i_issue,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic         [STATE_INDEX_WIDTH-1:0] o_state_index,
     input  logic                                 i_may_discard,
     input  logic                                 i_ret_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Returned depth is for the late depth test, which is not in this pipeline yet
     input  quad_return_t                         i_ret,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                                 o_retire_valid,
     output retire_t                              o_retire,
     output logic                                 o_retire_beat_valid,
     output retire_beat_t                         o_retire_beat,
-    output logic                                 o_error
+    output logic                                 o_error,
+    output logic         [$clog2(PARK_DEPTH+1)-1:0] o_parked
 );
 
   localparam int unsigned SLOT_BITS = $clog2(TILE_SLOT_COUNT);
@@ -50,46 +50,19 @@ module bkn_quad_order_lane
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // What the lane keeps of each quad in flight
-  typedef struct packed {
-    copy_t       copy;
-    tile_slot_t  slot;
-    quad_coord_t qx;
-    quad_coord_t qy;
-    quad_mask_t  mask;
-    ticket_t     ticket;
-    logic        parked;
-    logic [1:0]  targets_m1;
-    interval_t   interval;
-    prim_slot_t  prim_slot;
-    state_id_t   state_id;
-    logic        may_discard;
-  } entry_t;
-
-  // A beat on its way through the retire pipeline
+  // A beat between the tag read and the ticket read
   typedef struct packed {
     tag_index_t       tag;
     logic [1:0]       target;
     logic             last;
     logic [3:0][63:0] color;
+    logic [3:0][31:0] depth;
+    logic [3:0]       discard;
   } beat_t;
 
-  // What retire needs of the quad
-  typedef struct packed {
-    copy_t       copy;
-    tile_slot_t  slot;
-    quad_coord_t qx;
-    quad_coord_t qy;
-    ticket_t     ticket;
-    logic        parked;
-    logic [1:0]  targets_m1;
-    prim_slot_t  prim_slot;
-    state_id_t   state_id;
-  } retire_info_t;
-
   // Write the tag table at issue
-  entry_t issue_entry;
-  entry_t entry;
+  order_entry_t issue_entry;
+  order_entry_t entry;
   logic   issue_quad;
 
   assign issue_quad = i_issue_valid && (i_issue.kind == PAIR_TRIANGLE);
@@ -107,11 +80,13 @@ module bkn_quad_order_lane
     issue_entry.interval = i_issue.interval;
     issue_entry.prim_slot = i_issue.prim_slot;
     issue_entry.state_id = i_issue.state_id;
+    issue_entry.front = i_issue.front;
+    issue_entry.late = i_issue.late;
     issue_entry.may_discard = i_may_discard;
   end
 
   bkn_ram_1r1w #(
-      .WIDTH($bits(entry_t)),
+      .WIDTH($bits(order_entry_t)),
       .DEPTH(TAGS)
   ) u_tags (
       .i_clk    (i_clk),
@@ -126,7 +101,6 @@ module bkn_quad_order_lane
   // Take the beat and note its arrival clock
   logic                    s1_valid_r;
   beat_t                   s1_beat_r;
-  logic  [            3:0] s1_discard_r;
   logic                    s1_tag_range_r;
   logic  [FRAME_WIDTH-1:0] s1_frame_r;
   logic  [            2:0] s1_gap_r;
@@ -152,7 +126,8 @@ module bkn_quad_order_lane
       s1_beat_r.target <= i_ret.target;
       s1_beat_r.last <= i_ret.last;
       s1_beat_r.color <= i_ret.color;
-      s1_discard_r <= i_ret.discard;
+      s1_beat_r.depth <= i_ret.depth;
+      s1_beat_r.discard <= i_ret.discard;
       s1_tag_range_r <= (32'(i_ret.tag) < TAGS);
       s1_frame_r <= i_frame;
       s1_gap_r <= since_r;
@@ -185,7 +160,7 @@ module bkn_quad_order_lane
   // Discard removes every sample of a pixel, on the first beat only
   always_comb begin
     for (int pixel = 0; pixel < 4; pixel++) begin
-      discarded[4*pixel+:4] = {4{entry.may_discard && s1_discard_r[pixel]}};
+      discarded[4*pixel+:4] = {4{entry.may_discard && s1_beat_r.discard[pixel]}};
     end
   end
 
@@ -221,7 +196,10 @@ module bkn_quad_order_lane
   // Read the position's retire ticket and the kept mask of later beats
   logic         s2_valid_r;
   beat_t        s2_beat_r;
-  retire_info_t s2_entry_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The mask and the discard flag were applied in the stage before
+  order_entry_t s2_entry_r;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic         s2_first_r;
   quad_mask_t   s2_mask_r;
   ticket_t      retire_read;
@@ -240,24 +218,14 @@ module bkn_quad_order_lane
 
   always_ff @(posedge i_clk) begin
     if (s1_accept) begin
-      s2_beat_r <= s1_beat_r;
-      s2_entry_r <= '{
-          copy: entry.copy,
-          slot: entry.slot,
-          qx: entry.qx,
-          qy: entry.qy,
-          ticket: entry.ticket,
-          parked: entry.parked,
-          targets_m1: entry.targets_m1,
-          prim_slot: entry.prim_slot,
-          state_id: entry.state_id
-      };
+      s2_beat_r  <= s1_beat_r;
+      s2_entry_r <= entry;
       s2_first_r <= s1_first;
-      s2_mask_r <= s1_mask;
+      s2_mask_r  <= s1_mask;
     end
   end
 
-  // Late depth test stage: the first beat's mask is final here and kept for the later beats
+  // The first beat's mask is final here and kept for the later beats of the quad
   logic       kept_last_r;
   tag_index_t kept_last_tag_r;
   quad_mask_t kept_last_mask_r;
@@ -302,29 +270,52 @@ module bkn_quad_order_lane
     kept_last_mask_r <= s2_mask;
   end
 
+  // Gather the beat and its quad for retire or parking
+  order_beat_t s2_item;
+
+  always_comb begin
+    s2_item.tag = tag_t'(s2_beat_r.tag);
+    s2_item.target = s2_beat_r.target;
+    s2_item.last = s2_beat_r.last;
+    s2_item.interval = s2_entry_r.interval;
+    s2_item.mask = s2_mask;
+    s2_item.copy = s2_entry_r.copy;
+    s2_item.slot = s2_entry_r.slot;
+    s2_item.qx = s2_entry_r.qx;
+    s2_item.qy = s2_entry_r.qy;
+    s2_item.ticket = s2_entry_r.ticket;
+    s2_item.parked = s2_entry_r.parked;
+    s2_item.targets_m1 = s2_entry_r.targets_m1;
+    s2_item.prim_slot = s2_entry_r.prim_slot;
+    s2_item.state_id = s2_entry_r.state_id;
+    s2_item.front = s2_entry_r.front;
+    s2_item.late = s2_entry_r.late;
+    s2_item.color = s2_beat_r.color;
+    s2_item.depth = s2_first_r ? s2_beat_r.depth : '0;
+    s2_item.discard = s2_first_r ? s2_beat_r.discard : '0;
+  end
+
   // Retire tickets per position
-  logic                     s3_valid_r;
-  tag_index_t               s3_tag_r;
-  logic         [1:0]       s3_target_r;
-  logic                     s3_last_r;
-  logic         [3:0][63:0] s3_color_r;
-  retire_info_t             s3_entry_r;
-  quad_mask_t               s3_mask_r;
-  logic                     retire_write;
-  table_addr_t              retire_write_addr;
-  ticket_t                  retire_write_data;
-  logic                     retire_last_r;
-  table_addr_t              retire_last_addr_r;
-  ticket_t                  retire_last_data_r;
-  ticket_t                  retire_ticket;
-  table_addr_t              s2_addr;
+  logic        s3_valid_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The interval matters only while a beat waits in parking
+  order_beat_t s3_item_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        retire_write;
+  table_addr_t retire_write_addr;
+  ticket_t     retire_write_data;
+  logic        retire_last_r;
+  table_addr_t retire_last_addr_r;
+  ticket_t     retire_last_data_r;
+  ticket_t     retire_ticket;
+  table_addr_t s2_addr;
 
   assign s2_addr = position_addr(s2_entry_r.slot, s2_entry_r.qx, s2_entry_r.qy);
-  assign retire_write = i_init_valid || (s3_valid_r && s3_last_r);
+  assign retire_write = i_init_valid || (s3_valid_r && s3_item_r.last);
   assign retire_write_addr = i_init_valid ? i_init_addr : position_addr(
-      s3_entry_r.slot, s3_entry_r.qx, s3_entry_r.qy
+      s3_item_r.slot, s3_item_r.qx, s3_item_r.qy
   );
-  assign retire_write_data = i_init_valid ? '0 : s3_entry_r.ticket + 1'b1;
+  assign retire_write_data = i_init_valid ? '0 : s3_item_r.ticket + 1'b1;
 
   bkn_ram_1r1w #(
       .WIDTH($bits(ticket_t)),
@@ -359,59 +350,163 @@ module bkn_quad_order_lane
     if (retire_write && (retire_write_addr == s2_addr)) retire_ticket = retire_write_data;
   end
 
+  // Retire or park decision
+  logic        holds_ticket;
+  logic        quad_parked;
+  logic        straight;
+  logic        park;
+  logic        park_space;
+  logic        pick_valid;
+  order_beat_t pick_beat;
+
+  // Blend forwards a stored word only from the write of the clock in which it reads it, so beats of
+  // one position and target enter retire at least five clocks apart. A closer beat waits in parking.
+  localparam int unsigned RECENT = 3;
+  localparam int unsigned KEY_WIDTH = TABLE_ADDR_WIDTH + 2;
+
+  typedef logic [KEY_WIDTH-1:0] beat_key_t;
+
+  logic      [RECENT-1:0] recent_valid_r;
+  beat_key_t              recent_key_r [RECENT];
+  beat_key_t              s2_key;
+  beat_key_t              s3_key;
+  beat_key_t              pick_key;
+  beat_key_t              head_key;
+  logic                   s2_close;
+  logic                   head_close;
+
+  assign s2_key = {s2_addr, s2_beat_r.target};
+  assign s3_key = {position_addr(s3_item_r.slot, s3_item_r.qx, s3_item_r.qy), s3_item_r.target};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      recent_valid_r <= '0;
+    end else begin
+      recent_valid_r <= {recent_valid_r[RECENT-2:0], s3_valid_r};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    recent_key_r[0] <= s3_key;
+    for (int index = 1; index < RECENT; index++) recent_key_r[index] <= recent_key_r[index-1];
+  end
+
+  always_comb begin
+    s2_close = s3_valid_r && (s3_key == s2_key);
+    for (int index = 0; index < RECENT; index++) begin
+      if (recent_valid_r[index] && (recent_key_r[index] == s2_key)) s2_close = 1'b1;
+    end
+  end
+
+  // A pick enters retire two clocks later, so it looks one clock less far back
+  always_comb begin
+    head_close = (straight && (s2_key == head_key)) || (pick_valid && (pick_key == head_key)) ||
+        (s3_valid_r && (s3_key == head_key));
+    for (int index = 0; index < RECENT - 1; index++) begin
+      if (recent_valid_r[index] && (recent_key_r[index] == head_key)) head_close = 1'b1;
+    end
+  end
+
+  // Send the beat straight to retire only when its quad holds the ticket and has no beat parked
+  assign holds_ticket = (s2_entry_r.ticket == retire_ticket);
+  assign straight = s2_valid_r && holds_ticket && !quad_parked && !s2_close;
+  assign pick_key = {position_addr(pick_beat.slot, pick_beat.qx, pick_beat.qy), pick_beat.target};
+  assign park = s2_valid_r && !straight;
+
+  bkn_quad_order_park #(
+      .TAGS      (TAGS),
+      .PARK_DEPTH(PARK_DEPTH),
+      .KEY_WIDTH (KEY_WIDTH)
+  ) u_park (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_issue_valid      (issue_quad),
+      .i_issue_tag        (tag_index_t'(i_issue.tag)),
+      .i_issue_parked     (i_issue.parked),
+      .i_issue_predecessor(tag_index_t'(i_issue.predecessor)),
+      .i_frame            (i_frame),
+      .i_arrival_valid    (s1_valid_r),
+      .i_arrival_interval (interval),
+      .i_query_tag        (s2_beat_r.tag),
+      .o_query_parked     (quad_parked),
+      .i_park_valid       (park),
+      .i_park_ready       (holds_ticket),
+      .i_park_beat        (s2_item),
+      .i_park_key         (s2_key),
+      .o_head_key         (head_key),
+      .i_head_blocked     (head_close),
+      .o_space            (park_space),
+      .i_retire_valid     (o_retire_valid),
+      .i_retire_tag       (tag_index_t'(s3_item_r.tag)),
+      .o_pick_valid       (pick_valid),
+      .o_pick_beat        (pick_beat),
+      .o_parked           (o_parked)
+  );
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s3_valid_r <= 1'b0;
     end else begin
-      s3_valid_r <= s2_valid_r;
+      s3_valid_r <= straight || pick_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (s2_valid_r) begin
-      s3_tag_r    <= s2_beat_r.tag;
-      s3_target_r <= s2_beat_r.target;
-      s3_last_r   <= s2_beat_r.last;
-      s3_color_r  <= s2_beat_r.color;
-      s3_entry_r  <= s2_entry_r;
-      s3_mask_r   <= s2_mask;
+    if (straight) begin
+      s3_item_r <= s2_item;
+    end else if (pick_valid) begin
+      s3_item_r <= pick_beat;
     end
   end
 
   // Retire to blend and back to dispatch
-  assign o_retire_beat_valid = s3_valid_r && (s3_mask_r != '0);
-  assign o_retire_valid = s3_valid_r && s3_last_r;
+  assign o_retire_beat_valid = s3_valid_r && (s3_item_r.mask != '0);
+  assign o_retire_valid = s3_valid_r && s3_item_r.last;
 
   always_comb begin
-    o_retire_beat = '0;
-    o_retire = '0;
-    o_retire_beat.copy = s3_entry_r.copy;
-    o_retire_beat.tag = tag_t'(s3_tag_r);
-    o_retire_beat.first = (s3_target_r == 2'd0);
-    o_retire_beat.last = s3_last_r;
-    o_retire_beat.slot = s3_entry_r.slot;
-    o_retire_beat.qx = s3_entry_r.qx;
-    o_retire_beat.qy = s3_entry_r.qy;
-    o_retire_beat.target = s3_target_r;
-    o_retire_beat.mask = s3_mask_r;
-    o_retire_beat.state_id = s3_entry_r.state_id;
-    o_retire_beat.color = s3_color_r;
-    o_retire.tag = tag_t'(s3_tag_r);
-    o_retire.slot = s3_entry_r.slot;
-    o_retire.qx = s3_entry_r.qx;
-    o_retire.qy = s3_entry_r.qy;
-    o_retire.retire_ticket = s3_entry_r.ticket + 1'b1;
-    o_retire.prim_slot = s3_entry_r.prim_slot;
-    o_retire.credits = s3_entry_r.parked ? 3'(s3_entry_r.targets_m1) + 3'd1 : 3'd0;
+    o_retire_beat.copy = s3_item_r.copy;
+    o_retire_beat.slot = s3_item_r.slot;
+    o_retire_beat.qx = s3_item_r.qx;
+    o_retire_beat.qy = s3_item_r.qy;
+    o_retire_beat.tag = s3_item_r.tag;
+    o_retire_beat.target = s3_item_r.target;
+    o_retire_beat.first = (s3_item_r.target == 2'd0);
+    o_retire_beat.last = s3_item_r.last;
+    o_retire_beat.late = s3_item_r.late;
+    o_retire_beat.mask = s3_item_r.mask;
+    o_retire_beat.state_id = s3_item_r.state_id;
+    o_retire_beat.front = s3_item_r.front;
+    o_retire_beat.prim_slot = s3_item_r.prim_slot;
+    o_retire_beat.color = s3_item_r.color;
+    o_retire_beat.depth = s3_item_r.depth;
+    o_retire_beat.discard = s3_item_r.discard;
+    o_retire.tag = s3_item_r.tag;
+    o_retire.slot = s3_item_r.slot;
+    o_retire.qx = s3_item_r.qx;
+    o_retire.qy = s3_item_r.qy;
+    o_retire.retire_ticket = s3_item_r.ticket + 1'b1;
+    o_retire.prim_slot = s3_item_r.prim_slot;
+    o_retire.credits = s3_item_r.parked ? 3'(s3_item_r.targets_m1) + 3'd1 : 3'd0;
+    o_retire.late = s3_item_r.late;
   end
 
 `ifdef BKN_ASSERT
-  // Only unparked quads are dispatched, and each finds its ticket current when it returns
-  a_unparked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_quad |-> !i_issue.parked);
+  // A beat of a quad that took no credit never parks, and parking always has room
+  a_unparked_straight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) park |-> s2_entry_r.parked);
+  a_park_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) park |-> park_space);
+
+  // A beat retires only while its quad holds the position's ticket
   a_ticket_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s2_valid_r && !s2_entry_r.parked |-> retire_ticket == s2_entry_r.ticket);
+      straight |-> retire_ticket == s2_entry_r.ticket);
+
+  // The return channel never waits: an accepted beat goes to retire or to parking in its own clock
+  a_return_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_valid_r |-> straight || (park && park_space));
+  a_retire_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(straight && pick_valid));
 
   // A tag is issued only while free
   a_issue_free :

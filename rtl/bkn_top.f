@@ -26,6 +26,7 @@ rtl/bkn_cmdq_pkg.sv
 rtl/bkn_list_reader_pkg.sv
 rtl/bkn_list_writer_pkg.sv
 rtl/bkn_quad_dispatch_pkg.sv
+rtl/bkn_quad_order_pkg.sv
 rtl/bkn_raster_pkg.sv
 rtl/bkn_resolve_store_pkg.sv
 rtl/bkn_tile_buffer_pkg.sv
@@ -57,6 +58,7 @@ rtl/bkn_quad_dispatch.sv
 rtl/bkn_quad_dispatch_lane.sv
 rtl/bkn_quad_order.sv
 rtl/bkn_quad_order_lane.sv
+rtl/bkn_quad_order_park.sv
 rtl/bkn_raster.sv
 rtl/bkn_raster_cover.sv
 rtl/bkn_raster_lane.sv

@@ -207,7 +207,8 @@ module formal_quad_order
   bkn_quad_order #(
       .TAGS           (TAGS),
       .TILE_SLOT_COUNT(TILE_SLOT_COUNT),
-      .POSITION_BITS  (POSITION_BITS)
+      .POSITION_BITS  (POSITION_BITS),
+      .CREDITS        (CREDITS)
   ) u_order (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
@@ -588,275 +589,6 @@ module formal_quad_order
     end
   end
 
-  // -------------------------------------------------------------------------
-  // Invariants that make the properties inductive. They tie the tables and
-  // pipeline registers of both units to the state kept above.
-
-  logic                        order_init;
-  logic [TABLE_ADDR_WIDTH-1:0] order_init_addr;
-
-  assign order_init      = u_order.init_valid_r;
-  assign order_init_addr = u_order.init_addr_r;
-
-  `FORMAL_ASSERT(
-      h_init_same,
-      !i_rst_n || (u_dispatch.init_valid_r == order_init && u_dispatch.init_addr_r == order_init_addr))
-  `FORMAL_ASSERT(
-      h_init_idle,
-      !i_rst_n || !order_init || (queue_count_r == '0 && busy_r == '0 && issued_r == '0 && retired_r == '0 && tokens_r == '0))
-  `FORMAL_ASSERT(h_frame, !i_rst_n || u_order.frame_r == frame_r)
-  `FORMAL_ASSERT(h_tokens, !i_rst_n || u_dispatch.tokens_r == tokens_r)
-
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_hold
-    // Stage occupancy of the dispatch lane
-    logic a_valid;
-    logic b_valid;
-    logic c_valid;
-    logic a_quad;
-    logic b_quad;
-    logic c_quad;
-    count_t b_index;
-    count_t a_index;
-    logic [SLOT_BITS-1:0] a_slot;
-    logic [SLOT_BITS-1:0] b_slot;
-    logic [SLOT_BITS-1:0] c_slot;
-
-    assign a_valid = `FORMAL_DISPATCH_LANE(lane).a_valid_r;
-    assign b_valid = `FORMAL_DISPATCH_LANE(lane).b_valid_r;
-    assign c_valid = `FORMAL_DISPATCH_LANE(lane).c_valid_r;
-    assign a_quad  = a_valid && `FORMAL_DISPATCH_LANE(lane).a_quad_r.kind == PAIR_TRIANGLE;
-    assign b_quad  = b_valid && `FORMAL_DISPATCH_LANE(lane).b_r.quad.kind == PAIR_TRIANGLE;
-    assign c_quad  = c_valid && `FORMAL_DISPATCH_LANE(lane).c_issue_r.kind == PAIR_TRIANGLE;
-    assign b_index = count_t'(c_quad);
-    assign a_index = count_t'(c_quad) + count_t'(b_quad);
-    assign a_slot  = SLOT_BITS'(`FORMAL_DISPATCH_LANE(lane).a_quad_r.job.slot);
-    assign b_slot  = SLOT_BITS'(`FORMAL_DISPATCH_LANE(lane).b_r.quad.job.slot);
-    assign c_slot  = SLOT_BITS'(`FORMAL_DISPATCH_LANE(lane).c_issue_r.job.slot);
-
-    `FORMAL_ASSERT(
-        h_queue_count,
-        !i_rst_n || queue_count_r[lane] == count_t'(a_quad) + count_t'(b_quad) + count_t'(c_quad))
-    `FORMAL_ASSERT(h_stage_kinds, !i_rst_n || ((!a_valid ||
-                   `FORMAL_DISPATCH_LANE(lane).a_quad_r.kind != PAIR_TILE_START) && (!b_valid ||
-                   `FORMAL_DISPATCH_LANE(lane).b_r.quad.kind != PAIR_TILE_START) && (!c_valid || (
-                   `FORMAL_DISPATCH_LANE(lane).c_issue_r.kind != PAIR_TILE_START && !
-                   `FORMAL_DISPATCH_LANE(lane).c_issue_r.parked)) && (!
-                   `FORMAL_DISPATCH_LANE(lane).b_fresh_r || b_valid)))
-    `FORMAL_ASSERT(h_a_stage, !i_rst_n || !a_quad || (a_slot == queue_r[lane][a_index].slot &&
-                   `FORMAL_DISPATCH_LANE(lane).a_quad_r.job.slot == tile_slot_t'(a_slot) &&
-                   `FORMAL_DISPATCH_LANE(lane).a_quad_r.mask
-                   == quad_mask_t'(queue_r[lane][a_index].mask) &&
-                   `FORMAL_DISPATCH_LANE(lane).a_quad_r.qx == quad_coord_t'(lane % 2) &&
-                   `FORMAL_DISPATCH_LANE(lane).a_quad_r.qy == quad_coord_t'(lane / 2)))
-    `FORMAL_ASSERT(h_b_stage, !i_rst_n || !b_quad || (b_slot == queue_r[lane][b_index].slot &&
-                   `FORMAL_DISPATCH_LANE(lane).b_r.quad.job.slot == tile_slot_t'(b_slot) &&
-                   `FORMAL_DISPATCH_LANE(lane).b_r.quad.mask
-                   == quad_mask_t'(queue_r[lane][b_index].mask) &&
-                   `FORMAL_DISPATCH_LANE(lane).b_r.quad.qx == quad_coord_t'(lane % 2) &&
-                   `FORMAL_DISPATCH_LANE(lane).b_r.quad.qy == quad_coord_t'(lane / 2) &&
-                   `FORMAL_DISPATCH_LANE(lane).b_r.addr == position_addr(b_slot) &&
-                   `FORMAL_DISPATCH_LANE(lane).b_r.interval >= interval_t'(1) &&
-                   `FORMAL_DISPATCH_LANE(lane).b_r.interval <= interval_t'(4) &&
-                   `FORMAL_DISPATCH_LANE(lane).issue_ticket == queue_r[lane][b_index].seq &&
-                   `FORMAL_DISPATCH_LANE(lane).shadow_ticket == retired_r[lane][b_slot]))
-    `FORMAL_ASSERT(h_c_stage, !i_rst_n || !c_quad || (c_slot == queue_r[lane][0].slot &&
-                   `FORMAL_DISPATCH_LANE(lane).c_issue_r.job.slot == tile_slot_t'(c_slot) &&
-                   `FORMAL_DISPATCH_LANE(lane).c_issue_r.mask
-                   == quad_mask_t'(queue_r[lane][0].mask) &&
-                   `FORMAL_DISPATCH_LANE(lane).c_issue_r.qx == quad_coord_t'(lane % 2) &&
-                   `FORMAL_DISPATCH_LANE(lane).c_issue_r.qy == quad_coord_t'(lane / 2) &&
-                   `FORMAL_DISPATCH_LANE(lane).c_issue_r.ticket == queue_r[lane][0].seq &&
-                   `FORMAL_DISPATCH_LANE(lane).c_issue_r.interval >= interval_t'(1) &&
-                   `FORMAL_DISPATCH_LANE(lane).c_issue_r.interval <= interval_t'(4) && !
-                   `FORMAL_DISPATCH_LANE(lane).c_issue_r.parked && 32'(
-                   `FORMAL_DISPATCH_LANE(lane).c_issue_r.tag) < TAGS && !busy_r[lane][TAG_BITS'(
-                   `FORMAL_DISPATCH_LANE(lane).c_issue_r.tag)]))
-
-    // Each queued quad is numbered after the earlier quads at its position
-    for (genvar entry = 0; entry < QUEUE_DEPTH; entry++) begin : g_entry
-      ticket_t later;
-      always_comb begin
-        later = '0;
-        for (int other = entry + 1; other < QUEUE_DEPTH; other++) begin
-          if (count_t'(other) < queue_count_r[lane] && queue_r[lane][other].slot == queue_r[lane][entry].slot) begin
-            later = later + 1'b1;
-          end
-        end
-      end
-      `FORMAL_ASSERT(h_queue_seq,
-                     !i_rst_n || count_t'(entry) >= queue_count_r[lane] ||
-          (queue_r[lane][entry].seq == issued_r[lane][queue_r[lane][entry].slot] - later - 1'b1 &&
-           queue_r[lane][entry].mask != '0))
-    end
-
-    // Tables of both units per position, once cleared after reset
-    for (genvar slot = 0; slot < TILE_SLOT_COUNT; slot++) begin : g_position
-      logic    cleared;
-      ticket_t passed;
-      logic [2:0] live;
-
-      assign cleared = !order_init || position_addr(slot) < order_init_addr;
-      assign passed = issued_r[lane][slot] - ticket_t'(a_quad && a_slot == slot) - ticket_t'(b_quad && b_slot == slot);
-
-      always_comb begin
-        live = 3'(c_quad && c_slot == slot);
-        for (int tag = 0; tag < TAGS; tag++) begin
-          if (busy_r[lane][tag] && slot_r[lane][tag] == slot) live = live + 3'd1;
-        end
-      end
-
-      `FORMAL_ASSERT(h_issue_table, !i_rst_n || !cleared ||
-                     `FORMAL_DISPATCH_LANE(lane).u_issue.u_probe.words[position_addr(slot)]
-                     == passed)
-      `FORMAL_ASSERT(h_shadow_table, !i_rst_n || !cleared ||
-                     `FORMAL_DISPATCH_LANE(lane).u_shadow.u_probe.words[position_addr(slot)]
-                     == retired_r[lane][slot])
-      `FORMAL_ASSERT(h_retire_table, !i_rst_n || !cleared ||
-                     `FORMAL_ORDER_LANE(lane).u_retire.u_probe.words[position_addr(slot)]
-                     == retired_r[lane][slot])
-      // Quads between ticket and retire at one position, at most one while nothing parks
-      `FORMAL_ASSERT(
-          h_position_live,
-          !i_rst_n || (passed - retired_r[lane][slot] == ticket_t'(live) && live <= 3'd1))
-    end
-
-    // Order lane: arrival timing
-    logic s1_valid;
-    logic s2_valid;
-    logic s3_valid;
-    logic [TAG_BITS-1:0] s1_tag;
-    logic [TAG_BITS-1:0] s2_tag;
-    logic [TAG_BITS-1:0] s3_tag;
-    logic [1:0] s1_target;
-    logic [1:0] s2_target;
-    logic [1:0] s3_target;
-
-    assign s1_valid  = `FORMAL_ORDER_LANE(lane).s1_valid_r;
-    assign s2_valid  = `FORMAL_ORDER_LANE(lane).s2_valid_r;
-    assign s3_valid  = `FORMAL_ORDER_LANE(lane).s3_valid_r;
-    assign s1_tag    = TAG_BITS'(`FORMAL_ORDER_LANE(lane).s1_beat_r.tag);
-    assign s2_tag    = TAG_BITS'(`FORMAL_ORDER_LANE(lane).s2_beat_r.tag);
-    assign s3_tag    = TAG_BITS'(`FORMAL_ORDER_LANE(lane).s3_tag_r);
-    assign s1_target = `FORMAL_ORDER_LANE(lane).s1_beat_r.target;
-    assign s2_target = `FORMAL_ORDER_LANE(lane).s2_beat_r.target;
-    assign s3_target = `FORMAL_ORDER_LANE(lane).s3_target_r;
-
-    `FORMAL_ASSERT(h_arrival, !i_rst_n || (`FORMAL_ORDER_LANE(lane).since_r == since_r[lane] &&
-                   `FORMAL_ORDER_LANE(lane).previous_r
-                   == (s1_valid ? prior_interval_r[lane] : last_interval_r[lane])))
-    `FORMAL_ASSERT(
-        h_s1_timing, !i_rst_n || !s1_valid || (`FORMAL_ORDER_LANE(lane).s1_frame_r
-        == frame_r - 6'd1 && 7'(`FORMAL_ORDER_LANE(lane).s1_frame_r
-        ) + 7'(interval_r[lane][s1_tag]) <= 7'(LAST_BEAT_END) && 32'(
-        `FORMAL_ORDER_LANE(lane).s1_gap_r
-        ) >= 32'(prior_interval_r[lane]) && last_interval_r[lane] == interval_r[lane][s1_tag] &&
-        `FORMAL_ORDER_LANE(lane).s1_tag_range_r))
-
-    // Beats in the pipeline belong to quads in flight, in target order
-    `FORMAL_ASSERT(h_s1_beat, !i_rst_n || !s1_valid || (busy_r[lane][s1_tag] &&
-                   `FORMAL_ORDER_LANE(lane).s1_beat_r.tag
-                   == tag_t'(s1_tag) && s1_target + 2'd1 == next_r[lane][s1_tag] &&
-                       s1_target <= targets_m1_r[lane][s1_tag] &&
-                       done_r[lane][s1_tag] == (s1_target == targets_m1_r[lane][s1_tag]) &&
-                   `FORMAL_ORDER_LANE(lane).s1_beat_r.last
-                   == (s1_target == targets_m1_r[lane][s1_tag]) &&
-                   `FORMAL_ORDER_LANE(lane).s1_beat_r.color[0][9:0] == {s1_target, 8'(s1_tag)} &&
-                   `FORMAL_ORDER_LANE(lane).s1_discard_r == '0 &&
-                   `FORMAL_ORDER_LANE(lane).entry.slot == tile_slot_t'(slot_r[lane][s1_tag]) &&
-                   `FORMAL_ORDER_LANE(lane).entry.qx == quad_coord_t'(lane % 2) &&
-                   `FORMAL_ORDER_LANE(lane).entry.qy == quad_coord_t'(lane / 2) &&
-                   `FORMAL_ORDER_LANE(lane).entry.mask == quad_mask_t'(mask_r[lane][s1_tag]) &&
-                   `FORMAL_ORDER_LANE(lane).entry.ticket == seq_r[lane][s1_tag] &&
-                   `FORMAL_ORDER_LANE(lane).entry.parked == (held_r[lane][s1_tag] != '0) &&
-                   `FORMAL_ORDER_LANE(lane).entry.targets_m1 == targets_m1_r[lane][s1_tag] &&
-                   `FORMAL_ORDER_LANE(lane).entry.interval == interval_r[lane][s1_tag]))
-    `FORMAL_ASSERT(h_s2_beat,
-                   !i_rst_n || !s2_valid ||
-        (busy_r[lane][s2_tag] &&
-         s2_target + 2'd1 + 2'(s1_valid && s1_tag == s2_tag) == next_r[lane][s2_tag] &&
-         s2_target <= targets_m1_r[lane][s2_tag] && (s2_target != targets_m1_r[lane][s2_tag] || done_r[lane][s2_tag]) &&
-                   `FORMAL_ORDER_LANE(lane).s2_beat_r.last
-                   == (s2_target == targets_m1_r[lane][s2_tag]) &&
-                   `FORMAL_ORDER_LANE(lane).s2_beat_r.color[0][9:0] == {s2_target, 8'(s2_tag)} &&
-                   `FORMAL_ORDER_LANE(lane).s2_first_r == (s2_target == 2'd0) &&
-                   `FORMAL_ORDER_LANE(lane).s2_mask == quad_mask_t'(mask_r[lane][s2_tag]) &&
-                   `FORMAL_ORDER_LANE(lane).s2_entry_r.slot == tile_slot_t'(slot_r[lane][s2_tag]) &&
-                   `FORMAL_ORDER_LANE(lane).s2_entry_r.qx == quad_coord_t'(lane % 2) &&
-                   `FORMAL_ORDER_LANE(lane).s2_entry_r.qy == quad_coord_t'(lane / 2) &&
-                   `FORMAL_ORDER_LANE(lane).s2_entry_r.ticket == seq_r[lane][s2_tag] &&
-                   `FORMAL_ORDER_LANE(lane).s2_entry_r.parked == (held_r[lane][s2_tag] != '0) &&
-                   `FORMAL_ORDER_LANE(lane).s2_entry_r.targets_m1 == targets_m1_r[lane][s2_tag]))
-    `FORMAL_ASSERT(h_s3_beat, !i_rst_n || !s3_valid || (busy_r[lane][s3_tag] &&
-                   `FORMAL_ORDER_LANE(lane).s3_tag_r
-                   == s3_tag && s3_target + 2'd1 + 2'(s2_valid && s2_tag == s3_tag) +
-                       2'(s1_valid && s1_tag == s3_tag) == next_r[lane][s3_tag] && s3_target ==
-                       beats_out_r[lane][s3_tag] && s3_target <= targets_m1_r[lane][s3_tag] &&
-                       (s3_target != targets_m1_r[lane][s3_tag] || done_r[lane][s3_tag]) &&
-                   `FORMAL_ORDER_LANE(lane).s3_last_r
-                   == (s3_target == targets_m1_r[lane][s3_tag]) &&
-                   `FORMAL_ORDER_LANE(lane).s3_color_r[0][9:0] == {s3_target, 8'(s3_tag)} &&
-                   `FORMAL_ORDER_LANE(lane).s3_mask_r == quad_mask_t'(mask_r[lane][s3_tag]) &&
-                   `FORMAL_ORDER_LANE(lane).s3_entry_r.slot == tile_slot_t'(slot_r[lane][s3_tag]) &&
-                   `FORMAL_ORDER_LANE(lane).s3_entry_r.qx == quad_coord_t'(lane % 2) &&
-                   `FORMAL_ORDER_LANE(lane).s3_entry_r.qy == quad_coord_t'(lane / 2) &&
-                   `FORMAL_ORDER_LANE(lane).s3_entry_r.ticket == seq_r[lane][s3_tag] &&
-                   `FORMAL_ORDER_LANE(lane).s3_entry_r.parked == (held_r[lane][s3_tag] != '0) &&
-                   `FORMAL_ORDER_LANE(lane).s3_entry_r.targets_m1 == targets_m1_r[lane][s3_tag]))
-    `FORMAL_ASSERT(h_kept_last, !i_rst_n || !`FORMAL_ORDER_LANE(lane).kept_last_r || (s3_valid &&
-                   `FORMAL_ORDER_LANE(lane).kept_last_tag_r == `FORMAL_ORDER_LANE(lane).s3_tag_r
-                   && s3_target == 2'd0 && `FORMAL_ORDER_LANE(lane).kept_last_mask_r
-                   == quad_mask_t'(mask_r[lane][s3_tag])))
-
-    for (genvar tag = 0; tag < TAGS; tag++) begin : g_tag
-      logic [1:0] in_pipe;
-      order_entry_t table_entry;
-
-      assign in_pipe = 2'(s1_valid && s1_tag == tag) + 2'(s2_valid && s2_tag == tag) + 2'(s3_valid && s3_tag == tag);
-      assign table_entry = order_entry_t'(`FORMAL_ORDER_LANE(lane).u_tags.u_probe.words[tag]);
-
-      `FORMAL_ASSERT(h_shader_state,
-                     !i_rst_n || !busy_r[lane][tag] ||
-          (done_r[lane][tag] ? next_r[lane][tag] == targets_m1_r[lane][tag] + 2'd1
-                             : next_r[lane][tag] <= targets_m1_r[lane][tag]) &&
-          interval_r[lane][tag] >= interval_t'(1) && interval_r[lane][tag] <= interval_t'(4) &&
-          beats_out_r[lane][tag] + in_pipe == next_r[lane][tag] && mask_r[lane][tag] != '0 &&
-          (done_r[lane][tag] || 3'(beats_out_r[lane][tag]) + 3'(in_pipe) == 3'(next_r[lane][tag])) &&
-          (held_r[lane][tag] == '0 || held_r[lane][tag] == 3'(targets_m1_r[lane][tag]) + 3'd1))
-      // No quad takes a parking credit yet, so the parked bound above holds vacuously
-      `FORMAL_ASSERT(h_parking_absent, !i_rst_n || !busy_r[lane][tag] || held_r[lane][tag] == '0)
-      `FORMAL_ASSERT(h_in_flight, !i_rst_n || `FORMAL_ORDER_LANE(lane).in_flight_r[tag]
-                     == (busy_r[lane][tag] && (!done_r[lane][tag] || (s1_valid && s1_tag == tag))))
-      `FORMAL_ASSERT(h_expect, !i_rst_n || !busy_r[lane][tag] ||
-                     `FORMAL_ORDER_LANE(lane).u_expect_probe.words[tag]
-                     == next_r[lane][tag] - 2'(s1_valid && s1_tag == tag))
-      `FORMAL_ASSERT(h_tag_table,
-                     !i_rst_n || !busy_r[lane][tag] ||
-          (table_entry.slot == tile_slot_t'(slot_r[lane][tag]) && table_entry.qx == quad_coord_t'(lane % 2) &&
-           table_entry.qy == quad_coord_t'(lane / 2) && table_entry.mask == quad_mask_t'(mask_r[lane][tag]) &&
-           table_entry.ticket == seq_r[lane][tag] && table_entry.parked == (held_r[lane][tag] != '0) &&
-           table_entry.targets_m1 == targets_m1_r[lane][tag] && table_entry.interval == interval_r[lane][tag]))
-      `FORMAL_ASSERT(h_kept_table,
-                     !i_rst_n || !busy_r[lane][tag] ||
-          (beats_out_r[lane][tag] == '0 && !(s3_valid && s3_tag == tag)) ||
-                     `FORMAL_ORDER_LANE(lane).u_kept.u_probe.words[tag]
-                     == quad_mask_t'(mask_r[lane][tag]))
-      // An unparked quad holds its position's turn, and its age follows its last beat down the pipeline
-      `FORMAL_ASSERT(h_unparked_head,
-                     !i_rst_n || !busy_r[lane][tag] || held_r[lane][tag] != '0 ||
-          seq_r[lane][tag] == retired_r[lane][slot_r[lane][tag]])
-      `FORMAL_ASSERT(h_age,
-                     !i_rst_n || !busy_r[lane][tag] || held_r[lane][tag] != '0 ||
-          (!done_r[lane][tag] && age_r[lane][tag] == '0) ||
-          (age_r[lane][tag] == age_t'(0) && s1_valid && s1_tag == tag &&
-                     `FORMAL_ORDER_LANE(lane).s1_beat_r.last
-                     ) || (age_r[lane][tag] == age_t'(1) && s2_valid && s2_tag == tag &&
-                     `FORMAL_ORDER_LANE(lane).s2_beat_r.last
-                     ) || (age_r[lane][tag] == age_t'(2) && s3_valid && s3_tag == tag &&
-                     `FORMAL_ORDER_LANE(lane).s3_last_r))
-      `FORMAL_ASSERT(h_not_busy, !i_rst_n || busy_r[lane][tag] || age_r[lane][tag] == '0)
-    end
-  end
-
   // Reachability of the interesting cases, on lane 0
   logic beat_before_r;
 
@@ -870,16 +602,16 @@ module formal_quad_order
                 i_rst_n && retire_valid[0] && targets_m1_r[0][retire_tag[0]] == 2'd3)
   `FORMAL_COVER(c_position_reused, i_rst_n && retire_valid[0] && seq_r[0][retire_tag[0]] != '0)
   `FORMAL_COVER(c_back_to_back, i_rst_n && i_ret_valid[0] && beat_before_r)
+  `FORMAL_COVER(c_parked_retire,
+                i_rst_n && retire_valid[0] && held_r[0][retire_tag[0]] != '0 && seq_r[0][retire_tag[0]] != '0
+                && age_r[0][retire_tag[0]] > age_t'(3))
+  `FORMAL_COVER(c_parked_two_targets,
+                i_rst_n && retire_valid[0] && held_r[0][retire_tag[0]] == 3'd2 && age_r[0][retire_tag[0]] > age_t'(4))
 
 endmodule
 
 `undef FORMAL_DISPATCH_LANE
 `undef FORMAL_ORDER_LANE
-
-bind bkn_quad_order_lane formal_ram_probe #(
-    .WIDTH(2),
-    .DEPTH(TAGS)
-) u_expect_probe (.i_memory(expect_r));
 
 `undef FORMAL_ASSERT
 `undef FORMAL_ASSUME

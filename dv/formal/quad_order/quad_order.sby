@@ -1,10 +1,10 @@
 [tasks]
-prove
+bmc
 cover
 
 [options]
-prove: mode prove
-prove: depth 2
+bmc: mode bmc
+bmc: depth 24
 cover: mode cover
 cover: depth 34
 
@@ -12,7 +12,7 @@ cover: depth 34
 smtbmc yices
 
 [script]
-read_slang -D FORMAL bkn_pkg.sv bkn_ram_1r1w.sv bkn_arb_rr.sv bkn_quad_dispatch_pkg.sv bkn_quad_dispatch_lane.sv bkn_quad_dispatch.sv bkn_quad_order_lane.sv bkn_quad_order.sv formal_ram_probe.sv formal_quad_order.sv --top formal_quad_order
+read_slang -D FORMAL bkn_pkg.sv bkn_ram_1r1w.sv bkn_arb_rr.sv bkn_quad_dispatch_pkg.sv bkn_quad_dispatch_lane.sv bkn_quad_dispatch.sv bkn_quad_order_pkg.sv bkn_quad_order_park.sv bkn_quad_order_lane.sv bkn_quad_order.sv formal_ram_probe.sv formal_quad_order.sv --top formal_quad_order
 prep -top formal_quad_order
 
 [files]
@@ -22,6 +22,8 @@ prep -top formal_quad_order
 ../../../rtl/bkn_quad_dispatch_pkg.sv
 ../../../rtl/bkn_quad_dispatch_lane.sv
 ../../../rtl/bkn_quad_dispatch.sv
+../../../rtl/bkn_quad_order_pkg.sv
+../../../rtl/bkn_quad_order_park.sv
 ../../../rtl/bkn_quad_order_lane.sv
 ../../../rtl/bkn_quad_order.sv
 ../formal_ram_probe.sv

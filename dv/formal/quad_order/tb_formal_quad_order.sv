@@ -118,6 +118,7 @@ module tb_formal_quad_order;
   int                         quads_made;
   int                         quads_dispatched;
   int                         quads_retired;
+  int                         parked_retired;
   int                         beats_returned;
   int                         beats_retired;
 
@@ -267,6 +268,7 @@ module tb_formal_quad_order;
           fail($sformatf("lane %0d retired tag %0d that is not in flight", lane, tag));
         flight[lane].delete(tag);
         quads_retired++;
+        if (seen_retire[lane].credits != '0) parked_retired++;
       end
     end
     if (seen_slot_done_valid) begin
@@ -436,8 +438,10 @@ module tb_formal_quad_order;
     end
     if (beats_retired != beats_returned)
       fail($sformatf("%0d beats returned, %0d retired", beats_returned, beats_retired));
-    $display("formal_sva_quad_order: %0d tiles, %0d quads retired, %0d beats, %0d cycles",
-             tiles_done, quads_retired, beats_retired, cycle);
+    $display("formal_sva_quad_order: %0d tiles, %0d quads retired (%0d with credits), %0d beats, %0d cycles",
+             tiles_done, quads_retired, parked_retired, beats_retired, cycle);
+    // The parked-quad bound must have been exercised
+    if (parked_retired == 0) fail("no quad with parking credits retired");
     $display("TEST PASSED");
     $finish;
   end

@@ -11,6 +11,8 @@ module tb_quad_order;
   localparam int unsigned FRAME_END = RETURN_FRAME_CLOCKS - RETURN_RESERVED_CLOCKS;
   localparam int unsigned STATES_USED = 8;
   localparam int unsigned RETIRE_BOUND = 10;
+  localparam int unsigned ORDER_BOUND = 3;
+  localparam int unsigned ORDER_STRAIGHT = 3;
 
   // Idle lane markers as the rasterizer makes them: a lane gets a marker with a token that is
   // MARKER_SPAN after its last item, and the marker can lead the token channel by no more than
@@ -164,12 +166,16 @@ module tb_quad_order;
     int         prim_slot;
     int         ticket;
     longint     dispatched;
+    bit         parked;
+    int         retired_beats;
+    longint     key;
   } flight_t;
 
   flight_t flight         [LANES]   [int];
   int      position_busy  [longint];
-  int      position_issued[longint];
+  int      position_ticket[longint];
   int      position_order [longint] [$];
+  longint  holds_at       [int];
   longint  lane_free_at   [LANES];
 
   // Expected outputs of the order unit
@@ -180,20 +186,26 @@ module tb_quad_order;
     int               qx;
     int               qy;
     int               target;
+    bit               last;
     quad_mask_t       mask;
     int               state;
+    bit               front;
+    bit               late;
+    int               prim_slot;
     logic [3:0][63:0] color;
+    logic [3:0][31:0] depth;
+    logic [3:0]       discard;
   } beat_expect_t;
 
+  // Parked beats that have retired, for the count of ready beats ahead of a later one
   typedef struct {
-    int     tag;
-    item_t  item;
-    int     prim_slot;
-    longint key;
-  } retire_expect_t;
+    longint ready;
+    longint retired;
+  } parked_record_t;
 
-  beat_expect_t   beat_expect       [LANES][$];
-  retire_expect_t retire_expect     [LANES][$];
+  beat_expect_t   beat_expect       [LANES][int];
+  longint         bytes_retired     [longint];
+  parked_record_t parked_done       [LANES][$];
 
   // Measurements
   longint         cycle;
@@ -211,6 +223,17 @@ module tb_quad_order;
   int             latency_count;
   longint         rate_window_start;
   int             rate_window_quads;
+  int             credits_held;
+  int             credits_peak;
+  int             parked_quads;
+  int             parked_beats;
+  int             park_delay_worst;
+  int             park_delay_worst_p;
+  int             park_slack_worst;
+  int             park_ahead_max;
+  longint         last_dispatch;
+  bit             reverse_returns;
+  int             target_count;
   bit             in_reset;
   int             failures;
 
@@ -238,6 +261,12 @@ module tb_quad_order;
     rnd_pass[1].desc.depth_format = DEPTH_D32F_S8;
     rnd_pass[1].desc.target[0].format = (mode == "rate") ? FORMAT_RGBA8 : FORMAT_RGBA16F;
     rnd_pass[1].desc.target[1].format = FORMAT_R32F;
+    if (target_count != 0) begin
+      rnd_pass[0].desc.targets_m1 = 2'(target_count - 1);
+      rnd_pass[1].desc.targets_m1 = 2'(target_count - 1);
+      rnd_pass[1].desc.target[2].format = FORMAT_RGBA8;
+      rnd_pass[1].desc.target[3].format = FORMAT_RGB10A2;
+    end
     for (int copy = 0; copy < PASS_COPIES; copy++) begin
       for (int index = 0; index < STATES_USED; index++) begin
         state_t state;
@@ -568,15 +597,7 @@ module tb_quad_order;
                ));
         end
         key = position_key(item.slot, item.qx, item.qy);
-        if (position_busy.exists(key) && position_busy[key] != 0) begin
-          fail($sformatf(
-               "lane %0d quad dispatched while an earlier quad at (%0d,%0d) is in flight",
-               lane,
-               item.qx,
-               item.qy
-               ));
-        end
-        position_busy[key] = 1;
+        if (!position_busy.exists(key)) position_busy[key] = 0;
         entry.item = item;
         entry.targets = int'(quad[lane].targets_m1) + 1;
         entry.interval = want_interval;
@@ -585,21 +606,51 @@ module tb_quad_order;
         entry.dispatched = cycle - 1;
         entry.final_mask = item.mask;
         entry.prim_slot = int'(quad[lane].prim_slot);
-        // Tickets of one position follow on from each other within a tile
+        entry.retired_beats = 0;
+        entry.key = key;
         if (!issue_valid[lane] || issue[lane].kind != PAIR_TRIANGLE || int'(issue[lane].tag) != tag) begin
           fail($sformatf("lane %0d quad dispatched without its issue", lane));
         end
-        entry.ticket = int'(issue[lane].ticket);
-        if (position_issued.exists(key) && position_issued[key] != entry.ticket) begin
+
+        // A quad with an earlier quad in flight at its position must hold one credit per target
+        entry.parked = issue[lane].parked;
+        if (position_busy[key] != 0 && !entry.parked) begin
           fail($sformatf(
-               "lane %0d quad at (%0d,%0d) took ticket %0d after a retire ticket of %0d",
+               "lane %0d quad at (%0d,%0d) dispatched without credits behind %0d quads in flight",
+               lane,
+               item.qx,
+               item.qy,
+               position_busy[key]
+               ));
+        end
+        if (position_busy[key] == 0) holds_at[item.id] = cycle;
+        if (entry.parked) begin
+          credits_held += entry.targets;
+          parked_quads++;
+          if (credits_held > int'(PARK_CREDITS)) begin
+            fail($sformatf("%0d parking credits held, pool of %0d", credits_held, PARK_CREDITS));
+          end
+          if (credits_held > credits_peak) credits_peak = credits_held;
+        end
+        if (entry.parked && int'(issue[lane].predecessor) >= int'(TB_TAGS)) begin
+          fail($sformatf("lane %0d predecessor tag %0d out of range", lane, issue[lane].predecessor));
+        end
+        position_busy[key]++;
+        last_dispatch = cycle;
+
+        // Tickets of one position follow on from each other within a tile
+        entry.ticket = int'(issue[lane].ticket);
+        if (position_ticket.exists(key) && position_ticket[key] != entry.ticket) begin
+          fail($sformatf(
+               "lane %0d quad at (%0d,%0d) took ticket %0d, expected %0d",
                lane,
                item.qx,
                item.qy,
                entry.ticket,
-               position_issued[key]
+               position_ticket[key]
                ));
         end
+        position_ticket[key] = int'(ticket_t'(entry.ticket + 1));
         flight[lane][tag] = entry;
         if (!slot_users.exists(entry.prim_slot)) slot_users[entry.prim_slot] = 0;
         slot_users[entry.prim_slot]++;
@@ -642,6 +693,8 @@ module tb_quad_order;
       valid_next[lane] = 1'b0;
       data_next[lane]  = random_return();
       if (cycle < lane_free_at[lane] || !rng.chance(return_percent)) continue;
+      // In reverse order the shader holds every return until dispatch has stopped
+      if (reverse_returns && cycle - last_dispatch < 40) continue;
       if (flight[lane].first(tag_index)) begin
         do begin
           if (flight[lane][tag_index].ready_at <= cycle
@@ -660,6 +713,18 @@ module tb_quad_order;
         beat_expect_t expect_beat;
         state_t       state;
         tag = candidates[rng.below(candidates.size())];
+        if (reverse_returns) begin
+          // Latest dispatch first, and a quad already started keeps its turn
+          foreach (candidates[index]) begin
+            flight_t other;
+            other = flight[lane][candidates[index]];
+            if ((other.next_beat != 0) != (flight[lane][tag].next_beat != 0)) begin
+              if (other.next_beat != 0) tag = candidates[index];
+            end else if (other.dispatched > flight[lane][tag].dispatched) begin
+              tag = candidates[index];
+            end
+          end
+        end
         entry = flight[lane][tag];
         state = states[entry.item.copy][entry.item.state];
         data = random_return();
@@ -675,25 +740,24 @@ module tb_quad_order;
         lane_free_at[lane] = cycle + entry.interval;
         beats_returned++;
         if (cycle == entry.dispatched + 1) beats_next_clock++;
-        if (entry.final_mask != '0) begin
-          expect_beat.returned = cycle;
-          expect_beat.copy = entry.item.copy;
-          expect_beat.slot = entry.item.slot;
-          expect_beat.qx = entry.item.qx;
-          expect_beat.qy = entry.item.qy;
-          expect_beat.target = entry.next_beat;
-          expect_beat.mask = entry.final_mask;
-          expect_beat.state = entry.item.state;
-          expect_beat.color = data.color;
-          beat_expect[lane].push_back(expect_beat);
-        end
+        expect_beat.returned = cycle;
+        expect_beat.copy = entry.item.copy;
+        expect_beat.slot = entry.item.slot;
+        expect_beat.qx = entry.item.qx;
+        expect_beat.qy = entry.item.qy;
+        expect_beat.target = entry.next_beat;
+        expect_beat.last = data.last;
+        expect_beat.mask = entry.final_mask;
+        expect_beat.state = entry.item.state;
+        expect_beat.front = entry.item.front;
+        expect_beat.late = entry.item.late || state.writes_depth || state.may_discard;
+        expect_beat.prim_slot = entry.prim_slot;
+        expect_beat.color = data.color;
+        expect_beat.depth = (entry.next_beat == 0) ? data.depth : '0;
+        expect_beat.discard = (entry.next_beat == 0) ? data.discard : '0;
+        beat_expect[lane][tag*4+entry.next_beat] = expect_beat;
         entry.next_beat++;
-        if (data.last) begin
-          retire_expect[lane].push_back(
-              '{tag: tag, item: entry.item, prim_slot: entry.prim_slot,
-              key: position_key(entry.item.slot, entry.item.qx, entry.item.qy)});
-          slot_users[entry.prim_slot]--;
-        end
+        if (data.last) slot_users[entry.prim_slot]--;
         flight[lane][tag] = entry;
       end
     end
@@ -701,15 +765,29 @@ module tb_quad_order;
     ret <= data_next;
   endtask
 
+  // Clock at which a parked beat became ready: its quad holds the retire ticket and the beat has parked
+  function automatic longint ready_clock(int lane, int tag, longint returned);
+    longint ready;
+    ready = returned + ORDER_STRAIGHT;
+    if (!holds_at.exists(flight[lane][tag].item.id)) return -1;
+    if (holds_at[flight[lane][tag].item.id] > ready) ready = holds_at[flight[lane][tag].item.id];
+    return ready;
+  endfunction
+
   // Check the retire pipeline outputs
   task automatic check_retire();
     for (int lane = 0; lane < LANES; lane++) begin
       if (beat_valid[lane]) begin
         beat_expect_t expect_beat;
         int           latency;
-        if (beat_expect[lane].size() == 0)
-          fail($sformatf("lane %0d retired an unexpected beat", lane));
-        expect_beat = beat_expect[lane].pop_front();
+        int           tag;
+        int           key;
+        tag = int'(beat[lane].tag);
+        key = tag * 4 + int'(beat[lane].target);
+        if (!flight[lane].exists(tag) || !beat_expect[lane].exists(key))
+          fail($sformatf("lane %0d retired tag %0d target %0d, never returned", lane, tag, beat[lane].target));
+        expect_beat = beat_expect[lane][key];
+        beat_expect[lane].delete(key);
         if (int'(beat[lane].copy) != expect_beat.copy || int'(beat[lane].slot) != expect_beat.slot
             || int'(beat[lane].qx) != expect_beat.qx || int'(beat[lane].qy) != expect_beat.qy
             || int'(beat[lane].target) != expect_beat.target || beat[lane].mask != expect_beat.mask
@@ -727,49 +805,136 @@ module tb_quad_order;
                expect_beat.mask
                ));
         end
+        if (beat[lane].first != (expect_beat.target == 0) || beat[lane].last != expect_beat.last
+            || beat[lane].late != expect_beat.late || beat[lane].front != expect_beat.front
+            || int'(beat[lane].prim_slot) != expect_beat.prim_slot || beat[lane].depth != expect_beat.depth
+            || beat[lane].discard != expect_beat.discard) begin
+          fail($sformatf(
+               "lane %0d tag %0d target %0d flags first %0d last %0d late %0d front %0d slot %0d, expected %0d %0d %0d %0d %0d, or its depth and discard differ",
+               lane, tag, beat[lane].target, beat[lane].first, beat[lane].last, beat[lane].late,
+               beat[lane].front, beat[lane].prim_slot, expect_beat.target == 0, expect_beat.last,
+               expect_beat.late, expect_beat.front, expect_beat.prim_slot));
+        end
+
+        // Beats retire per position in issue order, and per quad in target order
+        if (position_order[flight[lane][tag].key][0] != flight[lane][tag].item.id) begin
+          fail($sformatf(
+               "position (%0d,%0d) retired a beat of quad %0d before quad %0d",
+               expect_beat.qx,
+               expect_beat.qy,
+               flight[lane][tag].item.id,
+               position_order[flight[lane][tag].key][0]
+               ));
+        end
+        // Blend needs beats of one position and target at least five clocks apart
+        begin
+          longint bytes_key;
+          bytes_key = (flight[lane][tag].key << 2) | longint'(beat[lane].target);
+          if (bytes_retired.exists(bytes_key) && cycle - bytes_retired[bytes_key] < 5)
+            fail($sformatf("lane %0d position (%0d,%0d) target %0d retired again after %0d clocks", lane,
+                           expect_beat.qx, expect_beat.qy, beat[lane].target, cycle - bytes_retired[bytes_key]));
+          bytes_retired[bytes_key] = cycle;
+        end
+        if (int'(beat[lane].target) != flight[lane][tag].retired_beats)
+          fail($sformatf("lane %0d tag %0d retired target %0d before target %0d", lane, tag,
+                         beat[lane].target, flight[lane][tag].retired_beats));
+        flight[lane][tag].retired_beats++;
+
         latency = int'(cycle - 1 - expect_beat.returned);
-        if (latency > int'(RETIRE_BOUND))
-          fail($sformatf("beat retired %0d cycles after its return", latency));
-        if (latency > latency_max_seen) latency_max_seen = latency;
-        latency_sum += latency;
-        latency_count++;
+        if (holds_at[flight[lane][tag].item.id] <= flight[lane][tag].dispatched + 1) begin
+          // No earlier quad was pending at dispatch, so the beat must not have parked
+          if (latency > int'(ORDER_BOUND))
+            fail($sformatf("unparked beat retired %0d cycles after its return", latency));
+          if (latency > latency_max_seen) latency_max_seen = latency;
+          latency_sum += latency;
+          latency_count++;
+        end else if (latency > int'(ORDER_STRAIGHT)) begin
+          longint ready;
+          int     ahead;
+          int     delay;
+          int     bound;
+          ready = ready_clock(lane, tag, expect_beat.returned);
+          ahead = 0;
+          foreach (parked_done[lane][index]) begin
+            if (parked_done[lane][index].retired > ready && parked_done[lane][index].ready <= ready) ahead++;
+          end
+          delay = int'(cycle - ready);
+          bound = int'(RETURN_FRAME_CLOCKS) * (ahead + 1) + 3;
+          if (delay > bound)
+            fail($sformatf("parked beat retired %0d clocks after it became ready, %0d ahead, bound %0d",
+                           delay, ahead, bound));
+          if (delay > park_delay_worst) begin
+            park_delay_worst = delay;
+            park_delay_worst_p = ahead;
+          end
+          if (delay - bound > park_slack_worst || parked_beats == 0) park_slack_worst = delay - bound;
+          if (ahead > park_ahead_max) park_ahead_max = ahead;
+          parked_done[lane].push_back('{ready: ready, retired: cycle});
+          if (parked_done[lane].size() > 4000) void'(parked_done[lane].pop_front());
+          parked_beats++;
+        end
         beats_retired++;
         last_progress = cycle;
       end
       if (retire_valid[lane]) begin
-        retire_expect_t expect_retire;
-        int             order_head;
-        if (retire_expect[lane].size() == 0)
-          fail($sformatf("lane %0d retired an unexpected quad", lane));
-        expect_retire = retire_expect[lane].pop_front();
-        if (int'(retire[lane].tag) != expect_retire.tag || int'(retire[lane].slot) != expect_retire.item.slot
-            || int'(retire[lane].qx) != expect_retire.item.qx || int'(retire[lane].qy) != expect_retire.item.qy
-            || int'(retire[lane].prim_slot) != expect_retire.prim_slot || retire[lane].credits != 3'd0) begin
-          fail($sformatf(
-               "lane %0d retire of tag %0d does not match its quad", lane, retire[lane].tag));
+        flight_t entry;
+        int      tag;
+        int      order_head;
+        tag = int'(retire[lane].tag);
+        if (!flight[lane].exists(tag)) fail($sformatf("lane %0d retired tag %0d, not in flight", lane, tag));
+        entry = flight[lane][tag];
+        if (entry.next_beat != entry.targets)
+          fail($sformatf("lane %0d tag %0d retired with %0d of %0d beats returned", lane, tag,
+                         entry.next_beat, entry.targets));
+        if (entry.final_mask != '0 && entry.retired_beats != entry.targets)
+          fail($sformatf("lane %0d tag %0d retired with %0d of %0d beats to blend", lane, tag,
+                         entry.retired_beats, entry.targets));
+        // Beats whose every sample was discarded reach no output, but parked ones still took their turn
+        // in the ready list, so they count as retired with their quad
+        if (entry.final_mask == '0) begin
+          for (int target = 0; target < entry.targets; target++) begin
+            longint returned;
+            returned = beat_expect[lane][tag*4+target].returned;
+            if (cycle - 1 - returned > longint'(ORDER_STRAIGHT) && holds_at.exists(entry.item.id)) begin
+              parked_done[lane].push_back('{ready: ready_clock(lane, tag, returned), retired: cycle});
+            end
+            beat_expect[lane].delete(tag * 4 + target);
+          end
         end
-        if (retire[lane].retire_ticket != ticket_t'(flight[lane][expect_retire.tag].ticket + 1)) begin
+        if (int'(retire[lane].slot) != entry.item.slot || int'(retire[lane].qx) != entry.item.qx
+            || int'(retire[lane].qy) != entry.item.qy || int'(retire[lane].prim_slot) != entry.prim_slot
+            || int'(retire[lane].credits) != (entry.parked ? entry.targets : 0)
+            || retire[lane].late != (entry.item.late || states[entry.item.copy][entry.item.state].writes_depth
+                                     || states[entry.item.copy][entry.item.state].may_discard)) begin
+          fail($sformatf(
+               "lane %0d retire of tag %0d does not match its quad (credits %0d)", lane, tag, retire[lane].credits));
+        end
+        if (retire[lane].retire_ticket != ticket_t'(entry.ticket + 1)) begin
           fail($sformatf(
                "lane %0d retire ticket %0d after issue ticket %0d",
                lane,
                retire[lane].retire_ticket,
-               flight[lane][expect_retire.tag].ticket
+               entry.ticket
                ));
         end
-        position_issued[expect_retire.key] = int'(retire[lane].retire_ticket);
-        order_head = position_order[expect_retire.key].pop_front();
-        if (order_head != expect_retire.item.id) begin
+        order_head = position_order[entry.key].pop_front();
+        if (order_head != entry.item.id) begin
           fail($sformatf(
                "position (%0d,%0d) retired quad %0d before quad %0d",
-               expect_retire.item.qx,
-               expect_retire.item.qy,
-               expect_retire.item.id,
+               entry.item.qx,
+               entry.item.qy,
+               entry.item.id,
                order_head
                ));
         end
-        position_busy[expect_retire.key] = 0;
-        flight[lane].delete(expect_retire.tag);
-        tiles[expect_retire.item.tile].retired++;
+
+        // The next quad at the position holds the retire ticket from this clock
+        if (position_order[entry.key].size() != 0) holds_at[position_order[entry.key][0]] = cycle;
+        holds_at.delete(entry.item.id);
+        position_busy[entry.key]--;
+        if (entry.parked) credits_held -= entry.targets;
+        flight[lane].delete(tag);
+        tiles[entry.item.tile].retired++;
         retires_seen++;
         last_progress = cycle;
       end
@@ -794,11 +959,11 @@ module tb_quad_order;
       tiles[tile].done = 1'b1;
       tiles_done++;
       // Positions start over in the next tile of the slot
-      if (position_issued.first(tile_key)) begin
+      if (position_ticket.first(tile_key)) begin
         do begin if ((tile_key >> 24) == longint'(slot)) stale_keys.push_back(tile_key);
-            end while (position_issued.next(tile_key));
+            end while (position_ticket.next(tile_key));
       end
-      foreach (stale_keys[index]) position_issued.delete(stale_keys[index]);
+      foreach (stale_keys[index]) position_ticket.delete(stale_keys[index]);
       slot_tile[slot] = -1;
       slot_free_at[slot] = cycle + longint'(rng.range(1, 40));
       last_progress = cycle;
@@ -824,7 +989,7 @@ module tb_quad_order;
       dispatch_expect[lane].delete();
       flight[lane].delete();
       beat_expect[lane].delete();
-      retire_expect[lane].delete();
+      parked_done[lane].delete();
       lane_free_at[lane] = 0;
     end
     token_items.delete();
@@ -833,7 +998,10 @@ module tb_quad_order;
     planes_cycle.delete();
     slot_users.delete();
     position_busy.delete();
-    position_issued.delete();
+    position_ticket.delete();
+    holds_at.delete();
+    bytes_retired.delete();
+    credits_held = 0;
     position_order.delete();
     for (int slot = 0; slot < TILE_SLOTS; slot++) begin
       slot_tile[slot] = -1;
@@ -893,7 +1061,7 @@ module tb_quad_order;
     int left;
     left = 0;
     for (int lane = 0; lane < LANES; lane++) begin
-      left += lane_items[lane].size() + flight[lane].num() + beat_expect[lane].size() + retire_expect[lane].size();
+      left += lane_items[lane].size() + flight[lane].num() + beat_expect[lane].num();
     end
     return (left != 0) || (tiles_done < tiles_made) || (tiles_made < tile_target);
   endfunction
@@ -1034,6 +1202,7 @@ module tb_quad_order;
     if (!$value$plusargs("quads_max=%d", quads_max)) quads_max = 12;
     if (!$value$plusargs("slots=%d", slots_used)) slots_used = 32;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2000000;
+    if (!$value$plusargs("targets=%d", target_count)) target_count = 0;
     rng = new(seed_name);
     $display("quad order test, mode %s, seed %s, %0d tags, %0d primitive slots, latency %0d to %0d",
              mode, seed_name, TB_TAGS, TB_PRIM_SLOTS, latency_min, latency_max);
@@ -1061,6 +1230,16 @@ module tb_quad_order;
     latency_count = 0;
     rate_window_start = 64'h7FFF_FFFF_FFFF_FFFF;
     rate_window_quads = 0;
+    credits_held = 0;
+    credits_peak = 0;
+    parked_quads = 0;
+    parked_beats = 0;
+    park_delay_worst = 0;
+    park_delay_worst_p = 0;
+    park_slack_worst = 0;
+    park_ahead_max = 0;
+    last_dispatch = 0;
+    reverse_returns = 1'b0;
     setup_passes();
     clear_models();
     apply_reset(4);
@@ -1085,6 +1264,32 @@ module tb_quad_order;
         $display(
             "[position] 64 quads at one position retired in %0d cycles with latency %0d to %0d",
             cycle, latency_min, latency_max);
+      end
+      "reverse": begin
+        // 64 quads at one position, each returned only once dispatch has stopped, latest first
+        int copy;
+        if (!$value$plusargs("copy=%d", copy)) copy = 0;
+        reverse_returns = 1'b1;
+        make_tile(0, copy, 64, 1, 1, 1'b1, 4'hF, -1);
+        tile_target = 1;
+        run_traffic("reverse");
+        $display("[reverse] 64 quads at one position, %0d targets, copy %0d, %0d parked, peak %0d credits, in %0d cycles",
+                 int'(rnd_pass[copy].desc.targets_m1) + 1, copy, parked_quads, credits_peak, cycle);
+        if (parked_quads < 32) fail($sformatf("only %0d of 64 quads parked", parked_quads));
+      end
+      "credits": begin
+        // Many quads per position with long shader latency, so the pool runs dry
+        int stall_clocks;
+        stall_clocks = 0;
+        while (tiles_made < tile_target || work_left()) begin
+          step();
+          if (credits_held > int'(PARK_CREDITS) - 4 && (zs_valid & ~zs_ready) != '0) stall_clocks++;
+        end
+        repeat (8) step();
+        $display("[credits] %0d tiles, %0d quads, %0d parked, peak %0d of %0d credits, %0d clocks with input held while the pool was short",
+                 tiles_made, quads_dispatched, parked_quads, credits_peak, PARK_CREDITS, stall_clocks);
+        if (credits_peak <= int'(PARK_CREDITS) - 4) fail("the credit pool never ran short");
+        if (stall_clocks == 0) fail("dispatch never waited for credits");
       end
       "rate": begin
         // Distinct positions, shader always ready; measure after the ticket tables are cleared
@@ -1143,9 +1348,16 @@ module tb_quad_order;
 
     if (latency_count != 0) begin
       $display(
-          "retire latency from return to retire beat: max %0d, mean %0.2f cycles over %0d beats (bound %0d)",
-          latency_max_seen, real'(latency_sum) / real'(latency_count), latency_count, RETIRE_BOUND);
+          "retire latency from return to retire beat, unparked quads: max %0d, mean %0.2f cycles over %0d beats (order share %0d of the %0d-cycle budget)",
+          latency_max_seen, real'(latency_sum) / real'(latency_count), latency_count, ORDER_BOUND, RETIRE_BOUND);
     end
+    if (parked_beats != 0) begin
+      $display(
+          "parked beats: %0d retired, worst %0d clocks from ready to retire with %0d ahead (bound 64 x (p + 1) + 3 = %0d), closest to the bound by %0d clocks, up to %0d ahead",
+          parked_beats, park_delay_worst, park_delay_worst_p, 64 * (park_delay_worst_p + 1) + 3,
+          -park_slack_worst, park_ahead_max);
+    end
+    $display("parked quads %0d, peak credits held %0d of %0d", parked_quads, credits_peak, PARK_CREDITS);
     if (errors_seen != errors_expected)
       fail($sformatf("%0d protocol errors, expected %0d", errors_seen, errors_expected));
     for (int tile = 0; tile < tiles_made; tile++) begin
