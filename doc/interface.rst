@@ -442,7 +442,7 @@ Interrupt set and W1C clear in one clock    The set wins, so no event is lost.
 Return timing and parking
 -------------------------
 
-A quad's position is its quad coordinates within its pass, so quads of two passes never wait for each other. An earlier quad is pending at the position from its dispatch until its last beat has been written to the tile buffer. Blend reads the stored value of a position when a beat enters and writes it at the end of the pipeline, so a beat that followed its predecessor more closely would blend with a stale value. A quad that finds no earlier quad pending at its position when it is dispatched takes no parking credit. It reaches the tile buffer within 10 cycles of its last beat's return. A quad that finds an earlier quad pending takes one parking credit per render target from a pool of 128, and dispatch stalls while the pool is short. Its beats are parked until the earlier quad has retired, and a beat whose quad has an earlier beat parked is parked behind it. Once its predecessor has retired, a parked quad becomes ready, and its beats retire in target order. Each lane keeps one queue of ready parked beats, in the order in which their quads became ready. A ready beat with an interval of one clock starts in any clock in which no beat arrives on its lane and no earlier beat's interval is still running, and a longer one starts only inside the reserved clocks of a frame and must end with the frame. A ready parked beat therefore enters the retire pipeline within 64 x (p + 1) + 3 clocks, where p is the number of ready parked beats ahead of it in its lane, and reaches the tile buffer 10 cycles later. The ordering model document gives the proof.
+A quad's position is its quad coordinates within its pass, so quads of two passes never wait for each other. An earlier quad is pending at the position from its dispatch until its last beat has been written to the tile buffer. Blend reads the stored value of a position when a beat enters and writes it at the end of the pipeline, so a beat that followed its predecessor more closely would blend with a stale value. A quad that finds no earlier quad pending at its position when it is dispatched takes no parking credit. It reaches the tile buffer within 10 cycles of its last beat's return. A quad that finds an earlier quad pending takes one parking credit per render target from a pool of 128, and dispatch stalls while the pool is short. Its beats are parked until the earlier quad has retired, and a beat whose quad has an earlier beat parked is parked behind it. Once its predecessor has retired, a parked quad becomes ready, and its beats retire in target order. Each lane keeps one queue of ready parked beats, in the order in which their quads became ready. A ready beat with an interval of one clock starts in any clock in which no beat arrives on its lane and no earlier beat's interval is still running, and a longer one starts only inside the reserved clocks of a frame and must end with the frame. Blend reads a stored word only after the previous write to it, so a beat enters the retire pipeline at least 5 clocks after the beat of the same position and target before it, and a ready parked beat waits for that. A ready parked beat therefore enters the retire pipeline within 64 x (p + 1) + 6 clocks, where p is the number of ready parked beats ahead of it in its lane, and reaches the tile buffer 5 clocks after it enters. Of the 6 clocks, 3 are the spacing behind the predecessor's beat. The ordering model document gives the proof.
 
 The shader array may return a quad from the clock after its dispatch handshake on.
 

@@ -149,7 +149,9 @@ Quad lists               256 tags   Head, tail and count of the quad's parked be
 Ready list               1          Head, tail and count of the lane's ready parked beats, oldest first
 =======================  =========  ===========================================================================
 
-A returned beat reads its tag entry in the clock after its return and the position's retire ticket in the clock after that, with the retire writes of both clocks forwarded. It goes straight to the retire stage when its quad holds the ticket and has no beat parked. Otherwise it is written into a free entry and appended to the ready list if its quad holds the ticket, or to its quad's own list if not. When a quad's last beat enters the retire stage, the retire ticket advances and the successor's list, if it has one, is spliced onto the tail of the ready list in the same clock. Parked beats leave from the head of the ready list through a one-clock read of the parking RAM, so a pick is made only for a clock whose beat slot (the clock before the pick) carries no return and no running interval. A beat longer than one clock is picked only for a slot in the reserved clocks of a frame from which its interval ends with the frame. Blend forwards a stored word only from the write of the clock in which it reads it, so beats of one position and target must enter blend at least five clocks apart. The order unit keeps the keys (position and target) of the last four beats that entered the retire stage. A returned beat that would follow one of them too closely is parked as a ready beat, and a pick whose head is too close waits. Only quads that took credits can meet this case, because a quad issued after its predecessor's retire notice returns at least six clocks after that retire. The return path takes 3 clocks from the return to the retire beat (``o_retire_beat``), and every unit test measures each ready parked beat against the specification's 64 x (p + 1) + 3 clocks from becoming ready to the retire stage. The spacing can hold a pick back by up to four clocks after the predecessor's beat, and it has not been shown that the bound absorbs this in every case.
+A returned beat reads its tag entry in the clock after its return and the position's retire ticket in the clock after that, with the retire writes of both clocks forwarded. It goes straight to the retire stage when its quad holds the ticket and has no beat parked. Otherwise it is written into a free entry and appended to the ready list if its quad holds the ticket, or to its quad's own list if not. When a quad's last beat enters the retire stage, the retire ticket advances and the successor's list, if it has one, is spliced onto the tail of the ready list in the same clock. Parked beats leave from the head of the ready list through a one-clock read of the parking RAM, so a pick is made only for a clock whose beat slot (the clock before the pick) carries no return and no running interval. A beat longer than one clock is picked only for a slot in the reserved clocks of a frame from which its interval ends with the frame. Blend forwards a stored word only from the write of the clock in which it reads it, so beats of one position and target must enter blend at least five clocks apart. The order unit keeps the keys (position and target) of the last four beats that entered the retire stage. A returned beat that would follow one of them too closely is parked as a ready beat, and a pick whose head is too close waits. Only quads that took credits can meet this case. Dispatch applies each retire notice 4 clocks after the order unit sends it, and a quad leaves dispatch at the earliest 2 clocks after the notice is applied, so a quad that finds its position free is handed out after its predecessor's last colour write (5 clocks after the retire beat) and returns at least 10 clocks after that beat entered. The delay also holds the tag, the credits and the primitive reference 4 clocks longer. The return path takes 3 clocks from the return to the retire beat (``o_retire_beat``).
+
+The spacing delays a ready parked beat only behind its own predecessor's beat, which entered the retire stage no later than the clock in which the beat became ready. A pick is therefore free of the spacing from 3 clocks after that, and every beat ahead of it in the ready list is too, because it became ready earlier. The window argument of the ordering model then holds from that clock, which gives the specification's 64 x (p + 1) + 6 clocks. The unit tests measure every ready parked beat against it, counting the beats without samples that leave no retire beat.
 
 Tile buffer
 -----------

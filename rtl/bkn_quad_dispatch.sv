@@ -91,6 +91,31 @@ module bkn_quad_dispatch
     end
   end
 
+  // Apply each retire notice four clocks late. Blend writes a retired beat five clocks after the
+  // notice and a quad leaves at the earliest two clocks after dispatch sees it, so a quad that finds
+  // its position free is handed out only after its predecessor's last tile buffer write.
+  localparam int unsigned NOTICE_DELAY = 4;
+
+  logic    [NOTICE_DELAY-1:0][LANES-1:0] notice_valid_r;
+  retire_t [NOTICE_DELAY-1:0][LANES-1:0] notice_r;
+  logic    [       LANES-1:0]            retire_valid;
+  retire_t [       LANES-1:0]            retire;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      notice_valid_r <= '0;
+    end else begin
+      notice_valid_r <= {notice_valid_r[NOTICE_DELAY-2:0], i_retire_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    notice_r <= {notice_r[NOTICE_DELAY-2:0], i_retire};
+  end
+
+  assign retire_valid = notice_valid_r[NOTICE_DELAY-1];
+  assign retire = notice_r[NOTICE_DELAY-1];
+
   // Lanes
   logic            [LANES-1:0]                        accept_valid;
   prim_slot_t      [LANES-1:0]                        accept_slot;
@@ -136,8 +161,8 @@ module bkn_quad_dispatch
         .o_credit_request (credit_request[lane]),
         .o_credit_need    (credit_need[lane]),
         .i_credit_grant   (credit_grant[lane]),
-        .i_retire_valid   (i_retire_valid[lane]),
-        .i_retire         (i_retire[lane])
+        .i_retire_valid   (retire_valid[lane]),
+        .i_retire         (retire[lane])
     );
   end
 
@@ -155,7 +180,7 @@ module bkn_quad_dispatch
         freed = '0;
         for (int lane = 0; lane < LANES; lane++) begin
           if (accept_valid[lane] && (32'(accept_slot[lane]) == slot)) taken = taken + 3'd1;
-          if (i_retire_valid[lane] && (32'(i_retire[lane].prim_slot) == slot)) freed = freed + 3'd1;
+          if (retire_valid[lane] && (32'(retire[lane].prim_slot) == slot)) freed = freed + 3'd1;
         end
         refs_r[slot] <= refs_r[slot] + REF_WIDTH'(taken) - REF_WIDTH'(freed);
       end
@@ -267,8 +292,8 @@ module bkn_quad_dispatch
   always_comb begin
     credits_returned = '0;
     for (int lane = 0; lane < LANES; lane++) begin
-      if (i_retire_valid[lane]) begin
-        credits_returned = credits_returned + CREDIT_WIDTH'(i_retire[lane].credits);
+      if (retire_valid[lane]) begin
+        credits_returned = credits_returned + CREDIT_WIDTH'(retire[lane].credits);
       end
     end
   end
@@ -325,7 +350,7 @@ module bkn_quad_dispatch
   for (genvar lane = 0; lane < LANES; lane++) begin : g_reference
     a_reference_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_retire_valid[lane] |-> refs_r[i_retire[lane].prim_slot[PRIM_SLOT_BITS-1:0]] != '0);
+        retire_valid[lane] |-> refs_r[retire[lane].prim_slot[PRIM_SLOT_BITS-1:0]] != '0);
   end
 
   // Credits stay in the pool, and a request is refused only when the pool is short for it

@@ -13,6 +13,8 @@ module tb_quad_order;
   localparam int unsigned RETIRE_BOUND = 10;
   localparam int unsigned ORDER_BOUND = 3;
   localparam int unsigned ORDER_STRAIGHT = 3;
+  localparam int unsigned BLEND_WRITE = 5;
+  localparam int unsigned SPACING_HOLD = 3;
 
   // Idle lane markers as the rasterizer makes them: a lane gets a marker with a token that is
   // MARKER_SPAN after its last item, and the marker can lead the token channel by no more than
@@ -167,6 +169,7 @@ module tb_quad_order;
     int         ticket;
     longint     dispatched;
     bit         parked;
+    bit         free;
     int         retired_beats;
     longint     key;
   } flight_t;
@@ -176,6 +179,7 @@ module tb_quad_order;
   int      position_ticket[longint];
   int      position_order [longint] [$];
   longint  holds_at       [int];
+  longint  written_at     [longint];
   longint  lane_free_at   [LANES];
 
   // Expected outputs of the order unit
@@ -623,6 +627,14 @@ module tb_quad_order;
                position_busy[key]
                ));
         end
+
+        // An earlier quad stays pending until blend has written its last beat
+        entry.free = (position_busy[key] == 0)
+            && (!written_at.exists(key) || written_at[key] < entry.dispatched);
+        if (!entry.free && !entry.parked) begin
+          fail($sformatf("lane %0d quad at (%0d,%0d) dispatched without credits in the clock of its predecessor's write",
+                         lane, item.qx, item.qy));
+        end
         if (position_busy[key] == 0) holds_at[item.id] = cycle;
         if (entry.parked) begin
           credits_held += entry.targets;
@@ -841,7 +853,7 @@ module tb_quad_order;
         flight[lane][tag].retired_beats++;
 
         latency = int'(cycle - 1 - expect_beat.returned);
-        if (holds_at[flight[lane][tag].item.id] <= flight[lane][tag].dispatched + 1) begin
+        if (flight[lane][tag].free) begin
           // No earlier quad was pending at dispatch, so the beat must not have parked
           if (latency > int'(ORDER_BOUND))
             fail($sformatf("unparked beat retired %0d cycles after its return", latency));
@@ -858,8 +870,20 @@ module tb_quad_order;
           foreach (parked_done[lane][index]) begin
             if (parked_done[lane][index].retired > ready && parked_done[lane][index].ready <= ready) ahead++;
           end
+
+          // Beats without samples leave no retire beat, so count those of quads still in flight that
+          // were ready first
+          foreach (flight[lane][other]) begin
+            if (flight[lane][other].final_mask == '0 && holds_at.exists(flight[lane][other].item.id)) begin
+              for (int target = 0; target < flight[lane][other].next_beat; target++) begin
+                if (beat_expect[lane].exists(other * 4 + target)
+                    && ready_clock(lane, other, beat_expect[lane][other*4+target].returned) <= ready)
+                  ahead++;
+              end
+            end
+          end
           delay = int'(cycle - ready);
-          bound = int'(RETURN_FRAME_CLOCKS) * (ahead + 1) + 3;
+          bound = int'(RETURN_FRAME_CLOCKS) * (ahead + 1) + 3 + int'(SPACING_HOLD);
           if (delay > bound)
             fail($sformatf("parked beat retired %0d clocks after it became ready, %0d ahead, bound %0d",
                            delay, ahead, bound));
@@ -930,6 +954,7 @@ module tb_quad_order;
 
         // The next quad at the position holds the retire ticket from this clock
         if (position_order[entry.key].size() != 0) holds_at[position_order[entry.key][0]] = cycle;
+        written_at[entry.key] = cycle - 1 + BLEND_WRITE;
         holds_at.delete(entry.item.id);
         position_busy[entry.key]--;
         if (entry.parked) credits_held -= entry.targets;
@@ -1000,6 +1025,7 @@ module tb_quad_order;
     position_busy.delete();
     position_ticket.delete();
     holds_at.delete();
+    written_at.delete();
     bytes_retired.delete();
     credits_held = 0;
     position_order.delete();
@@ -1353,8 +1379,8 @@ module tb_quad_order;
     end
     if (parked_beats != 0) begin
       $display(
-          "parked beats: %0d retired, worst %0d clocks from ready to retire with %0d ahead (bound 64 x (p + 1) + 3 = %0d), closest to the bound by %0d clocks, up to %0d ahead",
-          parked_beats, park_delay_worst, park_delay_worst_p, 64 * (park_delay_worst_p + 1) + 3,
+          "parked beats: %0d retired, worst %0d clocks from ready to retire with %0d ahead (bound 64 x (p + 1) + 6 = %0d), closest to the bound by %0d clocks, up to %0d ahead",
+          parked_beats, park_delay_worst, park_delay_worst_p, 64 * (park_delay_worst_p + 1) + 3 + int'(SPACING_HOLD),
           -park_slack_worst, park_ahead_max);
     end
     $display("parked quads %0d, peak credits held %0d of %0d", parked_quads, credits_peak, PARK_CREDITS);
