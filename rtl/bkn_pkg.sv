@@ -624,6 +624,13 @@ package bkn_pkg;
     logic [2:0] hits;
     logic [2:0] quads;
     logic       tile;
+    logic [2:0] hiz_rejects;
+    logic [2:0] parked;
+    logic       credit_stall;
+    logic       shader_stall;
+    logic       stream_stall;
+    logic [1:0] read_beats;
+    logic [1:0] write_beats;
   } perf_inc_t;
 
   // Quad dispatch to the shader array, per lane
@@ -684,6 +691,15 @@ package bkn_pkg;
   localparam logic [11:0] REG_PERF_HITS = 12'h088;
   localparam logic [11:0] REG_PERF_QUADS = 12'h08C;
   localparam logic [11:0] REG_PERF_TILES = 12'h090;
+  localparam logic [11:0] REG_PERF_HIZ_REJECTS = 12'h094;
+  localparam logic [11:0] REG_PERF_PARKED = 12'h098;
+  localparam logic [11:0] REG_PERF_CREDIT_STALLS = 12'h09C;
+  localparam logic [11:0] REG_PERF_SHADER_STALLS = 12'h0A0;
+  localparam logic [11:0] REG_PERF_STREAM_STALLS = 12'h0A4;
+  localparam logic [11:0] REG_PERF_READ_BEATS = 12'h0A8;
+  localparam logic [11:0] REG_PERF_WRITE_BEATS = 12'h0AC;
+  localparam logic [11:0] REG_PERF_BUSY_CLOCKS = 12'h0B0;
+  localparam int unsigned PERF_COUNTERS = 13;
 
   localparam logic [31:0] QOS_RESET = {8'd0, QOS_STORE, QOS_FLUSH, QOS_BIN, QOS_LOAD, QOS_LIST, QOS_CMD};
   localparam logic [31:0] BKN_ID_VALUE = 32'h424B_4E31;

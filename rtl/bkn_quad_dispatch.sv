@@ -31,7 +31,9 @@ module bkn_quad_dispatch
     input  logic           [PASS_COPIES-1:0] i_rnd_valid,
     input  pass_t          [PASS_COPIES-1:0] i_rnd_pass,
     input  logic                             i_state_write_valid,
-    input  state_write_t                     i_state_write
+    input  state_write_t                     i_state_write,
+    output logic           [              2:0] o_perf_parked,
+    output logic                             o_perf_credit_stall
 );
 
   localparam int unsigned TABLE_DEPTH = TILE_SLOT_COUNT << (2 * POSITION_BITS);
@@ -263,6 +265,16 @@ module bkn_quad_dispatch
       end
     end
   end
+
+  // Count parked quads and credit stalls for the register block
+  always_comb begin
+    o_perf_parked = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      o_perf_parked = o_perf_parked + 3'(credit_grant[lane]);
+    end
+  end
+
+  assign o_perf_credit_stall = |(credit_request & ~credit_grant);
 
   always_comb begin
     credits_returned = '0;

@@ -38,11 +38,29 @@ module bkn_regs
     input perf_inc_t             i_perf
 );
 
-  // Matches the default QoS of every stream, so QOS_OVERRIDE alone decides
   localparam int unsigned STATUS_BUSY_BIT = 0;
   localparam int unsigned ERROR_VALID_BIT = 31;
 
+  // Performance counters in address order from PERF_TRIANGLES
+  localparam int unsigned PERF_TRIANGLES = 0;
+  localparam int unsigned PERF_CULLED = 1;
+  localparam int unsigned PERF_HITS = 2;
+  localparam int unsigned PERF_QUADS = 3;
+  localparam int unsigned PERF_TILES = 4;
+  localparam int unsigned PERF_HIZ_REJECTS = 5;
+  localparam int unsigned PERF_PARKED = 6;
+  localparam int unsigned PERF_CREDIT_STALLS = 7;
+  localparam int unsigned PERF_SHADER_STALLS = 8;
+  localparam int unsigned PERF_STREAM_STALLS = 9;
+  localparam int unsigned PERF_READ_BEATS = 10;
+  localparam int unsigned PERF_WRITE_BEATS = 11;
+  localparam int unsigned PERF_BUSY_CLOCKS = 12;
+  localparam int unsigned PERF_INDEX_WIDTH = $clog2(PERF_COUNTERS);
+  localparam logic [APB_ADDR_WIDTH-1:0] PERF_LAST_ADDR =
+      REG_PERF_TRIANGLES + APB_ADDR_WIDTH'(4 * (PERF_COUNTERS - 1));
+
   typedef logic [31:0] word_t;
+  typedef logic [2:0] perf_step_t;
 
   // Registers
   logic                       enable_r;
@@ -61,11 +79,7 @@ module bkn_regs
   word_t                      error_info_r;
   logic  [              23:0] qos_r;
   logic  [               5:0] qos_override_r;
-  word_t                      perf_triangles_r;
-  word_t                      perf_culled_r;
-  word_t                      perf_hits_r;
-  word_t                      perf_quads_r;
-  word_t                      perf_tiles_r;
+  word_t [PERF_COUNTERS-1:0]  perf_count_r;
   logic                       irq_r;
 
   // Decode in the setup phase; the access phase then uses registered results
@@ -79,6 +93,8 @@ module bkn_regs
   logic                       refused;
   logic  [              15:0] tail_merged;
   logic  [              15:0] size_merged;
+  logic                       perf_selected;
+  logic  [PERF_INDEX_WIDTH-1:0] perf_index;
   word_t                      prdata_r;
   logic                       pslverr_r;
   logic                       write_ok_r;
@@ -87,6 +103,8 @@ module bkn_regs
   assign setup = i_psel && !i_penable;
   assign access = i_psel && i_penable;
   assign word_addr = {i_paddr[APB_ADDR_WIDTH-1:2], 2'b00};
+  assign perf_selected = (word_addr >= REG_PERF_TRIANGLES) && (word_addr <= PERF_LAST_ADDR);
+  assign perf_index = PERF_INDEX_WIDTH'((word_addr - REG_PERF_TRIANGLES) >> 2);
 
   always_comb begin
     for (int unsigned b = 0; b < 4; b++) begin
@@ -158,12 +176,12 @@ module bkn_regs
         read_value = {26'd0, qos_override_r};
         writable   = 1'b1;
       end
-      REG_PERF_TRIANGLES: read_value = perf_triangles_r;
-      REG_PERF_CULLED: read_value = perf_culled_r;
-      REG_PERF_HITS: read_value = perf_hits_r;
-      REG_PERF_QUADS: read_value = perf_quads_r;
-      REG_PERF_TILES: read_value = perf_tiles_r;
-      default: defined = 1'b0;
+      default: begin
+        defined = perf_selected;
+        if (perf_selected) begin
+          read_value = perf_count_r[perf_index];
+        end
+      end
     endcase
   end
 
@@ -254,6 +272,35 @@ module bkn_regs
     end
   end
 
+  // Gather the performance steps of this clock
+  perf_step_t [PERF_COUNTERS-1:0] perf_step;
+
+  always_comb begin
+    perf_step[PERF_TRIANGLES] = perf_step_t'(i_perf.triangle);
+    perf_step[PERF_CULLED] = perf_step_t'(i_perf.culled);
+    perf_step[PERF_HITS] = i_perf.hits;
+    perf_step[PERF_QUADS] = i_perf.quads;
+    perf_step[PERF_TILES] = perf_step_t'(i_perf.tile);
+    perf_step[PERF_HIZ_REJECTS] = i_perf.hiz_rejects;
+    perf_step[PERF_PARKED] = i_perf.parked;
+    perf_step[PERF_CREDIT_STALLS] = perf_step_t'(i_perf.credit_stall);
+    perf_step[PERF_SHADER_STALLS] = perf_step_t'(i_perf.shader_stall);
+    perf_step[PERF_STREAM_STALLS] = perf_step_t'(i_perf.stream_stall);
+    perf_step[PERF_READ_BEATS] = perf_step_t'(i_perf.read_beats);
+    perf_step[PERF_WRITE_BEATS] = perf_step_t'(i_perf.write_beats);
+    perf_step[PERF_BUSY_CLOCKS] = perf_step_t'(i_status[STATUS_BUSY_BIT]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      perf_count_r <= '0;
+    end else begin
+      for (int unsigned counter = 0; counter < PERF_COUNTERS; counter++) begin
+        perf_count_r[counter] <= perf_count_r[counter] + word_t'(perf_step[counter]);
+      end
+    end
+  end
+
   // Counters and captured values
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -263,21 +310,11 @@ module bkn_regs
       segment_count_r    <= '0;
       last_pass_id_r     <= '0;
       error_info_r       <= '0;
-      perf_triangles_r   <= '0;
-      perf_culled_r      <= '0;
-      perf_hits_r        <= '0;
-      perf_quads_r       <= '0;
-      perf_tiles_r       <= '0;
     end else begin
       pass_done_count_r  <= pass_done_count_r + word_t'(i_events.pass_done);
       desc_error_count_r <= desc_error_count_r + word_t'(i_events.desc_error);
       abort_count_r      <= abort_count_r + word_t'(i_abort_cancel);
       segment_count_r    <= segment_count_r + word_t'(i_events.segment_done);
-      perf_triangles_r   <= perf_triangles_r + word_t'(i_perf.triangle);
-      perf_culled_r      <= perf_culled_r + word_t'(i_perf.culled);
-      perf_hits_r        <= perf_hits_r + word_t'(i_perf.hits);
-      perf_quads_r       <= perf_quads_r + word_t'(i_perf.quads);
-      perf_tiles_r       <= perf_tiles_r + word_t'(i_perf.tile);
       if (i_events.pass_done) begin
         last_pass_id_r <= i_last_pass_id;
       end
@@ -326,6 +363,10 @@ module bkn_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ring_size != '0);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_perf.hits <= 3'd4 && i_perf.quads <= 3'd4);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_perf.hiz_rejects <= 3'd4 && i_perf.parked <= 3'd4 && i_perf.read_beats <= 2'd2 &&
+      i_perf.write_beats <= 2'd2);
 `endif
 
 endmodule

@@ -205,6 +205,8 @@ module bkn_top
   logic perf_triangle;
   logic perf_culled;
   logic [2:0] perf_hits;
+  logic [2:0] perf_parked;
+  logic perf_credit_stall;
 
   // Tile scheduling and lists
   logic reader_domain_valid;
@@ -332,6 +334,12 @@ module bkn_top
       perf.quads = perf.quads + 3'(o_quad_valid[lane] && i_quad_ready[lane]);
     end
     perf.tile = slot_free_valid;
+    perf.parked = perf_parked;
+    perf.credit_stall = perf_credit_stall;
+    perf.shader_stall = |(o_quad_valid & ~i_quad_ready);
+    perf.stream_stall = i_tri_tvalid && !o_tri_tready;
+    perf.read_beats = 2'(i_m0_axi_rvalid && o_m0_axi_rready) + 2'(i_m1_axi_rvalid && o_m1_axi_rready);
+    perf.write_beats = 2'(o_m0_axi_wvalid && i_m0_axi_wready) + 2'(o_m1_axi_wvalid && i_m1_axi_wready);
   end
 
   bkn_regs u_regs (
@@ -722,7 +730,9 @@ module bkn_top
       .i_rnd_valid        (rnd_valid),
       .i_rnd_pass         (rnd_pass),
       .i_state_write_valid(state_write_valid),
-      .i_state_write      (state_write)
+      .i_state_write      (state_write),
+      .o_perf_parked      (perf_parked),
+      .o_perf_credit_stall(perf_credit_stall)
   );
 
   bkn_quad_order u_quad_order (

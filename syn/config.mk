@@ -4,6 +4,10 @@ export DESIGN_NICKNAME = $(DESIGN_NAME)
 export SDC_FILE = $(BKN_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+# SYNTH_ARGS only drops the generic abc pass. The cell mapping always runs abc, and its speed
+# script repeats five rounds of restructuring over the flattened unit, which kept bkn_raster in
+# abc for over an hour. The area script maps once and still sizes gates against the clock.
+export ABC_AREA = 1
 export VERILOG_DEFINES = -D SYNTHESIS -D BKN_MACROS
 export CORNER = WC
 export CORNERS = WC BC

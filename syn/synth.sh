@@ -21,9 +21,9 @@ files=$(sed -e 's/#.*//' -e '/^[[:space:]]*$/d' -e '/^+/d' "$root/rtl/bkn_top.f"
 if [ $# -gt 0 ]; then
   units="$*"
 else
-  # Start the units with the most source first, because they run longest
+  # Start with the smallest units, so that a long unit does not hold back the others
   units=$(sed -n 's/^\s*\(bkn_[a-z0-9_]*\)\s\+u_[a-z0-9_]*\s*(.*/\1/p' "$root/rtl/bkn_top.sv" | sort -u |
-    while read -r unit; do echo "$(cat "$root"/rtl/"$unit"*.sv | wc -c) $unit"; done | sort -rn | cut -d' ' -f2 | tr '\n' ' ')
+    while read -r unit; do echo "$(cat "$root"/rtl/"$unit"*.sv | wc -c) $unit"; done | sort -n | cut -d' ' -f2 | tr '\n' ' ')
 fi
 [ -n "$units" ] || fail "no unit found in rtl/bkn_top.sv"
 
@@ -67,32 +67,54 @@ run_unit() {
 export -f run_unit
 export root work files FLOW_HOME TMPDIR
 
-# Run two units at a time
+# Bound every unit in time and address space, so that a unit that cannot finish fails
+# instead of stalling the run or the machine
+limit_unit() {
+  local unit=$1
+  local dir=$work/$unit
+  mkdir -p "$dir"
+  rm -f "$dir/status"
+  local start=$SECONDS
+  timeout --kill-after=30 "$SYNTH_TIMEOUT" prlimit --as="$SYNTH_MEMORY" bash -c "run_unit $unit"
+  local code=$?
+  local spent=$((SECONDS - start))
+  case $code in
+    0) echo "done $spent" >"$dir/status" ;;
+    124 | 137) echo "timeout $spent" >"$dir/status"
+      echo "synth: $unit stopped after ${spent} s (limit ${SYNTH_TIMEOUT} s)" ;;
+    *) echo "failed $spent" >"$dir/status" ;;
+  esac
+}
+export -f limit_unit
+export SYNTH_TIMEOUT=${SYNTH_TIMEOUT:-1500}
+export SYNTH_MEMORY=${SYNTH_MEMORY:-$((6 * 1024 * 1024 * 1024))}
+
+# Run one unit at a time unless told otherwise, because memory is shared
 echo "synth: units $units"
-echo "synth: logs and reports under $work"
-printf '%s\n' $units | xargs -P "${SYNTH_JOBS:-2}" -I{} bash -c 'run_unit {}'
+echo "synth: logs and reports under $work, ${SYNTH_TIMEOUT} s and $((SYNTH_MEMORY >> 30)) GB per unit"
+printf '%s\n' $units | xargs -P "${SYNTH_JOBS:-1}" -I{} bash -c 'limit_unit {}'
 
 # Print what was measured, and fail where a unit has no report
 status=0
 echo "synth: clock 3125 ps, corner WC, before placement, reset paths not timed"
-printf '%-18s %9s %6s %11s %9s %6s %9s %8s  %s\n' unit cells macros area_um2 slack_ps depth out_ps failing \
-  "worst path"
+printf '%-18s %9s %6s %11s %9s %6s %8s %7s  %s\n' unit cells macros area_um2 slack_ps depth failing \
+  seconds "worst path"
 for unit in $units; do
   report=$work/$unit/reports/asap7/$unit/base/bkn_timing.txt
-  if [ ! -s "$report" ] || ! grep -q '^design ' "$report"; then
-    printf '%-18s  no report\n' "$unit"
+  read -r outcome spent <"$work/$unit/status" 2>/dev/null || outcome=missing
+  if [ "$outcome" != done ] || [ ! -s "$report" ] || ! grep -q '^design ' "$report"; then
+    printf '%-18s  FAILED: %s after %s s, no timing report\n' "$unit" "$outcome" "${spent:-0}"
     status=1
     continue
   fi
-  awk -v unit="$unit" '
+  awk -v unit="$unit" -v spent="$spent" '
     $1 == "design" { cells = $4; macros = $6; area = $8; slack = $10; depth = $12; path = $14 " -> " $16 }
-    $1 == "block" && $2 == "outputs" { outputs = $8 }
     $1 == "failing-endpoints" { failing = $2 }
     END {
-      printf "%-18s %9s %6s %11s %9s %6s %9s %8s  %s\n", unit, cells, macros, area, slack, depth, outputs,
-        failing, path
+      printf "%-18s %9s %6s %11s %9s %6s %8s %7s  %s\n", unit, cells, macros, area, slack, depth, failing,
+        spent, path
     }' "$report"
 done
 echo "synth: per-block worst paths in $work/<unit>/reports/asap7/<unit>/base/bkn_timing.txt"
-[ $status -eq 0 ] || fail "some units have no report"
+[ $status -eq 0 ] || fail "some units did not finish"
 echo "synth: done"

@@ -18,12 +18,8 @@ proc block_of { name } {
   return top
 }
 
-# Describe the worst path to one endpoint, or the worst of the given paths
-proc describe { ends } {
-  if { [llength $ends] == 0 } {
-    return "no-path"
-  }
-  set path_end [lindex $ends 0]
+# Describe one path end as slack, logic depth, start and end
+proc describe { path_end } {
   set path [$path_end path]
   set pins [$path pins]
   set start_pin [[$path start_path] pin]
@@ -45,11 +41,6 @@ proc describe { ends } {
     [dict size $stages] [get_full_name $start_pin] [get_full_name $end_pin]]
 }
 
-proc worst_to { args } {
-  return [describe [find_timing_paths {*}$args -path_delay max -group_path_count 1 \
-    -endpoint_path_count 1 -corner WC]]
-}
-
 # Count cells, macros and area per block
 puts "bkn_timing: counting cells"
 set block_count [dict create]
@@ -61,7 +52,7 @@ foreach inst [$block getInsts] {
   set master [$inst getMaster]
   set area [expr { [$master getWidth] * [$master getHeight] / $dbu / $dbu }]
   set total_area [expr { $total_area + $area }]
-  if { [string match fakeregfile_* [$master getName]] } {
+  if { [$master isBlock] } {
     incr macros
   }
   dict incr block_count $group
@@ -71,47 +62,32 @@ foreach inst [$block getInsts] {
   dict set block_area $group [expr { [dict get $block_area $group] + $area }]
 }
 
-# Find the worst endpoint of each block and of the output ports
-puts "bkn_timing: endpoint slacks"
-set endpoints [concat [all_registers -data_pins] [get_pins -quiet {*/wen_in */ren_in */raddr_in* \
-  */waddr_in* */wdata_in* */wmask_in*}]]
-set worst_pin [dict create]
-set worst_slack [dict create]
-set failing 0
-foreach pin [concat $endpoints [all_outputs]] {
-  set slack [get_property $pin slack_max]
-  if { $slack eq "INF" || $slack eq "" } {
-    continue
-  }
-  if { [$pin is_top_level_port] } {
-    set group outputs
-  } else {
-    set group [block_of [get_full_name $pin]]
-  }
-  if { $slack < 0 } {
-    incr failing
-  }
-  if { ![dict exists $worst_slack $group] || $slack < [dict get $worst_slack $group] } {
-    dict set worst_slack $group $slack
-    dict set worst_pin $group $pin
-  }
+# Ask the timer for the worst endpoints in one search. A Tcl loop over every register pin
+# took longer than the synthesis itself on the tile buffer, so no pin is visited here.
+puts "bkn_timing: worst paths"
+set worst {}
+foreach path_end [find_timing_paths -path_delay max -corner WC -group_path_count 20 \
+  -endpoint_path_count 1 -sort_by_slack] {
+  lappend worst [describe $path_end]
 }
 
-# Describe the worst path to each of those endpoints
-puts "bkn_timing: worst paths"
+# Count failing endpoints only after the paths are described, because a new search frees the
+# path objects of the previous one
+set failing [sta::endpoint_violation_count max]
+
+if { [llength $worst] == 0 } {
+  set summary "slack INF depth 0 start none end none"
+} else {
+  set summary [lindex $worst 0]
+}
 puts $report [format "design %s cells %d macros %d area %.1f %s" $::env(DESIGN_NAME) \
-  [llength [$block getInsts]] $macros $total_area [worst_to]]
+  [llength [$block getInsts]] $macros $total_area $summary]
 puts $report "failing-endpoints $failing"
-dict set block_count outputs 0
-dict set block_area outputs 0.0
 dict for {group count} $block_count {
-  if { [dict exists $worst_pin $group] } {
-    set path [worst_to -to [dict get $worst_pin $group]]
-  } else {
-    set path "no-path"
-  }
-  puts $report [format "block %s cells %d area %.1f %s" $group $count \
-    [dict get $block_area $group] $path]
+  puts $report [format "block %s cells %d area %.1f" $group $count [dict get $block_area $group]]
+}
+foreach path $worst {
+  puts $report "endpoint $path"
 }
 close $report
 puts "bkn_timing: done"

@@ -28,6 +28,14 @@
 #define BKN_PERF_HITS             0x088u
 #define BKN_PERF_QUADS            0x08Cu
 #define BKN_PERF_TILES            0x090u
+#define BKN_PERF_HIZ_REJECTS      0x094u
+#define BKN_PERF_PARKED           0x098u
+#define BKN_PERF_CREDIT_STALLS    0x09Cu
+#define BKN_PERF_SHADER_STALLS    0x0A0u
+#define BKN_PERF_STREAM_STALLS    0x0A4u
+#define BKN_PERF_READ_BEATS       0x0A8u
+#define BKN_PERF_WRITE_BEATS      0x0ACu
+#define BKN_PERF_BUSY_CLOCKS      0x0B0u
 
 /* Fixed values */
 #define BKN_ID_VALUE              0x424B4E31u
@@ -125,7 +133,7 @@
 #define BKN_QOS_OVERRIDE_ID10_MASK    0x00000020u
 #define BKN_QOS_OVERRIDE_MASK         0x0000003Fu
 
-/* Reset values */
+/* Reset values other than 0 */
 #define BKN_RING_SIZE_RESET           0x00000001u
 #define BKN_QOS_RESET                 0x004C0480u
 

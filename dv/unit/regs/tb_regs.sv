@@ -4,6 +4,8 @@ module tb_regs;
   import bkn_pkg::*;
 
   localparam longint WATCHDOG_CYCLES = 2_000_000;
+  localparam int unsigned PERF_FIRST = 12'h080;
+  localparam int unsigned PERF_LAST = 12'h0B0;
 
   typedef logic [31:0] word_t;
   typedef enum {
@@ -94,7 +96,7 @@ module tb_regs;
   word_t m_error_info;
   word_t m_qos;
   word_t m_qos_override;
-  word_t m_perf[5];
+  word_t m_perf[13];
   bit m_abort_pulse;
 
   // Register values seen at the last clock edge, which ends a read's setup phase
@@ -123,12 +125,11 @@ module tb_regs;
     case ({
       addr[11:2], 2'b00
     })
-      12'h000, 12'h004, 12'h00C, 12'h02C, 12'h040, 12'h044, 12'h048, 12'h04C, 12'h050, 12'h054,
-      12'h080, 12'h084, 12'h088, 12'h08C, 12'h090:
+      12'h000, 12'h004, 12'h00C, 12'h02C, 12'h040, 12'h044, 12'h048, 12'h04C, 12'h050, 12'h054:
       return ACCESS_RO;
       12'h008, 12'h014, 12'h020, 12'h024, 12'h028, 12'h030, 12'h060, 12'h064: return ACCESS_RW;
       12'h010: return ACCESS_W1C;
-      default: return ACCESS_NONE;
+      default: return (addr >= PERF_FIRST && addr <= PERF_LAST + 3) ? ACCESS_RO : ACCESS_NONE;
     endcase
   endfunction
 
@@ -155,12 +156,8 @@ module tb_regs;
       12'h054: return m_error_info;
       12'h060: return m_qos;
       12'h064: return m_qos_override;
-      12'h080: return m_perf[0];
-      12'h084: return m_perf[1];
-      12'h088: return m_perf[2];
-      12'h08C: return m_perf[3];
-      12'h090: return m_perf[4];
-      default: return 32'd0;
+      default:
+      return (addr >= PERF_FIRST && addr <= PERF_LAST + 3) ? m_perf[(addr-PERF_FIRST)/4] : 32'd0;
     endcase
   endfunction
 
@@ -214,6 +211,7 @@ module tb_regs;
   function automatic void model_clock(bit write_now, logic [11:0] addr, word_t data,
                                       logic [3:0] strb, bit refused);
     word_t mask, clear, set;
+    int unsigned steps[13];
     for (int b = 0; b < 4; b++) mask[8*b+:8] = {8{strb[b]}};
     set = {
       25'd0,
@@ -238,11 +236,22 @@ module tb_regs;
     m_abort_count += word_t'(abort_cancel);
     m_segment_count += word_t'(events.segment_done);
     if (events.pass_done) m_last_pass_id = last_pass_id;
-    m_perf[0] += word_t'(perf.triangle);
-    m_perf[1] += word_t'(perf.culled);
-    m_perf[2] += word_t'(perf.hits);
-    m_perf[3] += word_t'(perf.quads);
-    m_perf[4] += word_t'(perf.tile);
+    steps = '{
+        perf.triangle,
+        perf.culled,
+        perf.hits,
+        perf.quads,
+        perf.tile,
+        perf.hiz_rejects,
+        perf.parked,
+        perf.credit_stall,
+        perf.shader_stall,
+        perf.stream_stall,
+        perf.read_beats,
+        perf.write_beats,
+        status[0]
+    };
+    foreach (m_perf[i]) m_perf[i] += word_t'(steps[i]);
     m_abort_pulse = 0;
     if (write_now && !refused) begin
       case ({
@@ -279,6 +288,13 @@ module tb_regs;
       perf.hits = 3'($urandom_range(4, 0));
       perf.quads = 3'($urandom_range(4, 0));
       perf.tile = 1'($urandom);
+      perf.hiz_rejects = 3'($urandom_range(4, 0));
+      perf.parked = 3'($urandom_range(4, 0));
+      perf.credit_stall = 1'($urandom);
+      perf.shader_stall = 1'($urandom);
+      perf.stream_stall = 1'($urandom);
+      perf.read_beats = 2'($urandom_range(2, 0));
+      perf.write_beats = 2'($urandom_range(2, 0));
     end
     abort_cancel = ($urandom_range(99, 0) < event_percent / 2);
     error_info   = $urandom;
@@ -428,11 +444,7 @@ module tb_regs;
     expected[12'h054] = 0;
     expected[12'h060] = 32'h004C_0480;
     expected[12'h064] = 0;
-    expected[12'h080] = 0;
-    expected[12'h084] = 0;
-    expected[12'h088] = 0;
-    expected[12'h08C] = 0;
-    expected[12'h090] = 0;
+    for (int a = PERF_FIRST; a <= PERF_LAST; a += 4) expected[a] = 0;
     foreach (expected[a]) begin
       read_reg(12'(a), value);
       if (value != expected[a])
@@ -544,6 +556,25 @@ module tb_regs;
     write_reg(REG_CTRL, 2, 4'b0010);
     write_reg(REG_CTRL, 0);
 
+    // Raise every source under every single enable; the per-clock check compares o_irq
+    for (int enable_bit = 0; enable_bit < IRQ_BITS; enable_bit++) begin
+      write_reg(REG_IRQ_ENABLE, 32'd1 << enable_bit);
+      for (int source_bit = 0; source_bit < IRQ_BITS; source_bit++) begin
+        @(negedge i_clk);
+        events = status_events_t'(7'(1) << (IRQ_BITS - 1 - source_bit));
+        @(negedge i_clk);
+        events = '0;
+        idle(1);
+        if (irq != (source_bit == enable_bit))
+          fail($sformatf("o_irq %0d with source %0d and enable %0d", irq, source_bit, enable_bit));
+        write_reg(REG_IRQ_STATUS, 32'd1 << source_bit);
+        read_reg(REG_IRQ_STATUS, value);
+        if (value != 0) fail($sformatf("IRQ_STATUS %h after W1C of bit %0d", value, source_bit));
+      end
+    end
+    write_reg(REG_IRQ_ENABLE, 0);
+    $display("cycle %0d: every interrupt source checked under every single enable", cycle);
+
     // Interrupt set in the clock of its W1C clear: the set wins
     write_reg(REG_IRQ_ENABLE, 32'h7F);
     for (int bit_index = 0; bit_index < IRQ_BITS; bit_index++) begin
@@ -607,7 +638,7 @@ module tb_regs;
             20: addr = REG_PERF_CULLED;
             21: addr = REG_PERF_HITS;
             22: addr = REG_PERF_QUADS;
-            default: addr = REG_PERF_TILES;
+            default: addr = 12'(PERF_FIRST + 4 * $urandom_range(12, 0));
           endcase
         end else begin
           addr = 12'($urandom);
@@ -640,6 +671,9 @@ module tb_regs;
           end
         join
         i_rst_n = 1'b1;
+        write_reg(REG_QOS_OVERRIDE, 32'h15);
+        read_reg(REG_QOS_OVERRIDE, value);
+        if (value != 32'h15) fail($sformatf("QOS_OVERRIDE %h after a write in the first clock", value));
         read_reg(REG_QOS, value);
         if (value != 32'h004C_0480)
           fail($sformatf("QOS %h in the first access after reset", value));
