@@ -423,6 +423,64 @@ module tb_regs;
     repeat (count) @(negedge i_clk);
   endtask
 
+  import "DPI-C" function int unsigned bkn_header_value(
+    input string name,
+    output int found
+  );
+
+  // Compare the software header with the register table
+  task automatic check_header();
+    int unsigned expected[string];
+    int unsigned value;
+    int found;
+    string names[] = '{
+        "ID", "VERSION", "CTRL", "STATUS", "IRQ_STATUS", "IRQ_ENABLE", "RING_BASE_LO",
+        "RING_BASE_HI", "RING_SIZE", "RING_HEAD", "RING_TAIL", "PASS_DONE_COUNT",
+        "DESC_ERROR_COUNT", "ABORT_COUNT", "SEGMENT_COUNT", "LAST_PASS_ID", "ERROR_INFO", "QOS",
+        "QOS_OVERRIDE", "PERF_TRIANGLES", "PERF_CULLED", "PERF_HITS", "PERF_QUADS", "PERF_TILES",
+        "PERF_HIZ_REJECTS", "PERF_PARKED", "PERF_CREDIT_STALLS", "PERF_SHADER_STALLS",
+        "PERF_STREAM_STALLS", "PERF_READ_BEATS", "PERF_WRITE_BEATS", "PERF_BUSY_CLOCKS"
+    };
+    int unsigned offsets[] = '{
+        'h000, 'h004, 'h008, 'h00C, 'h010, 'h014, 'h020, 'h024, 'h028, 'h02C, 'h030, 'h040,
+        'h044, 'h048, 'h04C, 'h050, 'h054, 'h060, 'h064, 'h080, 'h084, 'h088, 'h08C, 'h090,
+        'h094, 'h098, 'h09C, 'h0A0, 'h0A4, 'h0A8, 'h0AC, 'h0B0
+    };
+    string irq_names[] = '{
+        "PASS_DONE", "DESC_ERROR", "BUS_ERROR", "PROTOCOL_ERROR", "ABORT_DONE", "SEGMENT_DONE",
+        "STRIP_DONE"
+    };
+    string status_names[] = '{"BUSY", "BINNING", "RENDERING", "ABORTING", "FETCHING"};
+    string stream_names[] = '{"CMD", "LIST", "LOAD", "BIN", "STORE", "FLUSH"};
+    foreach (names[i]) expected[names[i]] = offsets[i];
+    foreach (irq_names[i]) expected[{"IRQ_", irq_names[i], "_MASK"}] = 1 << i;
+    foreach (status_names[i]) expected[{"STATUS_", status_names[i], "_MASK"}] = 1 << i;
+    foreach (stream_names[i]) expected[{"STREAM_", stream_names[i]}] = i;
+    expected["ID_VALUE"] = 'h424B_4E31;
+    expected["VERSION_VALUE"] = 'h0001_0000;
+    expected["RING_SIZE_RESET"] = 1;
+    expected["QOS_RESET"] = 'h004C_0480;
+    expected["CTRL_ENABLE_MASK"] = 'h1;
+    expected["CTRL_ABORT_MASK"] = 'h2;
+    expected["IRQ_ALL_MASK"] = 'h7F;
+    expected["RING_BASE_LO_ADDR_MASK"] = 'hFFFF_FF00;
+    expected["RING_BASE_HI_ADDR_MASK"] = 'hFF;
+    expected["RING_SIZE_MASK"] = 'hFFFF;
+    expected["RING_TAIL_MASK"] = 'hFFFF;
+    expected["ERROR_INFO_STREAM_MASK"] = 'h7;
+    expected["ERROR_INFO_MANAGER_MASK"] = 'h100;
+    expected["ERROR_INFO_RESP_MASK"] = 'h3_0000;
+    expected["ERROR_INFO_VALID_MASK"] = 'h8000_0000;
+    expected["QOS_OVERRIDE_MASK"] = 'h3F;
+    foreach (expected[name]) begin
+      value = bkn_header_value(name, found);
+      if (found == 0) fail({"header has no BKN_", name});
+      else if (value != expected[name])
+        fail($sformatf("header BKN_%s is %h, expected %h", name, value, expected[name]));
+    end
+    $display("cycle %0d: %0d header values checked", cycle, expected.num());
+  endtask
+
   // Read every defined register and compare with its reset value
   task automatic check_reset_values();
     word_t value;
@@ -501,6 +559,7 @@ module tb_regs;
     if (value != BKN_ID_VALUE) fail("first read after reset did not return the ID");
     check_reset_values();
     $display("cycle %0d: reset values checked", cycle);
+    check_header();
 
     // Access types over the whole address space
     for (int a = 0; a < 4096; a += 4) begin
