@@ -32,7 +32,7 @@ module bkn_quad_dispatch
     input  pass_t          [PASS_COPIES-1:0] i_rnd_pass,
     input  logic                             i_state_write_valid,
     input  state_write_t                     i_state_write,
-    output logic           [              2:0] o_perf_parked,
+    output logic           [            2:0] o_perf_parked,
     output logic                             o_perf_credit_stall
 );
 

@@ -434,20 +434,80 @@ module tb_regs;
     int unsigned value;
     int found;
     string names[] = '{
-        "ID", "VERSION", "CTRL", "STATUS", "IRQ_STATUS", "IRQ_ENABLE", "RING_BASE_LO",
-        "RING_BASE_HI", "RING_SIZE", "RING_HEAD", "RING_TAIL", "PASS_DONE_COUNT",
-        "DESC_ERROR_COUNT", "ABORT_COUNT", "SEGMENT_COUNT", "LAST_PASS_ID", "ERROR_INFO", "QOS",
-        "QOS_OVERRIDE", "PERF_TRIANGLES", "PERF_CULLED", "PERF_HITS", "PERF_QUADS", "PERF_TILES",
-        "PERF_HIZ_REJECTS", "PERF_PARKED", "PERF_CREDIT_STALLS", "PERF_SHADER_STALLS",
-        "PERF_STREAM_STALLS", "PERF_READ_BEATS", "PERF_WRITE_BEATS", "PERF_BUSY_CLOCKS"
+        "ID",
+        "VERSION",
+        "CTRL",
+        "STATUS",
+        "IRQ_STATUS",
+        "IRQ_ENABLE",
+        "RING_BASE_LO",
+        "RING_BASE_HI",
+        "RING_SIZE",
+        "RING_HEAD",
+        "RING_TAIL",
+        "PASS_DONE_COUNT",
+        "DESC_ERROR_COUNT",
+        "ABORT_COUNT",
+        "SEGMENT_COUNT",
+        "LAST_PASS_ID",
+        "ERROR_INFO",
+        "QOS",
+        "QOS_OVERRIDE",
+        "PERF_TRIANGLES",
+        "PERF_CULLED",
+        "PERF_HITS",
+        "PERF_QUADS",
+        "PERF_TILES",
+        "PERF_HIZ_REJECTS",
+        "PERF_PARKED",
+        "PERF_CREDIT_STALLS",
+        "PERF_SHADER_STALLS",
+        "PERF_STREAM_STALLS",
+        "PERF_READ_BEATS",
+        "PERF_WRITE_BEATS",
+        "PERF_BUSY_CLOCKS"
     };
     int unsigned offsets[] = '{
-        'h000, 'h004, 'h008, 'h00C, 'h010, 'h014, 'h020, 'h024, 'h028, 'h02C, 'h030, 'h040,
-        'h044, 'h048, 'h04C, 'h050, 'h054, 'h060, 'h064, 'h080, 'h084, 'h088, 'h08C, 'h090,
-        'h094, 'h098, 'h09C, 'h0A0, 'h0A4, 'h0A8, 'h0AC, 'h0B0
+        'h000,
+        'h004,
+        'h008,
+        'h00C,
+        'h010,
+        'h014,
+        'h020,
+        'h024,
+        'h028,
+        'h02C,
+        'h030,
+        'h040,
+        'h044,
+        'h048,
+        'h04C,
+        'h050,
+        'h054,
+        'h060,
+        'h064,
+        'h080,
+        'h084,
+        'h088,
+        'h08C,
+        'h090,
+        'h094,
+        'h098,
+        'h09C,
+        'h0A0,
+        'h0A4,
+        'h0A8,
+        'h0AC,
+        'h0B0
     };
     string irq_names[] = '{
-        "PASS_DONE", "DESC_ERROR", "BUS_ERROR", "PROTOCOL_ERROR", "ABORT_DONE", "SEGMENT_DONE",
+        "PASS_DONE",
+        "DESC_ERROR",
+        "BUS_ERROR",
+        "PROTOCOL_ERROR",
+        "ABORT_DONE",
+        "SEGMENT_DONE",
         "STRIP_DONE"
     };
     string status_names[] = '{"BUSY", "BINNING", "RENDERING", "ABORTING", "FETCHING"};
@@ -732,7 +792,8 @@ module tb_regs;
         i_rst_n = 1'b1;
         write_reg(REG_QOS_OVERRIDE, 32'h15);
         read_reg(REG_QOS_OVERRIDE, value);
-        if (value != 32'h15) fail($sformatf("QOS_OVERRIDE %h after a write in the first clock", value));
+        if (value != 32'h15)
+          fail($sformatf("QOS_OVERRIDE %h after a write in the first clock", value));
         read_reg(REG_QOS, value);
         if (value != 32'h004C_0480)
           fail($sformatf("QOS %h in the first access after reset", value));
