@@ -82,7 +82,7 @@ module bkn_regs
   word_t [   PERF_COUNTERS-1:0] perf_count_r;
   logic                         irq_r;
 
-  // Decode in the setup phase; the access phase then uses registered results
+  // Decode in the setup phase and keep the result for the access phase
   logic                         setup;
   logic                         access;
   logic  [  APB_ADDR_WIDTH-1:0] word_addr;
