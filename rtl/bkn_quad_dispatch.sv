@@ -144,7 +144,7 @@ module bkn_quad_dispatch
   end
 
   // Quads in flight per primitive slot, counted from the moment dispatch takes them
-  logic [REF_WIDTH-1:0] refs_r[PRIM_SLOT_COUNT];
+  logic [PRIM_SLOT_COUNT-1:0][REF_WIDTH-1:0] refs_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
