@@ -100,29 +100,84 @@ In all, 623 macros with 145,417 um2 of macro area. Each tile buffer RAM
 Synthesis and timing
 --------------------
 
-``make synth`` runs the flow's synthesis (slang front end, ``SYNTH_ARGS``
-``-noabc``, the flow's ABC mapping to the slow-corner cells) on every unit that
-``bkn_top`` instantiates, at full size and with the RAM macros, then times each
-netlist with OpenROAD at the slow corner. The units run one flow each, two at a
-time, because the first step of a flat ``bkn_top`` grew past the 10 GB that the
-machine allows it. The top level adds only wiring between the units, so a path
-between units is timed in two halves, each against the port delays of
-``syn/constraint.sdc`` (30% of the period outside the unit on every input and
-output).
+``make synth`` runs the flow's synthesis (slang front end) on every unit that
+``bkn_top`` instantiates, at full size and with the RAM macros, and then times
+each netlist with OpenROAD at the slow corner. The top level adds only wiring
+between the units, so a path between units is timed in two halves, each
+against the port delays of ``syn/constraint.sdc`` (30% of the period outside
+the unit on every input and output). A flat ``bkn_top`` is not synthesized,
+because its first step grew past the memory that the machine allows.
+
+The units run one at a time, smallest first. Each unit runs under a
+wall-clock limit of 25 minutes (``SYNTH_TIMEOUT``, in seconds) and an address
+space limit of 6 GB (``SYNTH_MEMORY``, in bytes), and ``SYNTH_JOBS`` sets how
+many units run at once. A unit that fails, or is stopped by a limit, is
+reported as failed with the time it ran, and the target then fails. A unit
+whose report is newer than its sources, the common blocks and the flow files
+is not run again, and a unit whose netlist is still current is only timed
+again. You can name units on the command line, for example
+``syn/synth.sh bkn_regs bkn_cmdq``.
 
 The timing is taken before placement. The clock is ideal, wires have no
 parasitics, and no cell is resized or buffered after synthesis. The reset
-input is not timed, because its net is not buffered until placement.
+input is not timed, because its net is not buffered until placement. The
+summary gives per unit the cell count, macros, area, worst slack with its
+logic depth and end points, the number of failing endpoints and the seconds
+that the last run took. The report of each unit
+(``build/synth/<unit>/reports/asap7/<unit>/base/bkn_timing.txt``) adds the
+cells and area per block and the 20 worst endpoints.
 
-``make synth`` fails when a unit has no report. A unit whose report is newer
-than its sources, the common blocks and the flow files is not run again, and a
-unit whose netlist is still current is only timed again. The summary gives per
-unit the cell count, macros, area, worst slack with its logic depth and end
-points, the worst slack at the output ports, and the number of failing
-endpoints. The worst path of every block inside the unit is in
-``build/synth/<unit>/reports/asap7/<unit>/base/bkn_timing.txt``.
+Run time
+^^^^^^^^
 
-So far only ``bkn_tile_buffer`` has been synthesized this way (161,786 cells,
-65,891 um2 with 208 macros). Its timing step and the other units had not
-finished when this was written, so no unit has a timing report from
-``make synth`` yet.
+``SYNTH_ARGS = -noabc`` removes only the generic ABC pass inside Yosys's
+``synth`` script. The flow then maps the netlist to cells with ABC in every
+case, and its default speed script repeats five rounds of restructuring and
+mapping over the whole flattened unit, which is where ``bkn_raster`` spent
+over an hour. ``syn/config.mk`` therefore sets ``ABC_AREA = 1``. The area
+script maps once and still buffers and sizes the gates against the clock
+period.
+
+The timing step no longer visits every register pin from Tcl. It asks the
+timer once for the worst endpoints and counts the failing ones with
+``sta::endpoint_violation_count``. The earlier script also stopped with an
+error at the output ports on this OpenROAD version (a port object has no
+``is_top_level_port`` method), so it could not have produced a report.
+
+Arrays outside the RAM wrappers are mapped to flops by ``syn/flops.tcl``. An
+unpacked array whose every entry is written in a loop becomes a memory with a
+write port per entry there, and mapping it is slow. Such arrays are declared
+packed, so that they are plain registers from the start.
+
+Results
+^^^^^^^
+
+These figures come from ``make synth`` at the slow corner (3,125 ps, before
+placement). Slack is in ps, area in um2 and time in seconds of wall clock on a
+shared, heavily loaded machine.
+
+=====================  ============  ======  =======  =======  =====  =======================================================  ====================
+Unit                   Cells         Macros  Area     Slack    Depth  Worst path                                               Time
+=====================  ============  ======  =======  =======  =====  =======================================================  ====================
+``bkn_regs``           3,466         0       466      +1132.6  3      ``i_penable`` to ``o_prdata[10]``                        19
+``bkn_tile_sched``     5,812         0       746      +1083.1  5      ``i_domain[103]`` to ``o_domain_ready``                  705
+``bkn_tile_load``      24,340        0       2,648    +809.9   13     ``i_load_rd_data[72]`` to ``o_load_color_wr_data[966]``  436
+``bkn_cmdq``           27,119        0       3,453    +624.4   16     ``i_ring_base[8]`` to ``o_cmd_rd_req[42]``               104
+``bkn_bin_setup``      40,988        0       5,900    +1524.3  18     ``i_bin_pass[1197]`` to ``clip_x1_r[12]``                139
+``bkn_tile_overlap``   99,062        0       13,102   +1534.0  19     ``i_bin_pass[1185]`` to ``tiles_x3_r[9]``                240
+``bkn_tile_buffer``    573,286       848     154,290  +255.0   19     ``i_color_wr_addr[11]`` to ``colour macro wmask_in[0]``  744
+``bkn_quad_dispatch``  not finished                                                                                            timeout after 1500 s
+``bkn_blend``          not finished                                                                                            stopped after 18 s
+=====================  ============  ======  =======  =======  =====  =======================================================  ====================
+
+No unit has a failing endpoint. The worst paths start at input ports, whose
+30% input delay dominates. ``bkn_tile_buffer`` holds 16 colour parts per
+bank, each on its own 32 x 46 macros. Of its 42,800 flops, 36,864 are the
+copies of the last read word that ``bkn_ram_regfile`` keeps per part, and
+these copies with their read selection make up most of its cells. ``bkn_blend`` was stopped from outside while the machine ran out of
+memory and has not been run again. ``bkn_quad_dispatch`` spent its 25 minutes
+in the flop mapping of the primitive reference counts described above. It has
+not been synthesized again since they were declared packed. The units not in
+the table (``bkn_raster``, ``bkn_tri_setup``, ``bkn_quad_order``,
+``bkn_mem_port``, ``bkn_zs``, ``bkn_resolve_store``, ``bkn_list_reader`` and
+``bkn_list_writer``) have no result yet.

@@ -46,6 +46,7 @@ run_unit() {
     echo "synth: $unit is up to date"
     return 0
   fi
+  local start=$SECONDS
   if [ -s "$netlist" ] && [ -z "$(find "${sources[@]}" -newer "$netlist" | head -n 1)" ]; then
     echo "synth: $unit netlist is up to date, timing again"
   else
@@ -62,6 +63,7 @@ run_unit() {
     echo "synth: $unit timing failed (log $dir/timing.log)"
     return 1
   fi
+  echo $((SECONDS - start)) >"$dir/seconds"
   echo "synth: $unit done"
 }
 export -f run_unit
@@ -107,6 +109,7 @@ for unit in $units; do
     status=1
     continue
   fi
+  spent=$(cat "$work/$unit/seconds" 2>/dev/null || echo "$spent")
   awk -v unit="$unit" -v spent="$spent" '
     $1 == "design" { cells = $4; macros = $6; area = $8; slack = $10; depth = $12; path = $14 " -> " $16 }
     $1 == "failing-endpoints" { failing = $2 }
