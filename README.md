@@ -92,7 +92,8 @@ The software register header is `sw/include/bkn_regs.h`.
 | List reader | (feeds the rasterizer) | 0.619 triangle-tile pairs/clock | 16x16 tiles, mean list 138, memory 100 cycles | `make test-list_reader_rate` |
 | Layout of `bkn_depth_sum` on ASAP7 | 320 MHz | routed, 0 DRC, setup slack +48.8 ps, hold slack +50.8 ps, fmax 325 MHz, 15,881 cells | slow and fast corners | `make pnr PNR_TOP=bkn_depth_sum PNR_LIST=rtl/common.f` |
 | Timing of `bkn_tri_setup` before placement | 320 MHz | worst slack +38.7 ps, fmax 324 MHz, 221,638 cells, 28,990 um2 | slow corner, after the flow's floorplan step; the layout was stopped in global placement for lack of memory | `make pnr PNR_TOP=bkn_tri_setup PNR_LIST=rtl/bkn_top.f` |
-| Synthesis of `bkn_tile_buffer` on ASAP7 | (none) | 161,786 cells, 65,891 um2, of which 208 register file macros (47,986 um2) | full size, RAMs on macros, synthesis only (its timing step did not finish) | `make synth` |
+| Timing of seven units before placement, `make synth` | 320 MHz | worst slack +255 ps (`bkn_tile_buffer`), no failing endpoint in `bkn_regs`, `bkn_tile_sched`, `bkn_tile_load`, `bkn_cmdq`, `bkn_bin_setup`, `bkn_tile_overlap`, `bkn_tile_buffer` | slow corner, full size, RAMs on macros, each unit alone with 30% port delays (`doc/implementation.rst`) | `make synth` |
+| Synthesis of `bkn_tile_buffer` on ASAP7 | (none) | 573,286 cells, 154,290 um2, of which 848 register file macros | full size, RAMs on macros | `make synth` |
 
 The quad ordering protocol is model-checked in Murphi (`make model`); `doc/ordering_model.rst` gives the models, their sizes and the bound on parked quads. `make formal` proves by k-induction, at a 4x4-pixel tile with 16 tags and 4 credits, that quads retire per position in issue order with none lost or duplicated, that the return channel never blocks, and that tags and credits are conserved, and it proves that the pool allocator never hands out a unit twice. That every hit appears exactly once and in order in its tile's list is checked only to a depth of 13 clocks, which ends before any list completes, and in simulation (`doc/formal.rst`).
 
@@ -108,6 +109,6 @@ Every failing test is listed in `dv/known_failures.txt` with its reason; CI repo
 - Store: the worst tile starts its store 151 cycles after its last return (`top_retire_store`). The test still measures from the last return, while the microarchitecture counts from the later of the last retire and the tile end, which reaches the order unit late on such a tile. RGBA16F resolves at 3.85 px/clock in the store unit alone and the worst top-level case at 7.36 against 8 (`top_resolve_rate`), because the store client has one 32-byte data channel into the memory port.
 - A pass with new modes does not start while a large previous pass stores; it waits for its completion (`top_pass_change`, second round).
 - Not built: incremental render sequencing in the list writer and tile scheduler (`top_incremental` hangs at pool exhaustion), abort of a started pass and the bus-error abort (`top_abort`; an abort is handled only while idle), the ordering of stores between passes that share a target (`top_pass_overlap`, review case R2-3), hierarchical Z (so PERF_HIZ_REJECTS stays 0), and a second store data channel.
-- `make synth` has not completed. Only `bkn_tile_buffer` has been synthesized with the RAM macros, and no unit has a timing report from it; a flat `bkn_top` does not fit the machine's memory, so the target runs unit by unit. Only `bkn_depth_sum` has been laid out to the end. The RAM macros' collision rule (a read of the word being written returns the old word) is assumed, because their LIB states none, and reads from the macros arrive about 170 ps later than from flops, which is not yet timed.
+- `make synth` has not completed for every unit. Seven units have timing reports with no failing endpoint. `bkn_quad_dispatch` ran out of its 25 minutes in the flop mapping of an array that is now declared packed and has not been run again, `bkn_blend` was stopped from outside during a memory shortage, and `bkn_raster`, `bkn_tri_setup`, `bkn_quad_order`, `bkn_mem_port`, `bkn_zs`, `bkn_resolve_store`, `bkn_list_reader` and `bkn_list_writer` have no result yet. A flat `bkn_top` does not fit the machine's memory, so the target runs unit by unit. Only `bkn_depth_sum` has been laid out to the end. The RAM macros' collision rule (a read of the word being written returns the old word) is assumed, because their LIB states none.
 - The list writer's mutant rows M09, M13 and M15 survive: M09 weakens an elaboration check that no legal size trips, and M13 and M15 run a loop one step past a two-element array whose extra writes are dropped. They need an equivalence proof, so the list writer stays out of the CI mutant run. CI runs the rows of the units listed in `dv/mutants/units.txt` whose own tests all pass.
 - Coverage and the SymbiYosys proofs are not run in CI. The list-content property of the list writer is bounded to 13 clocks, and the parked-quad bound holds only vacuously until parking is integrated.
