@@ -184,6 +184,34 @@ Store start
 Because store reads are never refused (see Tile buffer), the time from a slot's last retire beat to its first burst request depends only on the shapes involved. It is 2 clocks to ``slot_done``, 6 to settle, up to one burst of an older slot still being read by the engine, the first burst's own reads, 1 clock of capture, 6 of averaging and 2 to queue the request. A burst reads for beats x steps clocks, which is 4 for a 32-pixel RGBA8 row at 1x. A row of more than four beats is cut into two bursts, so no burst reads for more than 8 clocks (4 beats of two words per lane, as for RGBA16F at 4x). The unit figures are in the README.
 Within a slot, a lane's quads of the tile are numbered in raster order of the lane's quad positions, and their data is packed by bytes, so two quads can share a word at 1x. Depth sample ``i`` of lane quad ``q`` sits at byte (q x 4 x samples + i) x 4 of the slot, and a slot starts at byte ``slot[4]`` x 4096 + ``slot[3:0]`` x (4096 / slots per bank) of the lane's depth RAM. D24S8 keeps stencil in byte 3 of each depth sample. D32F_S8X24 keeps stencil at byte q x 4 x samples + i of the lane's stencil RAM, whose banks are 1,024 bytes. Colour is packed the same way per target, each target in its own region of the slot. Each RAM port has one requester with priority (retire) and the others wait for a grant. At the depth and stencil read ports the late test is the retire requester: ``i_late_depth_rd_en`` and ``i_late_stencil_rd_en`` mark a read of the shared ``zs`` port that store must not take.
 
+Performance counters
+--------------------
+
+The register block adds a step to every counter in each clock. The top level
+gathers the steps in ``perf_inc_t`` from the units that see the events, and
+the register block counts busy clocks itself.
+
+======================  ====================================================================
+Counter                 Step in a clock
+======================  ====================================================================
+PERF_TRIANGLES          ``o_perf_triangle`` of bin setup
+PERF_CULLED             ``o_perf_culled`` of bin setup
+PERF_HITS               ``o_perf_hits`` of the list writer, 0 to 4
+PERF_QUADS              lanes with ``o_quad_valid`` and ``i_quad_ready`` both high
+PERF_TILES              ``o_slot_free_valid`` of the store unit
+PERF_HIZ_REJECTS        0, because hierarchical Z is not built
+PERF_PARKED             ``o_perf_parked`` of quad dispatch, the lanes granted parking credits
+PERF_CREDIT_STALLS      ``o_perf_credit_stall`` of quad dispatch, a credit request not granted
+PERF_SHADER_STALLS      some lane with ``o_quad_valid`` high and ``i_quad_ready`` low
+PERF_STREAM_STALLS      ``i_tri_tvalid`` high and ``o_tri_tready`` low
+PERF_READ_BEATS         R beats taken on ``m0`` and ``m1``, 0 to 2
+PERF_WRITE_BEATS        W beats taken on ``m0`` and ``m1``, 0 to 2
+PERF_BUSY_CLOCKS        STATUS.BUSY
+======================  ====================================================================
+
+A credit request is raised only by a quad that is ready to leave in every
+other respect, so a request that is not granted waits for credits alone.
+
 Budgets
 -------
 
