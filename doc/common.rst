@@ -269,8 +269,12 @@ giving ``WIDTH`` for a zero input. Trailing zeros are counted by reversing the
 input. ``bkn_fp_add_align`` and ``bkn_fp_add_round``, and
 ``bkn_fp_mul_product`` and ``bkn_fp_mul_round``, are the two halves of the FP
 adder and multiplier, parameterized by ``EXP_WIDTH`` and ``FRAC_WIDTH``. The
-FP16 blocks join the halves directly, and the FP32 blocks place the pipeline
-register between them.
+FP16 blocks join the halves directly. ``bkn_fp_add_split`` and
+``bkn_fp_mul_split`` place a register between them, enabled by ``i_enable``,
+so a result appears combinationally in the clock after its operands. The FP32
+blocks add an output register to these, and R32F blend uses them bare to fit
+its five clocks. ``bkn_fp_lt`` is the compare of any width, and ``bkn_f16_lt``
+is its FP16 instance.
 
 Verification
 ------------

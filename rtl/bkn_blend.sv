@@ -25,10 +25,11 @@ module bkn_blend
   localparam int unsigned STATE_DEPTH = PASS_COPIES * STATES;
   localparam int unsigned STATE_ADDR_WIDTH = $clog2(STATE_DEPTH);
 
-  // Blend fields of one state, with the constant already in FP16
+  // Blend fields of one state, with the constant in FP16 and its red and alpha in FP32
   typedef struct packed {
     blend_state_t [MAX_TARGETS-1:0] blend;
     fp16_t [3:0]                    constant;
+    fp32_t [1:0]                    constant_wide;
   } blend_record_t;
 
   // Word moving down the pipeline, with the sample that each slot of the word holds
@@ -57,6 +58,9 @@ module bkn_blend
 
   assign record_write_en = i_rst_n && i_state_write_valid && !i_state_write.bin_copy;
   assign record_write.blend = i_state_write.state.blend;
+  assign record_write.constant_wide = {
+    i_state_write.state.blend_constant[3], i_state_write.state.blend_constant[0]
+  };
 
   for (genvar channel = 0; channel < 4; channel++) begin : g_constant
     bkn_f32_to_f16 u_constant (
@@ -262,8 +266,6 @@ module bkn_blend
     decode_stage.sample_bit = sample_bit;
     decode_stage.format = decode_format;
     decode_stage.state  = decode_state;
-    // The FP32 path of R32F is not part of this pipeline
-    if (decode_format == FORMAT_R32F) decode_stage.state.enable = 1'b0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -290,8 +292,31 @@ module bkn_blend
     factor_constant_inverse_r <= constant_inverse;
   end
 
-  // Datapath of every slot
-  logic [NARROW_SLOTS-1:0][63:0] result;
+  // Start 1 - K for the FP32 constant, finished in the factor stage
+  fp32_t [1:0] constant_wide_r;
+  fp32_t [1:0] constant_wide_inverse;
+
+  for (genvar channel = 0; channel < 2; channel++) begin : g_constant_wide
+    bkn_fp_add_split #(
+        .EXP_WIDTH (8),
+        .FRAC_WIDTH(23)
+    ) u_inverse (
+        .i_clk   (i_clk),
+        .i_enable(1'b1),
+        .i_a     (F32_ONE),
+        .i_b     (record.constant_wide[channel]),
+        .i_sub   (1'b1),
+        .o_result(constant_wide_inverse[channel])
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    constant_wide_r <= record.constant_wide;
+  end
+
+  // Datapath of every slot: FP16 for the four-channel formats, FP32 for R32F
+  logic  [NARROW_SLOTS-1:0][63:0] result;
+  fp32_t [NARROW_SLOTS-1:0]       result_wide;
 
   for (genvar slot = 0; slot < NARROW_SLOTS; slot++) begin : g_pixel
     bkn_blend_pixel u_pixel (
@@ -311,6 +336,19 @@ module bkn_blend
         .i_encode_format   (stage_r[5].format),
         .i_write_mask      (stage_r[5].state.write_mask),
         .o_result          (result[slot])
+    );
+
+    bkn_blend_f32 u_wide (
+        .i_clk             (i_clk),
+        .i_destination     (destination[slot][31:0]),
+        .i_source          (source[slot]),
+        .i_src_color       (stage_r[2].state.src_color),
+        .i_dst_color       (stage_r[2].state.dst_color),
+        .i_constant        (constant_wide_r),
+        .i_constant_inverse(constant_wide_inverse),
+        .i_enable          (stage_r[4].state.enable),
+        .i_equation        (stage_r[4].state.color_equation),
+        .o_result          (result_wide[slot])
     );
   end
 
@@ -336,6 +374,8 @@ module bkn_blend
     for (int slot = 0; slot < NARROW_SLOTS; slot++) begin
       if (is_wide(stage_r[5].format)) begin
         if (slot < WIDE_SLOTS) write_data[64*slot+:64] = result[slot];
+      end else if (stage_r[5].format == FORMAT_R32F) begin
+        write_data[32*slot+:32] = result_wide[slot];
       end else begin
         write_data[32*slot+:32] = result[slot][31:0];
       end
@@ -390,11 +430,6 @@ module bkn_blend
           stage - 1
       );
   end
-
-  a_r32f_blend :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      decode_valid_r && (decode_format == FORMAT_R32F) |-> !record.blend[beat_r.target].enable)
-  else $error("bkn_blend: R32F blending is not built");
 `endif
 
 endmodule

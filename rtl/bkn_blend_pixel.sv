@@ -65,7 +65,7 @@ module bkn_blend_pixel
       .o_result(unorm2)
   );
 
-  // R32F passes the raw red and alpha words through as the source
+  // Decode the stored value and the source
   always_comb begin
     for (int channel = 0; channel < 4; channel++) begin
       case (i_decode_format)
@@ -318,18 +318,12 @@ module bkn_blend_pixel
         end
         if (i_write_mask[3]) o_result[31:30] = packed2;
       end
-      FORMAT_RGBA16F: begin
+      default: begin
         for (int channel = 0; channel < 4; channel++) begin
           if (i_write_mask[channel]) begin
             o_result[16*channel+:16] = is_nan16(encode_value_r[channel][14:0]) ? F16_NAN :
                 encode_value_r[channel];
           end
-        end
-      end
-      default: begin
-        if (i_write_mask[0]) begin
-          o_result[31:0] = ((encode_value_r[1][14:7] == 8'hFF) && ({encode_value_r[1][6:0], encode_value_r[0]} != '0))
-              ? F32_NAN : {encode_value_r[1], encode_value_r[0]};
         end
       end
     endcase

@@ -11,8 +11,11 @@ rtl/common/bkn_fp_add_align.sv
 rtl/common/bkn_fp_add_round.sv
 rtl/common/bkn_fp_mul_product.sv
 rtl/common/bkn_fp_mul_round.sv
+rtl/common/bkn_fp_add_split.sv
+rtl/common/bkn_fp_mul_split.sv
 rtl/common/bkn_f16_add.sv
 rtl/common/bkn_f16_mul.sv
+rtl/common/bkn_fp_lt.sv
 rtl/common/bkn_f16_lt.sv
 rtl/common/bkn_f16_minmax.sv
 rtl/common/bkn_f32_to_f16.sv

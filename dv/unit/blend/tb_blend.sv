@@ -6,6 +6,7 @@ module tb_blend;
 
   import bkn_pkg::*;
   import tb_blend_pkg::*;
+  import bkn_tb_model_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 400_000;
   localparam int RAM_WORDS = COLOR_LANE_WORDS;
@@ -17,8 +18,10 @@ module tb_blend;
   longint   cycle = 0;
   string    seed_name;
   string    mode;
+  bit       r32f_blend;
   int       beat_count;
   int       errors = 0;
+  int       r32f_samples = 0;
   tb_random random;
 
   always #5 clk = ~clk;
@@ -124,6 +127,7 @@ module tb_blend;
     for (int target = 0; target < 4; target++) begin
       color_format_e format;
       format = landing ? FORMAT_RGBA8 : color_format_e'(random.below(4));
+      if (r32f_blend && random.chance(60)) format = FORMAT_R32F;
       pass.desc.target[target].format = format;
       layout[copy].format[target] = format;
       layout[copy].quad_bytes[target] = 4 * layout[copy].samples * bytes_of(format);
@@ -166,7 +170,7 @@ module tb_blend;
     state_t state;
     state = '0;
     for (int target = 0; target < 4; target++) begin
-      state.blend[target] = random_blend(random, layout[copy].format[target] != FORMAT_R32F);
+      state.blend[target] = random_blend(random, r32f_blend || (layout[copy].format[target] != FORMAT_R32F));
     end
     for (int channel = 0; channel < 4; channel++)
     state.blend_constant[channel] = random_f32(random);
@@ -286,8 +290,12 @@ module tb_blend;
           for (int channel = 0; channel < 4; channel++) begin
             constant[channel] = states[copy][value.state_id].blend_constant[channel];
           end
-          result = blend_sample(layout[copy].format[value.target], blend, constant,
-                                value.color[pixel], stored);
+          if ((layout[copy].format[value.target] == FORMAT_R32F) && blend.enable) begin
+            result = r32f_sample(blend, constant, value.color[pixel], stored);
+          end else begin
+            result = blend_sample(layout[copy].format[value.target], blend, constant,
+                                  value.color[pixel], stored);
+          end
           if ((layout[copy].format[value.target] == FORMAT_R32F) ? !blend.write_mask[0] : (blend.write_mask == 0)) begin
             continue;
           end
@@ -414,6 +422,33 @@ module tb_blend;
     return (size <= 32) ? 1 : size / 32;
   endfunction
 
+  // Clocks that a beat holds the lane: twice its words for a blended R32F target
+  function automatic int interval_of(retire_beat_t value);
+    blend_state_t blend;
+    blend = states[value.copy][value.state_id].blend[value.target];
+    if ((layout[value.copy].format[value.target] == FORMAT_R32F) && blend.enable) begin
+      return 2 * words_of(value);
+    end
+    return words_of(value);
+  endfunction
+
+  // Blended R32F samples come from the reference model's FP32 arithmetic
+  function automatic logic [63:0] r32f_sample(blend_state_t blend, fp32_t constant[4],
+                                              logic [63:0] color, logic [63:0] stored);
+    logic [31:0]  word;
+    bit   [127:0] constant_bits;
+    bit   [ 63:0] result;
+    word = {
+      4'd0, blend.write_mask, 1'b0, 3'(blend.alpha_equation), 4'(blend.dst_alpha),
+      4'(blend.src_alpha), 3'(blend.color_equation), 4'(blend.dst_color), 4'(blend.src_color),
+      blend.enable
+    };
+    for (int channel = 0; channel < 4; channel++) constant_bits[32*channel+:32] = constant[channel];
+    bkn_dpi_blend(int'(FORMAT_R32F), word, constant_bits, color, {32'd0, stored[31:0]}, result);
+    r32f_samples++;
+    return {stored[63:32], result[31:0]};
+  endfunction
+
   // Write every state of both copies, one record per clock
   task automatic write_states();
     for (int copy = 0; copy < PASS_COPIES; copy++) begin
@@ -493,7 +528,7 @@ module tb_blend;
         history[cycle] = value;
         remember(value, cycle);
         expect_beat(value, cycle);
-        next_free = cycle + words_of(value);
+        next_free = cycle + interval_of(value);
         words_issued += words_of(value);
         format_beats[layout[value.copy].format[value.target]]++;
         sample_beats[$clog2(layout[value.copy].samples)]++;
@@ -552,6 +587,7 @@ module tb_blend;
     if (!$value$plusargs("seed_name=%s", seed_name)) seed_name = "blend";
     if (!$value$plusargs("mode=%s", mode)) mode = "mixed";
     if (!$value$plusargs("beats=%d", beat_count)) beat_count = 6000;
+    r32f_blend = $test$plusargs("r32f_blend");
     random = new(seed_name);
     $display("[blend] seed %s, mode %s, %0d beats", seed_name, mode, beat_count);
 
@@ -591,7 +627,9 @@ module tb_blend;
              forwarded, neighbours);
     $display("[blend] latency from beat to tile buffer write: %0d to %0d clocks", latency_min,
              latency_max);
+    if (r32f_blend) $display("[blend] blended R32F samples checked against the model: %0d", r32f_samples);
     if (writes_seen == 0) report_error("no write checked");
+    if (r32f_blend && (r32f_samples == 0)) report_error("no blended R32F sample checked");
     if (((mode == "forward") || (mode == "landing")) && (forwarded == 0))
       report_error("no beat reused a position five clocks later");
     if ((latency_min != LATENCY) || (latency_max != LATENCY))

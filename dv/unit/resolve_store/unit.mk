@@ -1,7 +1,7 @@
 # Resolve and store, with tile load, blend and the tile buffer
 
 RESOLVE_STORE_FILES := rtl/bkn_pkg.sv $(shell cat rtl/common.f) rtl/bkn_tile_buffer_pkg.sv \
-  rtl/bkn_resolve_store_pkg.sv rtl/bkn_blend_pixel.sv rtl/bkn_blend.sv rtl/bkn_tile_buffer_ram.sv \
+  rtl/bkn_resolve_store_pkg.sv rtl/bkn_blend_pixel.sv rtl/bkn_blend_f32.sv rtl/bkn_blend.sv rtl/bkn_tile_buffer_ram.sv \
   rtl/bkn_tile_buffer_bank.sv rtl/bkn_tile_buffer.sv rtl/bkn_resolve_store_average.sv \
   rtl/bkn_resolve_store_engine.sv rtl/bkn_resolve_store.sv \
   rtl/bkn_tile_load.sv dv/unit/blend/tb_blend_pkg.sv dv/unit/tile_buffer/tb_buffer_pkg.sv \
