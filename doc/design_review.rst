@@ -24,7 +24,7 @@ First review
      - 2x D32F_S8X24 with a discarding shader needs two depth-stencil words per quad against an interval of one.
      - data corruption, throughput
      - Depth and stencil of D32F_S8X24 sit in separate RAMs, and the interval counts colour, depth and stencil words.
-     - ``top_discard_d32f``
+     - ``resolve_store_d32f_contended`` (unit), ``top_discard_d32f``, ``top_depth_d32f``
    * - DR-03
      - A two-target quad with ``may_discard`` and stencil INCR is late-tested on each beat, so stencil is incremented twice.
      - data corruption

@@ -162,7 +162,26 @@ Within a slot, a lane's quads of the tile are numbered in raster order of the la
 
 Each colour bank of a lane is built from 16 part RAMs, one per smallest slot (32 words), and every part has its own read and write port. A slot of a larger footprint takes several whole parts, so no two slots share a part. Requests of one clock meet only when they address the same part, and there retire has priority over store reads and load writes. A slot that is being stored or loaded has no quad in flight, so its colour store reads and load writes are granted in every clock in which they are made, however busy the other slots of the bank are. The parts are 1R1W arrays of 32 words in 32-bit write groups.
 
-A depth or stencil bank is one RAM. There early depth and store reads take turns when both are made in one clock, so a store read waits at most one clock, and load writes wait for early depth writes.
+A depth or stencil bank is one RAM. There early depth and store reads take turns when both are made in one clock, so a store read waits at most one clock, and load writes wait for early depth writes. The late test has priority over both: ``i_late_depth_rd_en`` and ``i_late_stencil_rd_en`` mark a read of the shared ``zs`` port that store must not take. Because the depth and stencil reads of a D32F_S8X24 store can be granted in different clocks, the store assembles each 8-byte pixel from two captures, the depth capture writing bytes 0 to 3 and the stencil capture byte 4.
+
+Blend
+-----
+
+Each lane's blend reads a colour word in the clock in which a retire beat, or the next word of a beat, enters, and writes it five clocks later. RGBA8, RGB10A2 and RGBA16F samples are blended in FP16 by ``bkn_blend_pixel``, eight slots per word. R32F samples are blended beside them by ``bkn_blend_f32`` with the same five clocks, so the write clock never depends on the format. Only red is computed, because alpha is not stored. Its factors take the source alpha from the upper word of the shader colour, 1.0 as the destination alpha, and the constant's red and alpha as FP32 from the state record, and the colour factors and equation apply.
+
+The FP32 path uses the shared add and multiply halves, one half per clock:
+
+=====  ==================================================================
+Clock  R32F path (word read in clock 0)
+=====  ==================================================================
+1      1 - x aligned for the source red and alpha and the destination
+2      1 - x rounded, factors picked
+3      Significand products
+4      Products rounded, their sum aligned, min and max compared
+5      Sum rounded, NaN made canonical, word written
+=====  ==================================================================
+
+The path takes a whole word per clock, although a blended R32F beat holds the lane for twice its words, because a half-word path would write the last samples of a 4x beat 11 clocks after its return.
 
 Resolve and store
 -----------------
@@ -182,7 +201,6 @@ Store start
 ^^^^^^^^^^^
 
 Because store reads are never refused (see Tile buffer), the time from a slot's last retire beat to its first burst request depends only on the shapes involved. It is 2 clocks to ``slot_done``, 6 to settle, up to one burst of an older slot still being read by the engine, the first burst's own reads, 1 clock of capture, 6 of averaging and 2 to queue the request. A burst reads for beats x steps clocks, which is 4 for a 32-pixel RGBA8 row at 1x. A row of more than four beats is cut into two bursts, so no burst reads for more than 8 clocks (4 beats of two words per lane, as for RGBA16F at 4x). The unit figures are in the README.
-Within a slot, a lane's quads of the tile are numbered in raster order of the lane's quad positions, and their data is packed by bytes, so two quads can share a word at 1x. Depth sample ``i`` of lane quad ``q`` sits at byte (q x 4 x samples + i) x 4 of the slot, and a slot starts at byte ``slot[4]`` x 4096 + ``slot[3:0]`` x (4096 / slots per bank) of the lane's depth RAM. D24S8 keeps stencil in byte 3 of each depth sample. D32F_S8X24 keeps stencil at byte q x 4 x samples + i of the lane's stencil RAM, whose banks are 1,024 bytes. Colour is packed the same way per target, each target in its own region of the slot. Each RAM port has one requester with priority (retire) and the others wait for a grant. At the depth and stencil read ports the late test is the retire requester: ``i_late_depth_rd_en`` and ``i_late_stencil_rd_en`` mark a read of the shared ``zs`` port that store must not take.
 
 Budgets
 -------

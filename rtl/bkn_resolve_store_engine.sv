@@ -326,9 +326,10 @@ module bkn_resolve_store_engine
               part_mask[lane][8*(pixel%WIDE_SLOTS)+:8] = '1;
             end
             default: begin
-              // Sample 0 of the depth word goes to the low half of the 8-byte pixel
+              // Sample 0 of the depth word goes to the low half of the 8-byte pixel. The mask
+              // stops there, because the stencil byte may have been captured in an earlier clock.
               part_data[lane][64*(pixel%WIDE_SLOTS)+:32] = word[32*(32'(source.first)+offset)+:32];
-              part_mask[lane][8*(pixel%WIDE_SLOTS)+:8]   = '1;
+              part_mask[lane][8*(pixel%WIDE_SLOTS)+:4]   = '1;
             end
           endcase
         end

@@ -500,6 +500,20 @@ module tb_resolve_store;
     end
   end
 
+  // Make early depth reads in random clocks, so that the depth and stencil reads of one D32F
+  // store beat are granted in different clocks
+  int       zs_read_percent;
+  tb_random zs_random;
+
+  always @(negedge clk) begin
+    if (zs_read_percent > 0) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        zs_depth_rd_en[lane] <= rst_n && zs_random.chance(zs_read_percent);
+        zs_depth_rd_addr[lane] <= depth_addr_t'(zs_random.next());
+      end
+    end
+  end
+
   // Drive the memory side at the falling edge
   always @(negedge clk) begin
     store_req_ready  <= rst_n && random.chance(ready_percent);
@@ -1302,6 +1316,8 @@ module tb_resolve_store;
     if (!$value$plusargs("load_percent=%d", load_percent))
       load_percent = (mode == "mixed") ? 50 : 30;
     random = new(seed_name);
+    if (!$value$plusargs("zs_read_percent=%d", zs_read_percent)) zs_read_percent = 0;
+    zs_random = new({seed_name, "_early_depth"});
     debug  = $test$plusargs("debug");
     $display("[resolve_store] seed %s, mode %s, %0d passes", seed_name, mode, passes_to_run);
     for (int lane = 0; lane < LANES; lane++) lane_free[lane] = 0;

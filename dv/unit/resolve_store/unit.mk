@@ -10,7 +10,8 @@ RESOLVE_STORE_FILES := rtl/bkn_pkg.sv $(shell cat rtl/common.f) rtl/bkn_tile_buf
 # Floating-point averages are checked against the reference model over DPI-C
 RESOLVE_STORE_EXTRA = -Idv/model $(BUILD)/model/libbkn_model.a
 RESOLVE_STORE_TESTS := resolve_store_landing resolve_store_together resolve_store_reset tile_load_mixed \
-  resolve_store_together_4x tile_load_landing resolve_store_fp resolve_store_together_fp resolve_store_segments
+  resolve_store_together_4x tile_load_landing resolve_store_fp resolve_store_together_fp resolve_store_segments \
+  resolve_store_d32f_contended
 
 UNIT_TESTS += resolve_store_landing
 resolve_store_landing_TOP   := tb_resolve_store
@@ -57,6 +58,12 @@ UNIT_TESTS += resolve_store_segments
 resolve_store_segments_TOP   := tb_resolve_store
 resolve_store_segments_FILES := $(RESOLVE_STORE_FILES)
 resolve_store_segments_ARGS  := +seed_name=scratch_store_then_load +mode=mixed +passes=8 +segments +fp_samples
+
+UNIT_TESTS += resolve_store_d32f_contended
+resolve_store_d32f_contended_TOP   := tb_resolve_store
+resolve_store_d32f_contended_FILES := $(RESOLVE_STORE_FILES)
+resolve_store_d32f_contended_ARGS  := +seed_name=store_depth_stencil_split_grants +mode=mixed +passes=10 \
+  +zs_read_percent=50
 
 $(foreach test,$(RESOLVE_STORE_TESTS),$(eval $(test)_EXTRA = $$(RESOLVE_STORE_EXTRA)))
 $(addprefix test-,$(RESOLVE_STORE_TESTS)): $(BUILD)/model/libbkn_model.a
