@@ -183,11 +183,11 @@ Offset      Name                 Access  Reset       Description
 0x054       ERROR_INFO           RO      0           [2:0] stream of the first bus error, [8] manager, [17:16] response, [31] valid. Cleared with IRQ_STATUS.BUS_ERROR
 0x060       QOS                  RW      004C0480    AxQOS per stream, 4 bits each: [3:0] ID 0, [7:4] ID 1, [11:8] ID 2, [15:12] ID 8, [19:16] ID 9, [23:20] ID 10
 0x064       QOS_OVERRIDE         RW      0           [5:0] one bit per nibble of QOS: 1 uses the QOS value, 0 the default
-0x080       PERF_TRIANGLES       RO      0           Triangle beats accepted, also those dropped for a rejected descriptor (marker beats excluded), wraps
+0x080       PERF_TRIANGLES       RO      0           Triangle beats accepted, also those dropped for a rejected descriptor or an abort (marker beats excluded), wraps
 0x084       PERF_CULLED          RO      0           Triangles culled by bin setup, wraps
 0x088       PERF_HITS            RO      0           Entries written to tile lists and large lists, wraps
 0x08C       PERF_QUADS           RO      0           Quads dispatched, wraps
-0x090       PERF_TILES           RO      0           Tiles stored, wraps
+0x090       PERF_TILES           RO      0           Tile stores completed, to the targets or unresolved to scratch, wraps
 0x094       PERF_HIZ_REJECTS     RO      0           8x8 blocks rejected by hierarchical Z, wraps
 0x098       PERF_PARKED          RO      0           Quads that took parking credits at dispatch, wraps
 0x09C       PERF_CREDIT_STALLS   RO      0           Clocks in which a quad waited at dispatch because the parking pool was short, wraps
@@ -212,6 +212,8 @@ Code   Stream
 =====  ========================================================
 
 SEGMENT_DONE and SEGMENT_COUNT count the segments that pool exhaustion ends. The final segment of a pass is not counted, so a pass that never exhausts the pool leaves SEGMENT_COUNT unchanged. STRIP_DONE is set when every write of a strip (records, chunks and headers) has been acknowledged, so the strip's lists are complete in memory.
+
+STATUS.BUSY is the OR of BINNING, RENDERING, ABORTING and FETCHING. FETCHING is set while a descriptor or its state table is being read, BINNING while a pass accepts or bins triangles, RENDERING from a pass's first tile job until its last store is acknowledged, and ABORTING from an abort's trigger until ABORT_DONE is raised.
 
 Note that the QOS reset value equals the default QoS of each stream, with QOS_OVERRIDE clear. Writes to RING_BASE_LO, RING_BASE_HI and RING_SIZE are refused with PSLVERR while CTRL.ENABLE is 1 or STATUS.BUSY is 1. A RING_TAIL value of RING_SIZE or more is refused with PSLVERR. The block fetches while ENABLE is 1 and RING_HEAD differs from RING_TAIL. RING_HEAD advances, modulo RING_SIZE, once a descriptor and its state table have been read, so software may then reuse that ring entry. Clearing ENABLE stops further fetches and lets started passes finish. A write that changes QOS or QOS_OVERRIDE applies to bursts arbitrated after the write. The performance counters count while the block runs and are reset only by ``i_rst_n``.
 
@@ -419,7 +421,7 @@ The result equals processing every sample strictly in submission order, whatever
 Hierarchical Z
 ^^^^^^^^^^^^^^
 
-Hierarchical Z never changes the image. It keeps a conservative minimum and maximum depth per 8x8 pixel block of a tile slot and rejects a block for a triangle only when the depth function is LESS, LEQUAL, GREATER or GEQUAL, no stencil operation of the state can write, and no quad that could still move the block's range is in flight between the block's acceptance and its range update. The last condition covers quads in the lane queues, quads waiting for a late test, and quads of a state with ALWAYS or NOTEQUAL that write depth. A clear sets the range to the clear value and a load sets it to the full range.
+Hierarchical Z never changes the image. It keeps a conservative minimum and maximum depth per 8x8 pixel block of a tile slot and rejects a block for a triangle only when the depth function is LESS, LEQUAL, GREATER or GEQUAL, no stencil operation of the state can write, and no quad that could still move the block's range is in flight between the block's acceptance and its range update. The last condition covers quads in the lane queues, quads waiting for a late test, and quads of a state with ALWAYS or NOTEQUAL that write depth. A clear sets the range to the clear value and a load sets it to the full range. Depth writes that cover every sample of a block set its range to the values written. Rejection is required as well as allowed: when these conditions hold and the triangle's depth over the block fails the depth function against every value of the block's range, the block is rejected and counted in PERF_HIZ_REJECTS.
 
 Ordering between requests
 -------------------------
