@@ -421,7 +421,7 @@ The result equals processing every sample strictly in submission order, whatever
 Hierarchical Z
 ^^^^^^^^^^^^^^
 
-Hierarchical Z never changes the image. It keeps a conservative minimum and maximum depth per 8x8 pixel block of a tile slot and rejects a block for a triangle only when the depth function is LESS, LEQUAL, GREATER or GEQUAL, no stencil operation of the state can write, and no quad that could still move the block's range is in flight between the block's acceptance and its range update. The last condition covers quads in the lane queues, quads waiting for a late test, and quads of a state with ALWAYS or NOTEQUAL that write depth. A clear sets the range to the clear value and a load sets it to the full range. Depth writes that cover every sample of a block set its range to the values written. Rejection is required as well as allowed: when these conditions hold and the triangle's depth over the block fails the depth function against every value of the block's range, the block is rejected and counted in PERF_HIZ_REJECTS.
+Hierarchical Z never changes the image. It keeps a conservative minimum and maximum depth per 8x8 pixel block of a tile slot and rejects a block for a triangle only when the depth function is LESS, LEQUAL, GREATER or GEQUAL, no stencil operation of the state can write, and no quad that could still move the block's range is in flight between the block's acceptance and its range update. The last condition covers quads in the lane queues, quads waiting for a late test, and quads of a state with ALWAYS or NOTEQUAL that write depth. A clear sets the range to the clear value and a load sets it to the full range. The range of a block is the union of the ranges of its 16 quads. A depth write that covers every sample of a quad sets that quad's range to the values written, and a partial one widens it to include them. Rejection is required as well as allowed: when the conditions above hold and the triangle's depth over the block fails the depth function against every value of the block's range, the block is rejected and counted in PERF_HIZ_REJECTS.
 
 Ordering between requests
 -------------------------
