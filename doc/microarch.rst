@@ -153,6 +153,8 @@ A returned beat reads its tag entry in the clock after its return and the positi
 
 The spacing delays a ready parked beat only behind its own predecessor's beat, which entered the retire stage no later than the clock in which the beat became ready. A pick is therefore free of the spacing from 3 clocks after that, and every beat ahead of it in the ready list is too, because it became ready earlier. The window argument of the ordering model then holds from that clock, which gives the specification's 64 x (p + 1) + 6 clocks. The unit tests measure every ready parked beat against it, counting the beats without samples that leave no retire beat.
 
+An abort's ``clear`` resets dispatch and the order unit as ``i_rst_n`` does and starts their table walks again, except for the order unit's frame count, which keeps counting from the block's reset as the shader array does. While ``cancel`` is high, dispatch takes and drops quads and primitive tokens and starts no quad, and the order unit retires every quad as usual but sends no beat to blend. A last beat that a return rule drops still ends its quad during ``cancel``, so a quad whose beat was lost to the error that started the abort is not waited for. The order unit's ``o_quiet`` is high while the shader array owes it no beat and its intake holds none. Parked beats that are still waiting at the ``clear`` are dropped by it.
+
 Tile buffer
 -----------
 

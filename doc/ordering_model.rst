@@ -206,6 +206,20 @@ exceeds one clock. In the raster target's configuration (1x and 2x with 32-bit
 targets and D24S8) every interval is one clock, and both rules behave the
 same. ``make model`` checks this variant as ``pipeline_cheaper``.
 
+Blend spacing
+-------------
+
+The order unit also holds a beat until 5 clocks after the previous beat of its
+position and target entered the retire pipeline, because blend merges a read
+only with the write of its own clock. The models leave this out. The hold
+delays a ready beat only behind its own predecessor's beat, which entered the
+retire pipeline no later than the clock in which the beat became ready. Every
+beat at or ahead of it in the ready list became ready earlier, so all of them
+are free of the hold 3 clocks after that clock. The cheaper rule's bound holds
+from there, which gives the 64 · (*p* + 1) + 6 clocks that the specification
+states. A quad without credits never meets the hold, because dispatch keeps its
+position pending until blend has written the predecessor's last beat.
+
 A longer frame costs less of the return channel (4 clocks in 128 is 3.1%). The
 folded model covers every frame of 8 clocks or more, so the window count above
 holds for any of them. The bound becomes *F* · (*p* + 1) + 6 clocks for a frame
@@ -291,15 +305,18 @@ because the order unit frees a tag a few clocks later than the model. It takes
 credits as dispatch would, from the retires that the order unit has reported.
 It checks that the beats of every position retire in the model's order, that
 every beat retires, and that every parked beat retires within 64 · (*p* + 1) +
-3 clocks of becoming ready. The interleaving of beats of different positions
-on one lane may differ from the model, because the order unit uses the cheaper
-rule for long parked beats, and the testbench reports it without failing.
+6 clocks of becoming ready, the specification's bound with blend's spacing. The
+interleaving of beats of different positions on one lane may differ from the
+model, because the order unit uses the cheaper rule for long parked beats, and
+the testbench reports it without failing.
 
-``gap_overlap_window`` cannot be replayed. Its quad with tag 2 has beats of 4
-and 1 clocks, and the next beat arrives one clock after the second. The return
-interface carries one interval per quad (the largest over its targets), so the
-order unit flags that beat as a spacing error. The test is listed as a known
-failure.
+The return interface carries one interval per quad, the largest over its
+targets, while the model gives every beat its own. A case is legal for the
+order unit only where every beat is followed by at least its quad's interval.
+``gap_overlap_window`` was first written with tag 2's beats at 4 and 1 clocks
+and the next beat one clock after the second. Its first beat now takes 1 clock
+as well. Nothing returns in the 20 clocks after it, so the model's retire lines
+are unchanged.
 
 Each case file begins with a comment that describes the case and defines the
 format. Every other line is one event:

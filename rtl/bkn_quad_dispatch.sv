@@ -12,6 +12,7 @@ module bkn_quad_dispatch
 ) (
     input  logic                             i_clk,
     input  logic                             i_rst_n,
+    input  abort_t                           i_abort,
     input  logic           [      LANES-1:0] i_zs_quad_valid,
     output logic           [      LANES-1:0] o_zs_quad_ready,
     input  zs_quad_t       [      LANES-1:0] i_zs_quad,
@@ -56,12 +57,17 @@ module bkn_quad_dispatch
     $error("bkn_quad_dispatch: PRIM_SLOT_COUNT must be a power of two up to 256");
   end
 
+  // An abort's clear returns every table and count to its reset value
+  logic rst_n;
+
+  assign rst_n = i_rst_n && !i_abort.clear;
+
   // Clear the ticket tables after reset
   logic                        init_valid_r;
   logic [TABLE_ADDR_WIDTH-1:0] init_addr_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       init_valid_r <= 1'b1;
       init_addr_r  <= '0;
     end else if (init_valid_r) begin
@@ -102,7 +108,7 @@ module bkn_quad_dispatch
   retire_t [       LANES-1:0]            retire;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       notice_valid_r <= '0;
     end else begin
       notice_valid_r <= {notice_valid_r[NOTICE_DELAY-2:0], i_retire_valid};
@@ -140,7 +146,8 @@ module bkn_quad_dispatch
         .POSITION_BITS  (POSITION_BITS)
     ) u_lane (
         .i_clk            (i_clk),
-        .i_rst_n          (i_rst_n),
+        .i_rst_n          (rst_n),
+        .i_cancel         (i_abort.cancel),
         .i_init_valid     (init_valid_r),
         .i_init_addr      (init_addr_r),
         .i_zs_quad_valid  (i_zs_quad_valid[lane]),
@@ -170,7 +177,7 @@ module bkn_quad_dispatch
   logic [REF_WIDTH-1:0] refs_r[PRIM_SLOT_COUNT];
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       for (int slot = 0; slot < PRIM_SLOT_COUNT; slot++) refs_r[slot] <= '0;
     end else begin
       for (int slot = 0; slot < PRIM_SLOT_COUNT; slot++) begin
@@ -226,11 +233,13 @@ module bkn_quad_dispatch
 
   assign slot_free = (refs_r[tokens_r[PRIM_SLOT_BITS-1:0]] == '0) && (lane_closed == '1);
 
-  assign o_prim_token_ready = i_rst_n && !init_valid_r && slot_free && (!prim_valid_r || i_prim_ready);
-  assign take = i_prim_token_valid && o_prim_token_ready;
+  // Take and drop tokens while an abort cancels
+  assign o_prim_token_ready = rst_n && !init_valid_r &&
+      (i_abort.cancel || (slot_free && (!prim_valid_r || i_prim_ready)));
+  assign take = i_prim_token_valid && o_prim_token_ready && !i_abort.cancel;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       tokens_r <= '0;
       closed_r <= '0;
     end else begin
@@ -241,7 +250,7 @@ module bkn_quad_dispatch
 
   // Side channel register
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       prim_valid_r <= 1'b0;
     end else if (take) begin
       prim_valid_r <= 1'b1;
@@ -299,7 +308,7 @@ module bkn_quad_dispatch
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       credits_r <= CREDIT_WIDTH'(CREDITS);
       first_lane_r <= '0;
     end else begin
@@ -311,18 +320,18 @@ module bkn_quad_dispatch
 `ifdef BKN_ASSERT
   // Handshake rules
   a_prim_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       o_prim_valid && !i_prim_ready |=> o_prim_valid && $stable(
       o_prim
   ));
   a_ready_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_prim_token_ready);
+  assert property (@(posedge i_clk) !rst_n |-> !o_prim_token_ready);
   a_valid_after_reset :
-  assert property (@(posedge i_clk) !i_rst_n |=> !o_prim_valid);
+  assert property (@(posedge i_clk) !rst_n |=> !o_prim_valid);
 
   // Tokens arrive numbered in order
   a_token_sequence :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       take |-> i_prim_token.prim_sequence == tokens_r[7:0])
   else
     $error(
@@ -331,42 +340,42 @@ module bkn_quad_dispatch
         tokens_r[7:0]
     );
 
-  // A quad's token was taken and its slot has not been given to a later token
+  // A quad's token was taken and its slot has not been given to a later token, outside an abort
   for (genvar lane = 0; lane < LANES; lane++) begin : g_check
     a_quad_after_token :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n || i_abort.cancel)
         i_zs_quad_valid[lane] && i_zs_quad[lane].kind == PAIR_TRIANGLE
         |-> 8'(tokens_r[7:0] - i_zs_quad[lane].prim_sequence) != 8'd0);
     a_closed_order :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n || i_abort.cancel)
         i_zs_quad_valid[lane] && i_zs_quad[lane].kind == PAIR_TRIANGLE
         |-> (tokens_r - closed_r[lane]) >= count_t'(8'(tokens_r[7:0] - i_zs_quad[lane].prim_sequence)));
     a_copy_live :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n || i_abort.cancel)
         i_zs_quad_valid[lane] && o_zs_quad_ready[lane] |-> i_rnd_valid[i_zs_quad[lane].job.copy]);
   end
 
   // A retiring quad holds a reference to its primitive slot
   for (genvar lane = 0; lane < LANES; lane++) begin : g_reference
     a_reference_held :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n)
         retire_valid[lane] |-> refs_r[retire[lane].prim_slot[PRIM_SLOT_BITS-1:0]] != '0);
   end
 
   // Credits stay in the pool, and a request is refused only when the pool is short for it
   a_credit_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) credits_r <= CREDIT_WIDTH'(CREDITS));
+  assert property (@(posedge i_clk) disable iff (!rst_n) credits_r <= CREDIT_WIDTH'(CREDITS));
   a_credit_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       credits_returned <= CREDIT_WIDTH'(CREDITS) - credits_r);
   for (genvar lane = 0; lane < LANES; lane++) begin : g_credit
     a_stall_short :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n)
         credit_request[lane] && !credit_grant[lane]
         |-> first_short || (CREDIT_WIDTH'(credit_need[lane]) > credits_left));
   end
   a_first_short :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       first_short |-> CREDIT_WIDTH'(credit_need[first_lane_r]) > credits_r);
 `endif
 

@@ -14,6 +14,7 @@ module bkn_quad_dispatch_lane
 ) (
     input  logic                                    i_clk,
     input  logic                                    i_rst_n,
+    input  logic                                    i_cancel,
     input  logic                                    i_init_valid,
     input  logic            [ TABLE_ADDR_WIDTH-1:0] i_init_addr,
     input  logic                                    i_zs_quad_valid,
@@ -72,8 +73,9 @@ module bkn_quad_dispatch_lane
   logic     a_late;
   lookup_t  a_lookup;
 
-  assign o_zs_quad_ready = i_rst_n && !i_init_valid && (!a_valid_r || a_to_b);
-  assign accept = i_zs_quad_valid && o_zs_quad_ready;
+  // Take and drop quads while an abort cancels
+  assign o_zs_quad_ready = i_rst_n && !i_init_valid && (i_cancel || !a_valid_r || a_to_b);
+  assign accept = i_zs_quad_valid && o_zs_quad_ready && !i_cancel;
 
   // Count the primitive reference as soon as the quad is taken
   assign o_accept_valid = accept && (i_zs_quad.kind == PAIR_TRIANGLE);
@@ -81,7 +83,7 @@ module bkn_quad_dispatch_lane
 
   // Tile starts and other tokens end here, once their sequence stamp has been seen
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_cancel) begin
       a_valid_r <= 1'b0;
     end else if (accept && ((i_zs_quad.kind == PAIR_TRIANGLE) || (i_zs_quad.kind == PAIR_TILE_END))) begin
       a_valid_r <= 1'b1;
@@ -136,7 +138,7 @@ module bkn_quad_dispatch_lane
   table_addr_t retire_addr;
   logic        [TAG_BITS-1:0] tag_pick;
 
-  assign a_to_b = a_valid_r && (!b_valid_r || b_to_c);
+  assign a_to_b = a_valid_r && (!b_valid_r || b_to_c) && !i_cancel;
   assign retire_addr = position_addr(i_retire.slot, i_retire.qx, i_retire.qy);
 
   assign issue_write = i_init_valid || (b_to_c && b_triangle);
@@ -247,14 +249,14 @@ module bkn_quad_dispatch_lane
   assign b_triangle = (b_r.quad.kind == PAIR_TRIANGLE);
   assign pending = (issue_ticket != shadow_ticket);
   assign planes_out = !(i_unsent_valid && (i_unsent_sequence == b_r.quad.prim_sequence));
-  assign b_ready = b_valid_r && (!c_valid_r || c_leaves);
+  assign b_ready = b_valid_r && (!c_valid_r || c_leaves) && !i_cancel;
   assign o_credit_request = b_ready && b_triangle && pending && (tag_free_r != '0) && planes_out;
   assign o_credit_need = 3'(b_r.targets_m1) + 3'd1;
   assign b_go = !b_triangle || ((tag_free_r != '0) && planes_out && (!pending || i_credit_grant));
   assign b_to_c = b_ready && b_go;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_cancel) begin
       b_valid_r <= 1'b0;
       b_fresh_r <= 1'b0;
     end else if (a_to_b) begin

@@ -10,6 +10,8 @@ module bkn_quad_order
 ) (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
+    input  abort_t                   i_abort,
+    output logic                     o_quiet,
     input  logic         [LANES-1:0] i_ret_valid,
     input  quad_return_t [LANES-1:0] i_ret,
     input  logic         [LANES-1:0] i_issue_valid,
@@ -46,12 +48,18 @@ module bkn_quad_order
     end
   end
 
+  // An abort's clear returns every table and count to its reset value, but not the frame count,
+  // because the shader array keeps counting frames from the block's reset
+  logic rst_n;
+
+  assign rst_n = i_rst_n && !i_abort.clear;
+
   // Clear the retire tickets after reset
   logic                        init_valid_r;
   logic [TABLE_ADDR_WIDTH-1:0] init_addr_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       init_valid_r <= 1'b1;
       init_addr_r  <= '0;
     end else if (init_valid_r) begin
@@ -75,6 +83,7 @@ module bkn_quad_order
   logic [LANES-1:0][STATE_INDEX_WIDTH-1:0] state_index;
   logic [LANES-1:0]                        lane_error;
   logic [LANES-1:0][PARKED_WIDTH-1:0]      lane_parked;
+  logic [LANES-1:0]                        lane_quiet;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     bkn_quad_order_lane #(
@@ -84,7 +93,9 @@ module bkn_quad_order
         .PARK_DEPTH     (CREDITS)
     ) u_lane (
         .i_clk              (i_clk),
-        .i_rst_n            (i_rst_n),
+        .i_rst_n            (rst_n),
+        .i_cancel           (i_abort.cancel),
+        .o_quiet            (lane_quiet[lane]),
         .i_init_valid       (init_valid_r),
         .i_init_addr        (init_addr_r),
         .i_frame            (frame_r),
@@ -103,9 +114,12 @@ module bkn_quad_order
     );
   end
 
+  // Quiet once the shader array owes no beat and the table walk is over
+  assign o_quiet = (lane_quiet == '1) && !init_valid_r;
+
   // Report a broken return rule once per clock
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       o_protocol_error <= 1'b0;
     end else begin
       o_protocol_error <= (lane_error != '0);
@@ -127,7 +141,7 @@ module bkn_quad_order
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       for (int slot = 0; slot < TILE_SLOT_COUNT; slot++) begin
         quads_r[slot] <= '0;
         ends_r[slot]  <= '0;
@@ -157,7 +171,7 @@ module bkn_quad_order
 
   // Announce finished slots one per clock
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       done_r <= '0;
     end else begin
       done_r <= (done_r & ~done_grant) | complete;
@@ -168,7 +182,7 @@ module bkn_quad_order
       .N(TILE_SLOT_COUNT)
   ) u_done (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (rst_n),
       .i_req        (done_r),
       .i_accept     (o_slot_done_valid),
       .o_grant      (done_grant),
@@ -182,16 +196,16 @@ module bkn_quad_order
   // Nothing is retired into a slot that is already complete
   for (genvar slot = 0; slot < TILE_SLOT_COUNT; slot++) begin : g_check
     a_ends_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) ends_r[slot] <= 3'(LANES));
+    assert property (@(posedge i_clk) disable iff (!rst_n) ends_r[slot] <= 3'(LANES));
     a_no_double_done :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) complete[slot] |-> !done_r[slot]);
+    assert property (@(posedge i_clk) disable iff (!rst_n) complete[slot] |-> !done_r[slot]);
   end
 
   // Parked beats of a lane never exceed the credits that its quads hold
   logic [LANES-1:0][PARKED_WIDTH:0] held_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       held_r <= '0;
     end else begin
       for (int lane = 0; lane < LANES; lane++) begin
@@ -210,16 +224,16 @@ module bkn_quad_order
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_held
     a_parked_held :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n)
         (PARKED_WIDTH + 1)'(lane_parked[lane]) <= held_r[lane]);
   end
   a_pool :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       32'(held_r[0]) + 32'(held_r[1]) + 32'(held_r[2]) + 32'(held_r[3]) <= CREDITS);
 
   // No return arrives while the tables are cleared
   a_quiet_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) init_valid_r |-> i_issue_valid == '0);
+  assert property (@(posedge i_clk) disable iff (!rst_n) init_valid_r |-> i_issue_valid == '0);
 `endif
 
 endmodule

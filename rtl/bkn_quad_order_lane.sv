@@ -15,6 +15,8 @@ module bkn_quad_order_lane
 ) (
     input  logic                                 i_clk,
     input  logic                                 i_rst_n,
+    input  logic                                 i_cancel,
+    output logic                                 o_quiet,
     input  logic                                 i_init_valid,
     input  logic         [ TABLE_ADDR_WIDTH-1:0] i_init_addr,
     input  logic         [      FRAME_WIDTH-1:0] i_frame,
@@ -144,6 +146,7 @@ module bkn_quad_order_lane
   logic                  spacing_ok;
   logic                  frame_ok;
   logic                  s1_accept;
+  logic                  s1_done;
   logic                  s1_first;
   quad_mask_t            s1_mask;
   quad_mask_t            discarded;
@@ -156,6 +159,10 @@ module bkn_quad_order_lane
   assign frame_ok = (32'(s1_frame_r) + 32'(interval)) <= LAST_BEAT_END;
   assign s1_accept = s1_valid_r && tag_known && order_ok && spacing_ok && frame_ok;
   assign o_error = s1_valid_r && !s1_accept;
+
+  // While an abort cancels, a last beat ends its quad even when a rule drops it, so that a quad
+  // whose beat was lost to the error that started the abort is not waited for
+  assign s1_done = s1_valid_r && s1_beat_r.last && (s1_accept || (i_cancel && tag_known));
 
   // Discard removes every sample of a pixel, on the first beat only
   always_comb begin
@@ -176,7 +183,7 @@ module bkn_quad_order_lane
       for (int tag = 0; tag < TAGS; tag++) begin
         if (issue_quad && (32'(i_issue.tag) == tag)) begin
           in_flight_r[tag] <= 1'b1;
-        end else if (s1_accept && s1_beat_r.last && (32'(s1_beat_r.tag) == tag)) begin
+        end else if (s1_done && (32'(s1_beat_r.tag) == tag)) begin
           in_flight_r[tag] <= 1'b0;
         end
       end
@@ -459,8 +466,12 @@ module bkn_quad_order_lane
     end
   end
 
+  // Quiet once the shader array owes no beat and the intake is empty
+  assign o_quiet = (in_flight_r == '0) && !s1_valid_r && !s2_valid_r && !s3_valid_r;
+
   // Retire to blend and back to dispatch
-  assign o_retire_beat_valid = s3_valid_r && (s3_item_r.mask != '0);
+  // Write nothing to the tile buffer while an abort cancels
+  assign o_retire_beat_valid = s3_valid_r && (s3_item_r.mask != '0) && !i_cancel;
   assign o_retire_valid = s3_valid_r && s3_item_r.last;
 
   always_comb begin

@@ -245,6 +245,10 @@ module bkn_top
   issue_t [LANES-1:0] issue;
   logic [LANES-1:0] retire_valid;
   retire_t [LANES-1:0] retire;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Taken by the abort sequencer
+  logic order_quiet;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [LANES-1:0] retire_beat_valid;
   retire_beat_t [LANES-1:0] retire_beat;
   logic slot_done_valid;
@@ -703,6 +707,7 @@ module bkn_top
   bkn_quad_dispatch u_quad_dispatch (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
+      .i_abort            ('0),
       .i_zs_quad_valid    (zs_quad_valid),
       .o_zs_quad_ready    (zs_quad_ready),
       .i_zs_quad          (zs_quad),
@@ -728,6 +733,8 @@ module bkn_top
   bkn_quad_order u_quad_order (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
+      .i_abort            ('0),
+      .o_quiet            (order_quiet),
       .i_ret_valid        (i_ret_valid),
       .i_ret              (i_ret),
       .i_issue_valid      (issue_valid),

@@ -63,6 +63,7 @@ module formal_quad_order
 
   // Bounds: the specification's retire latency, and the parked bound of the ordering model at CREDITS entries
   localparam int unsigned RETIRE_BOUND = 10;
+  localparam int unsigned BLEND_WRITE = 5;
   localparam int unsigned PARK_BOUND = RETURN_FRAME_CLOCKS * CREDITS + 6 + RETIRE_BOUND;
   localparam int unsigned AGE_WIDTH = $clog2(PARK_BOUND + 2);
   localparam int unsigned QUEUE_DEPTH = 4;
@@ -131,6 +132,7 @@ module formal_quad_order
   logic                             slot_done_valid;
   tile_slot_t                       slot_done;
   logic                             protocol_error;
+  logic                             order_quiet;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -182,6 +184,7 @@ module formal_quad_order
   ) u_dispatch (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
+      .i_abort            ('0),
       .i_zs_quad_valid    (i_zs_valid),
       .o_zs_quad_ready    (zs_ready),
       .i_zs_quad          (zs_quad),
@@ -212,6 +215,8 @@ module formal_quad_order
   ) u_order (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
+      .i_abort            ('0),
+      .o_quiet            (order_quiet),
       .i_ret_valid        (i_ret_valid),
       .i_ret              (ret),
       .i_issue_valid      (issue_valid),
@@ -298,6 +303,14 @@ module formal_quad_order
         (i_zs_kind[lane] != PAIR_TRIANGLE || distance[lane] != 8'd0)))
   end
 
+`ifdef FORMAL_ONE_LANE
+  // Keep lanes 1 to 3 idle in the cover task, because its cover points are all on lane 0 and the
+  // solver reaches them far sooner without the other lanes' traffic
+  for (genvar lane = 1; lane < LANES; lane++) begin : g_one_lane
+    `FORMAL_ASSUME(as_one_lane, !i_zs_valid[lane] && !i_ret_valid[lane])
+  end
+`endif
+
   // -------------------------------------------------------------------------
   // Quads accepted per lane, in order, with their number at their position
 
@@ -348,6 +361,7 @@ module formal_quad_order
   logic [LANES-1:0][TAGS-1:0][3:0] mask_r;
   logic [LANES-1:0][TAGS-1:0][2:0] held_r;
   age_t [LANES-1:0][TAGS-1:0] age_r;
+  logic [LANES-1:0][TILE_SLOT_COUNT-1:0][2:0] since_retire_r;
   logic [LANES-1:0][TAGS-1:0] head_ready;
 
   logic [LANES-1:0][TAG_BITS-1:0] quad_tag;
@@ -374,8 +388,15 @@ module formal_quad_order
       busy_r        <= '0;
       done_r        <= '0;
       age_r         <= '0;
+      since_retire_r <= '1;
     end else begin
       for (int lane = 0; lane < LANES; lane++) begin
+        // Clocks since the last retire notice at each position, up to 7
+        for (int slot = 0; slot < TILE_SLOT_COUNT; slot++) begin
+          if (retire_valid[lane] && 32'(slot_r[lane][retire_tag[lane]]) == slot) since_retire_r[lane][slot] <= '0;
+          else if (since_retire_r[lane][slot] != '1) since_retire_r[lane][slot] <= since_retire_r[lane][slot] + 1'b1;
+        end
+
         // Keep accepted quads until they leave for the shader array
         if (quad_take[lane]) begin
           for (int entry = 0; entry < QUEUE_DEPTH - 1; entry++)
@@ -491,12 +512,54 @@ module formal_quad_order
     end
   end
 
+  // Retire notices on their way to dispatch, which applies them four clocks late and frees their
+  // tags and credits then
+  localparam int unsigned NOTICE_DELAY = 4;
+
+  logic    [NOTICE_DELAY-1:0][LANES-1:0] notice_valid_r;
+  retire_t [NOTICE_DELAY-1:0][LANES-1:0] notice_r;
+  logic    [  HELD_WIDTH-1:0]            credits_noticed;
+  logic    [       LANES-1:0][ TAGS-1:0] tag_noticed;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      notice_valid_r <= '0;
+    end else begin
+      notice_valid_r <= {notice_valid_r[NOTICE_DELAY-2:0], retire_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    notice_r <= {notice_r[NOTICE_DELAY-2:0], retire};
+  end
+
+  always_comb begin
+    credits_noticed = '0;
+    tag_noticed = '0;
+    for (int stage = 0; stage < NOTICE_DELAY; stage++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (notice_valid_r[stage][lane]) begin
+          credits_noticed = credits_noticed + HELD_WIDTH'(notice_r[stage][lane].credits);
+          tag_noticed[lane][TAG_BITS'(notice_r[stage][lane].tag)] = 1'b1;
+        end
+      end
+    end
+  end
+
   // Free tags of dispatch, and the tag that waits in its output register
   logic [LANES-1:0][TAGS-1:0] tag_free;
   logic [LANES-1:0][TAGS-1:0] tag_staged;
 
+  // Credits granted to a quad that waits in dispatch's output register
+  logic [LANES-1:0][2:0] credits_staged;
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_tags
     assign tag_free[lane] = `FORMAL_DISPATCH_LANE(lane).tag_free_r;
+    assign credits_staged[lane] =
+        (`FORMAL_DISPATCH_LANE(lane).c_valid_r &&
+         `FORMAL_DISPATCH_LANE(lane).c_issue_r.kind == PAIR_TRIANGLE &&
+         `FORMAL_DISPATCH_LANE(lane).c_issue_r.parked) ?
+        3'(`FORMAL_DISPATCH_LANE(lane).c_issue_r.targets_m1) + 3'd1 : 3'd0;
     for (genvar tag = 0; tag < TAGS; tag++) begin : g_tag
       assign tag_staged[lane][tag] =
           `FORMAL_DISPATCH_LANE(lane).c_valid_r
@@ -513,7 +576,9 @@ module formal_quad_order
   assign credits_free = u_dispatch.credits_r;
 
   `FORMAL_ASSERT(a_credits_conserved,
-                 !i_rst_n || HELD_WIDTH'(credits_free) + credits_held == HELD_WIDTH'(CREDITS))
+                 !i_rst_n || HELD_WIDTH'(credits_free) + credits_held + credits_noticed +
+                 HELD_WIDTH'(credits_staged[0]) + HELD_WIDTH'(credits_staged[1]) + HELD_WIDTH'(credits_staged[2]) +
+                 HELD_WIDTH'(credits_staged[3]) == HELD_WIDTH'(CREDITS))
   `FORMAL_ASSERT(a_no_protocol_error, !i_rst_n || !protocol_error)
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_check
@@ -543,6 +608,12 @@ module formal_quad_order
     `FORMAL_ASSERT(a_unparked_first,
                    !i_rst_n || !quad_take[lane] || issue[lane].parked ||
         queue_head[lane].seq == retired_r[lane][queue_head[lane].slot])
+
+    // The predecessor of a quad that takes no credit has had its last beat written by blend, which
+    // happens BLEND_WRITE clocks after its retire notice. The count starts in the clock after the notice.
+    `FORMAL_ASSERT(a_unparked_written,
+                   !i_rst_n || !quad_take[lane] || issue[lane].parked ||
+        32'(since_retire_r[lane][queue_head[lane].slot]) >= BLEND_WRITE)
 
     // Quads retire per position in issue order, once each, after all their beats
     `FORMAL_ASSERT(a_retire_in_flight,
@@ -580,7 +651,7 @@ module formal_quad_order
       // Free tags and tags in flight partition the lane's tags
       `FORMAL_ASSERT(
           a_tag_conserved,
-          !i_rst_n || tag_free[lane][tag] != (busy_r[lane][tag] || tag_staged[lane][tag]))
+          !i_rst_n || tag_free[lane][tag] != (busy_r[lane][tag] || tag_staged[lane][tag] || tag_noticed[lane][tag]))
 
       // A quad whose turn has come and whose beats are back retires within its bound
       `FORMAL_ASSERT(a_retire_bound,

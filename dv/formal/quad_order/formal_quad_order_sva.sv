@@ -29,6 +29,7 @@ module formal_quad_order_sva
     input logic [$clog2(CREDITS+1)-1:0] i_credits_free,
     input logic [LANES-1:0][TAGS-1:0] i_tag_free,
     input logic [LANES-1:0][TAGS-1:0] i_tag_staged,
+    input logic [LANES-1:0][TAGS-1:0] i_tag_noticed,
     // Accepted quads waiting for dispatch
     input logic [LANES-1:0][COUNT_WIDTH-1:0] i_queue_count,
     input logic [LANES-1:0][SLOT_BITS-1:0] i_head_slot,
@@ -46,7 +47,10 @@ module formal_quad_order_sva
     input logic [LANES-1:0][TAGS-1:0][2:0] i_held,
     input logic [LANES-1:0][TAGS-1:0][AGE_WIDTH-1:0] i_age,
     input ticket_t [LANES-1:0][TILE_SLOT_COUNT-1:0] i_retired,
-    input logic [HELD_WIDTH-1:0] i_credits_held
+    input logic [HELD_WIDTH-1:0] i_credits_held,
+    input logic [LANES-1:0][TILE_SLOT_COUNT-1:0][2:0] i_since_retire,
+    input logic [HELD_WIDTH-1:0] i_credits_noticed,
+    input logic [LANES-1:0][2:0] i_credits_staged
 );
 
   logic [LANES-1:0][TAG_BITS-1:0] quad_tag;
@@ -64,7 +68,9 @@ module formal_quad_order_sva
   // Credits and the return channel
   p_credits_conserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      HELD_WIDTH'(i_credits_free) + i_credits_held == HELD_WIDTH'(CREDITS));
+      HELD_WIDTH'(i_credits_free) + i_credits_held + i_credits_noticed + HELD_WIDTH'(i_credits_staged[0]) +
+      HELD_WIDTH'(i_credits_staged[1]) + HELD_WIDTH'(i_credits_staged[2]) + HELD_WIDTH'(i_credits_staged[3]) ==
+      HELD_WIDTH'(CREDITS));
   p_no_protocol_error :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_protocol_error);
 
@@ -95,6 +101,11 @@ module formal_quad_order_sva
     p_unparked_first :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_quad_take[lane] && !i_issue[lane].parked |-> i_head_seq[lane] == i_retired[lane][i_head_slot[lane]]);
+
+    // The predecessor of a quad that takes no credit has had its last beat written by blend
+    p_unparked_written :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_quad_take[lane] && !i_issue[lane].parked |-> 32'(i_since_retire[lane][i_head_slot[lane]]) >= 5);
 
     // Quads retire per position in issue order, once each, after all their beats
     p_retire_in_flight :
@@ -132,7 +143,7 @@ module formal_quad_order_sva
       // Free tags and tags in flight partition the lane's tags
       p_tag_conserved :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          i_tag_free[lane][tag] != (i_busy[lane][tag] || i_tag_staged[lane][tag]));
+          i_tag_free[lane][tag] != (i_busy[lane][tag] || i_tag_staged[lane][tag] || i_tag_noticed[lane][tag]));
 
       // A quad whose turn has come and whose beats are back retires within its bound
       p_retire_bound :
@@ -170,6 +181,7 @@ bind formal_quad_order formal_quad_order_sva #(
     .i_credits_free  (credits_free),
     .i_tag_free      (tag_free),
     .i_tag_staged    (tag_staged),
+    .i_tag_noticed   (tag_noticed),
     .i_queue_count   (queue_count_r),
     .i_head_slot     (head_slot),
     .i_head_mask     (head_mask),
@@ -185,5 +197,8 @@ bind formal_quad_order formal_quad_order_sva #(
     .i_held          (held_r),
     .i_age           (age_r),
     .i_retired       (retired_r),
-    .i_credits_held  (credits_held)
+    .i_credits_held  (credits_held),
+    .i_since_retire  (since_retire_r),
+    .i_credits_noticed(credits_noticed),
+    .i_credits_staged(credits_staged)
 );

@@ -12,7 +12,8 @@ cover: depth 34
 smtbmc yices
 
 [script]
-read_slang -D FORMAL bkn_pkg.sv bkn_ram_1r1w.sv bkn_arb_rr.sv bkn_quad_dispatch_pkg.sv bkn_quad_dispatch_lane.sv bkn_quad_dispatch.sv bkn_quad_order_pkg.sv bkn_quad_order_park.sv bkn_quad_order_lane.sv bkn_quad_order.sv formal_ram_probe.sv formal_quad_order.sv --top formal_quad_order
+bmc: read_slang -D FORMAL bkn_pkg.sv bkn_ram_1r1w.sv bkn_arb_rr.sv bkn_quad_dispatch_pkg.sv bkn_quad_dispatch_lane.sv bkn_quad_dispatch.sv bkn_quad_order_pkg.sv bkn_quad_order_park.sv bkn_quad_order_lane.sv bkn_quad_order.sv formal_ram_probe.sv formal_quad_order.sv --top formal_quad_order
+cover: read_slang -D FORMAL -D FORMAL_ONE_LANE bkn_pkg.sv bkn_ram_1r1w.sv bkn_arb_rr.sv bkn_quad_dispatch_pkg.sv bkn_quad_dispatch_lane.sv bkn_quad_dispatch.sv bkn_quad_order_pkg.sv bkn_quad_order_park.sv bkn_quad_order_lane.sv bkn_quad_order.sv formal_ram_probe.sv formal_quad_order.sv --top formal_quad_order -G TILE_SLOT_COUNT=2
 prep -top formal_quad_order
 
 [files]

@@ -55,6 +55,9 @@ module tb_quad_order;
   logic                             slot_done_valid;
   tile_slot_t                       slot_done;
   logic                             protocol_error;
+  abort_t                           abort_seq;
+  logic                             order_quiet;
+  bit                               cancelling;
 
   bkn_quad_dispatch #(
       .TAGS           (TB_TAGS),
@@ -62,6 +65,7 @@ module tb_quad_order;
   ) u_dispatch (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
+      .i_abort            (abort_seq),
       .i_zs_quad_valid    (zs_valid),
       .o_zs_quad_ready    (zs_ready),
       .i_zs_quad          (zs_quad),
@@ -89,6 +93,8 @@ module tb_quad_order;
   ) u_order (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
+      .i_abort            (abort_seq),
+      .o_quiet            (order_quiet),
       .i_ret_valid        (ret_valid),
       .i_ret              (ret),
       .i_issue_valid      (issue_valid),
@@ -1000,6 +1006,26 @@ module tb_quad_order;
   endtask
 
   // Every valid and ready output is low while in reset
+  // While an abort cancels, nothing reaches blend, and the unit is quiet only once the shader owes nothing
+  task automatic check_cancel();
+    bit owed;
+    owed = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      int tag;
+      if (beat_valid[lane]) fail($sformatf("lane %0d sent a beat to blend while the abort cancels", lane));
+      if (retire_valid[lane]) begin
+        tag = int'(retire[lane].tag);
+        if (!flight[lane].exists(tag)) fail($sformatf("lane %0d retired tag %0d, not in flight", lane, tag));
+        if (flight[lane][tag].next_beat != flight[lane][tag].targets)
+          fail($sformatf("lane %0d tag %0d retired before its last beat returned", lane, tag));
+        flight[lane].delete(tag);
+        retires_seen++;
+      end
+      foreach (flight[lane][index]) if (flight[lane][index].next_beat < flight[lane][index].targets) owed = 1'b1;
+    end
+    if (order_quiet && owed) fail("the order unit is quiet while the shader array owes a beat");
+  endtask
+
   task automatic check_reset_outputs();
     if (zs_ready != '0 || token_ready || quad_valid != '0 || prim_valid || issue_valid != '0 || retire_valid != '0
         || beat_valid != '0 || slot_done_valid || protocol_error) begin
@@ -1070,7 +1096,8 @@ module tb_quad_order;
     zs_taken = zs_valid & zs_ready;
     token_taken = token_valid && token_ready;
     check_dispatch();
-    check_retire();
+    if (cancelling) check_cancel();
+    else check_retire();
     take_items(zs_taken);
     if (token_taken) begin
       void'(token_items.pop_front());
@@ -1243,6 +1270,8 @@ module tb_quad_order;
     ret = '0;
     state_write_valid = 1'b0;
     state_write = '0;
+    abort_seq = '0;
+    cancelling = 1'b0;
     cycle = 0;
     next_id = 0;
     tiles_made = 0;
@@ -1338,6 +1367,65 @@ module tb_quad_order;
         run_traffic("idle_lane");
         $display("[idle_lane] 300 primitives, %0d idle lane markers in the stimulus", markers_made);
         if (markers_made == 0) fail("no idle lane markers in the stimulus");
+      end
+      "abort": begin
+        longint stop;
+        int     left;
+        int     retired;
+        int     dispatched;
+        run_traffic("before abort");
+        tile_target = tiles_made + tile_target;
+        stop = cycle + 3000;
+        while (cycle < stop) step();
+        left = flight[0].num() + flight[1].num() + flight[2].num() + flight[3].num();
+        $display("[abort] cancel with %0d tiles in progress and %0d quads in flight", tiles_made - tiles_done, left);
+        if (left == 0) fail("no quad in flight when the abort starts");
+
+        // Cancel: the depth unit and the rasterizer drain into dispatch, the shader returns everything
+        tile_target = tiles_made;
+        cancelling = 1'b1;
+        abort_seq.cancel <= 1'b1;
+        stop = cycle;
+        retired = retires_seen;
+        dispatched = quads_dispatched;
+        forever begin
+          bit owed;
+          step();
+          owed = 1'b0;
+          for (int lane = 0; lane < LANES; lane++)
+            foreach (flight[lane][index]) if (flight[lane][index].next_beat < flight[lane][index].targets) owed = 1'b1;
+          if (order_quiet && !owed && quad_valid == '0 && !prim_valid && zs_valid == '0 && !token_valid) break;
+          if (cycle - stop > 40000) fail("the order unit did not become quiet");
+        end
+        left = flight[0].num() + flight[1].num() + flight[2].num() + flight[3].num();
+        $display("[abort] quiet %0d cycles after cancel, %0d quads retired and %0d dispatched meanwhile, %0d left parked",
+                 cycle - stop, retires_seen - retired, quads_dispatched - dispatched, left);
+        if (quads_dispatched - dispatched > int'(LANES))
+          fail("dispatch sent more quads than its output registers held when the abort started");
+
+        // Clear, then the tables, tags and credits are as after reset
+        abort_seq.cancel <= 1'b0;
+        abort_seq.clear <= 1'b1;
+        @(posedge i_clk);
+        cycle++;
+        abort_seq.clear <= 1'b0;
+        cancelling = 1'b0;
+        @(posedge i_clk);
+        cycle++;
+        if (u_dispatch.credits_r != $bits(u_dispatch.credits_r)'(PARK_CREDITS)) fail("credits not returned by the clear");
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (u_order.lane_parked[lane] != '0) fail($sformatf("lane %0d parking not empty after the clear", lane));
+        end
+        if (!order_quiet) begin
+          // The retire table walk keeps the unit busy
+          $display("[abort] the order unit walks its tables after the clear");
+        end
+        clear_models();
+        tiles_made = 0;
+        tiles_done = 0;
+        tile_target = 60;
+        run_traffic("after abort");
+        if (!order_quiet) fail("the order unit is not quiet after the traffic that follows the abort");
       end
       "reset": begin
         longint stop;

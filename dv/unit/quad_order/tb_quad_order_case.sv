@@ -26,6 +26,7 @@ module tb_quad_order_case;
   logic                     slot_done_valid;
   tile_slot_t               slot_done;
   logic                     protocol_error;
+  logic                     order_quiet;
   logic                     state_write_valid;
   state_write_t             state_write;
 
@@ -35,6 +36,8 @@ module tb_quad_order_case;
   ) u_order (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
+      .i_abort            ('0),
+      .o_quiet            (order_quiet),
       .i_ret_valid        (ret_valid),
       .i_ret              (ret),
       .i_issue_valid      (issue_valid),
@@ -298,7 +301,7 @@ module tb_quad_order_case;
             if (parked_retired[index] > ready && parked_ready[index] <= ready) ahead++;
           end
           delay = int'(cycle - ready);
-          if (delay > 64 * (ahead + 1) + 3)
+          if (delay > 64 * (ahead + 1) + 6)
             fail($sformatf("parked beat retired %0d clocks after it became ready with %0d ahead", delay, ahead));
           if (delay > worst_delay) begin
             worst_delay = delay;
@@ -375,8 +378,9 @@ module tb_quad_order_case;
       if (seen_lane[lane] != expect_lane[lane])
         $display("lane %0d: beats of different positions interleave differently from the model", lane);
     end
+    if (!order_quiet) fail("the order unit is not quiet with every quad retired");
     $display("case %s: beat order per position as in the model, %0d parked beats, worst %0d clocks from ready to retire with %0d ahead (bound %0d)",
-             path, parked_seen, worst_delay, worst_ahead, 64 * (worst_ahead + 1) + 3);
+             path, parked_seen, worst_delay, worst_ahead, 64 * (worst_ahead + 1) + 6);
     $display("TEST PASSED");
     $finish;
   end

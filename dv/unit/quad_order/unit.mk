@@ -80,6 +80,12 @@ quad_order_heavy_FILES := $(QUAD_ORDER_FILES)
 quad_order_heavy_ARGS  := +seed_name=order_heavy_reordering +mode=random +targets=4 +tiles=150 +prims_max=40 \
   +quads_max=6 +latency_min=20 +latency_max=400 +return_percent=100
 
+UNIT_TESTS += quad_order_abort
+quad_order_abort_TOP   := tb_quad_order
+quad_order_abort_FILES := $(QUAD_ORDER_FILES)
+quad_order_abort_ARGS  := +seed_name=order_abort_traffic +mode=abort +tiles=30 +latency_min=20 +latency_max=400 \
+  +targets=2
+
 # Ordering model cases replayed against the order unit, one test per case file
 QUAD_ORDER_CASE_FILES := rtl/bkn_pkg.sv $(shell cat rtl/common.f) rtl/bkn_quad_order_pkg.sv \
   rtl/bkn_quad_order_park.sv rtl/bkn_quad_order_lane.sv rtl/bkn_quad_order.sv \
