@@ -13,6 +13,8 @@ module tb_quad_order;
   localparam int unsigned RETIRE_BOUND = 10;
   localparam int unsigned ORDER_BOUND = 3;
   localparam int unsigned ORDER_STRAIGHT = 3;
+  localparam int unsigned BLEND_WRITE = 5;
+  localparam int unsigned SPACING_HOLD = 3;
 
   // Idle lane markers as the rasterizer makes them: a lane gets a marker with a token that is
   // MARKER_SPAN after its last item, and the marker can lead the token channel by no more than
@@ -53,6 +55,9 @@ module tb_quad_order;
   logic                             slot_done_valid;
   tile_slot_t                       slot_done;
   logic                             protocol_error;
+  abort_t                           abort_seq;
+  logic                             order_quiet;
+  bit                               cancelling;
 
   bkn_quad_dispatch #(
       .TAGS           (TB_TAGS),
@@ -60,6 +65,7 @@ module tb_quad_order;
   ) u_dispatch (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
+      .i_abort            (abort_seq),
       .i_zs_quad_valid    (zs_valid),
       .o_zs_quad_ready    (zs_ready),
       .i_zs_quad          (zs_quad),
@@ -87,6 +93,8 @@ module tb_quad_order;
   ) u_order (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
+      .i_abort            (abort_seq),
+      .o_quiet            (order_quiet),
       .i_ret_valid        (ret_valid),
       .i_ret              (ret),
       .i_issue_valid      (issue_valid),
@@ -167,6 +175,7 @@ module tb_quad_order;
     int         ticket;
     longint     dispatched;
     bit         parked;
+    bit         free;
     int         retired_beats;
     longint     key;
   } flight_t;
@@ -176,6 +185,7 @@ module tb_quad_order;
   int      position_ticket[longint];
   int      position_order [longint] [$];
   longint  holds_at       [int];
+  longint  written_at     [longint];
   longint  lane_free_at   [LANES];
 
   // Expected outputs of the order unit
@@ -623,6 +633,14 @@ module tb_quad_order;
                position_busy[key]
                ));
         end
+
+        // An earlier quad stays pending until blend has written its last beat
+        entry.free = (position_busy[key] == 0)
+            && (!written_at.exists(key) || written_at[key] < entry.dispatched);
+        if (!entry.free && !entry.parked) begin
+          fail($sformatf("lane %0d quad at (%0d,%0d) dispatched without credits in the clock of its predecessor's write",
+                         lane, item.qx, item.qy));
+        end
         if (position_busy[key] == 0) holds_at[item.id] = cycle;
         if (entry.parked) begin
           credits_held += entry.targets;
@@ -841,7 +859,7 @@ module tb_quad_order;
         flight[lane][tag].retired_beats++;
 
         latency = int'(cycle - 1 - expect_beat.returned);
-        if (holds_at[flight[lane][tag].item.id] <= flight[lane][tag].dispatched + 1) begin
+        if (flight[lane][tag].free) begin
           // No earlier quad was pending at dispatch, so the beat must not have parked
           if (latency > int'(ORDER_BOUND))
             fail($sformatf("unparked beat retired %0d cycles after its return", latency));
@@ -858,8 +876,20 @@ module tb_quad_order;
           foreach (parked_done[lane][index]) begin
             if (parked_done[lane][index].retired > ready && parked_done[lane][index].ready <= ready) ahead++;
           end
+
+          // Beats without samples leave no retire beat, so count those of quads still in flight that
+          // were ready first
+          foreach (flight[lane][other]) begin
+            if (flight[lane][other].final_mask == '0 && holds_at.exists(flight[lane][other].item.id)) begin
+              for (int target = 0; target < flight[lane][other].next_beat; target++) begin
+                if (beat_expect[lane].exists(other * 4 + target)
+                    && ready_clock(lane, other, beat_expect[lane][other*4+target].returned) <= ready)
+                  ahead++;
+              end
+            end
+          end
           delay = int'(cycle - ready);
-          bound = int'(RETURN_FRAME_CLOCKS) * (ahead + 1) + 3;
+          bound = int'(RETURN_FRAME_CLOCKS) * (ahead + 1) + 3 + int'(SPACING_HOLD);
           if (delay > bound)
             fail($sformatf("parked beat retired %0d clocks after it became ready, %0d ahead, bound %0d",
                            delay, ahead, bound));
@@ -930,6 +960,7 @@ module tb_quad_order;
 
         // The next quad at the position holds the retire ticket from this clock
         if (position_order[entry.key].size() != 0) holds_at[position_order[entry.key][0]] = cycle;
+        written_at[entry.key] = cycle - 1 + BLEND_WRITE;
         holds_at.delete(entry.item.id);
         position_busy[entry.key]--;
         if (entry.parked) credits_held -= entry.targets;
@@ -975,6 +1006,26 @@ module tb_quad_order;
   endtask
 
   // Every valid and ready output is low while in reset
+  // While an abort cancels, nothing reaches blend, and the unit is quiet only once the shader owes nothing
+  task automatic check_cancel();
+    bit owed;
+    owed = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      int tag;
+      if (beat_valid[lane]) fail($sformatf("lane %0d sent a beat to blend while the abort cancels", lane));
+      if (retire_valid[lane]) begin
+        tag = int'(retire[lane].tag);
+        if (!flight[lane].exists(tag)) fail($sformatf("lane %0d retired tag %0d, not in flight", lane, tag));
+        if (flight[lane][tag].next_beat != flight[lane][tag].targets)
+          fail($sformatf("lane %0d tag %0d retired before its last beat returned", lane, tag));
+        flight[lane].delete(tag);
+        retires_seen++;
+      end
+      foreach (flight[lane][index]) if (flight[lane][index].next_beat < flight[lane][index].targets) owed = 1'b1;
+    end
+    if (order_quiet && owed) fail("the order unit is quiet while the shader array owes a beat");
+  endtask
+
   task automatic check_reset_outputs();
     if (zs_ready != '0 || token_ready || quad_valid != '0 || prim_valid || issue_valid != '0 || retire_valid != '0
         || beat_valid != '0 || slot_done_valid || protocol_error) begin
@@ -1000,6 +1051,7 @@ module tb_quad_order;
     position_busy.delete();
     position_ticket.delete();
     holds_at.delete();
+    written_at.delete();
     bytes_retired.delete();
     credits_held = 0;
     position_order.delete();
@@ -1044,7 +1096,8 @@ module tb_quad_order;
     zs_taken = zs_valid & zs_ready;
     token_taken = token_valid && token_ready;
     check_dispatch();
-    check_retire();
+    if (cancelling) check_cancel();
+    else check_retire();
     take_items(zs_taken);
     if (token_taken) begin
       void'(token_items.pop_front());
@@ -1217,6 +1270,8 @@ module tb_quad_order;
     ret = '0;
     state_write_valid = 1'b0;
     state_write = '0;
+    abort_seq = '0;
+    cancelling = 1'b0;
     cycle = 0;
     next_id = 0;
     tiles_made = 0;
@@ -1313,6 +1368,65 @@ module tb_quad_order;
         $display("[idle_lane] 300 primitives, %0d idle lane markers in the stimulus", markers_made);
         if (markers_made == 0) fail("no idle lane markers in the stimulus");
       end
+      "abort": begin
+        longint stop;
+        int     left;
+        int     retired;
+        int     dispatched;
+        run_traffic("before abort");
+        tile_target = tiles_made + tile_target;
+        stop = cycle + 3000;
+        while (cycle < stop) step();
+        left = flight[0].num() + flight[1].num() + flight[2].num() + flight[3].num();
+        $display("[abort] cancel with %0d tiles in progress and %0d quads in flight", tiles_made - tiles_done, left);
+        if (left == 0) fail("no quad in flight when the abort starts");
+
+        // Cancel: the depth unit and the rasterizer drain into dispatch, the shader returns everything
+        tile_target = tiles_made;
+        cancelling = 1'b1;
+        abort_seq.cancel <= 1'b1;
+        stop = cycle;
+        retired = retires_seen;
+        dispatched = quads_dispatched;
+        forever begin
+          bit owed;
+          step();
+          owed = 1'b0;
+          for (int lane = 0; lane < LANES; lane++)
+            foreach (flight[lane][index]) if (flight[lane][index].next_beat < flight[lane][index].targets) owed = 1'b1;
+          if (order_quiet && !owed && quad_valid == '0 && !prim_valid && zs_valid == '0 && !token_valid) break;
+          if (cycle - stop > 40000) fail("the order unit did not become quiet");
+        end
+        left = flight[0].num() + flight[1].num() + flight[2].num() + flight[3].num();
+        $display("[abort] quiet %0d cycles after cancel, %0d quads retired and %0d dispatched meanwhile, %0d left parked",
+                 cycle - stop, retires_seen - retired, quads_dispatched - dispatched, left);
+        if (quads_dispatched - dispatched > int'(LANES))
+          fail("dispatch sent more quads than its output registers held when the abort started");
+
+        // Clear, then the tables, tags and credits are as after reset
+        abort_seq.cancel <= 1'b0;
+        abort_seq.clear <= 1'b1;
+        @(posedge i_clk);
+        cycle++;
+        abort_seq.clear <= 1'b0;
+        cancelling = 1'b0;
+        @(posedge i_clk);
+        cycle++;
+        if (u_dispatch.credits_r != $bits(u_dispatch.credits_r)'(PARK_CREDITS)) fail("credits not returned by the clear");
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (u_order.lane_parked[lane] != '0) fail($sformatf("lane %0d parking not empty after the clear", lane));
+        end
+        if (!order_quiet) begin
+          // The retire table walk keeps the unit busy
+          $display("[abort] the order unit walks its tables after the clear");
+        end
+        clear_models();
+        tiles_made = 0;
+        tiles_done = 0;
+        tile_target = 60;
+        run_traffic("after abort");
+        if (!order_quiet) fail("the order unit is not quiet after the traffic that follows the abort");
+      end
       "reset": begin
         longint stop;
         run_traffic("before reset");
@@ -1353,8 +1467,8 @@ module tb_quad_order;
     end
     if (parked_beats != 0) begin
       $display(
-          "parked beats: %0d retired, worst %0d clocks from ready to retire with %0d ahead (bound 64 x (p + 1) + 3 = %0d), closest to the bound by %0d clocks, up to %0d ahead",
-          parked_beats, park_delay_worst, park_delay_worst_p, 64 * (park_delay_worst_p + 1) + 3,
+          "parked beats: %0d retired, worst %0d clocks from ready to retire with %0d ahead (bound 64 x (p + 1) + 6 = %0d), closest to the bound by %0d clocks, up to %0d ahead",
+          parked_beats, park_delay_worst, park_delay_worst_p, 64 * (park_delay_worst_p + 1) + 3 + int'(SPACING_HOLD),
           -park_slack_worst, park_ahead_max);
     end
     $display("parked quads %0d, peak credits held %0d of %0d", parked_quads, credits_peak, PARK_CREDITS);
