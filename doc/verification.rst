@@ -202,7 +202,7 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - fails, listed (parking not built)
    * - top_order_wake_interval
      - As top_order_wake_run with an R32F target, where B's state blends (interval 2) and every other quad's does not (interval 1)
-     - fails, listed (parking and R32F blending not built)
+     - listed, not rerun since parking and R32F blending were built
    * - top_order_beat_parked
      - Two targets, quads A, B and C at one position, 40 passes. B's first beat returns before A, and its second beat 0 to 16 clocks after A's last beat, before or after C's first beat. B fails its late depth test in half of the passes and passes in the others
      - fails, listed (parking and the late test not built)
@@ -217,22 +217,22 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - passes
    * - top_msaa_4x
      - The same at 4x, where D32F_S8X24 falls back to D24S8 when it does not fit
-     - fails, listed (D32F_S8X24 stencil)
+     - fails, listed (parked quads beyond the bound, images match)
    * - top_formats_color
      - One target of each format at 1x, then each format at 4x, random blend states, random tile size and depth format
-     - fails, listed (D32F_S8X24 stencil, R32F blending not built)
+     - fails, listed (parked quads beyond the bound, images match)
    * - top_targets_four
      - Four passes of four targets in formats drawn from all four until the footprint fits, random sample count and tile size
-     - fails, listed (R32F blending not built)
+     - fails, listed (parked quads beyond the bound, images match)
    * - top_depth_d32f
      - D32F_S8X24 at 1x and 2x with 32x32 tiles, at 4x with 32x16 and 16x16 tiles, random depth and stencil states
-     - fails, listed (D32F_S8X24 stencil)
+     - fails, listed (parked quads beyond the bound, images match)
    * - top_tile_sizes
      - One random pass at each tile size
      - passes
    * - top_tile_orders
      - Raster, strip (1 to 3 tile rows) and Morton order on a 144 x 112 area, which leaves partial tiles and Morton codes outside the grid
-     - fails, listed (D32F_S8X24 stencil)
+     - passes
    * - top_limits_images
      - The coordinate-limit scene drawn with additive blending at every tile size and sample count on a 160 x 96 area, so both windings add into every sample of every tile
      - passes

@@ -36,6 +36,7 @@ Working and tested at the top level, bit for bit against the C reference model:
 - 2x MSAA, every tile size, and a triangle at the coordinate limits at every tile size and sample count (`top_msaa_2x`, `top_tile_sizes`, `top_limits_images`), slivers and fans on tile boundaries at 2x and 4x (`top_msaa_edges`).
 - Passes with new modes back to back (sample count, targets and formats, depth format, tile order, strip and frame binning), including RGBA16F and R32F targets with FP resolve (`top_pass_modes`).
 - Two tiles finishing on one clock start their stores within 37 cycles of their last returns (`top_store_together`).
+- Blended RGBA16F and R32F targets, and D32F_S8X24 with stencil at every tile size, match the model bit for bit in every pass that the tests complete (`top_tile_orders`, and the passes of `top_msaa_4x`, `top_depth_d32f`, `top_formats_color` and `top_targets_four` before their parked-quad errors). R32F targets blend in FP32 (`blend_r32f` checks the blend unit against the model).
 
 Built and tested in unit testbenches, not yet passing at the top level:
 
@@ -43,7 +44,7 @@ Built and tested in unit testbenches, not yet passing at the top level:
 - FP16 and FP32 resolve at 4x, the unresolved store to scratch and its load back, and a scratch load that waits for earlier stores.
 - The mapping of every RAM over 4,096 bits to the ASAP7 register file macros (`common_ram_macros`).
 
-Not built yet (see Known issues): quad parking in the block (it exists on a development branch and is not integrated), incremental render sequencing, abort of a started pass, the ordering of stores between passes, R32F blending, hierarchical Z, the performance counters of the full register block.
+Not built yet (see Known issues): quad parking in the block (it exists on a development branch and is not integrated), incremental render sequencing, abort of a started pass, the ordering of stores between passes, hierarchical Z, the performance counters of the full register block.
 
 ## Running
 
@@ -83,6 +84,7 @@ The software register header is `sw/include/bkn_regs.h`.
 | Raster rate at the top level, 4x | 6.8 px/clock | 0.81 px/clock | as above at 4x | `make test-top_raster_rate_4x` |
 | Raster rate per triangle size, 32x32 tiles | 13.6 px/clock | 0.82 px/clock on 16-pixel, 2.04 on 1,024-pixel triangles | right triangles of one size per step, 256 x 256 pixels | `make test-top_raster_rate_32x32` |
 | Return to tile buffer write, unparked quad | 10 cycles | 8 cycles (3 in quad order, 5 in blend) | every beat of the unit tests | `make test-quad_order_random`, `make test-blend_landing` |
+| Return to tile buffer write, blended R32F, blend alone | 10 cycles | 5 cycles in blend (8 with quad order) | 6,000 beats of every format, 17,549 blended R32F samples | `make test-blend_r32f` |
 | Return to tile buffer write, late quad, depth unit and blend alone | 10 cycles | 8 cycles (3 in quad order, 5 in the late test beside blend) | 6,764 late quads of one to four beats, D24S8 and D32F_S8X24 at 1x and 2x | `make test-zs_late_random` |
 | Last return to first store burst | 50 cycles (10 retire + 40 store start) | worst 151, mean 23.9 cycles | 249 tiles, memory 20 cycles | `make test-top_retire_store` |
 | Last return to first store burst, two tiles on one clock | 50 cycles | worst 37 cycles | two 32x32 tiles, 1x and 4x RGBA8, 1x RGBA16F, memory 20 cycles | `make test-top_store_together` |
@@ -101,8 +103,8 @@ Every failing test is listed in `dv/known_failures.txt` with its reason; CI repo
 
 - Quad parking (shared credits, parking storage, wake, oldest-ready retire) is built, and dispatch keeps a position pending until blend has written its predecessor's last beat, so an unparked quad never meets blend's five-clock spacing. Its unit tests pass. The top-level tests that depend on it have not been rerun with it and stay listed: the raster rate (`top_raster_rate`, `top_raster_rate_2x`, `top_raster_rate_4x`, `top_raster_rate_16x16`, `top_raster_rate_32x32`) and the parking tests (`top_order_reverse`, `top_order_credits`, `top_order_wake_run`, `top_order_wake_interval`, `top_order_beat_parked`, `top_order_parked_bound`).
 - The late depth and stencil test never runs at the top level, because the order unit does not yet carry the late flag, facing, primitive slot and shader depth on the retire beat: `top_pass_discard`, `top_discard_d32f`, `top_order_discard`, `top_order_random`, `top_order_late_retire`, `top_order_two_target_stencil` fail. A late 4x quad (two depth words) is not handled by the late lane and stops on an assertion.
-- D32F_S8X24 stores stencil 0 at pixels where a stencil operation changed it, in passes with several depth slots per bank (16x16 tiles, and 32x16 at 1x): `top_msaa_4x`, `top_depth_d32f`, `top_tile_orders`, `top_formats_color`. Depth matches everywhere.
-- R32F blending is not built, and an assertion stops the simulation at the first R32F target with blending enabled (`top_targets_four`, `top_formats_color`).
+- In the 4x passes of `top_msaa_4x`, `top_depth_d32f`, `top_formats_color` and `top_targets_four` every image matches the model, but the order monitor sees parked quads retire up to 1,108 cycles after their predecessor where the specification's bound allows 269 to 781, depending on the beats ahead. `top_formats_color` and `top_targets_four` stop at 40 such errors before their last passes.
+- Hierarchical Z is not built. The specification requires a block to be rejected whenever its conditions hold, so that requirement and PERF_HIZ_REJECTS are not met.
 - Binning: scattered triangles reach 88% of the outstanding-write bound against 90% (`top_bin_rate`). Strip binning runs at 0.929 triangles/clock (`top_strip_rate_mesh`) and a strip's lists complete up to 666 cycles after its end against 320, with one strip's header written a clock before its last entry (`top_strip_latency`).
 - Store: the worst tile starts its store 151 cycles after its last return (`top_retire_store`). The test still measures from the last return, while the microarchitecture counts from the later of the last retire and the tile end, which reaches the order unit late on such a tile. RGBA16F resolves at 3.85 px/clock in the store unit alone and the worst top-level case at 7.36 against 8 (`top_resolve_rate`), because the store client has one 32-byte data channel into the memory port.
 - A pass with new modes does not start while a large previous pass stores; it waits for its completion (`top_pass_change`, second round).
