@@ -44,12 +44,12 @@ First review
      - At pool exhaustion, triangles behind the interrupted one already had records in the old segment's block, which is released.
      - data corruption
      - Records are written at a triangle's first hit, so only the interrupted triangle's record is written again.
-     - ``top_incremental``
+     - ``top_incremental``, ``top_incremental_hits``
    * - DR-07
      - A full-screen triangle in the large list is lost from the tiles that a non-final segment does not visit.
      - data corruption
      - The incremental render also visits the union of the large primitives' tile boxes.
-     - ``top_incremental``
+     - ``top_incremental``, ``top_incremental_hits``
    * - DR-08
      - A one-tile pass stores to scratch and the next segment loads the same addresses while the store is still in flight.
      - data corruption
@@ -59,7 +59,7 @@ First review
      - Abort with two passes in flight drops the stream to the wrong TLAST or frees lists and tags still in use.
      - data corruption, hang
      - Abort cancels every started pass and waits for every response and return before it resets pool, slots and tags.
-     - ``top_abort``
+     - ``top_abort``, ``top_abort_bus``
    * - DR-10
      - Setup every two clocks and lanes in lockstep gave 40% of the quad rate on 16-pixel triangles.
      - throughput
@@ -112,7 +112,7 @@ Second review
      - Hierarchical Z rejects B (LESS, z = 0.5) against a block maximum of 0.2 while A (ALWAYS, z = 0.9, depth write) waits in the lane queues to raise it.
      - data corruption
      - A block reject is allowed only when no quad that can still move the block's range is between block acceptance and its range update.
-     - No test yet (hierarchical Z not built)
+     - ``top_hiz`` (steps 2 and 3)
    * - R2-3
      - Pass N+1 clears and stores a tile of the same target before pass N's slow tile is stored, and pass N's store lands last.
      - data corruption
@@ -132,4 +132,4 @@ Second review
      - Two tiles finishing on one clock share one store path of 128 clocks per 32x32 tile, so the second starts late.
      - latency
      - A store position per slot, and each newly finished tile's first burst goes ahead of other stores. Colour RAMs are split per smallest slot, so store reads never wait for retire, and rows of more than four beats go as two bursts.
-     - ``resolve_store_together``, ``resolve_store_together_fp`` (unit), ``top_store_together``, ``top_retire_store``
+     - ``resolve_store_together``, ``resolve_store_together_fp`` (unit), ``top_store_together``, ``top_retire_store``, ``top_retire_store_busy``

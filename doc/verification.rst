@@ -150,7 +150,10 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - Raster throughput with the shader at 64 to 256 clocks, out of order
      - fails, listed (1.27 px/clock, parking not built)
    * - top_retire_store
-     - Last return of each tile to its first store burst
+     - Store start of every tile of 400 random triangles on 16x16 tiles against the specification's Tile store timing. The first store burst (target or depth) must follow the later of the last return plus 10 and the tile end at the order unit by at most 40 clocks. The old figure, last return to first burst against 50, is printed beside it
+     - see ``dv/known_failures.txt``
+   * - top_retire_store_busy
+     - The store start of top_retire_store under the conditions of review case R2-6: full 16x16 tiles drawn with blending on every quad, so that all four lanes are busy and many tiles of one bank render together, and then two tiles whose only quads return on one clock (shader held, then oldest first at one clock) while the tiles below them render
      - fails, listed (worst 244 cycles)
    * - top_strip_bin
      - Strip binning at 16x16 (1 row per strip), 32x16 (2 rows, strip tile order, an empty strip sent as a marker), 32x32 (1 row, Morton order, TLAST on the third of five strips) and 16x16 (4 rows, a large list per strip, an end of strip, a culled triangle and a marker after the last strip). Each strip's headers, lists and records against the model, the image bit for bit, and at least one STRIP_DONE
@@ -239,6 +242,18 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
    * - top_msaa_edges
      - The sliver and fan scene and a mesh of 32 x 32 squares, drawn additively at 2x and 4x with 16x16 and 32x16 tiles, so a sample hit twice or missed changes the image
      - passes
+   * - top_regs_counters
+     - An APB read in the first clock after reset, reset value and read-only access of every performance counter, 0x0B4 undefined, a RING_SIZE write of 0 refused. Then each interrupt source in turn (idle abort, frame pass, strip pass, rejected descriptor, pool exhaustion, SLVERR on a store, a return in the reserved clocks): its IRQ_STATUS bit set, ``o_irq`` low with every enable clear and high with that bit enabled, W1C clearing it, and PASS_DONE_COUNT, DESC_ERROR_COUNT, ABORT_COUNT, SEGMENT_COUNT, RING_HEAD, LAST_PASS_ID and ERROR_INFO. Over each event the increments of PERF_TRIANGLES, PERF_QUADS, PERF_SHADER_STALLS, PERF_STREAM_STALLS, PERF_READ_BEATS and PERF_WRITE_BEATS must equal what the testbench counts at the ports, PERF_CULLED and PERF_HITS what the model counts for a completed pass, PERF_TILES the tile count of a pass without segments, and PERF_BUSY_CLOCKS must lie between the span of the pass's writes and the clocks of the event. PERF_PARKED is at most PERF_QUADS, and PERF_CREDIT_STALLS is 0 when no quad parked
+     - see ``dv/known_failures.txt``
+   * - top_hiz
+     - Three scenes, each with ``hiz_off`` 0 and then 1, every image bit for bit: a full-area occluder at 0.2 (ALWAYS) and 400 LESS triangles behind it, at least one block rejected with hierarchical Z on; review case R2-2 on every 8x8 block of a 64 x 64 area (block at 0.2, an ALWAYS quad at 0.9 with depth write, early on even blocks and late with shader depth on odd ones, then a LESS quad at 0.5); the occluder with LESS triangles behind it whose stencil operations write, where no block may be rejected. PERF_HIZ_REJECTS is printed per pass and must not rise with ``hiz_off`` set
+     - see ``dv/known_failures.txt``
+   * - top_abort_bus
+     - Error responses chosen by address range: SLVERR on a tile store write of m0, DECERR on a list read of m0, SLVERR on a binning write of m1, DECERR on a depth load of m1. Then a return beat one clock after a beat of interval 2 (4x), and a return beat in the reserved clocks of a frame. Each round checks BUS_ERROR or PROTOCOL_ERROR, ABORT_DONE, ERROR_INFO built from the first error response seen at the ports, ABORT_COUNT, no tile store burst presented later than 8 clocks after the trigger, nothing outstanding at ABORT_DONE, ERROR_INFO cleared with BUS_ERROR, STATUS idle, then a following pass bit for bit
+     - see ``dv/known_failures.txt``
+   * - top_incremental_hits
+     - Pool of 8,192 bytes. Chunks run out inside the hits of one triangle over about 130 tiles (1x D32F_S8X24, then 4x D24S8), and record blocks run out among 400 triangles on the corner of four tiles (1x D24S8, then 4x D32F_S8X24). A large primitive over the whole area opens every pass and another one closes it. Each image bit for bit against the model's unbroken pass, SEGMENT_COUNT between the pool units needed divided by the pool units, minus one, and the pool units needed, and at least one and at most SEGMENT_COUNT SEGMENT_DONE interrupts
+     - see ``dv/known_failures.txt``
    * - top_raster_rate_2x, top_raster_rate_4x
      - The scene and conditions of top_raster_rate at 2x and 4x
      - fail, listed (1.18 and 0.81 px/clock)
@@ -279,9 +294,9 @@ The tests print these, each with its conditions. The README lists the figures me
    * - Covered samples per clock
      - The same run
      - Printed only
-   * - Return to store start
-     - One RGBA8 target, D24S8, 20-clock memory
-     - 50 clocks, the 10-clock retire and 40-clock store budgets together
+   * - Store start
+     - One RGBA8 target, D24S8, 20-clock memory, from the later of the last return plus 10 and the tile end at the order unit
+     - 40 clocks. The last return to the first burst is printed beside it against 50
    * - Strip latency
      - 60-tile strips, 100-clock memory, loads and stores running, worst over every strip
      - 320 clocks from the end-of-strip beat to the strip's last write response
@@ -310,7 +325,7 @@ The tests print these, each with its conditions. The README lists the figures me
      - Two 32x32 tiles whose only quads return on one clock, 20-clock memory
      - 50 clocks for each tile
 
-Retire latency and store start cannot be told apart at the ports, so the top level measures their sum, from the last beat returned for a tile to the first store burst of that tile.
+Retire latency and store start cannot be told apart at the ports. top_retire_store therefore takes the store start of the specification's Tile store timing: the first store burst of a tile (AWVALID of ID 10 to any target or the depth buffer) minus the later of its last return plus 10 and the clock in which its tile end reaches the order unit. The tile end is seen on the ``issue`` channel of the microarchitecture document, through ``dut.issue_valid`` and ``dut.issue`` (kind ``PAIR_TILE_END``, tile coordinates of its job), and the last of the tile's four lanes counts. A tile whose last returned quad found an earlier quad of its position in flight at dispatch is parked, so the bound does not apply to it and it is left out and counted.
 
 The resolve rate is taken from the write data on both AXI ports. Each write burst of ID 10 into a colour target is attributed to its tile, and each tile's window runs from its first to its last write beat. The store writes many tiles interleaved, so the windows are merged, and the rate is the number of stored pixels (strobed bytes divided by the bytes per pixel) over the cycles inside at least one window. The mean number of tiles storing at once is printed beside it. The target pitch is an odd multiple of 256 bytes, so consecutive rows alternate between the managers. No internal channel is observed.
 
@@ -404,13 +419,13 @@ Design review findings
    * - DR-05
      - top_order_wake_run. The shader model keeps the reserved clocks (tb_shader).
    * - DR-06
-     - top_incremental (record blocks run out among small triangles)
+     - top_incremental (record blocks run out among small triangles), top_incremental_hits (chunks run out inside one triangle's hits)
    * - DR-07
-     - top_incremental (a large primitive over the whole area in the first segment)
+     - top_incremental (a large primitive over the whole area in the first segment), top_incremental_hits
    * - DR-08
      - top_incremental. The memory model reports a read that overlaps a write in flight.
    * - DR-09
-     - top_abort, round 3 (one pass rendering, the next binning)
+     - top_abort, round 3 (one pass rendering, the next binning), top_abort_bus (errors on each manager)
    * - DR-10
      - top_raster_rate
    * - DR-11
@@ -426,7 +441,7 @@ Design review findings
    * - R2-1
      - top_order_beat_parked
    * - R2-2
-     - No test yet (hierarchical Z). Planned: a block at depth 0.2, a triangle with ALWAYS and depth write at 0.9 held in the lane queues, then a LESS triangle at 0.5 over the same block, whose pixels must appear.
+     - top_hiz, steps 2 and 3 (a block at 0.2, an ALWAYS quad at 0.9 with depth write, early or late, then a LESS quad at 0.5 over the same block).
    * - R2-3
      - top_pass_overlap
    * - R2-4
@@ -434,7 +449,7 @@ Design review findings
    * - R2-5
      - top_strip_latency
    * - R2-6
-     - top_store_together, and top_retire_store reports the worst tile.
+     - top_store_together, and top_retire_store_busy (blending on every quad, all four lanes busy, tiles of one bank rendering, two tiles finishing on one clock).
 
 Readings of the specification
 -----------------------------
@@ -452,6 +467,9 @@ The testbench takes these readings where the specification leaves room:
 - Passes of one group may complete in either order unless their buffers overlap, so LAST_PASS_ID must name one of them, and the last one only in top_pass_overlap.
 - The testbench learns which pass copy a pass uses from the planes of its first primitive (``o_prim.copy``) and does not check the copy rule of the specification.
 - A tile store burst counts as presented in the clock in which its AW is valid after a clock without AW valid or with an AW handshake. Every store (ID 10) counts, whether to a target, depth or scratch.
+- PERF_TRIANGLES counts every accepted beat without ``marker``, including the beats of a cancelled pass. PERF_TILES is checked only for passes without segments, because the specification does not say whether scratch stores count. PERF_BUSY_CLOCKS must cover at least the span from the first AW handshake of a pass to its last response, and at most the clocks of the event.
+- Hierarchical Z must reject at least one block in the simplest case, a full-area occluder at 0.2 drawn first and LESS triangles behind it, because the requirements ask for it. The specification alone would allow no rejection at all.
+- ERROR_INFO names the manager and response of the first SLVERR or DECERR handshake seen at the ports, and the stream code of its ID.
 - STRIP_DONE is raised at least once in a strip-binning pass. Segment and strip interrupts that arrive before PASS_DONE are counted and cleared.
 
 CI

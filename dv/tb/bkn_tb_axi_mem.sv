@@ -73,12 +73,15 @@ module bkn_tb_axi_mem
   bit expect_violations = 0;
   int unsigned violations = 0;
 
-  // Injected error responses
+  // Injected error responses, by stream ID or by address range
   typedef struct {
     bit          is_write;
     axi_id_t     id;
     logic [1:0]  resp;
     int unsigned count;
+    bit          by_address;
+    addr_t       low;
+    addr_t       high;
   } injection_t;
   injection_t injections[$];
   int unsigned errors_sent = 0;
@@ -158,6 +161,23 @@ module bkn_tb_axi_mem
     injection.id = id;
     injection.resp = resp;
     injection.count = count;
+    injection.by_address = 0;
+    injection.low = '0;
+    injection.high = '0;
+    injections.push_back(injection);
+  endfunction
+
+  // Error responses for bursts that start in [low, high)
+  function automatic void inject_range(bit is_write, addr_t low, addr_t high, logic [1:0] resp,
+                                       int unsigned count);
+    injection_t injection;
+    injection.is_write = is_write;
+    injection.id = '0;
+    injection.resp = resp;
+    injection.count = count;
+    injection.by_address = 1;
+    injection.low = low;
+    injection.high = high;
     injections.push_back(injection);
   endfunction
 
@@ -167,9 +187,11 @@ module bkn_tb_axi_mem
     else fail(name, message);
   endfunction
 
-  function automatic logic [1:0] response_for(bit is_write, axi_id_t id);
+  function automatic logic [1:0] response_for(bit is_write, axi_id_t id, addr_t addr);
     foreach (injections[i]) begin
-      if (injections[i].is_write == is_write && injections[i].id == id) begin
+      if (injections[i].is_write == is_write &&
+          (injections[i].by_address ? (addr >= injections[i].low && addr < injections[i].high) :
+                                      injections[i].id == id)) begin
         logic [1:0] resp = injections[i].resp;
         if (--injections[i].count == 0) injections.delete(i);
         errors_sent++;
@@ -213,7 +235,7 @@ module bkn_tb_axi_mem
     burst.addr = i_awaddr;
     burst.len = i_awlen;
     burst.beat = 0;
-    burst.resp = response_for(1, i_awid);
+    burst.resp = response_for(1, i_awid, i_awaddr);
     burst.request_cycle = cycle;
     burst.serial = write_issued(i_awaddr, i_awaddr + addr_t'(32 * (i_awlen + 1) - 1), MANAGER);
     write_bursts[i_awid]++;
@@ -269,7 +291,7 @@ module bkn_tb_axi_mem
     burst.addr = i_araddr;
     burst.len = i_arlen;
     burst.beat = 0;
-    burst.resp = response_for(0, i_arid);
+    burst.resp = response_for(0, i_arid, i_araddr);
     burst.ready_cycle = cycle + random.range(latency_min, latency_max);
     read_bursts[i_arid]++;
     read_request.push_back(burst);

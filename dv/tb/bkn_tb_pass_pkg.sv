@@ -47,6 +47,7 @@ package bkn_tb_pass_pkg;
       pass.depth_format = depth_format;
       pass.tile_order = 0;
       pass.strip_mode = 0;
+      pass.hiz_off = 0;
       pass.strip_rows = 1;
       pass.width = width;
       pass.height = height;

@@ -25,6 +25,7 @@ module bkn_tb_shader
     longint unsigned serial;
     int unsigned     lane_rank;
     int unsigned     next_target;
+    bit              behind;
   } flight_t;
 
   typedef struct {
@@ -73,6 +74,14 @@ module bkn_tb_shader
   bit expect_violations = 0;
   int unsigned violations = 0;
 
+  // Deliberate breaks of the return rules: one beat inside the interval of the lane's previous
+  // beat (interval 2 or more), or one beat in the reserved clocks of a frame
+  bit break_interval = 0;
+  bit break_frame = 0;
+  longint unsigned break_cycle = 0;
+  longint unsigned lane_beat_cycle[LANES];
+  int unsigned lane_beat_interval[LANES];
+
   // Frame of the return rule
   localparam int unsigned FRAME_OPEN = RETURN_FRAME_CLOCKS - RETURN_RESERVED_CLOCKS;
   int unsigned frame_clock;
@@ -99,6 +108,9 @@ module bkn_tb_shader
   int unsigned max_in_flight = 0;
   int unsigned positions[longint unsigned];
   longint unsigned tile_last_return[int unsigned];
+
+  // Whether the quad of a tile's last return found an earlier quad of its position in flight
+  bit tile_last_behind[int unsigned];
 
   random_source random;
 
@@ -234,6 +246,12 @@ module bkn_tb_shader
     entry.serial = ++dispatch_serial;
     entry.lane_rank = ++lane_ranks[lane];
     entry.next_target = 0;
+    entry.behind = 0;
+    foreach (flight[lane][other]) begin
+      if (flight[lane][other].quad.qx == quad.qx && flight[lane][other].quad.qy == quad.qy &&
+          flight[lane][other].planes.copy == entry.planes.copy)
+        entry.behind = 1;
+    end
     flight[lane][quad.tag] = entry;
     slot_users[quad.prim_slot]++;
     quads_dispatched++;
@@ -304,9 +322,27 @@ module bkn_tb_shader
     quad_return_t beat;
     int tag;
     int unsigned interval;
+    bit breaking = 0;
     o_ret_valid[lane] <= 1'b0;
-    if (hold || quiet_holding() || cycle < lane_free_cycle[lane]) return;
-    if (script.size() != 0) begin
+    if (hold || quiet_holding()) return;
+
+    // A deliberate break goes first, with a quad that is in flight
+    if (flight[lane].size() != 0 &&
+        ((break_interval && cycle == lane_beat_cycle[lane] + 1 && lane_beat_interval[lane] >= 2 &&
+          frame_clock + 1 <= FRAME_OPEN) ||
+         (break_frame && frame_clock == FRAME_OPEN + 1 && cycle >= lane_free_cycle[lane]))) begin
+      int unsigned first;
+      void'(flight[lane].first(first));
+      tag = first;
+      breaking = 1;
+    end
+    if (breaking) begin
+      break_interval = 0;
+      break_frame = 0;
+      break_cycle = cycle + 1;
+    end else if (cycle < lane_free_cycle[lane]) begin
+      return;
+    end else if (script.size() != 0) begin
       tag = scripted(lane);
       if (tag < 0) return;
     end else begin
@@ -316,8 +352,8 @@ module bkn_tb_shader
     end
     interval = flight[lane][tag].quad.interval;
     if (interval == 0) interval = 1;
-    if (frame_clock + interval > FRAME_OPEN) return;
-    if (script.size() != 0) begin
+    if (!breaking && frame_clock + interval > FRAME_OPEN) return;
+    if (script.size() != 0 && !breaking) begin
       void'(script.pop_front());
       if (script.size() != 0) script_next_cycle = cycle + interval + script[0].gap;
     end
@@ -342,11 +378,15 @@ module bkn_tb_shader
     o_ret[lane] <= beat;
     beats_returned++;
     lane_free_cycle[lane] = cycle + interval;
+    lane_beat_cycle[lane] = cycle;
+    lane_beat_interval[lane] = interval;
     last_return_cycle = cycle;
 
     // The block samples the beat at the next edge
     tile_last_return[(2 * flight[lane][tag].quad.qy / tile_height) * 1024 +
                      2 * flight[lane][tag].quad.qx / tile_width] = cycle + 1;
+    tile_last_behind[(2 * flight[lane][tag].quad.qy / tile_height) * 1024 +
+                     2 * flight[lane][tag].quad.qx / tile_width] = flight[lane][tag].behind;
 
     if (beat.last) begin
       foreach (flight[lane][other]) begin
@@ -367,6 +407,8 @@ module bkn_tb_shader
     for (int lane = 0; lane < LANES; lane++) begin
       flight[lane].delete();
       lane_free_cycle[lane] = 0;
+      lane_beat_cycle[lane] = 0;
+      lane_beat_interval[lane] = 0;
     end
     foreach (planes_valid[s]) begin
       planes_valid[s] = 0;

@@ -868,6 +868,152 @@ module tb_top;
         plan_beats[plan_beats.size()/2] = triangle_beat(full_area, 0, 0);
       end
 
+      // Specification tests
+      "retire_store", "retire_store_busy": begin
+        // Random triangles, then the busy cases: blending on full tiles of one bank, and two tiles
+        // whose last quads return on one clock while the tiles below them render
+        if (name == "retire_store_busy") step++;
+        if (step > 2 || (name == "retire_store" && step > 0)) return 0;
+        spec_store_clear();
+        set_memory(20, 20, 100, 0);
+        if (step == 0) begin
+          plan_defaults(256, 256, 0, 1);
+          random_scene(random, 400, 256, 256, 16, 1024, 1, plan_beats);
+        end else begin
+          plan_defaults(step == 1 ? 128 : 32, 128, 0, 1);
+          plan_states[0] = spec_blend_state();
+          shader.ready_percent = 100;
+          shader.gap_percent = 0;
+          if (step == 1) begin
+            tile_mesh_scene(8, 8, 16, 16, 1, plan_beats);
+          end else begin
+            push_quad_triangle(0, 0, 2, 32'h0, 0, 32'h3f00_0000, 0, plan_beats);
+            push_quad_triangle(9, 0, 2, 32'h1, 0, 32'h3f00_0000, 0, plan_beats);
+            for (int row = 1; row < 8; row++) begin
+              for (int column = 0; column < 2; column++)
+              spec_square(16 * column, 16 * row, 16, 32'h3f00_0000, 0, row == 7 && column == 1);
+            end
+            shader.latency_min = 1;
+            shader.latency_max = 1;
+            shader.return_order = RETURN_OLDEST;
+            shader.hold = 1;
+            hold_until_quads = 40;
+          end
+        end
+      end
+      "hiz": begin
+        // Steps in pairs, hierarchical Z on and then off: an occluder and triangles behind it,
+        // the review case R2-2 with ALWAYS quads still in flight, and stencil writes behind it
+        if (step > 5) return 0;
+        plan_defaults(step < 2 ? 128 : 64, step < 2 ? 128 : 64, 0, 1);
+        plan_pass.hiz_off = step % 2;
+        plan_states[0] = default_state();
+        plan_states[0].depth_enable = 1;
+        plan_states[0].depth_func = 7;
+        plan_states[0].depth_write = 1;
+        plan_states[1] = plan_states[0];
+        plan_states[1].depth_func = 1;
+        plan_states[2] = plan_states[0];
+        plan_states[2].writes_depth = 1;
+        plan_states[3] = plan_states[1];
+        plan_states[3].stencil_enable = 1;
+        plan_states[3].stencil_func = '{7, 7};
+        plan_states[3].pass_op = '{5, 5};
+        plan_states[3].depth_fail_op = '{6, 6};
+        plan_states[3].write_mask = '{8'hff, 8'hff};
+        plan_pass.state_count = 4;
+        plan_pass.stencil_clear = 8'h40;
+        spec_square(0, 0, plan_pass.width, SPEC_NEAR, 0, 0);
+        if (step / 2 == 1) begin
+          // Per 8x8 block: an ALWAYS quad at 0.9 (early or late), then a LESS one at 0.5
+          for (int block = 0; block < 64; block++) begin
+            int unsigned x = 8 * (block % 8);
+            int unsigned y = 8 * (block / 8);
+            spec_corner(x, y, 16, 32'h3f66_6666, (block % 2) ? 2 : 0, 0);
+            spec_corner(x, y, 16, 32'h3f00_0000, 1, block == 63);
+          end
+        end else begin
+          int unsigned first = plan_beats.size();
+          random_scene(random, 400, plan_pass.width, plan_pass.height, 16, 600, 1, plan_beats);
+          for (int i = first; i < plan_beats.size(); i++)
+          plan_beats[i].tuser[37:32] = (step < 2) ? 6'd1 : 6'd3;
+        end
+        shader.latency_min = 64;
+        shader.latency_max = 256;
+      end
+      "incremental_hits": begin
+        // Steps: chunks run out inside one triangle's hits at 1x D32F_S8X24 and 4x D24S8, then
+        // record blocks run out among triangles on four tiles at 1x D24S8 and 4x D32F_S8X24
+        bit records = (step >= 2);
+        int unsigned size = records ? 128 : 256;
+        if (step > 3) return 0;
+        plan_defaults(size, records ? 128 : 192, 0, (step == 0 || step == 3) ? 2 : 1);
+        plan_pass.samples = (step % 2) ? 2 : 0;
+        plan_pass.pool_bytes = 8192;
+        plan_pass.large_threshold = records ? 32 : 150;
+        plan_pass.scratch_bytes = scratch_area_bytes(plan_pass);
+        plan_states[0].depth_enable = 1;
+        plan_states[0].depth_func = 3;
+        plan_states[0].depth_write = 1;
+        plan_states[0].stencil_enable = 1;
+        plan_states[0].stencil_func = '{7, 7};
+        plan_states[0].pass_op = '{3, 3};
+        plan_states[0].write_mask = '{8'hff, 8'hff};
+        plan_lists = 0;
+
+        // A large primitive over the whole area, then the triangles that exhaust the pool
+        spec_corner(0, 0, 2 * size, 32'h3f40_0000, 0, 0);
+        if (records) begin
+          for (int i = 0; i < 400; i++) begin
+            triangle_t triangle;
+            for (int v = 0; v < 3; v++) begin
+              triangle.x[v] = (58 + 4 * v) * PIXEL + random.signed_range(-4 * PIXEL, 4 * PIXEL);
+              triangle.y[v] = (58 + 6 * (v % 2)) * PIXEL + random.signed_range(-4 * PIXEL,
+                                                                                4 * PIXEL);
+              triangle.z[v] = 32'h3e80_0000 + (random.next() & 32'h003f_ffff);
+            end
+            triangle.prim_id = plan_beats.size();
+            triangle.state_id = 0;
+            plan_beats.push_back(triangle_beat(triangle, 0, 0));
+          end
+        end else begin
+          spec_corner(8, 8, 176, 32'h3f00_0000, 0, 0);
+          random_scene(random, 40, size, 192, 200, 2000, 1, plan_beats);
+          plan_beats[$].tlast = 0;
+          spec_corner(8, 8, 176, 32'h3e80_0000, 0, 0);
+        end
+
+        // A second large primitive in a later segment, drawn nearer
+        spec_corner(0, 0, 2 * size, 32'h3e00_0000, 0, 1);
+      end
+      "regs_counters": begin
+        // Passes of the interrupt sources: a frame pass, a strip pass, a rejected descriptor,
+        // and a pool that runs out
+        if (step > 3) return 0;
+        spec_less_plan(128, 96);
+        plan_states[1] = spec_blend_state();
+        plan_states[1].cull = 2;
+        plan_pass.state_count = 2;
+        random_scene(random, 300, 128, 96, 16, 1000, 2, plan_beats);
+        case (step)
+          1: begin
+            stream_beat_t frame[$] = plan_beats;
+            plan_pass.strip_mode = 1;
+            plan_pass.strip_rows = 2;
+            plan_pass.header_bytes = header_area_bytes(plan_pass);
+            plan_beats.delete();
+            strip_scene(frame, 32, 3, 64'h0, plan_beats);
+          end
+          2: plan_pass.tile_size = 3;
+          3: begin
+            plan_pass.pool_bytes = 8192;
+            plan_pass.scratch_bytes = scratch_area_bytes(plan_pass);
+            plan_lists = 0;
+          end
+          default: ;
+        endcase
+      end
+
       "pass_directed": begin
         if (step > 1) return 0;
         plan_defaults(128, 96, 0, 1);
@@ -1103,12 +1249,6 @@ module tb_top;
         if (step > 0) return 0;
         raster_plan(2, 512);
         random_scene(random, 1500, 512, 512, 16, 1024, 1, plan_beats);
-      end
-      "retire_store": begin
-        if (step > 0) return 0;
-        plan_defaults(256, 256, 0, 1);
-        random_scene(random, 400, 256, 256, 16, 1024, 1, plan_beats);
-        set_memory(20, 20, 100, 0);
       end
       // Mode tests
       // Only the format and target tests draw FP formats, so the others fail on their own modes
@@ -1421,6 +1561,63 @@ module tb_top;
         gen_memory[1].memory.log_writes = 0;
       end
 
+      // Specification tests
+      "retire_store", "retire_store_busy": begin
+        longint signed worst = -1000;
+        longint unsigned worst_old = 0;
+        longint signed total = 0;
+        int unsigned tiles = 0;
+        int unsigned behind = 0;
+        int unsigned no_end = 0;
+        foreach (spec_first_store[key]) begin
+          if (shader.tile_last_return.exists(key)) begin
+            longint unsigned last = shader.tile_last_return[key];
+            longint unsigned start = last + 10;
+            longint signed delay;
+            if (spec_first_store[key] - last > worst_old) worst_old = spec_first_store[key] - last;
+            if (shader.tile_last_behind.exists(key) && shader.tile_last_behind[key]) begin
+              behind++;
+              continue;
+            end
+            if (!spec_tile_end.exists(key)) no_end++;
+            else if (spec_tile_end[key] > start) start = spec_tile_end[key];
+            delay = longint'(spec_first_store[key]) - longint'(start);
+            if (delay > worst) worst = delay;
+            total += delay;
+            tiles++;
+          end
+        end
+        note("retire_store", $sformatf(
+             "%0d tiles measured, %0d left out because the quad of their last return was parked",
+             tiles, behind));
+        if (tiles == 0) begin
+          fail("retire_store", "no tile with an unparked last return and a store");
+        end else begin
+          note("retire_store", $sformatf(
+               "first store burst after the later of last return + 10 and the tile end at the order unit: worst %0d, mean %0.1f cycles, against 40",
+               worst, $itor(total) / $itor(tiles)));
+          note("retire_store", $sformatf(
+               "last return to first store burst: worst %0d cycles, against 50 (%0dx%0d tiles, %0s, memory 20 cycles)",
+               worst_old, tile_width_of(plan_pass), tile_height_of(plan_pass),
+               plan_states[0].blend_enable[0] ? "blending on every quad" : "no blending"));
+          if (worst > 40)
+            fail("retire_store", $sformatf("a tile's store started %0d cycles after its last retire or tile end, above 40",
+                 worst));
+        end
+        if (no_end != 0)
+          fail("retire_store", $sformatf("%0d stored tiles had no tile end at the order unit", no_end));
+        if (plan_pass.width == 32) begin
+          if (!shader.tile_last_return.exists(0) || !shader.tile_last_return.exists(1) ||
+              shader.tile_last_return[0] != shader.tile_last_return[1])
+            fail("retire_store", "tiles (0, 0) and (1, 0) did not get their last returns on one clock");
+          else
+            note("retire_store", $sformatf(
+                 "tiles (0, 0) and (1, 0) returned last on one clock, stores after %0d and %0d cycles",
+                 spec_first_store.exists(0) ? longint'(spec_first_store[0] - shader.tile_last_return[0]) : -1,
+                 spec_first_store.exists(1) ? longint'(spec_first_store[1] - shader.tile_last_return[1]) : -1));
+        end
+      end
+
       "raster_rate", "raster_rate_16x16", "raster_rate_32x32": begin
         longint unsigned span = shader.last_dispatch_cycle - shader.first_dispatch_cycle;
         real quad_rate = 4.0 * $itor(shader.quads_dispatched) / $itor(span);
@@ -1454,38 +1651,6 @@ module tb_top;
                ));
         if (quad_rate < 0.85 * 16)
           fail("raster_rate", $sformatf("%0.2f pixels per clock, below 13.6", quad_rate));
-      end
-      "retire_store": begin
-        longint unsigned worst = 0;
-        longint unsigned total = 0;
-        int unsigned tiles = 0;
-        foreach (tile_first_store[key]) begin
-          if (shader.tile_last_return.exists(key)) begin
-            longint unsigned delay = tile_first_store[key] - shader.tile_last_return[key];
-            if (delay > worst) worst = delay;
-            total += delay;
-            tiles++;
-          end
-        end
-        if (tiles == 0) begin
-          fail("retire_store", "no tile with both a return and a store");
-        end else begin
-          note("retire_store", $sformatf(
-               "last return to first store burst: worst %0d, mean %0.1f cycles over %0d tiles (memory 20 cycles, no backpressure)",
-               worst,
-               $itor(
-                   total
-               ) / $itor(
-                   tiles
-               ),
-               tiles
-               ));
-          if (worst > 50)
-            fail("retire_store", $sformatf(
-                 "a tile's store started %0d cycles after its last return, above 10 for retire and 40 for the store start",
-                 worst
-                 ));
-        end
       end
       // Mode tests
       "raster_rate_2x", "raster_rate_4x": begin
@@ -1573,6 +1738,620 @@ module tb_top;
       default: ;
     endcase
   endfunction
+
+  // Specification tests: scene pieces, port counts and the tasks of each test
+  localparam logic [31:0] SPEC_NEAR = 32'h3e4c_cccd;
+  localparam int unsigned SPEC_PERF_COUNTERS = 13;
+  localparam logic [11:0] SPEC_PERF_BASE = 12'h080;
+  typedef enum int unsigned {
+    PERF_TRIANGLES,
+    PERF_CULLED,
+    PERF_HITS,
+    PERF_QUADS,
+    PERF_TILES,
+    PERF_HIZ_REJECTS,
+    PERF_PARKED,
+    PERF_CREDIT_STALLS,
+    PERF_SHADER_STALLS,
+    PERF_STREAM_STALLS,
+    PERF_READ_BEATS,
+    PERF_WRITE_BEATS,
+    PERF_BUSY_CLOCKS
+  } perf_counter_e;
+  string perf_names[SPEC_PERF_COUNTERS] = '{
+      "PERF_TRIANGLES", "PERF_CULLED", "PERF_HITS", "PERF_QUADS", "PERF_TILES",
+      "PERF_HIZ_REJECTS", "PERF_PARKED", "PERF_CREDIT_STALLS", "PERF_SHADER_STALLS",
+      "PERF_STREAM_STALLS", "PERF_READ_BEATS", "PERF_WRITE_BEATS", "PERF_BUSY_CLOCKS"
+  };
+
+  // A D24S8 pass on 16x16 tiles whose state 0 tests LESS and writes depth
+  function automatic void spec_less_plan(int unsigned width, int unsigned height);
+    plan_defaults(width, height, 0, 1);
+    plan_states[0].depth_enable = 1;
+    plan_states[0].depth_func = 1;
+    plan_states[0].depth_write = 1;
+  endfunction
+
+  function automatic state_config_t spec_blend_state();
+    state_config_t state = default_state();
+    state.blend_enable[0] = 1;
+    state.src_color[0] = 6;
+    state.dst_color[0] = 7;
+    state.src_alpha[0] = 1;
+    state.dst_alpha[0] = 7;
+    return state;
+  endfunction
+
+  // Right triangle with legs of size pixels at (x, y), which covers the square of size / 2
+  function automatic void spec_corner(int unsigned x, int unsigned y, int unsigned size,
+                                      logic [31:0] z, int unsigned state, bit last);
+    triangle_t triangle;
+    triangle.x = '{x * PIXEL, (x + size) * PIXEL, x * PIXEL};
+    triangle.y = '{y * PIXEL, y * PIXEL, (y + size) * PIXEL};
+    triangle.z = '{z, z, z};
+    triangle.prim_id = plan_beats.size();
+    triangle.state_id = state;
+    plan_beats.push_back(triangle_beat(triangle, 0, last));
+  endfunction
+
+  // Square of two triangles
+  function automatic void spec_square(int unsigned x, int unsigned y, int unsigned size,
+                                      logic [31:0] z, int unsigned state, bit last);
+    triangle_t triangle;
+    triangle.x = '{x * PIXEL, (x + size) * PIXEL, (x + size) * PIXEL};
+    triangle.y = '{y * PIXEL, y * PIXEL, (y + size) * PIXEL};
+    triangle.z = '{z, z, z};
+    triangle.prim_id = plan_beats.size();
+    triangle.state_id = state;
+    plan_beats.push_back(triangle_beat(triangle, 0, 0));
+    triangle.x = '{x * PIXEL, (x + size) * PIXEL, x * PIXEL};
+    triangle.y = '{y * PIXEL, (y + size) * PIXEL, (y + size) * PIXEL};
+    triangle.prim_id = plan_beats.size();
+    plan_beats.push_back(triangle_beat(triangle, 0, last));
+  endfunction
+
+  // Tile of a store burst to any target or the depth buffer of the current pass, or -1
+  function automatic int spec_store_tile(addr_t address);
+    int unsigned x;
+    int unsigned y;
+    bit found = 0;
+    for (int t = 0; t < current_pass.targets && !found; t++) begin
+      if (address >= current_pass.target_base[t] &&
+          address < current_pass.target_base[t] +
+                    addr_t'(current_pass.target_pitch[t] * current_pass.height)) begin
+        addr_t offset = address - current_pass.target_base[t];
+        y = offset / current_pass.target_pitch[t];
+        x = (offset % current_pass.target_pitch[t]) / format_bytes_of(current_pass.target_format[t]);
+        found = 1;
+      end
+    end
+    if (!found && current_pass.depth_format != 0 && address >= current_pass.depth_base &&
+        address < current_pass.depth_base + addr_t'(current_pass.depth_pitch * current_pass.height))
+    begin
+      addr_t offset = address - current_pass.depth_base;
+      y = offset / current_pass.depth_pitch;
+      x = (offset % current_pass.depth_pitch) / depth_bytes_of(current_pass);
+      found = 1;
+    end
+    if (!found) return -1;
+    return (y / tile_height_of(current_pass)) * 1024 + x / tile_width_of(current_pass);
+  endfunction
+
+  // Clocks numbered like the shader model's, counted in this block so that no other block's
+  // update of the same edge can race with it
+  longint unsigned spec_cycle = 0;
+  longint unsigned spec_tile_end[int unsigned];
+  longint unsigned spec_first_store[int unsigned];
+  longint unsigned spec_store_presented[$];
+  logic [1:0] spec_aw_valid_before = 2'b00;
+  logic [1:0] spec_aw_ready_before = 2'b00;
+
+  // Events that the block counts, as seen at the ports
+  longint unsigned spec_port_count[SPEC_PERF_COUNTERS];
+  longint unsigned spec_first_write = 0;
+  longint unsigned spec_last_response = 0;
+
+  // First error response since the last clear
+  bit spec_error_seen = 0;
+  longint unsigned spec_error_cycle = 0;
+  axi_id_t spec_error_id;
+  logic [1:0] spec_error_resp;
+  int unsigned spec_error_manager;
+
+  function automatic void spec_store_clear();
+    spec_tile_end.delete();
+    spec_first_store.delete();
+  endfunction
+
+  always @(posedge clk) begin
+    spec_cycle++;
+    if (!rst_n) begin
+      foreach (spec_port_count[i]) spec_port_count[i] = 0;
+      spec_aw_valid_before = 2'b00;
+    end else begin
+      // Tile ends at the order unit, on the issue channel of the microarchitecture
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (dut.issue_valid[lane] && dut.issue[lane].kind == PAIR_TILE_END)
+          spec_tile_end[int'(dut.issue[lane].job.tile_y) * 1024 + int'(dut.issue[lane].job.tile_x)]
+              = spec_cycle;
+      end
+
+      for (int m = 0; m < 2; m++) begin
+        // Tile store bursts, when presented and per tile
+        if (awvalid[m] && awid[m] == AXI_ID_STORE) begin
+          automatic int key = spec_store_tile(awaddr[m]);
+          if (!spec_aw_valid_before[m] || spec_aw_ready_before[m])
+            spec_store_presented.push_back(spec_cycle);
+          if (key >= 0 && !spec_first_store.exists(key)) spec_first_store[key] = spec_cycle;
+        end
+        spec_aw_valid_before[m] = awvalid[m];
+        spec_aw_ready_before[m] = awready[m];
+
+        // Beats, responses and errors
+        if (rvalid[m] && rready[m]) begin
+          spec_port_count[PERF_READ_BEATS]++;
+          spec_last_response = spec_cycle;
+        end
+        if (wvalid[m] && wready[m]) spec_port_count[PERF_WRITE_BEATS]++;
+        if (bvalid[m] && bready[m]) spec_last_response = spec_cycle;
+        if (awvalid[m] && awready[m] && spec_first_write == 0) spec_first_write = spec_cycle;
+        if (!spec_error_seen && ((bvalid[m] && bready[m] && bresp[m] != AXI_RESP_OKAY) ||
+                                 (rvalid[m] && rready[m] && rresp[m] != AXI_RESP_OKAY))) begin
+          spec_error_seen = 1;
+          spec_error_cycle = spec_cycle;
+          spec_error_manager = m;
+          spec_error_id = (bvalid[m] && bresp[m] != AXI_RESP_OKAY) ? bid[m] : rid[m];
+          spec_error_resp = (bvalid[m] && bresp[m] != AXI_RESP_OKAY) ? bresp[m] : rresp[m];
+        end
+      end
+
+      if (tri_tvalid && tri_tready && !tri_tuser[39]) spec_port_count[PERF_TRIANGLES]++;
+      if (tri_tvalid && !tri_tready) spec_port_count[PERF_STREAM_STALLS]++;
+      if (|(quad_valid & ~quad_ready)) spec_port_count[PERF_SHADER_STALLS]++;
+      spec_port_count[PERF_QUADS] += $countones(quad_valid & quad_ready);
+    end
+  end
+
+  // ERROR_INFO stream code of an AXI ID
+  function automatic logic [2:0] spec_stream_code(axi_id_t id);
+    case (id)
+      AXI_ID_CMD: return 3'd0;
+      AXI_ID_LIST: return 3'd1;
+      AXI_ID_LOAD: return 3'd2;
+      AXI_ID_BIN: return 3'd3;
+      AXI_ID_STORE: return 3'd4;
+      AXI_ID_FLUSH: return 3'd5;
+      default: return 3'd7;
+    endcase
+  endfunction
+
+  // Poll IRQ_STATUS over APB until one of the bits rises; o_irq is not used
+  task automatic spec_wait_status(logic [31:0] bits, int unsigned limit, output logic [31:0] status);
+    int unsigned waited = 0;
+    status = 0;
+    while ((status & bits) == 0 && waited < limit) begin
+      repeat (50) @(posedge clk);
+      waited += 50;
+      register_read(REG_IRQ_STATUS, status);
+    end
+  endtask
+
+  // With every enable clear o_irq stays low; each bit alone raises it; W1C clears the bits
+  task automatic spec_irq_check(logic [31:0] bits, string what);
+    logic [31:0] status;
+    register_read(REG_IRQ_STATUS, status);
+    if ((status & bits) != bits)
+      fail("regs", $sformatf("%s: IRQ_STATUS 0x%02h, expected bits 0x%02h set", what, status, bits));
+    @(posedge clk);
+    if (irq) fail("regs", $sformatf("%s: o_irq high with every enable clear", what));
+    for (int b = 0; b < 7; b++) begin
+      if (bits[b]) begin
+        register_write(REG_IRQ_ENABLE, 32'h1 << b);
+        @(posedge clk);
+        if (!irq) fail("regs", $sformatf("%s: o_irq low with IRQ_STATUS bit %0d enabled", what, b));
+      end
+    end
+    register_write(REG_IRQ_ENABLE, 32'h0);
+    register_write(REG_IRQ_STATUS, status);
+    register_read(REG_IRQ_STATUS, status);
+    if ((status & bits) != 0)
+      fail("regs", $sformatf("%s: IRQ_STATUS 0x%02h after W1C", what, status));
+    register_write(REG_IRQ_ENABLE, 32'h7f);
+    @(posedge clk);
+    if (irq) fail("regs", $sformatf("%s: o_irq high after W1C", what));
+    register_write(REG_IRQ_ENABLE, 32'h0);
+  endtask
+
+  // Performance counters over APB, with the port counts of the same moment
+  task automatic spec_snapshot(output logic [31:0] values[SPEC_PERF_COUNTERS],
+                               output longint unsigned counts[SPEC_PERF_COUNTERS],
+                               output longint unsigned at);
+    for (int i = 0; i < SPEC_PERF_COUNTERS; i++)
+    register_read(SPEC_PERF_BASE + 12'(4 * i), values[i]);
+    counts = spec_port_count;
+    at = spec_cycle;
+  endtask
+
+  // Counter increments over one event, against the ports and, for a completed pass, the model
+  task automatic spec_counter_check(string what, logic [31:0] earlier[SPEC_PERF_COUNTERS],
+                                    longint unsigned counts_before[SPEC_PERF_COUNTERS],
+                                    longint unsigned start, bit completed, bit tiles_known);
+    logic [31:0] after[SPEC_PERF_COUNTERS];
+    longint unsigned counts_after[SPEC_PERF_COUNTERS];
+    longint unsigned now;
+    logic [31:0] delta[SPEC_PERF_COUNTERS];
+    int unsigned exact[6] = '{PERF_TRIANGLES, PERF_QUADS, PERF_SHADER_STALLS, PERF_STREAM_STALLS,
+                              PERF_READ_BEATS, PERF_WRITE_BEATS};
+    spec_snapshot(after, counts_after, now);
+    foreach (delta[i]) delta[i] = after[i] - earlier[i];
+    note("regs", $sformatf(
+         "%s: triangles %0d, culled %0d, hits %0d, quads %0d, tiles %0d, hiz rejects %0d, parked %0d, credit stalls %0d, shader stalls %0d, stream stalls %0d, read beats %0d, write beats %0d, busy %0d",
+         what, delta[0], delta[1], delta[2], delta[3], delta[4], delta[5], delta[6], delta[7],
+         delta[8], delta[9], delta[10], delta[11], delta[12]));
+    foreach (exact[i]) begin
+      longint unsigned seen = counts_after[exact[i]] - counts_before[exact[i]];
+      if (delta[exact[i]] != 32'(seen))
+        fail("regs", $sformatf("%s: %s rose by %0d, the ports show %0d", what,
+             perf_names[exact[i]], delta[exact[i]], seen));
+    end
+    if (delta[PERF_PARKED] > delta[PERF_QUADS])
+      fail("regs", $sformatf("%s: PERF_PARKED %0d above PERF_QUADS %0d", what,
+           delta[PERF_PARKED], delta[PERF_QUADS]));
+    if (delta[PERF_PARKED] == 0 && delta[PERF_CREDIT_STALLS] != 0)
+      fail("regs", $sformatf("%s: %0d credit stalls with no quad parked", what,
+           delta[PERF_CREDIT_STALLS]));
+    if (delta[PERF_BUSY_CLOCKS] > now - start)
+      fail("regs", $sformatf("%s: PERF_BUSY_CLOCKS rose by %0d in %0d clocks", what,
+           delta[PERF_BUSY_CLOCKS], now - start));
+    if (completed) begin
+      int unsigned hits = bkn_dpi_counter(3) + bkn_dpi_counter(4);
+      if (delta[PERF_CULLED] != bkn_dpi_counter(2))
+        fail("regs", $sformatf("%s: PERF_CULLED rose by %0d, the model culls %0d", what,
+             delta[PERF_CULLED], bkn_dpi_counter(2)));
+      if (delta[PERF_HITS] != hits)
+        fail("regs", $sformatf("%s: PERF_HITS rose by %0d, the model lists %0d entries", what,
+             delta[PERF_HITS], hits));
+      if (tiles_known && delta[PERF_TILES] != tiles_x_of(plan_pass) * tiles_y_of(plan_pass))
+        fail("regs", $sformatf("%s: PERF_TILES rose by %0d for %0d tiles", what,
+             delta[PERF_TILES], tiles_x_of(plan_pass) * tiles_y_of(plan_pass)));
+      if (spec_last_response > spec_first_write &&
+          delta[PERF_BUSY_CLOCKS] < spec_last_response - spec_first_write)
+        fail("regs", $sformatf("%s: PERF_BUSY_CLOCKS rose by %0d, but writes ran for %0d clocks",
+             what, delta[PERF_BUSY_CLOCKS], spec_last_response - spec_first_write));
+    end
+  endtask
+
+  // One pass of regs_counters: submit, wait for the status bits, check them and the counters
+  task automatic spec_counter_pass(int unsigned step);
+    logic [31:0] earlier[SPEC_PERF_COUNTERS];
+    longint unsigned counts_before[SPEC_PERF_COUNTERS];
+    longint unsigned start;
+    logic [31:0] status;
+    logic [31:0] data;
+    logic [31:0] count_before[4];
+    logic [31:0] expected;
+    string what;
+    bit rejected = (step == 2);
+    int unsigned lasts = last_beats_accepted + 1;
+    case (step)
+      0: begin
+        what = "frame pass";
+        expected = 32'h1 << IRQ_PASS_DONE_BIT;
+      end
+      1: begin
+        what = "strip pass";
+        expected = (32'h1 << IRQ_PASS_DONE_BIT) | (32'h1 << IRQ_STRIP_DONE_BIT);
+      end
+      2: begin
+        what = "rejected descriptor";
+        expected = 32'h1 << IRQ_DESC_ERROR_BIT;
+      end
+      default: begin
+        what = "pool exhaustion";
+        expected = (32'h1 << IRQ_PASS_DONE_BIT) | (32'h1 << IRQ_SEGMENT_DONE_BIT);
+      end
+    endcase
+    note("regs", what);
+    for (int i = 0; i < 4; i++) register_read(REG_PASS_DONE_COUNT + 12'(4 * i), count_before[i]);
+    spec_snapshot(earlier, counts_before, start);
+    spec_first_write = 0;
+    plan_done = 0;
+    if (rejected) begin
+      // The model refuses the descriptor too, and every beat up to TLAST is dropped
+      current_pass = plan_pass;
+      pass_builder::load_memory(plan_pass, plan_states, ring_tail, random);
+      if (bkn_dpi_begin_pass(longint'(RING_BASE + addr_t'(256 * ring_tail))) == 0)
+        fail("regs", "the model took a descriptor with tile_size 3");
+      ring_tail = (ring_tail + 1) % RING_ENTRIES;
+      register_write(REG_RING_TAIL, ring_tail);
+      foreach (plan_beats[i]) vertex.push(plan_beats[i]);
+      while (last_beats_accepted < lasts) @(posedge clk);
+      void'(bkn_dpi_finish_pass());
+    end else begin
+      execute_plan();
+    end
+    spec_wait_status(rejected ? expected : (32'h1 << IRQ_PASS_DONE_BIT), 400_000, status);
+    repeat (20) @(posedge clk);
+    register_read(REG_IRQ_STATUS, status);
+    if ((status & IRQ_ERRORS & ~expected) != 0)
+      fail("regs", $sformatf("%s: IRQ_STATUS 0x%02h", what, status));
+    spec_irq_check(expected, what);
+
+    // Event counters and the pass ID
+    register_read(REG_PASS_DONE_COUNT, data);
+    if (data - count_before[0] != (rejected ? 0 : 1))
+      fail("regs", $sformatf("%s: PASS_DONE_COUNT rose by %0d", what, data - count_before[0]));
+    register_read(REG_DESC_ERROR_COUNT, data);
+    if (data - count_before[1] != (rejected ? 1 : 0))
+      fail("regs", $sformatf("%s: DESC_ERROR_COUNT rose by %0d", what, data - count_before[1]));
+    register_read(REG_ABORT_COUNT, data);
+    if (data != count_before[2])
+      fail("regs", $sformatf("%s: ABORT_COUNT changed to %0d", what, data));
+    register_read(REG_SEGMENT_COUNT, data);
+    if ((step == 3) ? (data == count_before[3]) : (data != count_before[3]))
+      fail("regs", $sformatf("%s: SEGMENT_COUNT went from %0d to %0d", what, count_before[3],
+           data));
+    register_read(REG_RING_HEAD, data);
+    if (data != ring_tail) fail("regs", $sformatf("%s: RING_HEAD %0d, RING_TAIL %0d", what, data,
+                                ring_tail));
+    if (!rejected) begin
+      register_read(REG_LAST_PASS_ID, data);
+      if (data != plan_pass.pass_id)
+        fail("regs", $sformatf("%s: LAST_PASS_ID 0x%0h, expected 0x%0h", what, data,
+             plan_pass.pass_id));
+      passes_done++;
+      void'(check_images(plan_pass));
+    end
+    spec_counter_check(what, earlier, counts_before, start, !rejected, step != 3);
+  endtask
+
+  // Reset values and access types of the registers that top_regs leaves out
+  task automatic spec_register_table();
+    logic [31:0] data;
+    bit error;
+    note("regs", "performance counters: reset values and read-only access");
+    for (int i = 0; i < SPEC_PERF_COUNTERS; i++) begin
+      logic [11:0] address = SPEC_PERF_BASE + 12'(4 * i);
+      apb.read(address, data, error);
+      if (error || data != 0)
+        fail("regs", $sformatf("%s reads 0x%08h PSLVERR %0d after reset", perf_names[i], data,
+             error));
+      apb.write(address, 32'hffff_ffff, error);
+      if (!error) fail("regs", $sformatf("write to %s without PSLVERR", perf_names[i]));
+      apb.read(address, data, error);
+      if (data != 0)
+        fail("regs", $sformatf("%s changed to 0x%08h by a refused write", perf_names[i], data));
+    end
+    apb.read(12'h0b4, data, error);
+    if (!error || data != 0)
+      fail("regs", $sformatf("read of undefined 0x0b4: 0x%08h PSLVERR %0d", data, error));
+    apb.write(REG_RING_SIZE, 32'h0, error);
+    if (!error) fail("regs", "RING_SIZE write of 0 without PSLVERR");
+    apb.read(REG_RING_SIZE, data, error);
+    if (data[15:0] != 16'h1) fail("regs", $sformatf("RING_SIZE 0x%0h after a refused write of 0",
+                                 data));
+  endtask
+
+  task automatic test_spec_regs();
+    logic [31:0] data;
+    logic [31:0] earlier[SPEC_PERF_COUNTERS];
+    longint unsigned counts_before[SPEC_PERF_COUNTERS];
+    longint unsigned start;
+    bit error;
+    int unsigned step = 0;
+
+    // An access in the first clock after reset
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    apb.read(SPEC_PERF_BASE + 12'(4 * PERF_TRIANGLES), data, error);
+    if (error || data != 0)
+      fail("regs", $sformatf("PERF_TRIANGLES right after reset: 0x%08h PSLVERR %0d", data, error));
+    spec_register_table();
+
+    // ABORT while idle: status, o_irq, no count
+    setup_ring();
+    register_write(REG_IRQ_ENABLE, 32'h0);
+    spec_snapshot(earlier, counts_before, start);
+    register_write(REG_CTRL, 32'h3);
+    register_read(REG_CTRL, data);
+    if (data[1]) fail("regs", "CTRL.ABORT reads 1");
+    spec_wait_status(32'h1 << IRQ_ABORT_DONE_BIT, 2000, data);
+    spec_irq_check(32'h1 << IRQ_ABORT_DONE_BIT, "idle abort");
+    register_read(REG_ABORT_COUNT, data);
+    if (data != 0) fail("regs", $sformatf("ABORT_COUNT %0d after an idle abort", data));
+    spec_counter_check("idle abort", earlier, counts_before, start, 0, 0);
+
+    // Passes of each status bit
+    while (prepare("regs_counters", step)) begin
+      spec_counter_pass(step);
+      step++;
+    end
+
+    // Bus error and protocol violation
+    for (int round = 0; round < 2; round++) begin
+      spec_snapshot(earlier, counts_before, start);
+      spec_error_round(round ? 4 : 0, 1);
+      spec_counter_check(round ? "protocol violation" : "bus error", earlier, counts_before, start,
+                         0, 0);
+    end
+  endtask
+
+  // Error rounds: an error response on an address range, then a beat inside another's interval,
+  // then a beat in the reserved clocks of a frame
+  task automatic spec_error_round(int unsigned round, bit check_irq);
+    logic [31:0] status;
+    logic [31:0] data;
+    logic [31:0] aborts_before;
+    logic [31:0] expected_info = 0;
+    logic [31:0] expected_bits;
+    int unsigned late_stores = 0;
+    int unsigned lasts;
+    longint unsigned trigger;
+    int unsigned quads_before = shader.quads_dispatched;
+    bit protocol = (round >= 4);
+    string what;
+
+    spec_less_plan(128, 96);
+    random_scene(random, 300, 128, 96, 16, 1000, 1, plan_beats);
+    plan_lists = 0;
+    plan_done = 0;
+    case (round)
+      0: begin
+        what = "SLVERR on a tile store write of m0";
+        gen_memory[0].memory.inject_range(1, plan_pass.target_base[0],
+            plan_pass.target_base[0] + addr_t'(plan_pass.target_pitch[0] * 96), AXI_RESP_SLVERR, 1);
+      end
+      1: begin
+        what = "DECERR on a list read of m0";
+        gen_memory[0].memory.inject_range(0, plan_pass.pool_base,
+            plan_pass.pool_base + addr_t'(plan_pass.pool_bytes), AXI_RESP_DECERR, 1);
+      end
+      2: begin
+        what = "SLVERR on a binning write of m1";
+        gen_memory[1].memory.inject_range(1, plan_pass.pool_base,
+            plan_pass.pool_base + addr_t'(plan_pass.pool_bytes), AXI_RESP_SLVERR, 1);
+      end
+      3: begin
+        what = "DECERR on a depth load of m1";
+        plan_pass.depth_load = 1;
+        gen_memory[1].memory.inject_range(0, plan_pass.depth_base,
+            plan_pass.depth_base + addr_t'(plan_pass.depth_pitch * 96), AXI_RESP_DECERR, 1);
+      end
+      4: begin
+        what = "a return beat inside the interval of the one before (4x, interval 2)";
+        plan_pass.samples = 2;
+        mode_builder::finish_layout(plan_pass);
+      end
+      default: what = "a return beat in the reserved clocks of a frame";
+    endcase
+    note("abort", $sformatf("round %0d: %s", round, what));
+    register_read(REG_ABORT_COUNT, aborts_before);
+    spec_error_seen = 0;
+    spec_store_presented.delete();
+    lasts = last_beats_accepted + 1;
+    execute_plan();
+
+    // Trigger: the error response's handshake, or the beat that breaks the rule
+    if (protocol) begin
+      while (shader.quads_dispatched - quads_before < 50) @(posedge clk);
+      shader.break_cycle = 0;
+      if (round == 4) shader.break_interval = 1;
+      else shader.break_frame = 1;
+      for (int waited = 0; waited < 20_000 && shader.break_cycle == 0; waited++) @(posedge clk);
+      trigger = shader.break_cycle;
+      if (trigger == 0) fail("abort", $sformatf("%s: the shader model found no chance to break the rule",
+                             what));
+    end else begin
+      for (int waited = 0; waited < 400_000 && !spec_error_seen; waited++) @(posedge clk);
+      trigger = spec_error_cycle;
+      if (!spec_error_seen) fail("abort", $sformatf("%s: no error response was sent", what));
+      expected_info = {1'b1, 13'b0, spec_error_resp, 7'b0, 1'(spec_error_manager), 5'b0,
+                       spec_stream_code(spec_error_id)};
+    end
+
+    // ABORT_DONE, with every transaction and quad back
+    expected_bits = (32'h1 << IRQ_ABORT_DONE_BIT) |
+        (32'h1 << (protocol ? IRQ_PROTOCOL_ERROR_BIT : IRQ_BUS_ERROR_BIT));
+    spec_wait_status(32'h1 << IRQ_ABORT_DONE_BIT, 200_000, status);
+    repeat (20) @(posedge clk);
+    register_read(REG_IRQ_STATUS, status);
+    if ((status & expected_bits) != expected_bits || status[IRQ_PASS_DONE_BIT] ||
+        status[IRQ_DESC_ERROR_BIT] || status[protocol ? IRQ_BUS_ERROR_BIT : IRQ_PROTOCOL_ERROR_BIT])
+      fail("abort", $sformatf("%s: IRQ_STATUS 0x%02h, expected 0x%02h", what, status,
+           expected_bits));
+    abort_quiet_check(what);
+    foreach (spec_store_presented[i]) if (spec_store_presented[i] > trigger + 8) late_stores++;
+    note("abort", $sformatf("%s: %0d tile store bursts presented after the trigger, %0d of them later than 8 clocks",
+         what, spec_store_presented.size(), late_stores));
+    if (late_stores != 0)
+      fail("abort", $sformatf("%s: %0d tile store bursts presented more than 8 clocks after the trigger",
+           what, late_stores));
+
+    // Counts and error information
+    register_read(REG_ABORT_COUNT, data);
+    if (data - aborts_before != 1)
+      fail("abort", $sformatf("%s: ABORT_COUNT rose by %0d, expected 1", what,
+           data - aborts_before));
+    register_read(REG_ERROR_INFO, data);
+    if (data != expected_info)
+      fail("abort", $sformatf("%s: ERROR_INFO 0x%08h, expected 0x%08h", what, data,
+           expected_info));
+    if (check_irq) spec_irq_check(expected_bits, what);
+    else register_write(REG_IRQ_STATUS, status);
+    register_read(REG_ERROR_INFO, data);
+    if (data != 0)
+      fail("abort", $sformatf("%s: ERROR_INFO 0x%08h after BUS_ERROR was cleared", what, data));
+    while (last_beats_accepted < lasts) @(posedge clk);
+    register_read(REG_STATUS, data);
+    if (data[4:0] != 0) fail("abort", $sformatf("%s: STATUS 0x%02h after the abort", what, data));
+    gen_memory[0].memory.injections.delete();
+    gen_memory[1].memory.injections.delete();
+    passes_done++;
+  endtask
+
+  task automatic test_spec_abort();
+    setup_ring();
+    for (int round = 0; round < 6; round++) begin
+      spec_error_round(round, 0);
+
+      // The following pass is checked in full
+      note("abort", "following pass");
+      spec_less_plan(64, 64);
+      random_scene(random, 100, 64, 64, 16, 400, 1, plan_beats);
+      execute_plan();
+    end
+  endtask
+
+  // Steps of hierarchical Z and incremental render: every image exact against the model, and
+  // the register that each step is about read before and after it
+  task automatic test_spec_steps(string name);
+    int unsigned step = 0;
+    logic [11:0] address = (name == "hiz") ? SPEC_PERF_BASE + 12'(4 * PERF_HIZ_REJECTS) :
+        REG_SEGMENT_COUNT;
+    setup_ring();
+    while (prepare(name, step)) begin
+      logic [31:0] earlier;
+      logic [31:0] later;
+      register_read(address, earlier);
+      segment_interrupts = 0;
+      execute_plan();
+      register_read(address, later);
+      if (name == "hiz") spec_hiz_check(step, later - earlier);
+      else spec_segment_check(step, later - earlier);
+      step++;
+    end
+  endtask
+
+  function automatic void spec_hiz_check(int unsigned step, logic [31:0] rejects);
+    note("hiz", $sformatf(
+         "step %0d (%0s, hierarchical Z %0s): PERF_HIZ_REJECTS rose by %0d",
+         step, (step < 2) ? "occluder at 0.2, LESS triangles behind it" :
+         (step < 4) ? "ALWAYS quads at 0.9 in flight over blocks at 0.2, then LESS at 0.5" :
+         "occluder at 0.2, stencil-writing LESS triangles behind it",
+         plan_pass.hiz_off ? "off" : "on", rejects));
+    if (plan_pass.hiz_off && rejects != 0) fail("hiz", "blocks rejected with hiz_off set");
+    if (step >= 4 && rejects != 0)
+      fail("hiz", "blocks rejected for a state whose stencil operations write");
+    if (step == 0 && rejects == 0) fail("hiz", "no block rejected behind a full-area occluder");
+  endfunction
+
+  function automatic void spec_segment_check(int unsigned step, logic [31:0] segments);
+    int unsigned units = pool_units_needed(plan_pass);
+    int unsigned least = (units + plan_pass.pool_bytes / 512 - 1) / (plan_pass.pool_bytes / 512) - 1;
+    note("incremental", $sformatf(
+         "step %0d (%0dx, depth format %0d, %0s): %0d segments ended, %0d SEGMENT_DONE interrupts, %0d pool units needed against %0d, so at least %0d and at most %0d segments",
+         step, sample_count_of(plan_pass), plan_pass.depth_format,
+         (step < 2) ? "chunks run out inside one triangle" : "record blocks run out",
+         segments, segment_interrupts, units, plan_pass.pool_bytes / 512, least, units));
+    if (least == 0) fail("incremental", "the scene fits the pool, so it forces no segment");
+    if (segments < least || segments > units)
+      fail("incremental", $sformatf("SEGMENT_COUNT rose by %0d", segments));
+    if (segment_interrupts == 0 || segment_interrupts > segments)
+      fail("incremental", $sformatf("%0d SEGMENT_DONE interrupts for %0d segments",
+           segment_interrupts, segments));
+  endfunction
+
 
   // Mode tests: store beats of the colour targets per tile, and the shader hold
   typedef struct {
@@ -1846,7 +2625,7 @@ module tb_top;
       12'h05c,
       12'h068,
       12'h07c,
-      12'h094,
+      12'h0b4,
       12'h100,
       12'h800,
       12'hffc
@@ -2337,6 +3116,16 @@ module tb_top;
   };
   localparam int unsigned ABORT_ROUNDS = 4 + 5 + 1;
 
+  // No transaction and no quad may be outstanding at ABORT_DONE
+  function automatic void abort_quiet_check(string what);
+    if (gen_memory[0].memory.writes_outstanding + gen_memory[1].memory.writes_outstanding +
+        gen_memory[0].memory.reads_outstanding + gen_memory[1].memory.reads_outstanding != 0)
+      fail("abort", $sformatf("%s: transactions outstanding at ABORT_DONE", what));
+    if (shader.in_flight() != 0)
+      fail("abort", $sformatf("%s: %0d quads in the shader array at ABORT_DONE", what,
+           shader.in_flight()));
+  endfunction
+
   // Return one beat on lane 0 with a tag that is not in flight, in an open clock of the frame
   task automatic inject_bad_return();
     shader.hold = 1;
@@ -2450,12 +3239,7 @@ module tb_top;
       fail("abort", $sformatf("%s: BUS_ERROR %0d", what, status[IRQ_BUS_ERROR_BIT]));
     if (status[IRQ_DESC_ERROR_BIT] || status[IRQ_PROTOCOL_ERROR_BIT] != protocol)
       fail("abort", $sformatf("%s: IRQ_STATUS 0x%02h", what, status));
-    if (gen_memory[0].memory.writes_outstanding + gen_memory[1].memory.writes_outstanding +
-        gen_memory[0].memory.reads_outstanding + gen_memory[1].memory.reads_outstanding != 0)
-      fail("abort", $sformatf("%s: transactions outstanding at ABORT_DONE", what));
-    if (shader.in_flight() != 0)
-      fail("abort", $sformatf("%s: %0d quads in the shader array at ABORT_DONE", what,
-           shader.in_flight()));
+    abort_quiet_check(what);
     foreach (store_aw_cycles[i]) if (store_aw_cycles[i] > abort_cycle + 8) late_stores++;
     if (late_stores != 0)
       fail("abort", $sformatf("%s: %0d tile store bursts presented more than 8 clocks after the abort",
@@ -2602,6 +3386,12 @@ module tb_top;
       test_reset_modes();
     end else if (test_name == "pass_change") begin
       test_pass_change();
+    end else if (test_name == "regs_counters") begin
+      test_spec_regs();
+    end else if (test_name == "hiz" || test_name == "incremental_hits") begin
+      test_spec_steps(test_name);
+    end else if (test_name == "abort_bus") begin
+      test_spec_abort();
     end else begin
       bit rendered = 1;
       setup_ring();

@@ -109,4 +109,5 @@ Every failing test is listed in `dv/known_failures.txt` with its reason; CI repo
 - Not built: incremental render sequencing in the list writer and tile scheduler (`top_incremental` hangs at pool exhaustion), abort of a started pass and the bus-error abort (`top_abort`; an abort is handled only while idle), the ordering of stores between passes that share a target (`top_pass_overlap`, review case R2-3), hierarchical Z, a second store data channel, and the performance counters of the full register block.
 - `make synth` has not completed. Only `bkn_tile_buffer` has been synthesized with the RAM macros, and no unit has a timing report from it; a flat `bkn_top` does not fit the machine's memory, so the target runs unit by unit. Only `bkn_depth_sum` has been laid out to the end. The RAM macros' collision rule (a read of the word being written returns the old word) is assumed, because their LIB states none, and reads from the macros arrive about 170 ps later than from flops, which is not yet timed.
 - The list writer's mutant rows M09, M13 and M15 survive: M09 weakens an elaboration check that no legal size trips, and M13 and M15 run a loop one step past a two-element array whose extra writes are dropped. They need an equivalence proof, so the list writer stays out of the CI mutant run. CI runs the rows of the units listed in `dv/mutants/units.txt` whose own tests all pass.
+- The specification tests `top_regs_counters`, `top_hiz`, `top_abort_bus`, `top_incremental_hits` and `top_retire_store_busy` have not yet been run to the end: they wait for the performance counters, hierarchical Z, abort of a started pass and incremental render, which this branch does not have.
 - Coverage and the SymbiYosys proofs are not run in CI. The list-content property of the list writer is bounded to 13 clocks, and the parked-quad bound holds only vacuously until parking is integrated.
