@@ -151,10 +151,10 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - fails, listed (1.27 px/clock, parking not built)
    * - top_retire_store
      - Store start of every tile of 400 random triangles on 16x16 tiles against the specification's Tile store timing. The first store burst (target or depth) must follow the later of the last return plus 10 and the tile end at the order unit by at most 40 clocks. The old figure, last return to first burst against 50, is printed beside it
-     - see ``dv/known_failures.txt``
+     - passes (worst 24 cycles, 169 tiles measured and 80 left out as parked)
    * - top_retire_store_busy
      - The store start of top_retire_store under the conditions of review case R2-6: full 16x16 tiles drawn with blending on every quad, so that all four lanes are busy and many tiles of one bank render together, and then two tiles whose only quads return on one clock (shader held, then oldest first at one clock) while the tiles below them render
-     - fails, listed (worst 244 cycles)
+     - fails, listed (worst 123 cycles in the blending step)
    * - top_strip_bin
      - Strip binning at 16x16 (1 row per strip), 32x16 (2 rows, strip tile order, an empty strip sent as a marker), 32x32 (1 row, Morton order, TLAST on the third of five strips) and 16x16 (4 rows, a large list per strip, an end of strip, a culled triangle and a marker after the last strip). Each strip's headers, lists and records against the model, the image bit for bit, and at least one STRIP_DONE
      - passes
@@ -243,17 +243,17 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - The sliver and fan scene and a mesh of 32 x 32 squares, drawn additively at 2x and 4x with 16x16 and 32x16 tiles, so a sample hit twice or missed changes the image
      - passes
    * - top_regs_counters
-     - An APB read in the first clock after reset, reset value and read-only access of every performance counter, 0x0B4 undefined, a RING_SIZE write of 0 refused. Then each interrupt source in turn (idle abort, frame pass, strip pass, rejected descriptor, pool exhaustion, SLVERR on a store, a return in the reserved clocks): its IRQ_STATUS bit set, ``o_irq`` low with every enable clear and high with that bit enabled, W1C clearing it, and PASS_DONE_COUNT, DESC_ERROR_COUNT, ABORT_COUNT, SEGMENT_COUNT, RING_HEAD, LAST_PASS_ID and ERROR_INFO. Over each event the increments of PERF_TRIANGLES, PERF_QUADS, PERF_SHADER_STALLS, PERF_STREAM_STALLS, PERF_READ_BEATS and PERF_WRITE_BEATS must equal what the testbench counts at the ports, PERF_CULLED and PERF_HITS what the model counts for a completed pass, PERF_TILES the tile count of a pass without segments, and PERF_BUSY_CLOCKS must lie between the span of the pass's writes and the clocks of the event. PERF_PARKED is at most PERF_QUADS, and PERF_CREDIT_STALLS is 0 when no quad parked
-     - see ``dv/known_failures.txt``
+     - An APB read in the first clock after reset, reset value and read-only access of every performance counter, 0x0B4 undefined, a RING_SIZE write of 0 refused. Then each interrupt source in turn (idle abort, frame pass, strip pass, rejected descriptor, pool exhaustion, SLVERR on a store, a return in the reserved clocks): its IRQ_STATUS bit set, ``o_irq`` low with every enable clear and high with that bit enabled, W1C clearing it, and PASS_DONE_COUNT, DESC_ERROR_COUNT, ABORT_COUNT, SEGMENT_COUNT, RING_HEAD, LAST_PASS_ID and ERROR_INFO. Over each event the increments of PERF_TRIANGLES, PERF_QUADS, PERF_SHADER_STALLS, PERF_STREAM_STALLS, PERF_READ_BEATS and PERF_WRITE_BEATS must equal what the testbench counts at the ports, PERF_CULLED and PERF_HITS what the model counts for a completed pass, PERF_TILES the tiles of a completed pass plus its scratch stores, and PERF_BUSY_CLOCKS must lie between the span of the pass's writes and the clocks of the event. PERF_PARKED is at most PERF_QUADS, and PERF_CREDIT_STALLS is 0 when no quad parked
+     - fails, listed (performance counters past PERF_TILES not in the register block)
    * - top_hiz
      - Three scenes, each with ``hiz_off`` 0 and then 1, every image bit for bit: a full-area occluder at 0.2 (ALWAYS) and 400 LESS triangles behind it, at least one block rejected with hierarchical Z on; review case R2-2 on every 8x8 block of a 64 x 64 area (block at 0.2, an ALWAYS quad at 0.9 with depth write, early on even blocks and late with shader depth on odd ones, then a LESS quad at 0.5); the occluder with LESS triangles behind it whose stencil operations write, where no block may be rejected. PERF_HIZ_REJECTS is printed per pass and must not rise with ``hiz_off`` set
-     - see ``dv/known_failures.txt``
+     - fails, listed (hierarchical Z not built; every image matches)
    * - top_abort_bus
      - Error responses chosen by address range: SLVERR on a tile store write of m0, DECERR on a list read of m0, SLVERR on a binning write of m1, DECERR on a depth load of m1. Then a return beat one clock after a beat of interval 2 (4x), and a return beat in the reserved clocks of a frame. Each round checks BUS_ERROR or PROTOCOL_ERROR, ABORT_DONE, ERROR_INFO built from the first error response seen at the ports, ABORT_COUNT, no tile store burst presented later than 8 clocks after the trigger, nothing outstanding at ABORT_DONE, ERROR_INFO cleared with BUS_ERROR, STATUS idle, then a following pass bit for bit
-     - see ``dv/known_failures.txt``
+     - fails, listed (abort of a started pass not built)
    * - top_incremental_hits
      - Pool of 8,192 bytes. Chunks run out inside the hits of one triangle over about 130 tiles (1x D32F_S8X24, then 4x D24S8), and record blocks run out among 400 triangles on the corner of four tiles (1x D24S8, then 4x D32F_S8X24). A large primitive over the whole area opens every pass and another one closes it. Each image bit for bit against the model's unbroken pass, SEGMENT_COUNT between the pool units needed divided by the pool units, minus one, and the pool units needed, and at least one and at most SEGMENT_COUNT SEGMENT_DONE interrupts
-     - see ``dv/known_failures.txt``
+     - fails, listed (incremental render not built)
    * - top_raster_rate_2x, top_raster_rate_4x
      - The scene and conditions of top_raster_rate at 2x and 4x
      - fail, listed (1.18 and 0.81 px/clock)
@@ -376,6 +376,14 @@ Functional coverage is not collected yet. These are the conditions that the test
      - top_strip_bin
    * - An error response on each stream kind and on each manager
      - top_abort
+   * - SLVERR and DECERR on each manager, chosen by address range
+     - top_abort_bus
+   * - A return beat inside another beat's interval, and one in the reserved clocks of a frame
+     - top_abort_bus
+   * - Each interrupt source with its enable clear and set
+     - top_regs_counters
+   * - Hierarchical Z with ALWAYS quads in flight over a block, and with stencil writes
+     - top_hiz
 
 Corner cases of the requirements
 --------------------------------
@@ -467,8 +475,8 @@ The testbench takes these readings where the specification leaves room:
 - Passes of one group may complete in either order unless their buffers overlap, so LAST_PASS_ID must name one of them, and the last one only in top_pass_overlap.
 - The testbench learns which pass copy a pass uses from the planes of its first primitive (``o_prim.copy``) and does not check the copy rule of the specification.
 - A tile store burst counts as presented in the clock in which its AW is valid after a clock without AW valid or with an AW handshake. Every store (ID 10) counts, whether to a target, depth or scratch.
-- PERF_TRIANGLES counts every accepted beat without ``marker``, including the beats of a cancelled pass. PERF_TILES is checked only for passes without segments, because the specification does not say whether scratch stores count. PERF_BUSY_CLOCKS must cover at least the span from the first AW handshake of a pass to its last response, and at most the clocks of the event.
-- Hierarchical Z must reject at least one block in the simplest case, a full-area occluder at 0.2 drawn first and LESS triangles behind it, because the requirements ask for it. The specification alone would allow no rejection at all.
+- PERF_TRIANGLES counts every accepted beat without ``marker``, including the beats of a cancelled pass. PERF_TILES must equal the tiles of a completed pass plus its unresolved scratch stores, each counted by the AW handshake at the first byte of a tile's scratch area. PERF_BUSY_CLOCKS must cover at least the span from the first AW handshake of a pass to its last response, and at most the clocks of the event.
+- Hierarchical Z must reject at least one block in the simplest case, a full-area occluder at 0.2 drawn first and LESS triangles behind it, where the specification requires rejection. The count is not predicted exactly.
 - ERROR_INFO names the manager and response of the first SLVERR or DECERR handshake seen at the ports, and the stream code of its ID.
 - STRIP_DONE is raised at least once in a strip-binning pass. Segment and strip interrupts that arrive before PASS_DONE are counted and cleared.
 

@@ -875,6 +875,7 @@ module tb_top;
         if (name == "retire_store_busy") step++;
         if (step > 2 || (name == "retire_store" && step > 0)) return 0;
         spec_store_clear();
+        shader.clear_figures();
         set_memory(20, 20, 100, 0);
         if (step == 0) begin
           plan_defaults(256, 256, 0, 1);
@@ -1564,6 +1565,7 @@ module tb_top;
       // Specification tests
       "retire_store", "retire_store_busy": begin
         longint signed worst = -1000;
+        int unsigned worst_key = 0;
         longint unsigned worst_old = 0;
         longint signed total = 0;
         int unsigned tiles = 0;
@@ -1582,7 +1584,10 @@ module tb_top;
             if (!spec_tile_end.exists(key)) no_end++;
             else if (spec_tile_end[key] > start) start = spec_tile_end[key];
             delay = longint'(spec_first_store[key]) - longint'(start);
-            if (delay > worst) worst = delay;
+            if (delay > worst) begin
+              worst = delay;
+              worst_key = key;
+            end
             total += delay;
             tiles++;
           end
@@ -1600,6 +1605,11 @@ module tb_top;
                "last return to first store burst: worst %0d cycles, against 50 (%0dx%0d tiles, %0s, memory 20 cycles)",
                worst_old, tile_width_of(plan_pass), tile_height_of(plan_pass),
                plan_states[0].blend_enable[0] ? "blending on every quad" : "no blending"));
+          note("retire_store", $sformatf(
+               "worst tile (%0d, %0d): last return at %0d, tile end at the order unit at %0d, first store burst at %0d",
+               worst_key % 1024, worst_key / 1024, shader.tile_last_return[worst_key],
+               spec_tile_end.exists(worst_key) ? spec_tile_end[worst_key] : 0,
+               spec_first_store[worst_key]));
           if (worst > 40)
             fail("retire_store", $sformatf("a tile's store started %0d cycles after its last retire or tile end, above 40",
                  worst));
@@ -1609,7 +1619,10 @@ module tb_top;
         if (plan_pass.width == 32) begin
           if (!shader.tile_last_return.exists(0) || !shader.tile_last_return.exists(1) ||
               shader.tile_last_return[0] != shader.tile_last_return[1])
-            fail("retire_store", "tiles (0, 0) and (1, 0) did not get their last returns on one clock");
+            fail("retire_store", $sformatf(
+                 "tiles (0, 0) and (1, 0) did not get their last returns on one clock (%0d and %0d)",
+                 shader.tile_last_return.exists(0) ? shader.tile_last_return[0] : 0,
+                 shader.tile_last_return.exists(1) ? shader.tile_last_return[1] : 0));
           else
             note("retire_store", $sformatf(
                  "tiles (0, 0) and (1, 0) returned last on one clock, stores after %0d and %0d cycles",
@@ -1850,6 +1863,7 @@ module tb_top;
   longint unsigned spec_port_count[SPEC_PERF_COUNTERS];
   longint unsigned spec_first_write = 0;
   longint unsigned spec_last_response = 0;
+  longint unsigned spec_scratch_stores = 0;
 
   // First error response since the last clear
   bit spec_error_seen = 0;
@@ -1895,6 +1909,13 @@ module tb_top;
         if (wvalid[m] && wready[m]) spec_port_count[PERF_WRITE_BEATS]++;
         if (bvalid[m] && bready[m]) spec_last_response = spec_cycle;
         if (awvalid[m] && awready[m] && spec_first_write == 0) spec_first_write = spec_cycle;
+
+        // An unresolved tile store writes the first byte of its scratch area exactly once
+        if (awvalid[m] && awready[m] && awid[m] == AXI_ID_STORE &&
+            awaddr[m] >= current_pass.scratch_base &&
+            awaddr[m] < current_pass.scratch_base + addr_t'(current_pass.scratch_bytes) &&
+            (awaddr[m] - current_pass.scratch_base) % addr_t'(spec_scratch_stride(current_pass)) == 0)
+          spec_scratch_stores++;
         if (!spec_error_seen && ((bvalid[m] && bready[m] && bresp[m] != AXI_RESP_OKAY) ||
                                  (rvalid[m] && rready[m] && rresp[m] != AXI_RESP_OKAY))) begin
           spec_error_seen = 1;
@@ -1911,6 +1932,10 @@ module tb_top;
       spec_port_count[PERF_QUADS] += $countones(quad_valid & quad_ready);
     end
   end
+
+  function automatic int unsigned spec_scratch_stride(pass_config_t pass);
+    return (color_footprint_of(pass) + depth_footprint_of(pass) + 255) / 256 * 256;
+  endfunction
 
   // ERROR_INFO stream code of an AXI ID
   function automatic logic [2:0] spec_stream_code(axi_id_t id);
@@ -1975,7 +2000,8 @@ module tb_top;
   // Counter increments over one event, against the ports and, for a completed pass, the model
   task automatic spec_counter_check(string what, logic [31:0] earlier[SPEC_PERF_COUNTERS],
                                     longint unsigned counts_before[SPEC_PERF_COUNTERS],
-                                    longint unsigned start, bit completed, bit tiles_known);
+                                    longint unsigned start, bit completed,
+                                    longint unsigned scratch_before);
     logic [31:0] after[SPEC_PERF_COUNTERS];
     longint unsigned counts_after[SPEC_PERF_COUNTERS];
     longint unsigned now;
@@ -2005,15 +2031,18 @@ module tb_top;
            delta[PERF_BUSY_CLOCKS], now - start));
     if (completed) begin
       int unsigned hits = bkn_dpi_counter(3) + bkn_dpi_counter(4);
+      longint unsigned stores = tiles_x_of(plan_pass) * tiles_y_of(plan_pass) +
+          spec_scratch_stores - scratch_before;
       if (delta[PERF_CULLED] != bkn_dpi_counter(2))
         fail("regs", $sformatf("%s: PERF_CULLED rose by %0d, the model culls %0d", what,
              delta[PERF_CULLED], bkn_dpi_counter(2)));
       if (delta[PERF_HITS] != hits)
         fail("regs", $sformatf("%s: PERF_HITS rose by %0d, the model lists %0d entries", what,
              delta[PERF_HITS], hits));
-      if (tiles_known && delta[PERF_TILES] != tiles_x_of(plan_pass) * tiles_y_of(plan_pass))
-        fail("regs", $sformatf("%s: PERF_TILES rose by %0d for %0d tiles", what,
-             delta[PERF_TILES], tiles_x_of(plan_pass) * tiles_y_of(plan_pass)));
+      if (delta[PERF_TILES] != 32'(stores))
+        fail("regs", $sformatf("%s: PERF_TILES rose by %0d for %0d tiles and %0d scratch stores",
+             what, delta[PERF_TILES], tiles_x_of(plan_pass) * tiles_y_of(plan_pass),
+             spec_scratch_stores - scratch_before));
       if (spec_last_response > spec_first_write &&
           delta[PERF_BUSY_CLOCKS] < spec_last_response - spec_first_write)
         fail("regs", $sformatf("%s: PERF_BUSY_CLOCKS rose by %0d, but writes ran for %0d clocks",
@@ -2033,6 +2062,7 @@ module tb_top;
     string what;
     bit rejected = (step == 2);
     int unsigned lasts = last_beats_accepted + 1;
+    longint unsigned scratch_before;
     case (step)
       0: begin
         what = "frame pass";
@@ -2054,6 +2084,7 @@ module tb_top;
     note("regs", what);
     for (int i = 0; i < 4; i++) register_read(REG_PASS_DONE_COUNT + 12'(4 * i), count_before[i]);
     spec_snapshot(earlier, counts_before, start);
+    scratch_before = spec_scratch_stores;
     spec_first_write = 0;
     plan_done = 0;
     if (rejected) begin
@@ -2102,7 +2133,7 @@ module tb_top;
       passes_done++;
       void'(check_images(plan_pass));
     end
-    spec_counter_check(what, earlier, counts_before, start, !rejected, step != 3);
+    spec_counter_check(what, earlier, counts_before, start, !rejected, scratch_before);
   endtask
 
   // Reset values and access types of the registers that top_regs leaves out
@@ -2160,7 +2191,7 @@ module tb_top;
     spec_irq_check(32'h1 << IRQ_ABORT_DONE_BIT, "idle abort");
     register_read(REG_ABORT_COUNT, data);
     if (data != 0) fail("regs", $sformatf("ABORT_COUNT %0d after an idle abort", data));
-    spec_counter_check("idle abort", earlier, counts_before, start, 0, 0);
+    spec_counter_check("idle abort", earlier, counts_before, start, 0, spec_scratch_stores);
 
     // Passes of each status bit
     while (prepare("regs_counters", step)) begin
@@ -2173,7 +2204,7 @@ module tb_top;
       spec_snapshot(earlier, counts_before, start);
       spec_error_round(round ? 4 : 0, 1);
       spec_counter_check(round ? "protocol violation" : "bus error", earlier, counts_before, start,
-                         0, 0);
+                         0, spec_scratch_stores);
     end
   endtask
 
@@ -2240,6 +2271,7 @@ module tb_top;
       else shader.break_frame = 1;
       for (int waited = 0; waited < 20_000 && shader.break_cycle == 0; waited++) @(posedge clk);
       trigger = shader.break_cycle;
+      note("abort", $sformatf("%s: sent at clock %0d", what, trigger));
       if (trigger == 0) fail("abort", $sformatf("%s: the shader model found no chance to break the rule",
                              what));
     end else begin
@@ -2248,6 +2280,8 @@ module tb_top;
       if (!spec_error_seen) fail("abort", $sformatf("%s: no error response was sent", what));
       expected_info = {1'b1, 13'b0, spec_error_resp, 7'b0, 1'(spec_error_manager), 5'b0,
                        spec_stream_code(spec_error_id)};
+      note("abort", $sformatf("%s: response 0x%0h on ID %0d of m%0d at clock %0d", what,
+           spec_error_resp, spec_error_id, spec_error_manager, trigger));
     end
 
     // ABORT_DONE, with every transaction and quad back
