@@ -17,11 +17,11 @@ The testbench is plain SystemVerilog run in Verilator. Each component is a modul
    * - ``bkn_tb_vertex.sv``
      - Vertex stage: AXI4-Stream driver with random gaps, fed beat by beat from a scene
    * - ``bkn_tb_shader.sv``
-     - Shader array: four lanes, programmable latency (64 to 256 clocks by default), return in random, oldest-first or newest-first order, a hold switch, a hold until dispatch has been quiet for a set number of clocks (once, or again after every dispatch), a scripted beat order with set gaps, colour, depth and discard from the test shader, the primitive side channel, each quad's interval and the 64-clock frame rule with its last 4 clocks reserved
+     - Shader array: four lanes, programmable latency (64 to 256 clocks by default), return in random, oldest-first or newest-first order, a hold switch, a hold until dispatch has been quiet for a set number of clocks (once, or again after every dispatch), a scripted beat order with set gaps, colour, depth and discard from the test shader, the primitive side channel, each quad's interval and the 64-clock frame rule with its last 4 clocks reserved, and on request one beat that breaks the interval or the frame rule
    * - ``bkn_tb_order_monitor.sv``
      - Parking credits seen at the ports, and per-position retire order, parked-quad wake times and retire latency seen on the ``retire`` and ``retire_beat`` channels (below)
    * - ``bkn_tb_axi_mem.sv``
-     - AXI4 subordinate, one per manager, on one shared sparse memory: random latency, random READY on AW, W and AR, random gaps on B and R, reordering across IDs, and error responses on request
+     - AXI4 subordinate, one per manager, on one shared sparse memory: random latency, random READY on AW, W and AR, random gaps on B and R, reordering across IDs, and error responses on request, for a stream ID or an address range
    * - ``bkn_tb_apb.sv``
      - APB4 manager
    * - ``bkn_tb_reset_check.sv``
