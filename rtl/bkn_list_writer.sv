@@ -29,6 +29,7 @@ module bkn_list_writer
     output logic       [1:0] o_bin_wr_data_valid,
     input  logic       [1:0] i_bin_wr_data_ready,
     output mem_wdata_t [1:0] o_bin_wr_data,
+    input  logic       [1:0] i_bin_wr_issued,
     input  logic             i_bin_wr_ack_valid,
     input  logic       [7:0] i_bin_wr_ack_tag,
     // Completed domains
@@ -681,6 +682,7 @@ module bkn_list_writer
       .i_lookup_chunk    (lookup_chunk),
       .o_lookup_busy     (lookup_busy),
       .o_domain_idle     (domain_idle),
+      .i_issued          (i_bin_wr_issued),
       .o_req_valid       (o_bin_wr_req_valid),
       .i_req_ready       (i_bin_wr_req_ready),
       .o_req             (o_bin_wr_req),

@@ -57,6 +57,7 @@ module bkn_list_writer_launch
     output logic        [         HIT_LANES-1:0] o_lookup_busy,
     output logic        [DOMAIN_SLOTS-1:0]       o_domain_idle,
     // Memory write client, one request and data channel per manager
+    input  logic        [             1:0]       i_issued,
     output logic        [             1:0]       o_req_valid,
     input  logic        [             1:0]       i_req_ready,
     output mem_wreq_t   [             1:0]       o_req,
@@ -71,6 +72,9 @@ module bkn_list_writer_launch
   localparam int unsigned BANK_WIDTH = $clog2(TAIL_BANKS);
   localparam int unsigned DATA_COUNT_WIDTH = $clog2(DATA_DEPTH + 1);
   localparam int unsigned REQ_DEPTH = 4;
+  // Bursts queued here, plus one in the port's address stage
+  localparam int unsigned ISSUE_DEPTH = REQ_DEPTH + 2;
+  localparam int unsigned UNISSUED_WIDTH = $clog2(2 * ISSUE_DEPTH + 1);
 
   typedef enum logic [1:0] {
     JOB_HEADER = 2'd0,
@@ -80,6 +84,12 @@ module bkn_list_writer_launch
 
   typedef logic [BEAT_WIDTH-1:0] hdr_beat_t;
   typedef logic [OUT_WIDTH-1:0] outstanding_t;
+  typedef logic [UNISSUED_WIDTH-1:0] unissued_t;
+
+  typedef struct packed {
+    dslot_t domain;
+    logic   header;
+  } issue_entry_t;
 
   typedef struct packed {
     dslot_t    domain;
@@ -226,6 +236,16 @@ module bkn_list_writer_launch
   assign hdr_addr = i_hdr.area + addr_t'({hdr_granule_r, 8'b0});
   assign hdr_slot = hdr_addr[8];
 
+  // Hold a domain's first header burst until every other burst of the domain
+  // has passed its AW handshake, because the two managers issue independently
+  // and a header must not reach memory ahead of its entries
+  logic [1:0] issue_pop_valid;
+  issue_entry_t [1:0] issue_head;
+  unissued_t [DOMAIN_SLOTS-1:0] unissued_r;
+  logic hdr_clear;
+
+  assign hdr_clear = hdr_granule_r != '0 || unissued_r[i_hdr.domain] == '0;
+
   // The pointer word goes with a chunk's first write and with its next pointer,
   // so later write-backs cover only the beats with new entries
   assign chunk_pointer = i_chunk.next_valid || i_chunk.first == '0;
@@ -244,7 +264,7 @@ module bkn_list_writer_launch
       select_addr[m]     = chunk_addr;
       select_domain[m]   = i_chunk.domain;
       select_urgent[m]   = 1'b0;
-      if (i_hdr_valid && hdr_slot == 1'(m) && excl_ok[m]) begin
+      if (i_hdr_valid && hdr_clear && hdr_slot == 1'(m) && excl_ok[m]) begin
         select[m]          = 1'b1;
         select_excl[m]     = 1'b1;
         select_kind[m]     = JOB_HEADER;
@@ -529,8 +549,53 @@ module bkn_list_writer_launch
     for (int d = 0; d < DOMAIN_SLOTS; d++) o_domain_idle[d] = outstanding_r[d] == '0;
   end
 
+  // Count bursts of each domain between selection and the AW handshake
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      unissued_r <= '0;
+    end else begin
+      for (int d = 0; d < DOMAIN_SLOTS; d++) begin
+        unissued_r[d] <= unissued_r[d]
+            + UNISSUED_WIDTH'(select[0] && select_kind[0] != JOB_HEADER && select_domain[0] == dslot_t'(d))
+            + UNISSUED_WIDTH'(select[1] && select_kind[1] != JOB_HEADER && select_domain[1] == dslot_t'(d))
+            - UNISSUED_WIDTH'(i_issued[0] && !issue_head[0].header && issue_head[0].domain == dslot_t'(d))
+            - UNISSUED_WIDTH'(i_issued[1] && !issue_head[1].header && issue_head[1].domain == dslot_t'(d));
+      end
+    end
+  end
+
   // Send requests and data through their own buffers, data in request order per manager
   for (genvar m = 0; m < 2; m++) begin : g_manager
+    issue_entry_t issue_push;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Room is implied: the queue holds no more than the request buffer and one AW stage
+    logic issue_push_ready;
+    logic [$clog2(ISSUE_DEPTH+1)-1:0] issue_count;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign issue_push = '{domain: select_domain[m], header: select_kind[m] == JOB_HEADER};
+
+    bkn_fifo #(
+        .WIDTH($bits(issue_entry_t)),
+        .DEPTH(ISSUE_DEPTH)
+    ) u_issue_order (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_push_valid(req_push[m]),
+        .o_push_ready(issue_push_ready),
+        .i_push_data (issue_push),
+        .o_pop_valid (issue_pop_valid[m]),
+        .i_pop_ready (i_issued[m]),
+        .o_pop_data  (issue_head[m]),
+        .o_count     (issue_count)
+    );
+
+`ifdef BKN_ASSERT
+    a_issue_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) req_push[m] |-> issue_push_ready);
+    a_issue_known :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issued[m] |-> issue_pop_valid[m]);
+`endif
     bkn_fifo #(
         .WIDTH($bits(req_entry_t)),
         .DEPTH(REQ_DEPTH)

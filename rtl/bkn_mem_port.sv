@@ -44,6 +44,7 @@ module bkn_mem_port
     input  logic       [1:0] i_bin_wr_data_valid,
     output logic       [1:0] o_bin_wr_data_ready,
     input  mem_wdata_t [1:0] i_bin_wr_data,
+    output logic       [1:0] o_bin_wr_issued,
     output logic             o_bin_wr_ack_valid,
     output logic       [7:0] o_bin_wr_ack_tag,
 
@@ -232,6 +233,10 @@ module bkn_mem_port
   logic       [  WRITE_STREAMS:0]      wr_data_ready;
   mem_wdata_t [  WRITE_STREAMS:0]      wr_data;
   logic       [WRITE_STREAMS-1:0]      wr_ack_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The store client counts its writes by acknowledgement alone
+  logic       [  WRITE_STREAMS:0]      wr_issued;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic       [WRITE_STREAMS-1:0][7:0] wr_ack_tag;
 
   logic       [              1:0]      awvalid;
@@ -261,6 +266,7 @@ module bkn_mem_port
   assign o_store_wr_req_ready = wr_req_ready[2];
   assign o_bin_wr_data_ready = wr_data_ready[1:0];
   assign o_store_wr_data_ready = wr_data_ready[2];
+  assign o_bin_wr_issued = wr_issued[1:0];
   assign o_bin_wr_ack_valid = wr_ack_valid[0];
   assign o_store_wr_ack_valid = wr_ack_valid[1];
   assign o_bin_wr_ack_tag = wr_ack_tag[0];
@@ -278,6 +284,7 @@ module bkn_mem_port
       .i_data_valid  (wr_data_valid),
       .o_data_ready  (wr_data_ready),
       .i_data        (wr_data),
+      .o_issued      (wr_issued),
       .o_ack_valid   (wr_ack_valid),
       .o_ack_tag     (wr_ack_tag),
       .i_qos         (qos[5:3]),

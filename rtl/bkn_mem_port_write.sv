@@ -17,6 +17,8 @@ module bkn_mem_port_write
     input  logic       [  WRITE_LANES-1:0]      i_data_valid,
     output logic       [  WRITE_LANES-1:0]      o_data_ready,
     input  mem_wdata_t [  WRITE_LANES-1:0]      i_data,
+    // AW handshake of each lane's bursts, in request order
+    output logic       [  WRITE_LANES-1:0]      o_issued,
     // Acknowledgements in stream order: bin, store
     output logic       [WRITE_STREAMS-1:0]      o_ack_valid,
     output logic       [WRITE_STREAMS-1:0][7:0] o_ack_tag,
@@ -50,8 +52,14 @@ module bkn_mem_port_write
   localparam int unsigned KINDS = 3;
   localparam int unsigned OUTSTANDING_WIDTH = $clog2(WRITE_OUTSTANDING + 1);
   localparam int unsigned DATA_ORDER_DEPTH = 2 * WRITE_OUTSTANDING;
+  // A tag stays pending one clock past the response that frees its place
+  localparam int unsigned PENDING_DEPTH = WRITE_OUTSTANDING + 1;
+  // Responses can gather faster than one client acknowledgement per clock drains them
+  localparam int unsigned DONE_DEPTH = 2 * WRITE_OUTSTANDING;
+  localparam int unsigned TOTAL_WIDTH = $clog2(DONE_DEPTH + 1);
 
   typedef logic [OUTSTANDING_WIDTH-1:0] outstanding_t;
+  typedef logic [TOTAL_WIDTH-1:0] total_t;
   typedef logic [1:0] kind_t;
 
   localparam int unsigned STORE_LANE = WRITE_LANES - 1;
@@ -166,6 +174,8 @@ module bkn_mem_port_write
   logic [1:0][WRITE_STREAMS-1:0][7:0] done_tag;
 
   outstanding_t [1:0] outstanding_r;
+  total_t [1:0] total_r;
+  logic [1:0] place_free;
   logic [1:0] stage_free;
   logic [1:0] awvalid_r;
   axi_id_t [1:0] awid_r;
@@ -174,11 +184,14 @@ module bkn_mem_port_write
   logic [1:0][3:0] awqos_r;
   burst_t [1:0] awburst_r;
 
+  logic [1:0] aw_fire;
   logic [1:0] burst_push;
   logic [1:0] burst_push_ready;
   logic [1:0] burst_valid;
   burst_t [1:0] burst_head;
   logic [1:0] burst_pop;
+  logic [1:0] w_head_valid;
+  burst_t [1:0] w_head;
 
   logic [1:0] w_move;
   logic [1:0] w_stage_free;
@@ -202,9 +215,11 @@ module bkn_mem_port_write
       end
     end
 
-    // The shared limit holds the grant, not the requests, so waiting streams keep their age
+    // The shared limit holds the grant, not the requests, so waiting streams keep their age.
+    // A response frees its place in its own clock, so the next AW can follow it at once.
     assign stage_free[m] = !awvalid_r[m] || i_awready[m];
-    assign accept[m] = stage_free[m] && (outstanding_r[m] < outstanding_t'(WRITE_OUTSTANDING)) && (|request);
+    assign place_free[m] = (outstanding_r[m] < outstanding_t'(WRITE_OUTSTANDING)) || i_bvalid[m];
+    assign accept[m] = stage_free[m] && place_free[m] && (total_r[m] < total_t'(DONE_DEPTH)) && (|request);
 
     bkn_arb_age #(
         .N         (WRITE_LANES),
@@ -242,8 +257,13 @@ module bkn_mem_port_write
       end
     end
 
-    // Queue each burst for its data once the address handshake is done
-    assign burst_push[m] = awvalid_r[m] && i_awready[m];
+    // Queue each burst for its data once the address handshake is done. The
+    // first beat of a burst that finds the queue empty moves in the handshake
+    // clock itself, and a one-beat burst that completes there is not queued.
+    assign aw_fire[m] = awvalid_r[m] && i_awready[m];
+    assign w_head_valid[m] = burst_valid[m] || aw_fire[m];
+    assign w_head[m] = burst_valid[m] ? burst_head[m] : awburst_r[m];
+    assign burst_push[m] = aw_fire[m] && !(!burst_valid[m] && w_move[m] && w_last_beat[m]);
 
     bkn_fifo #(
         .WIDTH($bits(burst_t)),
@@ -265,11 +285,11 @@ module bkn_mem_port_write
 
     // Move a data beat when the burst's lane has its data for this manager next
     assign w_stage_free[m] = !wvalid_r[m] || i_wready[m];
-    assign w_move[m] = burst_valid[m] && w_stage_free[m]
-        && order_valid[burst_head[m].lane] && (order_head[burst_head[m].lane] == 1'(m))
-        && i_data_valid[burst_head[m].lane];
-    assign w_last_beat[m] = (wbeat_r[m] == burst_head[m].beats_m1);
-    assign burst_pop[m] = w_move[m] && w_last_beat[m];
+    assign w_move[m] = w_head_valid[m] && w_stage_free[m]
+        && order_valid[w_head[m].lane] && (order_head[w_head[m].lane] == 1'(m))
+        && i_data_valid[w_head[m].lane];
+    assign w_last_beat[m] = (wbeat_r[m] == w_head[m].beats_m1);
+    assign burst_pop[m] = w_move[m] && w_last_beat[m] && burst_valid[m];
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -289,8 +309,8 @@ module bkn_mem_port_write
 
     always_ff @(posedge i_clk) begin
       if (w_move[m]) begin
-        wdata_r[m] <= i_data[burst_head[m].lane].data;
-        wstrb_r[m] <= i_data[burst_head[m].lane].strb;
+        wdata_r[m] <= i_data[w_head[m].lane].data;
+        wstrb_r[m] <= i_data[w_head[m].lane].strb;
         wlast_r[m] <= w_last_beat[m];
       end
     end
@@ -301,7 +321,7 @@ module bkn_mem_port_write
 
       bkn_fifo #(
           .WIDTH(8),
-          .DEPTH(WRITE_OUTSTANDING)
+          .DEPTH(PENDING_DEPTH)
       ) u_pending (
           .i_clk       (i_clk),
           .i_rst_n     (i_rst_n),
@@ -336,7 +356,7 @@ module bkn_mem_port_write
     for (genvar c = 0; c < WRITE_STREAMS; c++) begin : g_done
       bkn_fifo #(
           .WIDTH(8),
-          .DEPTH(WRITE_OUTSTANDING)
+          .DEPTH(DONE_DEPTH)
       ) u_done (
           .i_clk       (i_clk),
           .i_rst_n     (i_rst_n),
@@ -353,14 +373,17 @@ module bkn_mem_port_write
       );
     end
 
-    // Count bursts from grant until their acknowledgement leaves
+    // Count places from grant to response, and tags from grant until their acknowledgement leaves
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         outstanding_r[m] <= '0;
+        total_r[m]       <= '0;
       end else begin
         outstanding_r[m] <= outstanding_r[m] + (accept[m] ? outstanding_t'(1) : outstanding_t'(0))
-            - (done_pop[m][0] ? outstanding_t'(1) : outstanding_t'(0))
-            - (done_pop[m][1] ? outstanding_t'(1) : outstanding_t'(0));
+            - (i_bvalid[m] ? outstanding_t'(1) : outstanding_t'(0));
+        total_r[m] <= total_r[m] + (accept[m] ? total_t'(1) : total_t'(0))
+            - (done_pop[m][0] ? total_t'(1) : total_t'(0))
+            - (done_pop[m][1] ? total_t'(1) : total_t'(0));
       end
     end
   end
@@ -401,10 +424,12 @@ module bkn_mem_port_write
   always_comb begin
     for (int unsigned c = 0; c < WRITE_LANES; c++) begin
       o_req_ready[c] = i_rst_n && ((accept[0] && grant[0][c]) || (accept[1] && grant[1][c]));
-      o_data_ready[c] = i_rst_n && ((w_move[0] && (burst_head[0].lane == lane_t'(c)))
-          || (w_move[1] && (burst_head[1].lane == lane_t'(c))));
-      order_pop[c] = (w_move[0] && w_last_beat[0] && (burst_head[0].lane == lane_t'(c)))
-          || (w_move[1] && w_last_beat[1] && (burst_head[1].lane == lane_t'(c)));
+      o_data_ready[c] = i_rst_n && ((w_move[0] && (w_head[0].lane == lane_t'(c)))
+          || (w_move[1] && (w_head[1].lane == lane_t'(c))));
+      order_pop[c] = (w_move[0] && w_last_beat[0] && (w_head[0].lane == lane_t'(c)))
+          || (w_move[1] && w_last_beat[1] && (w_head[1].lane == lane_t'(c)));
+      o_issued[c] = (aw_fire[0] && (awburst_r[0].lane == lane_t'(c)))
+          || (aw_fire[1] && (awburst_r[1].lane == lane_t'(c)));
     end
   end
 

@@ -174,6 +174,7 @@ module bkn_top
   logic [1:0] bin_wr_data_valid;
   logic [1:0] bin_wr_data_ready;
   mem_wdata_t [1:0] bin_wr_data;
+  logic [1:0] bin_wr_issued;
   logic bin_wr_ack_valid;
   logic [7:0] bin_wr_ack_tag;
   logic store_wr_req_valid;
@@ -423,6 +424,7 @@ module bkn_top
       .i_bin_wr_data_valid  (bin_wr_data_valid),
       .o_bin_wr_data_ready  (bin_wr_data_ready),
       .i_bin_wr_data        (bin_wr_data),
+      .o_bin_wr_issued      (bin_wr_issued),
       .o_bin_wr_ack_valid   (bin_wr_ack_valid),
       .o_bin_wr_ack_tag     (bin_wr_ack_tag),
       .i_store_wr_req_valid (store_wr_req_valid),
@@ -563,6 +565,7 @@ module bkn_top
       .o_bin_wr_data_valid(bin_wr_data_valid),
       .i_bin_wr_data_ready(bin_wr_data_ready),
       .o_bin_wr_data      (bin_wr_data),
+      .i_bin_wr_issued    (bin_wr_issued),
       .i_bin_wr_ack_valid (bin_wr_ack_valid),
       .i_bin_wr_ack_tag   (bin_wr_ack_tag),
       .o_domain_valid     (domain_valid),

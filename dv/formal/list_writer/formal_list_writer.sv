@@ -127,6 +127,7 @@ module formal_list_writer
 
   // Handshakes of the memory and the renderer
   logic       [         1:0] req_ready;
+  logic       [         1:0] req_take;
   logic       [         1:0] data_ready;
   logic                      ack_valid;
   logic       [TAG_BITS-1:0] ack_tag;
@@ -179,6 +180,7 @@ module formal_list_writer
       .o_bin_wr_data_valid(data_valid),
       .i_bin_wr_data_ready(data_ready),
       .o_bin_wr_data      (data),
+      .i_bin_wr_issued    (req_take),
       .i_bin_wr_ack_valid (ack_valid),
       .i_bin_wr_ack_tag   (8'(ack_tag)),
       .o_domain_valid     (domain_valid),
@@ -293,7 +295,6 @@ module formal_list_writer
   logic [1:0][QUEUE_COUNT_WIDTH-1:0] queue_count_r;
   logic [1:0][2:0] beat_r;
   logic [WRITE_TAGS-1:0] complete_r;
-  logic [1:0] req_take;
   logic [1:0] data_take;
   logic [1:0] data_end;
   logic [1:0][15:0] beat_addr;

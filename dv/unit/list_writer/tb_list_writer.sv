@@ -101,6 +101,7 @@ module tb_list_writer;
       .o_bin_wr_data_valid(data_valid),
       .i_bin_wr_data_ready(data_ready),
       .o_bin_wr_data      (wdata),
+      .i_bin_wr_issued    (req_valid & req_ready),
       .i_bin_wr_ack_valid (ack_valid),
       .i_bin_wr_ack_tag   (ack_tag),
       .o_domain_valid     (domain_valid),

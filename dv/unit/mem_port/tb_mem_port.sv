@@ -74,6 +74,7 @@ module tb_mem_port;
   mem_wdata_t  [  WRITE_LANES-1:0]      wr_data;
   logic        [WRITE_STREAMS-1:0]      wr_ack_valid;
   logic        [WRITE_STREAMS-1:0][7:0] wr_ack_tag;
+  logic        [              1:0]      bin_issued;
 
   logic        [             23:0]      qos;
   logic        [              5:0]      qos_override;
@@ -121,6 +122,7 @@ module tb_mem_port;
       .i_bin_wr_data_valid  (wr_data_valid[1:0]),
       .o_bin_wr_data_ready  (wr_data_ready[1:0]),
       .i_bin_wr_data        (wr_data[1:0]),
+      .o_bin_wr_issued      (bin_issued),
       .o_bin_wr_ack_valid   (wr_ack_valid[0]),
       .o_bin_wr_ack_tag     (wr_ack_tag[0]),
       .i_store_wr_req_valid (wr_req_valid[2]),
@@ -708,6 +710,11 @@ module tb_mem_port;
           end
           check_address("AW", m, present, expect_request, awid[m], awaddr[m], awlen[m], awqos[m]);
         end
+
+        // The issue pulse marks exactly the AW handshakes of binning bursts
+        if (bin_issued[m] != (awvalid[m] && awready[m] && awid[m] != AXI_ID_STORE))
+          fail($sformatf("manager %0d: bin issue pulse %0b against AW handshake with id %0d",
+                         m, bin_issued[m], awid[m]));
       end
 
       // One error report per clock with an error response, manager 0 and reads first.
