@@ -88,7 +88,7 @@ First review
    * - DR-15
      - Strict priority lets tile stores hold off a strip's low-priority writes past 320 cycles.
      - latency
-     - Every write of an ended strip gets flush priority, and arbitration ages requests.
+     - Every write of an ended strip gets flush priority, arbitration ages requests, and a manager grants no tile store while a flush write is waiting or in flight on it.
      - ``list_writer_strip_latency`` (unit), ``top_strip_latency``
 
 Second review

@@ -89,7 +89,7 @@ ID     Stream                                                            Dir    
 10     Tile store: target, depth and scratch writes                      write  4
 =====  ================================================================  =====  ============
 
-Read data of one ID may come back from the two managers in any order relative to each other. The block puts it back into request order. Write responses are counted per stream. Requests are arbitrated by priority (the QoS value) with aging, so that no stream waits without bound. AxQOS carries the stream's QoS value, which the QOS register can override per stream.
+Read data of one ID may come back from the two managers in any order relative to each other. The block puts it back into request order. Write responses are counted per stream. Requests are arbitrated by priority (the QoS value) with aging, so that no stream waits without bound. A manager grants no tile store (ID 10) while a flush write (ID 9) waits for it or has been granted there and not yet answered. AxQOS carries the stream's QoS value, which the QOS register can override per stream.
 
 Two writes to one address are never outstanding at once: a chunk or header that is written again waits for the response to its earlier write. A read of a region is never issued while a write to that region is outstanding or still to be issued by an earlier pass, segment or tile (see Ordering between requests).
 
@@ -449,7 +449,9 @@ The shader array may return a quad from the clock after its dispatch handshake o
 Tile store timing
 -----------------
 
-A tile's store starts when its last quad has retired. Its first write burst is presented on the AW channel of a manager (AWVALID) within 50 clocks of the last return beat of the tile's last quad, when that quad was not parked, at most two tiles finish in the same clock, and no burst of another write stream is waiting at the memory port. The 50 clocks are at most 10 from the return to the tile buffer and 40 from there to the burst. The bound holds for every format, sample count and tile size, because the reads of a finished tile never wait for quads of the tiles that are still rendering. A stored row of more than four beats (RGBA16F and D32F_S8X24 at a tile width of 32) is written as two bursts, the first of four beats.
+A tile's store starts when its last quad has retired. Its first write burst is presented on the AW channel of a manager (AWVALID) within 50 clocks of the last return beat of the tile's last quad, when that quad was not parked, at most two tiles finish in the same clock, no burst of another write stream is waiting at the memory port, and no flush write is in flight. The 50 clocks are at most 10 from the return to the tile buffer and 40 from there to the burst. Colour reads of a finished tile never wait, because every tile slot has colour RAMs of its own. Depth and stencil reads share one RAM per bank and lane with the depth tests of the tiles that render in that bank. There a store read takes turns with early tests and waits for every late test read.
+
+From the last retire to AWVALID the worst case is 34 clocks when no depth or stencil read waits: 2 to the slot's completion, 6 for its last writes to land, 8 for a burst of an older tile that the store engine is still reading, 8 for the tile's own first burst, 1 of capture, 6 of averaging, 2 to queue the request and 1 to AWVALID. The colour targets are stored before depth, so the tile's first burst is a colour burst unless every target is discarded. Each depth or stencil read of the two bursts can add one clock for an early test in its bank, so the worst case is 42 clocks when the older burst is a depth burst and 50 when both bursts are. The 40 clocks therefore hold when neither burst reads depth or stencil while early tests run in its bank, and the 50 clocks from the last return then hold too. A late test read delays a depth or stencil read for as long as late quads retire in the bank, and no bound is given for that case. A stored row of more than four beats (RGBA16F and D32F_S8X24 at a tile width of 32) is written as two bursts, the first of four beats.
 
 Note that a tile ends only when the rasterizer has finished its last triangle. When the last triangles of a tile send no quad to the shader array (their quads are killed by the early depth test or cover no sample), the 40 clocks count from the later of the last retire and the tile's end reaching the order unit (Baikonur-TBR microarchitecture, "Tile buffer").
 

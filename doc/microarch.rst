@@ -83,7 +83,7 @@ Memory clients
 
 Read clients (``cmd``, ``list``, ``load``) have ``o_<client>_rd_req_valid``, ``i_<client>_rd_req_ready``, ``o_<client>_rd_req`` (``mem_req_t``) and the data channel ``i_<client>_rd_data_valid``, ``o_<client>_rd_data_ready``, ``i_<client>_rd_data`` (``mem_rdata_t``). Data returns in request order, one beat per clock at most, with ``last`` on each burst's final beat. Write clients (``bin``, ``store``) have the request channel (``mem_wreq_t``), the data channel ``o_<client>_wr_data_*`` (``mem_wdata_t``) in request order, and the pulse ``i_<client>_wr_ack_valid`` with ``i_<client>_wr_ack_tag``, one per acknowledged burst, in any order. A request must not cross a 256-byte boundary or exceed eight beats. The ``bin`` client has two request and data channels, element ``m`` carrying only bursts whose address bit 8 is ``m`` (the bursts of manager ``m``), each in request order, so that binning can write two beats per clock. Its acknowledgements stay one channel. The ``urgent`` flag of a waiting ``bin`` request can rise when the strip of the write ends, and the port takes the stream (binning or flush) from the flag at the handshake. The other request fields are held until the handshake. The port pulses ``o_bin_wr_issued[m]`` at the AW handshake of every ``bin`` burst on manager ``m``. The list writer holds the first header burst of a domain until every record and chunk burst of that domain has passed this handshake, because the two managers issue independently and a header must follow its entries.
 
-A write place of a manager is taken at the grant, one clock before AWVALID, and is free again in the clock of the burst's B handshake, so the next grant can use it at once. The first W beat of a burst moves in the clock of its AW handshake when no earlier burst of that manager is still sending data. These are the earliest times that the specification's Binning rate allows.
+A write place of a manager is taken at the grant, one clock before AWVALID, and is free again in the clock of the burst's B handshake, so the next grant can use it at once. The first W beat of a burst moves in the clock of its AW handshake when no earlier burst of that manager is still sending data. These are the earliest times that the specification's Binning rate allows. While a flush write waits at a manager or has not yet been answered there, that manager grants no tile store, because a store holds its place for a whole memory round trip and would take the places that free between the flush's chunk launches.
 
 Depth and stencil unit
 ----------------------
@@ -194,7 +194,7 @@ Target                         Figure                                           
 =============================  ===========================================================  =================================================
 Binning rate                   1 triangle per clock, up to 2 tiles each                      one block test per clock, four hits per clock
 Raster rate                    85% of 16 px/clk at 1x and 2x, of 8 px/clk at 4x              setup every clock, per-lane quad queues, deep prefetch
-Strip latency                  320 cycles from a strip's last triangle to its lists acked    capped dirty lines, flush priority with aging
+Strip latency                  320 cycles from a strip's last triangle to its lists acked    capped dirty lines, flush priority with aging, no store grant during a flush
 Retire latency                 10 cycles from return to the tile buffer (unparked)           one retire pipeline per lane
 Store start                    40 cycles from a tile's last retire                           slot moves to store at its last retire
 Clock                          320 MHz on ASAP7                                              two chained 32-bit adds or one 16x16 multiply per stage

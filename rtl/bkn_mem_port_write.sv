@@ -207,11 +207,19 @@ module bkn_mem_port_write
     lane_t grant_index;
     kind_t b_kind;
 
+    // Grant no store while a strip flush runs on this manager. A store holds its
+    // place for a whole memory round trip and would take the places that free
+    // between the flush's serial chunk launches.
+    logic flush_active;
+
+    assign flush_active = pending_valid[m][1] || (i_req_valid[m] && i_req[m].urgent);
+
     // Arbitrate the address channel
     always_comb begin
       for (int unsigned c = 0; c < WRITE_LANES; c++) begin
         request[c] = i_req_valid[c] && (i_req[c].addr[8] == 1'(m))
-            && order_push_ready[c] && pending_push_ready[m][req_kind[c]];
+            && order_push_ready[c] && pending_push_ready[m][req_kind[c]]
+            && (c != STORE_LANE || !flush_active);
       end
     end
 

@@ -73,7 +73,7 @@ The software register header is `sw/include/bkn_regs.h`.
 | Binning rate at the top level, strip binning | 1 triangle/clock | 0.923 triangles/clock | strips of 4 tile rows in mesh order, memory 100 cycles | `make test-top_strip_rate_mesh` |
 | Bin setup and tile overlap | 1 triangle/clock | 1.000 triangles/clock | 1- to 2-tile triangles | `make test-tile_overlap_rate` |
 | List writer alone | 1 triangle/clock | 0.995 triangles/clock from the pass start | two-tile triangles on a random walk, memory 100 cycles | `make test-list_writer_rate` |
-| Strip latency at the top level | 320 cycles | worst 520, mean 454 cycles | 60-tile strips, memory 100 cycles, the renderer loading and storing | `make test-top_strip_latency` |
+| Strip latency at the top level | 320 cycles | worst 486, mean 418 cycles | 60-tile strips, memory 100 cycles, the renderer loading and storing | `make test-top_strip_latency` |
 | Strip flush latency, list writer alone | 320 cycles | max 269, mean 237.8 cycles | 60-tile strips, memory 100 cycles | `make test-list_writer_strip_latency` |
 | Rasterizer alone, 1x | 13.6 px/clock | 14.22 / 15.06 / 15.29 / 15.31 px/clock (4 per quad) | 16 / 64 / 256 / 1,024-pixel triangles, 16x16 tiles, ready always | `make test-raster_perf_1x` |
 | Rasterizer alone, 2x | 13.6 px/clock | 14.46 / 14.96 / 15.18 / 15.24 px/clock | as above | `make test-raster_perf_2x` |
@@ -103,8 +103,8 @@ Every failing test is listed in `dv/known_failures.txt` with its reason; CI repo
 - The late depth and stencil test never runs at the top level, because the order unit does not yet carry the late flag, facing, primitive slot and shader depth on the retire beat: `top_pass_discard`, `top_discard_d32f`, `top_order_discard`, `top_order_random`, `top_order_late_retire`, `top_order_two_target_stencil` fail. A late 4x quad (two depth words) is not handled by the late lane and stops on an assertion.
 - D32F_S8X24 stores stencil 0 at pixels where a stencil operation changed it, in passes with several depth slots per bank (16x16 tiles, and 32x16 at 1x): `top_msaa_4x`, `top_depth_d32f`, `top_tile_orders`, `top_formats_color`. Depth matches everywhere.
 - R32F blending is not built, and an assertion stops the simulation at the first R32F target with blending enabled (`top_targets_four`, `top_formats_color`).
-- Binning: strip binning runs at 0.923 triangles/clock (`top_strip_rate_mesh`), and a strip's lists complete up to 520 cycles after its end against 320 while tiles load and store, because the stores hold the write places that the strip flush needs (`top_strip_latency`).
-- Store: the worst tile starts its store 151 cycles after its last return (`top_retire_store`). The test still measures from the last return, while the microarchitecture counts from the later of the last retire and the tile end, which reaches the order unit late on such a tile. RGBA16F resolves at 3.85 px/clock in the store unit alone and the worst top-level case at 7.36 against 8 (`top_resolve_rate`), because the store client has one 32-byte data channel into the memory port.
+- Binning: strip binning runs at 0.923 triangles/clock (`top_strip_rate_mesh`), and a strip's lists complete up to 486 cycles after its end against 320 while tiles load and store (`top_strip_latency`). The first strip, with no store running yet, already takes 332 cycles.
+- Store: the worst tile starts its store 151 cycles after its last return (`top_retire_store`). The test still measures from the last return, while the microarchitecture counts from the later of the last retire and the tile end, which reaches the order unit late on such a tile. RGBA16F resolves at 3.85 px/clock in the store unit alone and the worst top-level case at 7.36 against 8 (`top_resolve_rate`), because the store client has one 32-byte data channel into the memory port. Depth and stencil store reads share their RAM with the depth tests of the bank: with early tests running, a tile's first burst can follow its last retire by up to 42 clocks (50 when every target is discarded) against 40, and late tests delay them without a bound. No test measures these cases yet.
 - A pass with new modes does not start while a large previous pass stores; it waits for its completion (`top_pass_change`, second round).
 - Not built: incremental render sequencing in the list writer and tile scheduler (`top_incremental` hangs at pool exhaustion), abort of a started pass and the bus-error abort (`top_abort`; an abort is handled only while idle), the ordering of stores between passes that share a target (`top_pass_overlap`, review case R2-3), hierarchical Z, a second store data channel, and the performance counters of the full register block.
 - `make synth` has not completed. Only `bkn_tile_buffer` has been synthesized with the RAM macros, and no unit has a timing report from it; a flat `bkn_top` does not fit the machine's memory, so the target runs unit by unit. Only `bkn_depth_sum` has been laid out to the end. The RAM macros' collision rule (a read of the word being written returns the old word) is assumed, because their LIB states none, and reads from the macros arrive about 170 ps later than from flops, which is not yet timed.
