@@ -84,10 +84,10 @@ The software register header is `sw/include/bkn_regs.h`.
 | Raster rate per triangle size, 32x32 tiles | 13.6 px/clock | 0.82 px/clock on 16-pixel, 2.04 on 1,024-pixel triangles | right triangles of one size per step, 256 x 256 pixels | `make test-top_raster_rate_32x32` |
 | Return to tile buffer write, unparked quad | 10 cycles | 8 cycles (3 in quad order, 5 in blend) | every beat of the unit tests | `make test-quad_order_random`, `make test-blend_landing` |
 | Return to tile buffer write, late quad, depth unit and blend alone | 10 cycles | 8 cycles (3 in quad order, 5 in the late test beside blend) | 6,764 late quads of one to four beats, D24S8 and D32F_S8X24 at 1x and 2x | `make test-zs_late_random` |
-| Last return to first store burst | 50 cycles (10 retire + 40 store start) | worst 151, mean 23.9 cycles | 249 tiles, memory 20 cycles | `make test-top_retire_store` |
+| Last return to first store burst | 50 cycles (10 retire + 40 store start) | worst 34, mean 25.1 cycles | 249 tiles, memory 20 cycles | `make test-top_retire_store` |
 | Last return to first store burst, two tiles on one clock | 50 cycles | worst 37 cycles | two 32x32 tiles, 1x and 4x RGBA8, 1x RGBA16F, memory 20 cycles | `make test-top_store_together` |
 | Store start after the last retire beat, store unit alone | 40 cycles | at most 29 cycles (RGBA8 1x), 33 cycles (RGBA16F 4x) | 8 tiles of 32x32 finishing within 2 clocks, memory always ready | `make test-resolve_store_together`, `make test-resolve_store_together_fp` |
-| Resolve and store rate at the top level | 8 px/clock | 7.36 px/clock on the worst case | every format at 2x and 4x, 16x16 tiles, memory 20 cycles | `make test-top_resolve_rate` |
+| Resolve and store rate at the top level | 8 px/clock | 3.90 px/clock for RGBA16F at 4x, 7.12 px/clock for the worst 32-bit case | every format at 2x and 4x, 16x16 tiles, memory 20 cycles | `make test-top_resolve_rate` |
 | List reader | (feeds the rasterizer) | 0.619 triangle-tile pairs/clock | 16x16 tiles, mean list 138, memory 100 cycles | `make test-list_reader_rate` |
 | Layout of `bkn_depth_sum` on ASAP7 | 320 MHz | routed, 0 DRC, setup slack +48.8 ps, hold slack +50.8 ps, fmax 325 MHz, 15,881 cells | slow and fast corners | `make pnr PNR_TOP=bkn_depth_sum PNR_LIST=rtl/common.f` |
 | Timing of `bkn_tri_setup` before placement | 320 MHz | worst slack +38.7 ps, fmax 324 MHz, 221,638 cells, 28,990 um2 | slow corner, after the flow's floorplan step; the layout was stopped in global placement for lack of memory | `make pnr PNR_TOP=bkn_tri_setup PNR_LIST=rtl/bkn_top.f` |
@@ -104,7 +104,7 @@ Every failing test is listed in `dv/known_failures.txt` with its reason; CI repo
 - D32F_S8X24 stores stencil 0 at pixels where a stencil operation changed it, in passes with several depth slots per bank (16x16 tiles, and 32x16 at 1x): `top_msaa_4x`, `top_depth_d32f`, `top_tile_orders`, `top_formats_color`. Depth matches everywhere.
 - R32F blending is not built, and an assertion stops the simulation at the first R32F target with blending enabled (`top_targets_four`, `top_formats_color`).
 - Binning: strip binning runs at 0.923 triangles/clock (`top_strip_rate_mesh`), and a strip's lists complete up to 486 cycles after its end against 320 while tiles load and store (`top_strip_latency`). The first strip, with no store running yet, already takes 332 cycles.
-- Store: the worst tile starts its store 151 cycles after its last return (`top_retire_store`). The test still measures from the last return, while the microarchitecture counts from the later of the last retire and the tile end, which reaches the order unit late on such a tile. RGBA16F resolves at 3.85 px/clock in the store unit alone and the worst top-level case at 7.36 against 8 (`top_resolve_rate`), because the store client has one 32-byte data channel into the memory port. Depth and stencil store reads share their RAM with the depth tests of the bank: with early tests running, a tile's first burst can follow its last retire by up to 42 clocks (50 when every target is discarded) against 40, and late tests delay them without a bound. No test measures these cases yet.
+- Store: the top-level resolve rate is 3.90 px/clock for RGBA16F at 4x, 4.00 at 2x and 7.12 to 7.52 for the 32-bit formats against 8 (`top_resolve_rate`), because the store client has one 32-byte data channel into the memory port, and at 4x one read per lane and clock also caps RGBA16F at 4 px/clock. Depth and stencil store reads share their RAM with the depth tests of the bank: with early tests running, a tile's first burst can follow its last retire by up to 42 clocks (50 when every target is discarded) against 40, and late tests delay them without a bound. No test measures these cases yet.
 - A pass with new modes does not start while a large previous pass stores; it waits for its completion (`top_pass_change`, second round).
 - Not built: incremental render sequencing in the list writer and tile scheduler (`top_incremental` hangs at pool exhaustion), abort of a started pass and the bus-error abort (`top_abort`; an abort is handled only while idle), the ordering of stores between passes that share a target (`top_pass_overlap`, review case R2-3), hierarchical Z, a second store data channel, and the performance counters of the full register block.
 - `make synth` has not completed. Only `bkn_tile_buffer` has been synthesized with the RAM macros, and no unit has a timing report from it; a flat `bkn_top` does not fit the machine's memory, so the target runs unit by unit. Only `bkn_depth_sum` has been laid out to the end. The RAM macros' collision rule (a read of the word being written returns the old word) is assumed, because their LIB states none, and reads from the macros arrive about 170 ps later than from flops, which is not yet timed.
