@@ -70,13 +70,13 @@ The software register header is `sw/include/bkn_regs.h`.
 
 | Figure | Target | Measured | Conditions | Make target |
 |---|---|---|---|---|
-| Binning rate at the top level, mesh order | 1 triangle/clock | 0.998 triangles/clock | 4,000 triangles of at most two 16x16 tiles in mesh order, memory 100 cycles | `make test-top_bin_rate_mesh` |
-| Binning rate at the top level, scattered | 90% of the write bound R_max (0.200 in this run) | 0.176 triangles/clock (88%), 1.54 write bursts per triangle | triangles of at most two tiles placed uniformly at random over 2,048 tiles, memory 100 cycles | `make test-top_bin_rate` |
-| Binning rate at the top level, strip binning | 1 triangle/clock | 0.929 triangles/clock | strips of 4 tile rows in mesh order, memory 100 cycles | `make test-top_strip_rate_mesh` |
+| Binning rate at the top level, mesh order | 1 triangle/clock | 0.999 triangles/clock | 4,000 triangles of at most two 16x16 tiles in mesh order, memory 100 cycles | `make test-top_bin_rate_mesh` |
+| Binning rate at the top level, scattered | 90% of the write bound R_max (0.200 in this run) | 0.182 triangles/clock (91%), 1.54 write bursts per triangle | triangles of at most two tiles placed uniformly at random over 2,048 tiles, memory 100 cycles | `make test-top_bin_rate` |
+| Binning rate at the top level, strip binning | 1 triangle/clock | 0.923 triangles/clock | strips of 4 tile rows in mesh order, memory 100 cycles | `make test-top_strip_rate_mesh` |
 | Bin setup and tile overlap | 1 triangle/clock | 1.000 triangles/clock | 1- to 2-tile triangles | `make test-tile_overlap_rate` |
 | List writer alone | 1 triangle/clock | 0.995 triangles/clock from the pass start | two-tile triangles on a random walk, memory 100 cycles | `make test-list_writer_rate` |
-| Strip latency at the top level | 320 cycles | worst 666, mean 416 cycles | 60-tile strips, memory 100 cycles, the renderer loading and storing | `make test-top_strip_latency` |
-| Strip flush latency, list writer alone | 320 cycles | max 273, mean 235.6 cycles | 60-tile strips, memory 100 cycles | `make test-list_writer_strip_latency` |
+| Strip latency at the top level | 320 cycles | worst 486, mean 418 cycles | 60-tile strips, memory 100 cycles, the renderer loading and storing | `make test-top_strip_latency` |
+| Strip flush latency, list writer alone | 320 cycles | max 269, mean 237.8 cycles | 60-tile strips, memory 100 cycles | `make test-list_writer_strip_latency` |
 | Rasterizer alone, 1x | 13.6 px/clock | 14.22 / 15.06 / 15.29 / 15.31 px/clock (4 per quad) | 16 / 64 / 256 / 1,024-pixel triangles, 16x16 tiles, ready always | `make test-raster_perf_1x` |
 | Rasterizer alone, 2x | 13.6 px/clock | 14.46 / 14.96 / 15.18 / 15.24 px/clock | as above | `make test-raster_perf_2x` |
 | Rasterizer alone, 4x | 6.8 px/clock | 9.20 / 8.68 / 8.27 / 8.04 px/clock | as above | `make test-raster_perf_4x` |
@@ -88,9 +88,10 @@ The software register header is `sw/include/bkn_regs.h`.
 | Return to tile buffer write, blended R32F, blend alone | 10 cycles | 5 cycles in blend (8 with quad order) | 6,000 beats of every format, 17,549 blended R32F samples | `make test-blend_r32f` |
 | Return to tile buffer write, late quad, depth unit and blend alone | 10 cycles | 8 cycles (3 in quad order, 5 in the late test beside blend) | 6,764 late quads of one to four beats, D24S8 and D32F_S8X24 at 1x and 2x | `make test-zs_late_random` |
 | Store start at the top level | 40 cycles from the later of last return + 10 and the tile end at the order unit | worst 24, mean 14.9 cycles (last return to first burst: worst 34 against 50) | 169 tiles whose last quad was not parked (80 more left out), 400 random triangles, 16x16 tiles, memory 20 cycles | `make test-top_retire_store` |
+| Last return to first store burst | 50 cycles (10 retire + 40 store start) | worst 34, mean 25.1 cycles | 249 tiles, memory 20 cycles | `make test-top_retire_store` |
 | Last return to first store burst, two tiles on one clock | 50 cycles | worst 37 cycles | two 32x32 tiles, 1x and 4x RGBA8, 1x RGBA16F, memory 20 cycles | `make test-top_store_together` |
 | Store start after the last retire beat, store unit alone | 40 cycles | at most 29 cycles (RGBA8 1x), 33 cycles (RGBA16F 4x) | 8 tiles of 32x32 finishing within 2 clocks, memory always ready | `make test-resolve_store_together`, `make test-resolve_store_together_fp` |
-| Resolve and store rate at the top level | 8 px/clock | 7.36 px/clock on the worst case | every format at 2x and 4x, 16x16 tiles, memory 20 cycles | `make test-top_resolve_rate` |
+| Resolve and store rate at the top level | 8 px/clock | 3.90 px/clock for RGBA16F at 4x, 7.12 px/clock for the worst 32-bit case | every format at 2x and 4x, 16x16 tiles, memory 20 cycles | `make test-top_resolve_rate` |
 | List reader | (feeds the rasterizer) | 0.619 triangle-tile pairs/clock | 16x16 tiles, mean list 138, memory 100 cycles | `make test-list_reader_rate` |
 | Layout of `bkn_depth_sum` on ASAP7 | 320 MHz | routed, 0 DRC, setup slack +48.8 ps, hold slack +50.8 ps, fmax 325 MHz, 15,881 cells | slow and fast corners | `make pnr PNR_TOP=bkn_depth_sum PNR_LIST=rtl/common.f` |
 | Timing of `bkn_tri_setup` before placement | 320 MHz | worst slack +38.7 ps, fmax 324 MHz, 221,638 cells, 28,990 um2 | slow corner, after the flow's floorplan step; the layout was stopped in global placement for lack of memory | `make pnr PNR_TOP=bkn_tri_setup PNR_LIST=rtl/bkn_top.f` |
@@ -109,6 +110,10 @@ Every failing test is listed in `dv/known_failures.txt` with its reason; CI repo
 - Hierarchical Z is not built. The specification requires a block to be rejected whenever its conditions hold, so that requirement and PERF_HIZ_REJECTS are not met.
 - Binning: scattered triangles reach 88% of the outstanding-write bound against 90% (`top_bin_rate`). Strip binning runs at 0.929 triangles/clock (`top_strip_rate_mesh`) and a strip's lists complete up to 666 cycles after its end against 320, with one strip's header written a clock before its last entry (`top_strip_latency`).
 - Store: RGBA16F resolves at 3.85 px/clock in the store unit alone and the worst top-level case at 7.36 against 8 (`top_resolve_rate`), because the store client has one 32-byte data channel into the memory port.
+- D32F_S8X24 stores stencil 0 at pixels where a stencil operation changed it, in passes with several depth slots per bank (16x16 tiles, and 32x16 at 1x): `top_msaa_4x`, `top_depth_d32f`, `top_tile_orders`, `top_formats_color`. Depth matches everywhere.
+- R32F blending is not built, and an assertion stops the simulation at the first R32F target with blending enabled (`top_targets_four`, `top_formats_color`).
+- Binning: strip binning runs at 0.923 triangles/clock (`top_strip_rate_mesh`), and a strip's lists complete up to 486 cycles after its end against 320 while tiles load and store (`top_strip_latency`). The first strip, with no store running yet, already takes 332 cycles.
+- Store: the top-level resolve rate is 3.90 px/clock for RGBA16F at 4x, 4.00 at 2x and 7.12 to 7.52 for the 32-bit formats against 8 (`top_resolve_rate`), because the store client has one 32-byte data channel into the memory port, and at 4x one read per lane and clock also caps RGBA16F at 4 px/clock. Depth and stencil store reads share their RAM with the depth tests of the bank: with early tests running, a tile's first burst can follow its last retire by up to 42 clocks (50 when every target is discarded) against 40, and late tests delay them without a bound. No test measures these cases yet.
 - A pass with new modes does not start while a large previous pass stores; it waits for its completion (`top_pass_change`, second round).
 - Not built: incremental render sequencing in the list writer and tile scheduler (`top_incremental` hangs at pool exhaustion), abort of a started pass and the bus-error abort (`top_abort`; an abort is handled only while idle), the ordering of stores between passes that share a target (`top_pass_overlap`, review case R2-3), hierarchical Z (so PERF_HIZ_REJECTS stays 0), and a second store data channel.
 - `make synth` has not completed for every unit. Seven units have timing reports with no failing endpoint. `bkn_quad_dispatch` ran out of its 25 minutes in the flop mapping of an array that is now declared packed and has not been run again, `bkn_blend` was stopped from outside during a memory shortage, and `bkn_raster`, `bkn_tri_setup`, `bkn_quad_order`, `bkn_mem_port`, `bkn_zs`, `bkn_resolve_store`, `bkn_list_reader` and `bkn_list_writer` have no result yet. A flat `bkn_top` does not fit the machine's memory, so the target runs unit by unit. Only `bkn_depth_sum` has been laid out to the end. The RAM macros' collision rule (a read of the word being written returns the old word) is assumed, because their LIB states none.
