@@ -454,11 +454,12 @@ module bkn_list_reader
     begin
       slot_mask_t left;
       block_beat_t first, last;
-      logic high, any_high, run;
+      logic high, any_low, any_high, run;
       left     = group_head.mask & ~record_issued_r;
+      any_low  = group_head.mask[LOW_SLOTS-1:0] != '0;
       any_high = group_head.mask[RECORDS_PER_BLOCK-1:LOW_SLOTS] != '0;
       run      = left != '0;
-      first    = block_beat_t'(LOW_ID_BEAT);
+      first    = any_low ? block_beat_t'(LOW_ID_BEAT) : block_beat_t'(HIGH_ID_BEAT);
       for (int slot = RECORDS_PER_BLOCK - 1; slot >= 0; slot--) begin
         if (left[slot]) first = block_beat_t'(slot);
       end
@@ -478,6 +479,7 @@ module bkn_list_reader
       source_read[SOURCE_RECORD].kind = READ_RECORD;
       source_read[SOURCE_RECORD].first = first;
       source_read[SOURCE_RECORD].beats_m1 = 3'(last - first);
+      source_read[SOURCE_RECORD].low_ids = any_low;
     end
     source_req[SOURCE_RECORD].addr = dom_info[domain_index_t'(group_head.domain)].pool_base +
         (addr_t'(group_head.block) << UNIT_SHIFT) +
@@ -564,7 +566,9 @@ module bkn_list_reader
   assign chain_data_valid[0] = data_fire && order_head.kind == READ_CHUNK && !order_head.large_list;
   assign chain_data_valid[1] = data_fire && order_head.kind == READ_CHUNK && order_head.large_list;
   assign record_write        = data_fire && order_head.kind == READ_RECORD && 32'(record_beat) < LOW_ID_BEAT;
-  assign id_write = data_fire && order_head.kind == READ_RECORD && 32'(record_beat) >= LOW_ID_BEAT;
+  // A group without low slots keeps only the high ID beat, also when a run brings both
+  assign id_write = data_fire && order_head.kind == READ_RECORD &&
+      (32'(record_beat) == HIGH_ID_BEAT || (32'(record_beat) == LOW_ID_BEAT && order_head.low_ids));
   assign dom_large_write = data_fire && order_head.kind == READ_LARGE_HEADER;
   assign dom_large_index = domain_index_t'(order_head.domain);
   assign dom_large_chunk_in = i_list_rd_data.data[CHUNK_WIDTH-1:0];

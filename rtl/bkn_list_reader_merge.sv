@@ -142,9 +142,9 @@ module bkn_list_reader_merge
       merge_item_r.domain == domain_r && 32'(members_r) < MAX_MEMBERS;
   assign close_wanted = open_r && ((merge_valid_r && !joins) || idle_close);
 
-  // Beats of the group: one per record, and the ID beats of the low and of the high slots
+  // Beats of the group: one per record, and the ID beat of the low slots, of the high slots or both
   assign records = 4'($countones(mask_r));
-  assign ids = (mask_r[RECORDS_PER_BLOCK-1:LOW_SLOTS] != '0) ? 2'd2 : 2'd1;
+  assign ids = 2'(mask_r[LOW_SLOTS-1:0] != '0) + 2'(mask_r[RECORDS_PER_BLOCK-1:LOW_SLOTS] != '0);
 
   assign close_room = i_group_read_room &&
       32'(ring_pos_t'(record_alloc_r - i_record_free)) + 32'(records) <= RECORD_BEATS &&

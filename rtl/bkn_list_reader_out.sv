@@ -131,7 +131,7 @@ module bkn_list_reader_out
     record_offset =
         ring_pos_t'($countones(head_group.mask & ((slot_mask_t'(1) << item.slot) - 1'b1)));
     record_pos = head_group.record_base + record_offset;
-    id_pos = head_group.id_base + ring_pos_t'(32'(item.slot) >= LOW_SLOTS);
+    id_pos = head_group.id_base + ring_pos_t'(32'(item.slot) >= LOW_SLOTS && head_group.mask[LOW_SLOTS-1:0] != '0);
     record_here = ring_pos_t'(record_pos - record_free_r) < ring_pos_t'(record_written_r - record_free_r);
     id_here = ring_pos_t'(id_pos - id_free_r) < ring_pos_t'(id_written_r - id_free_r);
     group_last = served_r + 4'd1 == head_group.members;

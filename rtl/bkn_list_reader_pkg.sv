@@ -82,6 +82,7 @@ package bkn_list_reader_pkg;
     domain_slot_t domain;
     block_beat_t  first;
     logic [2:0]   beats_m1;
+    logic         low_ids;
   } read_t;
 
   // Merged list items, and the same items once grouped by record block

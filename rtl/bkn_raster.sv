@@ -6,7 +6,8 @@ module bkn_raster
 #(
     parameter int unsigned LANE_QUEUE_DEPTH = 8,
     parameter int unsigned TOKEN_DEPTH = 4,
-    parameter int unsigned OUTPUT_DEPTH = 6
+    parameter int unsigned OUTPUT_DEPTH = 6,
+    parameter int unsigned HIZ_LATENCY = 2
 ) (
     input  logic                           i_clk,
     input  logic                           i_rst_n,
@@ -19,33 +20,46 @@ module bkn_raster
     output logic                           o_prim_token_valid,
     input  logic                           i_prim_token_ready,
     output prim_token_t                    o_prim_token,
+    output logic                           o_hiz_query_valid,
+    output hiz_query_t                     o_hiz_query,
+    input  hiz_blocks_t                    i_hiz_reject,
+    output logic         [      LANES-1:0] o_hiz_deal_valid,
+    output hiz_deal_t    [      LANES-1:0] o_hiz_deal,
     input  logic         [PASS_COPIES-1:0] i_rnd_valid,
     input  pass_t        [PASS_COPIES-1:0] i_rnd_pass
 );
 
-  localparam int unsigned QUEUE_COUNT_WIDTH = $clog2(LANE_QUEUE_DEPTH + 1);
-  localparam int unsigned TOKEN_COUNT_WIDTH = $clog2(TOKEN_DEPTH + 1);
+  // Queues grow by the windows held for the hierarchical-Z answer, so the rate stays the same
+  localparam int unsigned QUEUE_DEPTH = LANE_QUEUE_DEPTH + HIZ_LATENCY - 1;
+  localparam int unsigned TOKEN_QUEUE_DEPTH = TOKEN_DEPTH + HIZ_LATENCY - 1;
+  localparam int unsigned QUEUE_COUNT_WIDTH = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned TOKEN_COUNT_WIDTH = $clog2(TOKEN_QUEUE_DEPTH + 1);
+  localparam int unsigned HELD_WIDTH = $clog2(HIZ_LATENCY + 1);
+
+  if (HIZ_LATENCY < 1) begin : g_latency_check
+    $error("bkn_raster: HIZ_LATENCY must be at least 1");
+  end
 
   // Walk windows while every queue has room for the windows in flight
   logic                            window_valid;
   window_t                         window;
-  logic                            cover_valid;
+  logic    [       HELD_WIDTH-1:0] held;
   logic                            issue_allow;
-  logic    [                  1:0] inflight;
+  logic    [                  7:0] inflight;
   logic    [            LANES-1:0] lane_room;
   logic                            token_room;
   logic    [QUEUE_COUNT_WIDTH-1:0] queue_count  [LANES];
   logic    [TOKEN_COUNT_WIDTH-1:0] token_count;
 
-  assign inflight = 2'(window_valid) + 2'(cover_valid);
+  assign inflight = 8'(window_valid) + 8'(held);
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      lane_room[lane] = (32'(queue_count[lane]) + 32'(inflight)) < LANE_QUEUE_DEPTH;
+      lane_room[lane] = (32'(queue_count[lane]) + 32'(inflight)) < QUEUE_DEPTH;
     end
   end
 
-  assign token_room  = (32'(token_count) + 32'(inflight)) < TOKEN_DEPTH;
+  assign token_room  = (32'(token_count) + 32'(inflight)) < TOKEN_QUEUE_DEPTH;
   assign issue_allow = (lane_room == '1) && token_room;
 
   bkn_raster_walk u_walk (
@@ -66,16 +80,23 @@ module bkn_raster
   logic                    token_push;
   prim_token_t             token;
 
-  bkn_raster_cover u_cover (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_window_valid(window_valid),
-      .i_window      (window),
-      .o_valid       (cover_valid),
-      .o_lane_push   (lane_push),
-      .o_lane_entry  (lane_entry),
-      .o_token_push  (token_push),
-      .o_token       (token)
+  bkn_raster_cover #(
+      .HIZ_LATENCY(HIZ_LATENCY)
+  ) u_cover (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_window_valid   (window_valid),
+      .i_window         (window),
+      .o_held           (held),
+      .o_hiz_query_valid(o_hiz_query_valid),
+      .o_hiz_query      (o_hiz_query),
+      .i_hiz_reject     (i_hiz_reject),
+      .o_hiz_deal_valid (o_hiz_deal_valid),
+      .o_hiz_deal       (o_hiz_deal),
+      .o_lane_push      (lane_push),
+      .o_lane_entry     (lane_entry),
+      .o_token_push     (token_push),
+      .o_token          (token)
   );
 
   // Queue primitive tokens in pair order
@@ -84,7 +105,7 @@ module bkn_raster
 
   bkn_fifo #(
       .WIDTH($bits(prim_token_t)),
-      .DEPTH(TOKEN_DEPTH)
+      .DEPTH(TOKEN_QUEUE_DEPTH)
   ) u_token (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -115,7 +136,7 @@ module bkn_raster
 
     bkn_fifo #(
         .WIDTH($bits(lane_entry_t)),
-        .DEPTH(LANE_QUEUE_DEPTH)
+        .DEPTH(QUEUE_DEPTH)
     ) u_queue (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),

@@ -3,12 +3,20 @@
 module bkn_raster_cover
   import bkn_pkg::*;
   import bkn_raster_pkg::*;
-(
+#(
+    parameter int unsigned HIZ_LATENCY = 2,
+    localparam int unsigned HELD_WIDTH = $clog2(HIZ_LATENCY + 1)
+) (
     input  logic                    i_clk,
     input  logic                    i_rst_n,
     input  logic                    i_window_valid,
     input  window_t                 i_window,
-    output logic                    o_valid,
+    output logic [  HELD_WIDTH-1:0] o_held,
+    output logic                    o_hiz_query_valid,
+    output hiz_query_t              o_hiz_query,
+    input  hiz_blocks_t             i_hiz_reject,
+    output logic        [LANES-1:0] o_hiz_deal_valid,
+    output hiz_deal_t   [LANES-1:0] o_hiz_deal,
     output logic        [LANES-1:0] o_lane_push,
     output lane_entry_t [LANES-1:0] o_lane_entry,
     output logic                    o_token_push,
@@ -35,29 +43,80 @@ module bkn_raster_cover
     end
   end
 
-  // Register the coverage
-  logic                                           valid_r;
-  pair_info_t                                     info_r;
-  logic                                           first_r;
-  logic       [               3:0]                quad_x_r;
-  logic       [               3:0]                quad_y_r;
-  logic       [WINDOW_COLUMNS-1:0][ROW_TERMS-1:0] covered_r;
+  // Ask hierarchical Z which blocks of the tile reject each triangle window
+  always_comb begin
+    o_hiz_query_valid = i_window_valid && (i_window.info.kind == PAIR_TRIANGLE);
+    o_hiz_query.job = i_window.info.job;
+    o_hiz_query.window_x = i_window.window_x;
+    o_hiz_query.window_y = i_window.window_y;
+    o_hiz_query.samples = i_window.info.samples;
+    o_hiz_query.state_id = i_window.info.planes.state_id;
+    o_hiz_query.front = i_window.info.planes.front;
+    o_hiz_query.depth_c = i_window.info.planes.depth_c;
+    o_hiz_query.depth_a = i_window.info.planes.depth_a;
+    o_hiz_query.depth_b = i_window.info.planes.depth_b;
+  end
+
+  // Hold the coverage until the answer arrives
+  typedef struct packed {
+    pair_info_t                               info;
+    logic                                     first;
+    logic [4:0]                               window_x;
+    logic [4:0]                               window_y;
+    logic [WINDOW_COLUMNS-1:0][ROW_TERMS-1:0] covered;
+  } held_t;
+
+  logic  [HIZ_LATENCY-1:0] held_valid_r;
+  held_t                   held_r       [HIZ_LATENCY];
+  held_t                   held_in;
+  held_t                   answered;
+
+  always_comb begin
+    held_in.info = i_window.info;
+    held_in.first = i_window.first;
+    held_in.window_x = i_window.window_x;
+    held_in.window_y = i_window.window_y;
+    held_in.covered = covered;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r <= 1'b0;
+      held_valid_r <= '0;
     end else begin
-      valid_r <= i_window_valid;
+      held_valid_r[0] <= i_window_valid;
+      for (int s = 1; s < HIZ_LATENCY; s++) held_valid_r[s] <= held_valid_r[s-1];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_window_valid) begin
-      info_r <= i_window.info;
-      first_r <= i_window.first;
-      quad_x_r <= i_window.window_x[4:1];
-      quad_y_r <= i_window.window_y[4:1];
-      covered_r <= covered;
+    if (i_window_valid) held_r[0] <= held_in;
+    for (int s = 1; s < HIZ_LATENCY; s++) begin
+      if (held_valid_r[s-1]) held_r[s] <= held_r[s-1];
+    end
+  end
+
+  assign o_held = HELD_WIDTH'($countones(held_valid_r));
+  assign answered = held_r[HIZ_LATENCY-1];
+
+  // Drop the samples of rejected blocks
+  logic                                           answer_valid;
+  pair_info_t                                     answer_info;
+  logic                                           answer_first;
+  logic       [WINDOW_COLUMNS-1:0][ROW_TERMS-1:0] kept;
+
+  assign answer_valid = held_valid_r[HIZ_LATENCY-1];
+  assign answer_info  = answered.info;
+  assign answer_first = answered.first;
+
+  always_comb begin
+    for (int i = 0; i < WINDOW_COLUMNS; i++) begin
+      for (int rs = 0; rs < ROW_TERMS; rs++) begin
+        logic [1:0] block_x;
+        logic [1:0] block_y;
+        block_x = 2'((5'(answered.window_x) + 5'(i)) >> 3);
+        block_y = 2'((5'(answered.window_y) + 5'(term_row(answered.info.samples, 4'(rs)))) >> 3);
+        kept[i][rs] = answered.covered[i][rs] && !i_hiz_reject[{block_y, block_x}];
+      end
     end
   end
 
@@ -70,8 +129,8 @@ module bkn_raster_cover
   logic [      3:0]                quad_x;
   logic [      3:0]                quad_y;
 
-  assign quad_x = quad_x_r;
-  assign quad_y = quad_y_r;
+  assign quad_x = answered.window_x[4:1];
+  assign quad_y = answered.window_y[4:1];
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -84,23 +143,23 @@ module bkn_raster_cover
           int row;
           column = 2 * (int'(column_odd[lane]) + 2 * (n % 4)) + (p % 2);
           row = 2 * (int'(row_odd[lane]) + 2 * (n / 4)) + (p / 2);
-          case (info_r.samples)
+          case (answer_info.samples)
             SAMPLES_2: begin
               for (int s = 0; s < 2; s++) begin
                 if (n < 8 && row < 8) begin
-                  lane_coverage[lane][8*n+2*p+s] = covered_r[column][2*row+s];
+                  lane_coverage[lane][8*n+2*p+s] = kept[column][2*row+s];
                 end
               end
             end
             SAMPLES_4: begin
               for (int s = 0; s < 4; s++) begin
                 if (n < 4 && row < 4) begin
-                  lane_coverage[lane][16*n+4*p+s] = covered_r[column][4*row+s];
+                  lane_coverage[lane][16*n+4*p+s] = kept[column][4*row+s];
                 end
               end
             end
             default: begin
-              if (row < 16) lane_coverage[lane][4*n+p] = covered_r[column][row];
+              if (row < 16) lane_coverage[lane][4*n+p] = kept[column][row];
             end
           endcase
         end
@@ -118,9 +177,9 @@ module bkn_raster_cover
   logic [7:0] pair_sequence_r;
   logic [7:0] stamp;
 
-  assign triangle = (info_r.kind == PAIR_TRIANGLE);
+  assign triangle = (answer_info.kind == PAIR_TRIANGLE);
   assign any_quad = triangle && (lane_nonempty != '0);
-  assign need_token = any_quad && (first_r || !tokened_r);
+  assign need_token = any_quad && (answer_first || !tokened_r);
   assign stamp = need_token ? sequence_r : pair_sequence_r;
 
   always_ff @(posedge i_clk) begin
@@ -128,8 +187,8 @@ module bkn_raster_cover
       tokened_r <= 1'b0;
       sequence_r <= '0;
       pair_sequence_r <= '0;
-    end else if (valid_r && triangle) begin
-      tokened_r <= first_r ? any_quad : (tokened_r || any_quad);
+    end else if (answer_valid && triangle) begin
+      tokened_r <= answer_first ? any_quad : (tokened_r || any_quad);
       if (need_token) begin
         sequence_r <= sequence_r + 8'd1;
         pair_sequence_r <= sequence_r;
@@ -146,8 +205,8 @@ module bkn_raster_cover
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      item_push[lane] = valid_r && (!triangle || lane_nonempty[lane]);
-      marker_push[lane] = valid_r && need_token && !item_push[lane]
+      item_push[lane] = answer_valid && (!triangle || lane_nonempty[lane]);
+      marker_push[lane] = answer_valid && need_token && !item_push[lane]
           && (8'(sequence_r - lane_sequence_r[lane]) >= 8'(MARKER_SPAN));
     end
   end
@@ -162,30 +221,54 @@ module bkn_raster_cover
     end
   end
 
+  // Count each lane's quads per block for hierarchical Z
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      o_hiz_deal_valid[lane] = item_push[lane] && triangle;
+      o_hiz_deal[lane].copy = answer_info.job.copy;
+      o_hiz_deal[lane].slot = answer_info.job.slot;
+      o_hiz_deal[lane].quads = '0;
+      for (int n = 0; n < LANE_SLOTS; n++) begin
+        logic [1:0] block_x;
+        logic [1:0] block_y;
+        logic       quad_covered;
+        block_x = 2'((4'(quad_x) + 4'(column_odd[lane]) + 4'(2 * (n % 4))) >> 2);
+        block_y = 2'((4'(quad_y) + 4'(row_odd[lane]) + 4'(2 * (n / 4))) >> 2);
+        case (answer_info.samples)
+          SAMPLES_2: quad_covered = (n < 8) && (lane_coverage[lane][8*n+:8] != '0);
+          SAMPLES_4: quad_covered = (n < 4) && (lane_coverage[lane][16*n+:16] != '0);
+          default:   quad_covered = (lane_coverage[lane][4*n+:4] != '0);
+        endcase
+        if (quad_covered) begin
+          o_hiz_deal[lane].quads[{block_y, block_x}] = o_hiz_deal[lane].quads[{block_y, block_x}] + 1'b1;
+        end
+      end
+    end
+  end
+
   // Push lane entries and the primitive token
   always_comb begin
-    o_valid = valid_r;
     for (int lane = 0; lane < LANES; lane++) begin
       o_lane_push[lane] = item_push[lane] || marker_push[lane];
-      o_lane_entry[lane].kind = marker_push[lane] ? PAIR_MARKER : info_r.kind;
-      o_lane_entry[lane].job = info_r.job;
+      o_lane_entry[lane].kind = marker_push[lane] ? PAIR_MARKER : answer_info.kind;
+      o_lane_entry[lane].job = answer_info.job;
       o_lane_entry[lane].base_qx = 5'(quad_x) + 5'(column_odd[lane]);
       o_lane_entry[lane].base_qy = 5'(quad_y) + 5'(row_odd[lane]);
       o_lane_entry[lane].coverage = lane_coverage[lane];
-      o_lane_entry[lane].samples = info_r.samples;
-      o_lane_entry[lane].depth_format = info_r.depth_format;
-      o_lane_entry[lane].tile_size = info_r.tile_size;
-      o_lane_entry[lane].depth_c = info_r.planes.depth_c;
-      o_lane_entry[lane].depth_a = info_r.planes.depth_a;
-      o_lane_entry[lane].depth_b = info_r.planes.depth_b;
+      o_lane_entry[lane].samples = answer_info.samples;
+      o_lane_entry[lane].depth_format = answer_info.depth_format;
+      o_lane_entry[lane].tile_size = answer_info.tile_size;
+      o_lane_entry[lane].depth_c = answer_info.planes.depth_c;
+      o_lane_entry[lane].depth_a = answer_info.planes.depth_a;
+      o_lane_entry[lane].depth_b = answer_info.planes.depth_b;
       o_lane_entry[lane].prim_sequence = stamp;
-      o_lane_entry[lane].state_id = info_r.planes.state_id;
-      o_lane_entry[lane].front = info_r.planes.front;
-      o_lane_entry[lane].late = info_r.late;
+      o_lane_entry[lane].state_id = answer_info.planes.state_id;
+      o_lane_entry[lane].front = answer_info.planes.front;
+      o_lane_entry[lane].late = answer_info.late;
     end
-    o_token_push = valid_r && need_token;
+    o_token_push = answer_valid && need_token;
     o_token.prim_sequence = sequence_r;
-    o_token.planes = info_r.planes;
+    o_token.planes = answer_info.planes;
   end
 
 `ifdef BKN_ASSERT

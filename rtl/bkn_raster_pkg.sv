@@ -16,6 +16,32 @@ package bkn_raster_pkg;
   localparam int unsigned LANE_SLOTS = 16;
   localparam int unsigned LANE_BITS = 64;
 
+  // Hierarchical Z: 8x8-pixel blocks of a tile, bit 4 * by + bx, and the quads a lane takes per block
+  localparam int unsigned HIZ_BLOCKS = 16;
+  localparam int unsigned HIZ_DEAL_WIDTH = 3;
+
+  typedef logic [HIZ_BLOCKS-1:0] hiz_blocks_t;
+
+  // Window of a triangle asking which blocks hierarchical Z rejects
+  typedef struct packed {
+    tile_job_t  job;
+    logic [4:0] window_x;
+    logic [4:0] window_y;
+    samples_e   samples;
+    state_id_t  state_id;
+    logic       front;
+    fp32_t      depth_c;
+    fp32_t      depth_a;
+    fp32_t      depth_b;
+  } hiz_query_t;
+
+  // Quads that one lane takes from a window, per block
+  typedef struct packed {
+    copy_t                                     copy;
+    tile_slot_t                                slot;
+    logic [HIZ_BLOCKS-1:0][HIZ_DEAL_WIDTH-1:0] quads;
+  } hiz_deal_t;
+
   // Idle lane markers, in primitive tokens
   localparam int unsigned MARKER_SPAN = 64;
 

@@ -236,6 +236,16 @@ module bkn_top
   logic prim_token_valid;
   logic prim_token_ready;
   prim_token_t prim_token;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Nothing answers the hierarchical-Z queries yet, so every block is accepted
+  logic hiz_query_valid;
+  bkn_raster_pkg::hiz_query_t hiz_query;
+  logic [LANES-1:0] hiz_deal_valid;
+  bkn_raster_pkg::hiz_deal_t [LANES-1:0] hiz_deal;
+  /* verilator lint_on UNUSEDSIGNAL */
+  bkn_raster_pkg::hiz_blocks_t hiz_reject;
+
+  assign hiz_reject = '0;
   logic [LANES-1:0] zs_quad_valid;
   logic [LANES-1:0] zs_quad_ready;
   zs_quad_t [LANES-1:0] zs_quad;
@@ -655,7 +665,12 @@ module bkn_top
       .o_raster_quad      (raster_quad),
       .o_prim_token_valid (prim_token_valid),
       .i_prim_token_ready (prim_token_ready),
-      .o_prim_token       (prim_token)
+      .o_prim_token       (prim_token),
+      .o_hiz_query_valid  (hiz_query_valid),
+      .o_hiz_query        (hiz_query),
+      .i_hiz_reject       (hiz_reject),
+      .o_hiz_deal_valid   (hiz_deal_valid),
+      .o_hiz_deal         (hiz_deal)
   );
 
   bkn_zs u_zs (

@@ -74,6 +74,11 @@ module tb_raster;
       .o_prim_token_valid (token_valid),
       .i_prim_token_ready (token_ready),
       .o_prim_token       (token),
+      .o_hiz_query_valid  (),
+      .o_hiz_query        (),
+      .i_hiz_reject       ('0),
+      .o_hiz_deal_valid   (),
+      .o_hiz_deal         (),
       .i_rnd_valid        (rnd_valid),
       .i_rnd_pass         (rnd_pass)
   );
