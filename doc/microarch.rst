@@ -53,6 +53,8 @@ Channel             Producer                 Consumer                  Payload  
 ``setup``           tri_setup                raster                    ``setup_t``        One triangle-tile pair per clock
 ``raster_quad``     raster                   zs                        ``raster_quad_t``  Per lane. Tile start and end tokens appear on every lane
 ``prim_token``      raster                   quad_dispatch             ``prim_token_t``   One per triangle-tile pair that produced a quad, in order
+``hiz_query``       raster                   hiz                       ``hiz_query_t``    Pulse per triangle window. ``hiz_reject`` (one bit per 8x8 block) answers it ``HIZ_LATENCY`` clocks later
+``hiz_deal``        raster                   hiz                       ``hiz_deal_t``     Pulse per lane, in the clock of the answer: the quads per block that the lane queue takes from the window
 ``zs_quad``         zs                       quad_dispatch             ``zs_quad_t``      Per lane, after the early test. Killed quads are not forwarded
 ``issue``           quad_dispatch            quad_order                ``issue_t``        Pulse per lane. Written into the tag table at dispatch
 ``retire``          quad_order               quad_dispatch, zs         ``retire_t``       Pulse per lane. Frees the tag, credits and primitive reference
@@ -82,6 +84,13 @@ Memory clients
 ^^^^^^^^^^^^^^
 
 Read clients (``cmd``, ``list``, ``load``) have ``o_<client>_rd_req_valid``, ``i_<client>_rd_req_ready``, ``o_<client>_rd_req`` (``mem_req_t``) and the data channel ``i_<client>_rd_data_valid``, ``o_<client>_rd_data_ready``, ``i_<client>_rd_data`` (``mem_rdata_t``). Data returns in request order, one beat per clock at most, with ``last`` on each burst's final beat. Write clients (``bin``, ``store``) have the request channel (``mem_wreq_t``), the data channel ``o_<client>_wr_data_*`` (``mem_wdata_t``) in request order, and the pulse ``i_<client>_wr_ack_valid`` with ``i_<client>_wr_ack_tag``, one per acknowledged burst, in any order. A request must not cross a 256-byte boundary or exceed eight beats. The ``bin`` client has two request and data channels, element ``m`` carrying only bursts whose address bit 8 is ``m`` (the bursts of manager ``m``), each in request order, so that binning can write two beats per clock. Its acknowledgements stay one channel. The ``urgent`` flag of a waiting ``bin`` request can rise when the strip of the write ends, and the port takes the stream (binning or flush) from the flag at the handshake. The other request fields are held until the handshake.
+
+List reader and rasterizer
+--------------------------
+
+The list reader groups the entries of a tile that share a record block and reads each group as one burst per run of slots, plus the ID beats it needs: beat 14 for slots 0 to 7, beat 15 for slots 8 to 13. A run that reaches slot 13 brings beat 15 (and beat 14) along, and a beat the group does not need is dropped on arrival. Each group therefore costs at least two bursts unless its run reaches slot 13, so scattered triangles are bound by the 64 reads outstanding on the two managers.
+
+The rasterizer walks each pair in windows 16 pixels wide and 16, 8 or 4 rows tall (1x, 2x, 4x), one window per clock. A triangle window asks hierarchical Z which 8x8 blocks of the tile reject it in the clock it enters the cover stage (``hiz_query``), and its coverage waits ``HIZ_LATENCY`` clocks for the answer. Samples in rejected blocks are cleared before the window is dealt to the lane queues, and the lane queues and the token queue are ``HIZ_LATENCY - 1`` entries deeper to keep one window per clock. Windows that are held for the answer are not yet counted in ``hiz_deal``, so hierarchical Z must treat the blocks of the windows it has answered but not yet seen dealt as busy.
 
 Depth and stencil unit
 ----------------------

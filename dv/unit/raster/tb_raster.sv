@@ -46,6 +46,28 @@ module tb_raster;
   pass_t        [PASS_COPIES-1:0] rnd_pass;
   logic                           state_write_valid;
   state_write_t                   state_write;
+  logic                           hiz_query_valid;
+  bkn_raster_pkg::hiz_query_t     hiz_query;
+  bkn_raster_pkg::hiz_blocks_t    hiz_reject;
+  logic         [      LANES-1:0] hiz_deal_valid;
+  bkn_raster_pkg::hiz_deal_t [LANES-1:0] hiz_deal;
+
+  // Hierarchical-Z answers: blocks rejected for a pair, a fixed function of its job and depth
+  // plane, so that the model can clear the same samples
+  int unsigned hiz_percent = 0;
+
+  function automatic bkn_raster_pkg::hiz_blocks_t hiz_answer(tile_job_t job, logic [31:0] depth_c);
+    bkn_raster_pkg::hiz_blocks_t blocks;
+    longint unsigned mix;
+    blocks = '0;
+    if (hiz_percent == 0) return blocks;
+    for (int block = 0; block < bkn_raster_pkg::HIZ_BLOCKS; block++) begin
+      mix = (longint'({job, depth_c}) + longint'(block) * 64'h9e37_79b9_7f4a_7c15) * 64'hbf58_476d_1ce4_e5b9;
+      mix = mix ^ (mix >> 29);
+      blocks[block] = (mix % 100) < hiz_percent;
+    end
+    return blocks;
+  endfunction
 
   bkn_tri_setup u_setup (
       .i_clk              (clk),
@@ -74,11 +96,11 @@ module tb_raster;
       .o_prim_token_valid (token_valid),
       .i_prim_token_ready (token_ready),
       .o_prim_token       (token),
-      .o_hiz_query_valid  (),
-      .o_hiz_query        (),
-      .i_hiz_reject       ('0),
-      .o_hiz_deal_valid   (),
-      .o_hiz_deal         (),
+      .o_hiz_query_valid  (hiz_query_valid),
+      .o_hiz_query        (hiz_query),
+      .i_hiz_reject       (hiz_reject),
+      .o_hiz_deal_valid   (hiz_deal_valid),
+      .o_hiz_deal         (hiz_deal),
       .i_rnd_valid        (rnd_valid),
       .i_rnd_pass         (rnd_pass)
   );
@@ -380,6 +402,8 @@ module tb_raster;
           continue;
         for (longint px = tx0; px < tx0 + tile_w; px++) begin
           if (px < clip_x0 || px > clip_x1 || px < (min_x >>> 8) - 1 || px > (max_x >>> 8) + 1)
+            continue;
+          if (hiz_answer(p.job, pe.plane_c)[int'((py - ty0) >> 3) * 4 + int'((px - tx0) >> 3)])
             continue;
           for (int s = 0; s < raster_model::samples_per_pixel(samples); s++) begin
             longint sx, sy;
@@ -1159,6 +1183,25 @@ module tb_raster;
     end
   end
 
+  // Answer each query two clocks later (the rasterizer's default HIZ_LATENCY), and count the
+  // quads that the deal notices announce
+  bkn_raster_pkg::hiz_blocks_t hiz_answer_r[2];
+  longint      hiz_dealt = 0;
+
+  always @(posedge clk) begin
+    hiz_answer_r[0] <= hiz_query_valid ? hiz_answer(hiz_query.job, hiz_query.depth_c) : '0;
+    hiz_answer_r[1] <= hiz_answer_r[0];
+    if (rst_n) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (hiz_deal_valid[lane]) begin
+          for (int block = 0; block < bkn_raster_pkg::HIZ_BLOCKS; block++) hiz_dealt += longint'(hiz_deal[lane].quads[block]);
+        end
+      end
+    end
+  end
+
+  assign hiz_reject = hiz_answer_r[1];
+
   // Check the setup channel, primitive tokens and each lane
   always @(posedge clk) begin
     b.cycle = cycle;
@@ -1620,6 +1663,7 @@ module tb_raster;
     if (!$value$plusargs("gap=%d", gap_percent)) gap_percent = 20;
     if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 70;
     if (!$value$plusargs("token_ready=%d", token_ready_percent)) token_ready_percent = 60;
+    if (!$value$plusargs("hiz_reject=%d", hiz_percent)) hiz_percent = 0;
     b.rng_state = hash_name(seed_name);
     b.traffic_state = hash_name({seed_name, "/traffic"});
     $display("tb_raster: scene %s, seed %s", scene_name, seed_name);
@@ -1666,6 +1710,11 @@ module tb_raster;
         b.markers_seen[0], b.markers_seen[1], b.markers_seen[2], b.markers_seen[3], b.widest_gap,
         b.widest_lead);
     if (b.quads_seen == 0) b.fail("no quads were checked");
+    if (scene_name != "reset") begin
+      $display("hierarchical Z: %0d%% of blocks rejected per pair, %0d quads dealt", hiz_percent, hiz_dealt);
+      if (hiz_dealt != longint'(b.quads_seen))
+        b.fail($sformatf("deal notices announce %0d quads, %0d were checked", hiz_dealt, b.quads_seen));
+    end
     if (b.errors == 0) begin
       $display("TEST PASSED");
       $finish;

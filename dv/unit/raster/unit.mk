@@ -49,3 +49,8 @@ UNIT_TESTS += raster_idle_lanes
 raster_idle_lanes_TOP   := tb_raster
 raster_idle_lanes_FILES := $(RASTER_FILES)
 raster_idle_lanes_ARGS  := +seed_name=idle_lanes +scene=idle +pairs=300
+
+UNIT_TESTS += raster_hiz_reject
+raster_hiz_reject_TOP   := tb_raster
+raster_hiz_reject_FILES := $(RASTER_FILES)
+raster_hiz_reject_ARGS  := +seed_name=hiz_blocks_rejected +scene=random +pairs=3000 +hiz_reject=30

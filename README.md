@@ -75,20 +75,21 @@ The software register header is `sw/include/bkn_regs.h`.
 | List writer alone | 1 triangle/clock | 0.995 triangles/clock from the pass start | two-tile triangles on a random walk, memory 100 cycles | `make test-list_writer_rate` |
 | Strip latency at the top level | 320 cycles | worst 666, mean 416 cycles | 60-tile strips, memory 100 cycles, the renderer loading and storing | `make test-top_strip_latency` |
 | Strip flush latency, list writer alone | 320 cycles | max 273, mean 235.6 cycles | 60-tile strips, memory 100 cycles | `make test-list_writer_strip_latency` |
-| Rasterizer alone, 1x | 13.6 px/clock | 14.22 / 15.06 / 15.29 / 15.31 px/clock (4 per quad) | 16 / 64 / 256 / 1,024-pixel triangles, 16x16 tiles, ready always | `make test-raster_perf_1x` |
-| Rasterizer alone, 2x | 13.6 px/clock | 14.46 / 14.96 / 15.18 / 15.24 px/clock | as above | `make test-raster_perf_2x` |
-| Rasterizer alone, 4x | 6.8 px/clock | 9.20 / 8.68 / 8.27 / 8.04 px/clock | as above | `make test-raster_perf_4x` |
-| Raster rate at the top level, 1x | 13.6 px/clock | 1.25 px/clock | 32x32 tiles, 16- to 1,024-pixel triangles, shader 64 to 256 cycles out of order | `make test-top_raster_rate` |
-| Raster rate at the top level, 2x | 13.6 px/clock | 1.19 px/clock | as above at 2x | `make test-top_raster_rate_2x` |
-| Raster rate at the top level, 4x | 6.8 px/clock | 0.81 px/clock | as above at 4x | `make test-top_raster_rate_4x` |
-| Raster rate per triangle size, 32x32 tiles | 13.6 px/clock | 0.82 px/clock on 16-pixel, 2.04 on 1,024-pixel triangles | right triangles of one size per step, 256 x 256 pixels | `make test-top_raster_rate_32x32` |
+| Rasterizer alone, 1x | 13.6 px/clock | 14.23 / 15.09 / 15.32 / 15.33 px/clock (4 per quad) | 16 / 64 / 256 / 1,024-pixel triangles, 16x16 tiles, ready always | `make test-raster_perf_1x` |
+| Rasterizer alone, 2x | 13.6 px/clock | 14.48 / 14.99 / 15.20 / 15.25 px/clock | as above | `make test-raster_perf_2x` |
+| Rasterizer alone, 4x | 6.8 px/clock | 9.22 / 8.70 / 8.30 / 8.05 px/clock | as above | `make test-raster_perf_4x` |
+| Raster rate at the top level, 1x | 13.6 px/clock | 1.58 px/clock (1.18 covered samples/clock) | 32x32 tiles, 16- to 1,024-pixel triangles, shader 64 to 256 cycles out of order, colour and depth stored, memory 100 cycles | `make test-top_raster_rate` |
+| Raster rate at the top level, 2x | 13.6 px/clock | 1.67 px/clock | as above at 2x | `make test-top_raster_rate_2x` |
+| Raster rate at the top level, 4x | 6.8 px/clock | 1.14 px/clock | as above at 4x | `make test-top_raster_rate_4x` |
+| Raster rate per triangle size, 32x32 tiles | 13.6 px/clock | 4.48 / 3.61 / 3.31 / 3.66 px/clock | right triangles of 16 / 64 / 256 / 1,024 pixels, 256 x 256 pixels | `make test-top_raster_rate_32x32` |
+| Raster rate per triangle size, 16x16 tiles | 13.6 px/clock | 2.47 / 2.01 / 1.86 / 2.03 px/clock | as above at 16x16 tiles | `make test-top_raster_rate_16x16` |
 | Return to tile buffer write, unparked quad | 10 cycles | 8 cycles (3 in quad order, 5 in blend) | every beat of the unit tests | `make test-quad_order_random`, `make test-blend_landing` |
 | Return to tile buffer write, late quad, depth unit and blend alone | 10 cycles | 8 cycles (3 in quad order, 5 in the late test beside blend) | 6,764 late quads of one to four beats, D24S8 and D32F_S8X24 at 1x and 2x | `make test-zs_late_random` |
 | Last return to first store burst | 50 cycles (10 retire + 40 store start) | worst 151, mean 23.9 cycles | 249 tiles, memory 20 cycles | `make test-top_retire_store` |
 | Last return to first store burst, two tiles on one clock | 50 cycles | worst 37 cycles | two 32x32 tiles, 1x and 4x RGBA8, 1x RGBA16F, memory 20 cycles | `make test-top_store_together` |
 | Store start after the last retire beat, store unit alone | 40 cycles | at most 29 cycles (RGBA8 1x), 33 cycles (RGBA16F 4x) | 8 tiles of 32x32 finishing within 2 clocks, memory always ready | `make test-resolve_store_together`, `make test-resolve_store_together_fp` |
 | Resolve and store rate at the top level | 8 px/clock | 7.36 px/clock on the worst case | every format at 2x and 4x, 16x16 tiles, memory 20 cycles | `make test-top_resolve_rate` |
-| List reader | (feeds the rasterizer) | 0.619 triangle-tile pairs/clock | 16x16 tiles, mean list 138, memory 100 cycles | `make test-list_reader_rate` |
+| List reader | (feeds the rasterizer) | 0.632 triangle-tile pairs/clock, 0.99 read beats/clock | 16x16 tiles, mean list 138, memory 100 cycles | `make test-list_reader_rate` |
 | Layout of `bkn_depth_sum` on ASAP7 | 320 MHz | routed, 0 DRC, setup slack +48.8 ps, hold slack +50.8 ps, fmax 325 MHz, 15,881 cells | slow and fast corners | `make pnr PNR_TOP=bkn_depth_sum PNR_LIST=rtl/common.f` |
 | Timing of `bkn_tri_setup` before placement | 320 MHz | worst slack +38.7 ps, fmax 324 MHz, 221,638 cells, 28,990 um2 | slow corner, after the flow's floorplan step; the layout was stopped in global placement for lack of memory | `make pnr PNR_TOP=bkn_tri_setup PNR_LIST=rtl/bkn_top.f` |
 | Synthesis of `bkn_tile_buffer` on ASAP7 | (none) | 161,786 cells, 65,891 um2, of which 208 register file macros (47,986 um2) | full size, RAMs on macros, synthesis only (its timing step did not finish) | `make synth` |
@@ -99,8 +100,9 @@ The quad ordering protocol is model-checked in Murphi (`make model`); `doc/order
 
 Every failing test is listed in `dv/known_failures.txt` with its reason; CI reports them as known failures and does not fail on them.
 
-- Quad parking (shared credits, parking storage, wake, oldest-ready retire) is built, and dispatch keeps a position pending until blend has written its predecessor's last beat, so an unparked quad never meets blend's five-clock spacing. Its unit tests pass. The top-level tests that depend on it have not been rerun with it and stay listed: the raster rate (`top_raster_rate`, `top_raster_rate_2x`, `top_raster_rate_4x`, `top_raster_rate_16x16`, `top_raster_rate_32x32`) and the parking tests (`top_order_reverse`, `top_order_credits`, `top_order_wake_run`, `top_order_wake_interval`, `top_order_beat_parked`, `top_order_parked_bound`).
+- Quad parking (shared credits, parking storage, wake, oldest-ready retire) is built, and dispatch keeps a position pending until blend has written its predecessor's last beat, so an unparked quad never meets blend's five-clock spacing. Its unit tests pass. The top-level tests that depend on it have not been rerun with it and stay listed: the parking tests (`top_order_reverse`, `top_order_credits`, `top_order_wake_run`, `top_order_wake_interval`, `top_order_beat_parked`, `top_order_parked_bound`).
 - The ordering model case `gap_overlap_window` is not legal stimulus for the order unit (`quad_order_case_gap_overlap_window`): the model gives each beat an interval of its own, while the specification spaces every beat of a quad by the quad's largest interval, so the order unit reports a protocol error on the beat that follows tag 2's second beat.
+- The raster rate at the top level is below 13.6 px/clock in every test (`top_raster_rate`, `top_raster_rate_2x`, `top_raster_rate_4x`, `top_raster_rate_16x16`, `top_raster_rate_32x32`). The scenes store colour and depth, and at 100-cycle memory the stores bound them: a 32x32 tile writes 64 bursts, each holding one of the 32 write places for about 106 cycles, which allows about 3 px/clock on the 1x scene whatever the raster path does. With stores left out, the parking credits bind instead: a tile's quads leave in 30 to 50 clocks at the target rate, so a later quad at a position nearly always finds its predecessor still in the shader and holds a credit for about 200 clocks, far more than the 128 credits cover. Small scattered triangles are also bound by the list reader, which needs a record burst and an ID burst per pair against 64 reads outstanding.
 - The late depth and stencil test never runs at the top level, because the order unit does not yet carry the late flag, facing, primitive slot and shader depth on the retire beat: `top_pass_discard`, `top_discard_d32f`, `top_order_discard`, `top_order_random`, `top_order_late_retire`, `top_order_two_target_stencil` fail. A late 4x quad (two depth words) is not handled by the late lane and stops on an assertion.
 - D32F_S8X24 stores stencil 0 at pixels where a stencil operation changed it, in passes with several depth slots per bank (16x16 tiles, and 32x16 at 1x): `top_msaa_4x`, `top_depth_d32f`, `top_tile_orders`, `top_formats_color`. Depth matches everywhere.
 - R32F blending is not built, and an assertion stops the simulation at the first R32F target with blending enabled (`top_targets_four`, `top_formats_color`).
