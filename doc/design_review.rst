@@ -58,8 +58,8 @@ First review
    * - DR-09
      - Abort with two passes in flight drops the stream to the wrong TLAST or frees lists and tags still in use.
      - data corruption, hang
-     - Abort cancels every started pass and waits for every response and return before it resets pool, slots and tags.
-     - ``top_abort``
+     - Abort cancels every started pass, turns the binning pass into a stream drop to its TLAST, and waits until no descriptor read, AXI transaction or quad is open before a one-clock reset of the binning and rendering units frees pool, slots and tags.
+     - ``top_abort`` (round 3 has one pass rendering and the next binning)
    * - DR-10
      - Setup every two clocks and lanes in lockstep gave 40% of the quad rate on 16-pixel triangles.
      - throughput
@@ -116,7 +116,7 @@ Second review
    * - R2-3
      - Pass N+1 clears and stores a tile of the same target before pass N's slow tile is stored, and pass N's store lands last.
      - data corruption
-     - A pass whose targets overlap the previous pass's waits for every store of that pass before it loads or stores.
+     - A pass that starts while the previous pass is open holds every load and store until the previous pass is stored. The regions are not compared, so passes that share nothing wait as well.
      - ``top_pass_overlap``
    * - R2-4
      - A parked interval-2 beat never fits into single-clock gaps among interval-1 beats.

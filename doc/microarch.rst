@@ -58,7 +58,7 @@ Channel             Producer                 Consumer                  Payload  
 ``retire``          quad_order               quad_dispatch, zs         ``retire_t``       Pulse per lane. Frees the tag, credits and primitive reference
 ``retire_beat``     quad_order               blend, zs                 ``retire_beat_t``  Pulse per lane, from the retire pipeline
 ``survivors``       zs                       blend                     ``quad_mask_t``    Level per lane. Samples of the beat in blend's write stage that passed the late test
-``slot_done``       quad_order               resolve_store             ``tile_slot_t``    Pulse. Every quad of the slot has retired and the tile end has passed
+``slot_done``       quad_order               tile_sched, then store    ``tile_slot_t``    Pulse. Every quad of the slot has retired and the tile end has passed
 ``slot_free``       resolve_store            tile_sched                ``tile_slot_t``    Pulse. The slot's store has been issued and read out of the buffer
 ``pass_stored``     resolve_store            cmdq                      ``copy_t``         Pulse. Every store of the pass copy is acknowledged
 ``slot_ready``      tile_load                zs, quad_order            32-bit mask        Level. Slot prepared (cleared or loaded)
@@ -111,27 +111,34 @@ A late 4x quad needs two depth words and is not tested by the late lane. Its bea
 Abort
 -----
 
-An abort runs in two phases that the command queue drives through ``o_abort`` (``abort_t``), a level that every unit takes. A write of CTRL.ABORT, an SLVERR or DECERR response and a return protocol violation all start it, and a trigger that arrives while an abort runs is merged into it.
+An abort runs in two phases that ``bkn_cmdq_abort`` drives through ``abort_t``. A write of CTRL.ABORT, an SLVERR or DECERR response (the memory port's bus error pulse) and a return protocol violation (the order unit's pulse) all start it, and a trigger that arrives while an abort runs is merged into it. A trigger while STATUS.BUSY is 0 raises ABORT_DONE in the next clock and changes nothing else.
 
-In the first phase ``cancel`` is high. Every unit stops starting new work in the clock after ``cancel`` rises, keeps every handshake that it has begun (a valid already raised stays up with its payload until taken) and drops the work that it holds. The units' duties are these:
+In the first phase ``cancel`` is high. The work is stopped at the ports of the block, and the units in between keep running until the second phase resets them:
 
 ===========================  ==========================================================================================
 Unit                         While ``cancel`` is high
 ===========================  ==========================================================================================
-``bkn_cmdq``                 No fetch after the current burst. Started passes are marked cancelled, and the stream is dropped up to the TLAST of the newest started pass
-``bkn_bin_setup``            Consumes and drops stream beats of cancelled passes, keeps TREADY high for them
-``bkn_list_writer``          Takes no hit, issues no new burst, completes the W beats of requests already taken and waits for their responses
-``bkn_tile_sched``           Issues no job, prep or store job
-``bkn_list_reader``          Issues no read, takes and drops the data of reads already issued
-``bkn_quad_dispatch``        Raises no new quad or planes valid, and frees tags, credits and primitive references as their returns retire
-``bkn_quad_order``           Takes every return beat (the channel never blocks), releases parked beats as dropped, and writes nothing to the tile buffer
-``bkn_zs``, ``bkn_blend``    Write nothing to the tile buffer
-``bkn_resolve_store``        Raises AWVALID for no new burst from the 8th clock after the trigger, and completes the W beats of every burst whose AW is valid
-``bkn_tile_load``            Issues no read, takes and drops the data of reads already issued
-``bkn_mem_port``             Completes every issued transaction. Its outstanding counts reach zero
+``bkn_cmdq``                 Starts no fetch. A fetch in progress takes the data of the requests already taken, issues no further state read, and is then consumed from the ring (RING_HEAD advances) and counted. The binning pass becomes a stream drop unless its TLAST is already in, and PASS_DONE is not raised
+``bkn_bin_setup``            Drops the running pass's beats up to its TLAST from the clock in which ``cancel`` rises, and emits nothing
+``bkn_mem_port``             Grants no new request except the descriptor reads of the command queue. Every address already granted is issued, its W beats are sent and its response is taken
+``bkn_quad_dispatch``        Takes no quad or primitive token, because the top level holds the valid and ready of both channels low. Quads already inside dispatch still leave and return
+``bkn_quad_order``           Takes and retires every return as usual, so every tag, credit and primitive reference is freed
 ===========================  ==========================================================================================
 
-Each unit drives ``o_quiet`` high once it holds no work and expects no response or return. When every unit is quiet the command queue drops ``cancel`` and raises ``clear`` for one clock. On ``clear`` each unit returns its control state (free lists, tickets, credits, pool pointers, tile slots, pass copies) to its reset value, and a unit that must walk a table to do so keeps ``o_quiet`` low until the walk ends. The command queue then counts every cancelled descriptor in ABORT_COUNT, consumes it from the ring and raises ABORT_DONE. ``o_quiet`` is also high while the block is idle, so an abort with nothing started completes in a few clocks with ABORT_COUNT unchanged.
+A tile store burst can only start at a grant of the memory port, which follows the trigger by at most four clocks, so no tile store AWVALID rises later than 8 clocks after the trigger. Loads, list reads and binning writes that are waiting at the port stay waiting, and a finished tile is never stored.
+
+The sequencer counts the quads in the shader array per lane (dispatch handshakes less retire pulses). It moves to the second phase once the command queue has no descriptor read open, both managers have no transaction outstanding, no quad or planes valid is up and no quad is in the shader array, and all of this has held for 16 clocks. The 16 clocks cover a quad that is still inside dispatch's pipeline when the last return retires.
+
+In the second phase ``clear`` is high for one clock and acts as a synchronous reset of every unit except the register block, the command queue and the input buffer and pass state of bin setup. Every pool pointer, tile slot, tag, primitive slot, credit, ticket and late-Z count therefore returns to its reset value, and the units that clear a table by a walk after reset (dispatch, order and the list writer's tail table) walk again and hold their inputs until done, as after ``i_rst_n``. In the same clock the command queue frees both rendering copies and reports the cancelled passes (the rendering copies that were valid and the fetches consumed during ``cancel``) to ABORT_COUNT, and ABORT_DONE is raised in the next clock. Bin setup keeps dropping the stream up to the TLAST of each cancelled pass, so a descriptor fetched after the abort binds to the right beats.
+
+A return that breaks the timing rules of the return channel is dropped by the order unit, so its quad never retires and the abort that it starts does not leave the first phase. Only a return whose tag is not in flight has been run at the top level (``top_abort``).
+
+Passes in flight
+----------------
+
+Two passes can render together. A bank of the tile buffer takes a new slot layout only once all its slots are free, so the tile scheduler steers the last tiles of a layout into one bank when a domain of another layout is waiting. Once the walk has at most one bank's slots of the old layout left, new slots of that layout are taken only from the bank of the latest allocation, and the other bank empties while these tiles finish.
+
+The block does not compare the regions of two passes. Every load (``prep`` with a target or depth load, or from scratch) and every store of a pass whose first domain arrives while the previous pass is still open waits until that pass's PASS_DONE, when all its stores are acknowledged. The tile scheduler holds such a ``prep`` and parks such a ``slot_done`` on its way from the order unit to the store, and releases the parked slots one per clock when the previous pass completes. A cleared tile renders without waiting, so only its store is held.
 
 Quad dispatch and parking
 -------------------------

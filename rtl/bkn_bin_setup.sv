@@ -24,6 +24,8 @@ module bkn_bin_setup
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                               i_bin_drop,
     output logic                               o_bin_pass_end,
+    // Abort
+    input  abort_t                             i_abort,
     // State table broadcast
     input  logic                               i_state_write_valid,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -187,6 +189,11 @@ module bkn_bin_setup
 
   // Track reset release
   logic active_r;
+  logic pipe_rst_n;
+
+  // Clear the stages and the output on an abort; the input buffer and the pass state stay,
+  // because the buffer can hold beats of a pass that has not started.
+  assign pipe_rst_n = i_rst_n && !i_abort.clear;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) active_r <= 1'b0;
@@ -273,7 +280,7 @@ module bkn_bin_setup
   // Emit one triangle or token per clock from the head beat
   logic [CREDIT_WIDTH-1:0] credit_r;
   logic credit_ok, tri_sent_r, tri_wanted, strip_end_wanted;
-  logic emit, strip_step, pass_end;
+  logic emit, strip_step, pass_end, dropping;
   bin_kind_e emit_kind;
   logic out_pop, cull_release;
 
@@ -281,13 +288,16 @@ module bkn_bin_setup
   assign tri_wanted = !head.user.marker && !tri_sent_r;
   assign strip_end_wanted = strip_mode_r && (head.user.end_of_strip || head.last) && strips_remain;
 
+  // Drop a running pass's beats from the clock in which cancel rises
+  assign dropping = (pass_state_r == PASS_DROP) || ((pass_state_r == PASS_RUN) && i_abort.cancel);
+
   always_comb begin
     emit = 1'b0;
     emit_kind = BIN_TRIANGLE;
     head_pop = 1'b0;
     strip_step = 1'b0;
     pass_end = 1'b0;
-    if (pass_state_r == PASS_DROP) begin
+    if (dropping) begin
       head_pop = head_valid;
       pass_end = head_valid && head.last;
     end else if (pass_state_r == PASS_RUN && head_valid) begin
@@ -315,7 +325,10 @@ module bkn_bin_setup
     pass_state_nxt = pass_state_r;
     case (pass_state_r)
       PASS_IDLE: if (pass_start) pass_state_nxt = i_bin_drop ? PASS_DROP : PASS_RUN;
-      PASS_RUN, PASS_DROP: if (pass_end) pass_state_nxt = PASS_DONE;
+      PASS_RUN, PASS_DROP: begin
+        if (pass_end) pass_state_nxt = PASS_DONE;
+        else if (dropping) pass_state_nxt = PASS_DROP;
+      end
       // Wait for the pass state to drop between passes
       default: if (!i_bin_valid && !i_bin_drop) pass_state_nxt = PASS_IDLE;
     endcase
@@ -329,6 +342,11 @@ module bkn_bin_setup
       strip_last_r   <= '0;
       credit_r       <= '0;
       o_bin_pass_end <= 1'b0;
+    end else if (i_abort.clear) begin
+      pass_state_r   <= pass_state_nxt;
+      tri_sent_r     <= 1'b0;
+      credit_r       <= '0;
+      o_bin_pass_end <= pass_end;
     end else begin
       pass_state_r <= pass_state_nxt;
       if (head_pop) tri_sent_r <= 1'b0;
@@ -546,7 +564,7 @@ module bkn_bin_setup
 
   // Advance the stage valid bits
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!pipe_rst_n) begin
       stage1_valid_r  <= 1'b0;
       stage2_valid_r  <= 1'b0;
       stage3_valid_r  <= 1'b0;
@@ -562,7 +580,7 @@ module bkn_bin_setup
       stage5_valid_r <= stage4_valid_r;
       stage6_valid_r <= stage5_valid_r;
       o_perf_triangle <= (emit && emit_kind == BIN_TRIANGLE) ||
-          (pass_state_r == PASS_DROP && head_valid && !head.user.marker);
+          (dropping && head_valid && !head.user.marker);
     end
   end
 
@@ -584,7 +602,7 @@ module bkn_bin_setup
       .DEPTH(OUT_DEPTH)
   ) u_out_fifo (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (pipe_rst_n),
       .i_push_valid(out_push),
       .o_push_ready(out_push_ready),
       .i_push_data (stage6_r),
@@ -597,14 +615,14 @@ module bkn_bin_setup
 `ifdef BKN_ASSERT
   // Check the output handshake
   a_out_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!pipe_rst_n)
     o_bin_tri_valid && !i_bin_tri_ready |=> o_bin_tri_valid && $stable(
       o_bin_tri
   ));
 
   // Check the credits
   a_credit_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!pipe_rst_n)
     32'(credit_r) == 32'(stage1_valid_r) + 32'(stage2_valid_r) + 32'(stage3_valid_r) +
       32'(stage4_valid_r) + 32'(stage5_valid_r) + 32'(stage6_valid_r) + 32'(out_count));
   a_out_room :

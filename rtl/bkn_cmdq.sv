@@ -9,11 +9,13 @@ module bkn_cmdq
 
     // Ring registers
     input  logic         i_enable,
-    input  logic         i_abort,
+    input  abort_t       i_abort,
     input  addr_t        i_ring_base,
     input  logic  [15:0] i_ring_size,
     input  logic  [15:0] i_ring_tail,
     output logic  [15:0] o_ring_head,
+    output logic  [ 1:0] o_abort_cancelled,
+    output logic         o_fetch_quiet,
 
     // Events and status to the register block
     output status_events_t        o_events,
@@ -53,7 +55,7 @@ module bkn_cmdq
   localparam int unsigned DESC_BEATS = DESC_BYTES / (AXI_DATA_WIDTH / 8);
   localparam int unsigned STATE_BEATS = STATE_RECORD_BYTES / (AXI_DATA_WIDTH / 8);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     FETCH_IDLE,
     FETCH_DESC_REQ,
     FETCH_DESC_DATA,
@@ -61,7 +63,8 @@ module bkn_cmdq
     FETCH_DROP_WAIT,
     FETCH_BIN_WAIT,
     FETCH_STATES,
-    FETCH_FILL
+    FETCH_FILL,
+    FETCH_CANCEL
   } fetch_e;
 
   typedef enum logic [2:0] {
@@ -93,8 +96,13 @@ module bkn_cmdq
   // Events
   logic pass_done_r;
   logic desc_error_r;
-  logic abort_done_r;
   word_t last_pass_id_r;
+
+  // Abort bookkeeping
+  logic [1:0] cancelled_r;
+  logic [1:0] abort_cancelled_r;
+  logic [5:0] cmd_pending_r;
+  logic state_stop_r;
 
   logic [15:0] head_next;
   logic busy;
@@ -118,7 +126,8 @@ module bkn_cmdq
     end
   end
 
-  assign fetch_start = (fetch_r == FETCH_IDLE) && i_enable && (head_r != i_ring_tail) && copy_free;
+  assign fetch_start = (fetch_r == FETCH_IDLE) && i_enable && (head_r != i_ring_tail) && copy_free
+      && !i_abort.cancel && !i_abort.clear;
 
   // Descriptor under check
   desc_t desc;
@@ -283,13 +292,14 @@ module bkn_cmdq
     if (fetch_r == FETCH_DESC_REQ) begin
       o_cmd_rd_req_valid = 1'b1;
     end else if (fetch_r == FETCH_STATES) begin
-      o_cmd_rd_req_valid = (state_req_left_r != '0);
+      o_cmd_rd_req_valid = (state_req_left_r != '0) && !state_stop_r;
       o_cmd_rd_req.addr = state_addr_r;
       o_cmd_rd_req.beats_m1 = 3'(state_req_beats - 4'd1);
     end
   end
 
-  assign o_cmd_rd_data_ready = (fetch_r == FETCH_DESC_DATA) || (fetch_r == FETCH_STATES);
+  assign o_cmd_rd_data_ready = (fetch_r == FETCH_DESC_DATA) || (fetch_r == FETCH_STATES)
+      || (fetch_r == FETCH_CANCEL);
 
   logic data_beat;
   logic req_taken;
@@ -315,8 +325,11 @@ module bkn_cmdq
       bin_done_seen_r <= 1'b0;
       pass_done_r <= 1'b0;
       desc_error_r <= 1'b0;
-      abort_done_r <= 1'b0;
       last_pass_id_r <= '0;
+      cancelled_r <= '0;
+      abort_cancelled_r <= '0;
+      cmd_pending_r <= '0;
+      state_stop_r <= 1'b0;
       state_req_left_r <= '0;
       state_beat_r <= '0;
       pending_r <= 1'b0;
@@ -326,16 +339,15 @@ module bkn_cmdq
     end else begin
       pass_done_r <= 1'b0;
       desc_error_r <= 1'b0;
-      abort_done_r <= 1'b0;
+      abort_cancelled_r <= '0;
       state_write_valid_r <= 1'b0;
 
-      // An abort with nothing started completes at once
-      if (i_abort && !busy) begin
-        abort_done_r <= 1'b1;
-      end
+      // Track descriptor and state beats still to come
+      cmd_pending_r <= cmd_pending_r + (req_taken ? 6'(o_cmd_rd_req.beats_m1) + 6'd1 : 6'd0)
+          - (data_beat ? 6'd1 : 6'd0);
 
-      // Free a rendering copy when its pass is stored
-      if (i_pass_stored_valid && rnd_valid_r[i_pass_stored]) begin
+      // Free a rendering copy when its pass is stored; a cancelled pass is not done
+      if (i_pass_stored_valid && rnd_valid_r[i_pass_stored] && !i_abort.cancel && !i_abort.clear) begin
         rnd_valid_r[i_pass_stored] <= 1'b0;
         pass_done_r <= 1'b1;
         last_pass_id_r <= rnd_pass_r[i_pass_stored].desc.pass_id;
@@ -367,7 +379,10 @@ module bkn_cmdq
         end
 
         FETCH_DESC_DATA: begin
-          if (data_beat) begin
+          if (data_beat && i_abort.cancel) begin
+            desc_beat_r <= desc_beat_r + 3'd1;
+            if (desc_beat_r == 3'(DESC_BEATS - 1)) fetch_r <= FETCH_CANCEL;
+          end else if (data_beat) begin
             // Descriptor fields land in the copy being fetched
             rnd_pass_r[copy_r].desc <= parse_desc_beat(desc, desc_beat_r, i_cmd_rd_data.data);
             desc_beat_r <= desc_beat_r + 3'd1;
@@ -379,7 +394,8 @@ module bkn_cmdq
         end
 
         FETCH_CHECK: begin
-          case (check_r)
+          if (i_abort.cancel) fetch_r <= FETCH_CANCEL;
+          else case (check_r)
             CHECK_DECODE: begin
               width_log2_r <= width_log2;
               height_log2_r <= height_log2;
@@ -463,7 +479,9 @@ module bkn_cmdq
         end
 
         FETCH_BIN_WAIT: begin
-          if (bin_free) begin
+          if (i_abort.cancel) begin
+            fetch_r <= FETCH_CANCEL;
+          end else if (bin_free) begin
             state_addr_r <= desc.state_base;
             state_req_left_r <= state_beats;
             state_beat_r <= '0;
@@ -472,6 +490,14 @@ module bkn_cmdq
         end
 
         FETCH_STATES: begin
+          // Stop requesting state beats on cancel, but never withdraw a request already shown
+          if (i_abort.cancel && (!o_cmd_rd_req_valid || req_taken)) begin
+            state_stop_r <= 1'b1;
+          end
+          if (state_stop_r && (cmd_pending_r == '0)) begin
+            state_stop_r <= 1'b0;
+            fetch_r <= FETCH_CANCEL;
+          end
           if (req_taken) begin
             state_addr_r <= state_addr_r + addr_t'({state_req_beats, 5'd0});
             state_req_left_r <= state_req_left_r - 8'(state_req_beats);
@@ -501,7 +527,7 @@ module bkn_cmdq
             state_write_r.index <= pending_index_r;
             state_write_r.state <= pending_state_r;
             pending_r <= 1'b0;
-            if (state_beat_r == state_beats) begin
+            if ((state_beat_r == state_beats) && !state_stop_r) begin
               fill_index_r <= desc.state_count;
               fill_rendering_r <= 1'b0;
               fetch_r <= FETCH_FILL;
@@ -509,9 +535,20 @@ module bkn_cmdq
           end
         end
 
-        default: begin
+        // Consume a cancelled descriptor once its reads are in, then drop its stream
+        FETCH_CANCEL: begin
+          if ((cmd_pending_r == '0) && !data_beat) begin
+            head_r <= head_next;
+            cancelled_r <= cancelled_r + 2'd1;
+            fetch_r <= FETCH_DROP_WAIT;
+          end
+        end
+
+        FETCH_FILL: begin
           // Give unused state IDs the record of state 0
-          if (fill_index_r == 7'(STATES)) begin
+          if (i_abort.cancel) begin
+            fetch_r <= FETCH_CANCEL;
+          end else if (fill_index_r == 7'(STATES)) begin
             bin_valid_r <= 1'b1;
             bin_copy_r <= copy_r;
             bin_end_seen_r <= 1'b0;
@@ -529,12 +566,29 @@ module bkn_cmdq
             if (fill_rendering_r) fill_index_r <= fill_index_r + 7'd1;
           end
         end
+
+        default: fetch_r <= FETCH_IDLE;
       endcase
+
+      // Count and free every started pass on clear. Bin setup has dropped the binning pass's
+      // beats since cancel rose, and goes on to its TLAST if that is not in yet.
+      if (i_abort.clear) begin
+        bin_valid_r <= 1'b0;
+        if (bin_valid_r && !bin_end_seen_r && !i_bin_pass_end) begin
+          bin_drop_r <= 1'b1;
+          bin_end_seen_r <= 1'b0;
+        end
+        abort_cancelled_r <= cancelled_r + 2'(rnd_valid_r[0]) + 2'(rnd_valid_r[1]);
+        cancelled_r <= '0;
+        rnd_valid_r <= '0;
+      end
     end
   end
 
   // Outputs
   assign o_ring_head = head_r;
+  assign o_abort_cancelled = abort_cancelled_r;
+  assign o_fetch_quiet = (fetch_r == FETCH_IDLE) || (fetch_r == FETCH_DROP_WAIT);
   assign o_last_pass_id = last_pass_id_r;
   assign o_bin_valid = bin_valid_r;
   assign o_bin_copy = bin_copy_r;
@@ -549,12 +603,11 @@ module bkn_cmdq
     o_events = '0;
     o_events.pass_done = pass_done_r;
     o_events.desc_error = desc_error_r;
-    o_events.abort_done = abort_done_r;
     o_status = '0;
     o_status[STATUS_BUSY_BIT] = busy;
     o_status[STATUS_BINNING_BIT] = bin_valid_r || bin_drop_r;
     o_status[STATUS_RENDERING_BIT] = |rnd_valid_r;
-    o_status[STATUS_ABORTING_BIT] = 1'b0;
+    o_status[STATUS_ABORTING_BIT] = i_abort.cancel || i_abort.clear;
     o_status[STATUS_FETCHING_BIT] = (fetch_r != FETCH_IDLE);
   end
 

@@ -63,6 +63,10 @@ module bkn_mem_port
     output logic        o_bus_error,
     output logic [31:0] o_error_info,
 
+    // Abort
+    input  abort_t      i_abort,
+    output logic        o_quiet,
+
     // Manager 0
     output logic            o_m0_axi_awvalid,
     input  logic            i_m0_axi_awready,
@@ -174,6 +178,8 @@ module bkn_mem_port
   logic       [             1:0][1:0] rresp;
   logic       [             1:0]      rlast;
 
+  logic                               rd_quiet;
+  logic                               wr_quiet;
   logic       [             1:0]      rd_error_valid;
   logic       [             1:0][2:0] rd_error_stream;
   logic       [             1:0][1:0] rd_error_resp;
@@ -208,6 +214,8 @@ module bkn_mem_port
       .i_data_ready  (rd_data_ready),
       .o_data        (rd_data),
       .i_qos         (qos[2:0]),
+      .i_cancel      (i_abort.cancel),
+      .o_quiet       (rd_quiet),
       .o_arvalid     (arvalid),
       .i_arready     (arready),
       .o_arid        (arid),
@@ -281,6 +289,8 @@ module bkn_mem_port
       .o_ack_valid   (wr_ack_valid),
       .o_ack_tag     (wr_ack_tag),
       .i_qos         (qos[5:3]),
+      .i_cancel      (i_abort.cancel),
+      .o_quiet       (wr_quiet),
       .o_awvalid     (awvalid),
       .i_awready     (awready),
       .o_awid        (awid),
@@ -333,6 +343,13 @@ module bkn_mem_port
   end
 
   assign o_bus_error  = bus_error_r;
+  assign o_quiet      = rd_quiet && wr_quiet;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The clear phase reaches the port as its reset.
+  logic unused_clear;
+  assign unused_clear = i_abort.clear;
+  // verilator lint_on UNUSEDSIGNAL
   assign o_error_info = error_info_r;
 
   // Raise BREADY and RREADY from the first clock after reset, low in every reset clock

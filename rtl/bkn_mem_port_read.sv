@@ -21,6 +21,8 @@ module bkn_mem_port_read
     input  logic       [READ_STREAMS-1:0]      i_data_ready,
     output mem_rdata_t [READ_STREAMS-1:0]      o_data,
     input  logic       [READ_STREAMS-1:0][3:0] i_qos,
+    input  logic                               i_cancel,
+    output logic                               o_quiet,
 
     // Read channels of both managers
     output logic      [1:0]      o_arvalid,
@@ -216,6 +218,7 @@ module bkn_mem_port_read
     always_comb begin
       for (int unsigned s = 0; s < READ_STREAMS; s++) begin
         request[s] = i_req_valid[s] && (i_req[s].addr[8] == 1'(m))
+            && !(i_cancel && (s != 32'(STREAM_CMD)))
             && (reserved_r[s][m] + reserve_t'(i_req[s].beats_m1) + reserve_t'(1)
                 <= reserve_t'(buffer_beats(s))) && order_push_ready[s];
       end
@@ -279,6 +282,7 @@ module bkn_mem_port_read
     end
   end
 
+  assign o_quiet = (outstanding_r == '0);
   assign o_arvalid = arvalid_r;
   assign o_arid = arid_r;
   assign o_araddr = araddr_r;

@@ -23,6 +23,8 @@ module bkn_mem_port_write
 
     // QoS of IDs 8, 9 and 10
     input logic [2:0][3:0] i_qos,
+    input logic            i_cancel,
+    output logic           o_quiet,
 
     // Write channels of both managers
     output logic      [1:0]      o_awvalid,
@@ -197,7 +199,7 @@ module bkn_mem_port_write
     // Arbitrate the address channel
     always_comb begin
       for (int unsigned c = 0; c < WRITE_LANES; c++) begin
-        request[c] = i_req_valid[c] && (i_req[c].addr[8] == 1'(m))
+        request[c] = i_req_valid[c] && (i_req[c].addr[8] == 1'(m)) && !i_cancel
             && order_push_ready[c] && pending_push_ready[m][req_kind[c]];
       end
     end
@@ -408,6 +410,7 @@ module bkn_mem_port_write
     end
   end
 
+  assign o_quiet = (outstanding_r == '0);
   assign o_awvalid = awvalid_r;
   assign o_awid = awid_r;
   assign o_awaddr = awaddr_r;

@@ -33,7 +33,7 @@ module bkn_regs
     input status_events_t        i_events,
     input logic           [ 4:0] i_status,
     input logic           [31:0] i_last_pass_id,
-    input logic                  i_abort_cancel,
+    input logic           [ 1:0] i_abort_cancel,
     input logic           [31:0] i_error_info,
     input perf_inc_t             i_perf
 );

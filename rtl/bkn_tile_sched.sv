@@ -36,7 +36,12 @@ module bkn_tile_sched
     output copy_t                        o_store_end,
     // Slots given back after their store
     input  logic                         i_slot_free_valid,
-    input  tile_slot_t                   i_slot_free
+    input  tile_slot_t                   i_slot_free,
+    // Finished slots on their way from the order unit to the store
+    input  logic                         i_slot_done_valid,
+    input  tile_slot_t                   i_slot_done,
+    output logic                         o_slot_done_valid,
+    output tile_slot_t                   o_slot_done
 );
 
   localparam int unsigned BANK_SLOTS = TILE_SLOT_COUNT / BANKS;
@@ -197,6 +202,7 @@ module bkn_tile_sched
   logic walk_valid, walk_ready, walk_last;
   logic [TILE_COORD_WIDTH-1:0] walk_x, walk_y;
   logic [TILE_INDEX_WIDTH:0] walk_tiles;
+  logic [TILE_INDEX_WIDTH:0] walk_left;
 
   // Tile count of the domain, taken by the walk at its start
   always_comb begin
@@ -216,6 +222,7 @@ module bkn_tile_sched
       .i_strip_rows(strip_rows_r),
       .i_tiles     (walk_tiles),
       .o_busy      (walk_busy),
+      .o_left      (walk_left),
       .o_tile_valid(walk_valid),
       .i_tile_ready(walk_ready),
       .o_tile_x    (walk_x),
@@ -266,6 +273,23 @@ module bkn_tile_sched
   bank_mask_t [BANKS-1:0] used_r;
   layout_t [BANKS-1:0] layout_r;
   logic last_bank_r;
+  logic drain_r;
+  logic keep_bank_r;
+  logic switch_ahead;
+  logic few_left;
+  logic draining;
+  logic keep_bank;
+  layout_t pending_layout;
+
+  // Steer the last tiles of a layout into one bank when a domain of another layout waits,
+  // so that the other bank empties and the next pass can start while these tiles finish.
+  assign pending_layout = layout_of(i_rnd_pass[i_domain.copy].derived.slots_per_bank);
+  assign switch_ahead = (i_domain_valid && (pending_layout != tile.layout))
+      || ((setup_r != SETUP_IDLE) && (domain_layout_r != tile.layout));
+  assign few_left = (domain_layout_r != tile.layout)
+      || (walk_left <= (TILE_INDEX_WIDTH + 1)'(1 << tile.layout));
+  assign draining = tile_valid && switch_ahead && few_left;
+  assign keep_bank = drain_r ? keep_bank_r : last_bank_r;
 
   bank_mask_t [BANKS-1:0] open_slots;
   logic [BANKS-1:0] bank_ok;
@@ -278,7 +302,8 @@ module bkn_tile_sched
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
       open_slots[b] = ~used_r[b] & layout_mask(tile.layout);
-      bank_ok[b]    = (used_r[b] == '0 || layout_r[b] == tile.layout) && open_slots[b] != '0;
+      bank_ok[b]    = (used_r[b] == '0 || layout_r[b] == tile.layout) && open_slots[b] != '0
+          && !(draining && (b[0] != keep_bank));
     end
     bank = bank_ok[!last_bank_r] ? !last_bank_r : last_bank_r;
     slot_found = bank_ok != '0;
@@ -328,7 +353,11 @@ module bkn_tile_sched
       used_r      <= '0;
       layout_r    <= '0;
       last_bank_r <= 1'b1;
+      drain_r     <= 1'b0;
+      keep_bank_r <= 1'b0;
     end else begin
+      drain_r <= draining;
+      if (draining && !drain_r) keep_bank_r <= last_bank_r;
       for (int b = 0; b < BANKS; b++) begin
         for (int i = 0; i < BANK_SLOTS; i++) begin
           if (i_slot_free_valid && free_bank == b[0] && free_index == BANK_INDEX_WIDTH'(i))
@@ -370,6 +399,44 @@ module bkn_tile_sched
   assign o_job      = job_out.job;
   assign o_job_mark = job_out.mark;
 
+  // Hold loads and stores of a pass until the previous pass is stored, because the two can
+  // share a target or depth buffer and the regions are not compared
+  logic [PASS_COPIES-1:0] hold;
+  logic prep_valid;
+  logic prep_loads;
+  logic prep_held;
+
+  bkn_tile_sched_hold #(
+      .TILE_SLOT_COUNT(TILE_SLOT_COUNT)
+  ) u_hold (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_rnd_valid      (i_rnd_valid),
+      .i_domain_fire    (domain_fire),
+      .i_domain_copy    (i_domain.copy),
+      .i_allocate       (allocate),
+      .i_allocate_slot  (slot),
+      .i_allocate_copy  (tile.copy),
+      .i_slot_done_valid(i_slot_done_valid),
+      .i_slot_done      (i_slot_done),
+      .o_slot_done_valid(o_slot_done_valid),
+      .o_slot_done      (o_slot_done),
+      .o_hold           (hold)
+  );
+
+  always_comb begin
+    pass_t pass;
+    pass = i_rnd_pass[o_prep.copy];
+    prep_loads = o_prep.loaded
+        || ((pass.desc.depth_format != DEPTH_NONE) && pass.desc.depth_load);
+    for (int target = 0; target < MAX_TARGETS; target++) begin
+      if ((2'(target) <= pass.desc.targets_m1) && pass.desc.target[target].load) prep_loads = 1'b1;
+    end
+  end
+
+  assign prep_held = prep_loads && hold[o_prep.copy];
+  assign o_prep_valid = prep_valid && !prep_held;
+
   bkn_fifo #(
       .WIDTH($bits(tile_job_t)),
       .DEPTH(2)
@@ -379,8 +446,8 @@ module bkn_tile_sched
       .i_push_valid(allocate),
       .o_push_ready(prep_push_ready),
       .i_push_data (job),
-      .o_pop_valid (o_prep_valid),
-      .i_pop_ready (i_prep_ready),
+      .o_pop_valid (prep_valid),
+      .i_pop_ready (i_prep_ready && !prep_held),
       .o_pop_data  (o_prep),
       // verilator lint_off PINCONNECTEMPTY
       // Ready alone paces this queue

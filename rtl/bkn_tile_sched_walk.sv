@@ -14,6 +14,7 @@ module bkn_tile_sched_walk
     input  logic        [                 7:0] i_strip_rows,
     input  logic        [  TILE_INDEX_WIDTH:0] i_tiles,
     output logic                               o_busy,
+    output logic        [  TILE_INDEX_WIDTH:0] o_left,
     // Tiles in visit order
     output logic                               o_tile_valid,
     input  logic                               i_tile_ready,
@@ -114,6 +115,7 @@ module bkn_tile_sched_walk
 
   assign o_tile_last = left_r == (TILE_INDEX_WIDTH + 1)'(1);
   assign o_busy = active_r;
+  assign o_left = active_r ? left_r : '0;
 
   // Step raster and strip positions
   coord_t x_step, y_step;

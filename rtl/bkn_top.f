@@ -36,6 +36,7 @@ rtl/bkn_bin_cross.sv
 rtl/bkn_bin_setup.sv
 rtl/bkn_blend.sv
 rtl/bkn_blend_pixel.sv
+rtl/bkn_cmdq_abort.sv
 rtl/bkn_cmdq.sv
 rtl/bkn_list_reader.sv
 rtl/bkn_list_reader_chain.sv
@@ -72,6 +73,7 @@ rtl/bkn_tile_buffer_bank.sv
 rtl/bkn_tile_buffer_ram.sv
 rtl/bkn_tile_load.sv
 rtl/bkn_tile_overlap.sv
+rtl/bkn_tile_sched_hold.sv
 rtl/bkn_tile_sched.sv
 rtl/bkn_tile_sched_walk.sv
 rtl/bkn_tri_setup.sv

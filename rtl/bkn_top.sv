@@ -122,6 +122,12 @@ module bkn_top
   // Registers and command queue
   logic enable;
   logic abort;
+  abort_t abort_seq;
+  logic abort_done;
+  logic [1:0] abort_cancelled;
+  logic fetch_quiet;
+  logic mem_quiet;
+  logic unit_rst_n;
   addr_t ring_base;
   logic [15:0] ring_size;
   logic [15:0] ring_tail;
@@ -238,6 +244,10 @@ module bkn_top
   prim_token_t prim_token;
   logic [LANES-1:0] zs_quad_valid;
   logic [LANES-1:0] zs_quad_ready;
+  logic [LANES-1:0] dispatch_quad_valid;
+  logic [LANES-1:0] dispatch_quad_ready;
+  logic dispatch_token_valid;
+  logic dispatch_token_ready;
   zs_quad_t [LANES-1:0] zs_quad;
 
   // Dispatch and order
@@ -249,6 +259,8 @@ module bkn_top
   retire_beat_t [LANES-1:0] retire_beat;
   logic slot_done_valid;
   tile_slot_t slot_done;
+  logic store_slot_done_valid;
+  tile_slot_t store_slot_done;
   logic slot_free_valid;
   tile_slot_t slot_free;
   logic pass_stored_valid;
@@ -316,6 +328,7 @@ module bkn_top
   // Collect status events
   always_comb begin
     events = cmdq_events;
+    events.abort_done = abort_done;
     events.bus_error = bus_error;
     events.protocol_error = protocol_error;
     events.strip_done = domain_valid && domain_ready && domain.strip;
@@ -333,6 +346,26 @@ module bkn_top
     end
     perf.tile = slot_free_valid;
   end
+
+  // Sequence aborts, and clear the binning and rendering units with a one-clock reset
+  bkn_cmdq_abort u_cmdq_abort (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_abort_write   (abort),
+      .i_bus_error     (bus_error),
+      .i_protocol_error(protocol_error),
+      .i_busy          (status[0]),
+      .i_fetch_quiet   (fetch_quiet),
+      .i_mem_quiet     (mem_quiet),
+      .i_quad_valid    (o_quad_valid),
+      .i_quad_ready    (i_quad_ready),
+      .i_prim_valid    (o_prim_valid),
+      .i_retire_valid  (retire_valid),
+      .o_abort         (abort_seq),
+      .o_abort_done    (abort_done)
+  );
+
+  assign unit_rst_n = i_rst_n && !abort_seq.clear;
 
   bkn_regs u_regs (
       .i_clk         (i_clk),
@@ -359,7 +392,7 @@ module bkn_top
       .i_events      (events),
       .i_status      (status),
       .i_last_pass_id(last_pass_id),
-      .i_abort_cancel(1'b0),
+      .i_abort_cancel(abort_cancelled),
       .i_error_info  (error_info),
       .i_perf        (perf)
   );
@@ -368,11 +401,13 @@ module bkn_top
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_enable           (enable),
-      .i_abort            (abort),
+      .i_abort            (abort_seq),
       .i_ring_base        (ring_base),
       .i_ring_size        (ring_size),
       .i_ring_tail        (ring_tail),
       .o_ring_head        (ring_head),
+      .o_abort_cancelled  (abort_cancelled),
+      .o_fetch_quiet      (fetch_quiet),
       .o_events           (cmdq_events),
       .o_status           (status),
       .o_last_pass_id     (last_pass_id),
@@ -398,7 +433,7 @@ module bkn_top
 
   bkn_mem_port u_mem_port (
       .i_clk                (i_clk),
-      .i_rst_n              (i_rst_n),
+      .i_rst_n              (unit_rst_n),
       .i_cmd_rd_req_valid   (cmd_rd_req_valid),
       .o_cmd_rd_req_ready   (cmd_rd_req_ready),
       .i_cmd_rd_req         (cmd_rd_req),
@@ -437,6 +472,8 @@ module bkn_top
       .i_qos_override       (qos_override),
       .o_bus_error          (bus_error),
       .o_error_info         (error_info),
+      .i_abort              (abort_seq),
+      .o_quiet              (mem_quiet),
       .o_m0_axi_awvalid     (o_m0_axi_awvalid),
       .i_m0_axi_awready     (i_m0_axi_awready),
       .o_m0_axi_awid        (o_m0_axi_awid),
@@ -526,6 +563,7 @@ module bkn_top
       .i_bin_pass         (bin_pass),
       .i_bin_drop         (bin_drop),
       .o_bin_pass_end     (bin_pass_end),
+      .i_abort            (abort_seq),
       .i_state_write_valid(state_write_valid),
       .i_state_write      (state_write),
       .o_bin_tri_valid    (bin_tri_valid),
@@ -537,7 +575,7 @@ module bkn_top
 
   bkn_tile_overlap u_tile_overlap (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (unit_rst_n),
       .i_bin_valid     (bin_valid),
       .i_bin_pass      (bin_pass),
       .i_bin_tri_valid (bin_tri_valid),
@@ -550,7 +588,7 @@ module bkn_top
 
   bkn_list_writer u_list_writer (
       .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
+      .i_rst_n            (unit_rst_n),
       .i_bin_valid        (bin_valid),
       .i_bin_copy         (bin_copy),
       .i_bin_pass         (bin_pass),
@@ -577,7 +615,7 @@ module bkn_top
 
   bkn_tile_sched u_tile_sched (
       .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
+      .i_rst_n            (unit_rst_n),
       .i_rnd_valid        (rnd_valid),
       .i_rnd_pass         (rnd_pass),
       .i_domain_valid     (domain_valid),
@@ -599,12 +637,16 @@ module bkn_top
       .o_store_end_valid  (store_end_valid),
       .o_store_end        (store_end),
       .i_slot_free_valid  (slot_free_valid),
-      .i_slot_free        (slot_free)
+      .i_slot_free        (slot_free),
+      .i_slot_done_valid  (slot_done_valid),
+      .i_slot_done        (slot_done),
+      .o_slot_done_valid  (store_slot_done_valid),
+      .o_slot_done        (store_slot_done)
   );
 
   bkn_list_reader u_list_reader (
       .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
+      .i_rst_n            (unit_rst_n),
       .i_rnd_valid        (rnd_valid),
       .i_rnd_pass         (rnd_pass),
       .i_reader_domain_valid(reader_domain_valid),
@@ -629,7 +671,7 @@ module bkn_top
 
   bkn_tri_setup u_tri_setup (
       .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
+      .i_rst_n            (unit_rst_n),
       .i_rnd_valid        (rnd_valid),
       .i_rnd_pass         (rnd_pass),
       .i_state_write_valid(state_write_valid),
@@ -644,7 +686,7 @@ module bkn_top
 
   bkn_raster u_raster (
       .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
+      .i_rst_n            (unit_rst_n),
       .i_rnd_valid        (rnd_valid),
       .i_rnd_pass         (rnd_pass),
       .i_setup_valid      (setup_valid),
@@ -660,7 +702,7 @@ module bkn_top
 
   bkn_zs u_zs (
       .i_clk               (i_clk),
-      .i_rst_n             (i_rst_n),
+      .i_rst_n             (unit_rst_n),
       .i_raster_quad_valid (raster_quad_valid),
       .o_raster_quad_ready (raster_quad_ready),
       .i_raster_quad       (raster_quad),
@@ -700,14 +742,20 @@ module bkn_top
       .o_zs_stencil_wr_mask(zs_stencil_wr_mask)
   );
 
+  // Keep new work out of dispatch while an abort cancels
+  assign dispatch_quad_valid = zs_quad_valid & {LANES{!abort_seq.cancel}};
+  assign zs_quad_ready = dispatch_quad_ready & {LANES{!abort_seq.cancel}};
+  assign dispatch_token_valid = prim_token_valid && !abort_seq.cancel;
+  assign prim_token_ready = dispatch_token_ready && !abort_seq.cancel;
+
   bkn_quad_dispatch u_quad_dispatch (
       .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
-      .i_zs_quad_valid    (zs_quad_valid),
-      .o_zs_quad_ready    (zs_quad_ready),
+      .i_rst_n            (unit_rst_n),
+      .i_zs_quad_valid    (dispatch_quad_valid),
+      .o_zs_quad_ready    (dispatch_quad_ready),
       .i_zs_quad          (zs_quad),
-      .i_prim_token_valid (prim_token_valid),
-      .o_prim_token_ready (prim_token_ready),
+      .i_prim_token_valid (dispatch_token_valid),
+      .o_prim_token_ready (dispatch_token_ready),
       .i_prim_token       (prim_token),
       .o_issue_valid      (issue_valid),
       .o_issue            (issue),
@@ -727,7 +775,7 @@ module bkn_top
 
   bkn_quad_order u_quad_order (
       .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
+      .i_rst_n            (unit_rst_n),
       .i_ret_valid        (i_ret_valid),
       .i_ret              (i_ret),
       .i_issue_valid      (issue_valid),
@@ -747,7 +795,7 @@ module bkn_top
   for (genvar lane = 0; lane < LANES; lane++) begin : g_blend
     bkn_blend u_blend (
         .i_clk              (i_clk),
-        .i_rst_n            (i_rst_n),
+        .i_rst_n            (unit_rst_n),
         .i_retire_beat_valid(retire_beat_valid[lane]),
         .i_retire_beat      (retire_beat[lane]),
         .i_survivors        (survivors[lane]),
@@ -767,7 +815,7 @@ module bkn_top
 
   bkn_tile_buffer u_tile_buffer (
       .i_clk                  (i_clk),
-      .i_rst_n                (i_rst_n),
+      .i_rst_n                (unit_rst_n),
       .i_rnd_valid            (rnd_valid),
       .i_rnd_pass             (rnd_pass),
       .i_color_rd_en          (color_rd_en),
@@ -833,7 +881,7 @@ module bkn_top
 
   bkn_resolve_store u_resolve_store (
       .i_clk                  (i_clk),
-      .i_rst_n                (i_rst_n),
+      .i_rst_n                (unit_rst_n),
       .i_rnd_valid            (rnd_valid),
       .i_rnd_pass             (rnd_pass),
       .i_store_job_valid      (store_job_valid),
@@ -841,8 +889,8 @@ module bkn_top
       .i_store_job            (store_job),
       .i_store_end_valid      (store_end_valid),
       .i_store_end            (store_end),
-      .i_slot_done_valid      (slot_done_valid),
-      .i_slot_done            (slot_done),
+      .i_slot_done_valid      (store_slot_done_valid),
+      .i_slot_done            (store_slot_done),
       .o_slot_free_valid      (slot_free_valid),
       .o_slot_free            (slot_free),
       .o_pass_stored_valid    (pass_stored_valid),
@@ -873,7 +921,7 @@ module bkn_top
 
   bkn_tile_load u_tile_load (
       .i_clk                  (i_clk),
-      .i_rst_n                (i_rst_n),
+      .i_rst_n                (unit_rst_n),
       .i_rnd_valid            (rnd_valid),
       .i_rnd_pass             (rnd_pass),
       .i_prep_valid           (prep_valid),

@@ -62,17 +62,47 @@ module tb_cmdq;
   pass_t [PASS_COPIES-1:0] rnd_pass;
   logic state_write_valid;
   state_write_t state_write;
+  status_events_t cmdq_events;
+  abort_t abort_seq;
+  logic abort_done;
+  logic [1:0] abort_cancelled;
+  logic fetch_quiet;
+
+  // Sequence aborts as the top level does, with no memory or shader traffic of its own
+  bkn_cmdq_abort u_abort (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_abort_write   (abort),
+      .i_bus_error     (1'b0),
+      .i_protocol_error(1'b0),
+      .i_busy          (status[0]),
+      .i_fetch_quiet   (fetch_quiet),
+      .i_mem_quiet     (1'b1),
+      .i_quad_valid    ('0),
+      .i_quad_ready    ('0),
+      .i_prim_valid    (1'b0),
+      .i_retire_valid  ('0),
+      .o_abort         (abort_seq),
+      .o_abort_done    (abort_done)
+  );
+
+  always_comb begin
+    events = cmdq_events;
+    events.abort_done = abort_done;
+  end
 
   bkn_cmdq u_dut (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_enable           (enable),
-      .i_abort            (abort),
+      .i_abort            (abort_seq),
       .i_ring_base        (ring_base),
       .i_ring_size        (ring_size),
       .i_ring_tail        (ring_tail),
       .o_ring_head        (ring_head),
-      .o_events           (events),
+      .o_abort_cancelled  (abort_cancelled),
+      .o_fetch_quiet      (fetch_quiet),
+      .o_events           (cmdq_events),
       .o_status           (status),
       .o_last_pass_id     (last_pass_id),
       .o_cmd_rd_req_valid (req_valid),

@@ -1,4 +1,4 @@
-CMDQ_FILES := rtl/bkn_pkg.sv rtl/bkn_cmdq_pkg.sv rtl/bkn_cmdq.sv dv/unit/cmdq/tb_cmdq.sv
+CMDQ_FILES := rtl/bkn_pkg.sv rtl/bkn_cmdq_pkg.sv rtl/bkn_cmdq_abort.sv rtl/bkn_cmdq.sv dv/unit/cmdq/tb_cmdq.sv
 
 UNIT_TESTS += cmdq_random
 cmdq_random_TOP   := tb_cmdq

@@ -135,6 +135,10 @@ module tb_mem_port;
       .i_qos_override       (qos_override),
       .o_bus_error          (bus_error),
       .o_error_info         (error_info),
+      .i_abort              ('0),
+      // verilator lint_off PINCONNECTEMPTY
+      .o_quiet              (),
+      // verilator lint_on PINCONNECTEMPTY
       .o_m0_axi_awvalid     (awvalid[0]),
       .i_m0_axi_awready     (awready[0]),
       .o_m0_axi_awid        (awid[0]),

@@ -44,7 +44,7 @@ module tb_regs;
   status_events_t events;
   logic [4:0] status;
   word_t last_pass_id;
-  logic abort_cancel;
+  logic [1:0] abort_cancel;
   word_t error_info;
   perf_inc_t perf;
 
@@ -271,7 +271,7 @@ module tb_regs;
   task automatic drive_block_side();
     events = '0;
     perf = '0;
-    abort_cancel = 1'b0;
+    abort_cancel = '0;
     if ($urandom_range(99, 0) < event_percent) events = status_events_t'($urandom);
     if ($urandom_range(99, 0) < event_percent) begin
       perf.triangle = 1'($urandom);
@@ -280,7 +280,7 @@ module tb_regs;
       perf.quads = 3'($urandom_range(4, 0));
       perf.tile = 1'($urandom);
     end
-    abort_cancel = ($urandom_range(99, 0) < event_percent / 2);
+    abort_cancel = 2'($urandom_range(99, 0) < event_percent / 2) + 2'($urandom_range(99, 0) < event_percent / 4);
     error_info   = $urandom;
     last_pass_id = $urandom;
     if ($urandom_range(99, 0) < 5) ring_head = 16'($urandom);
@@ -469,7 +469,7 @@ module tb_regs;
     ring_head = '0;
     events = '0;
     perf = '0;
-    abort_cancel = 1'b0;
+    abort_cancel = '0;
     error_info = '0;
     last_pass_id = '0;
     psel = 1'b0;

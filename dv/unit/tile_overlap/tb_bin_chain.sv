@@ -149,6 +149,7 @@ module tb_bin_chain;
       .i_bin_pass         (bin_pass),
       .i_bin_drop         (bin_drop),
       .o_bin_pass_end     (bin_pass_end),
+      .i_abort            ('0),
       .i_state_write_valid(state_write_valid),
       .i_state_write      (state_write),
       .o_bin_tri_valid    (bin_tri_valid),

@@ -147,7 +147,13 @@ module tb_tile_sched;
       .o_store_end_valid    (store_end_valid),
       .o_store_end          (store_end),
       .i_slot_free_valid    (free_valid),
-      .i_slot_free          (free_slot)
+      .i_slot_free          (free_slot),
+      .i_slot_done_valid    (1'b0),
+      .i_slot_done          ('0),
+      // verilator lint_off PINCONNECTEMPTY
+      .o_slot_done_valid    (),
+      .o_slot_done          ()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
   function automatic void fail(string why);
