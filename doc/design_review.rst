@@ -116,7 +116,7 @@ Second review
    * - R2-3
      - Pass N+1 clears and stores a tile of the same target before pass N's slow tile is stored, and pass N's store lands last.
      - data corruption
-     - A pass that starts while the previous pass is open holds every load and store until the previous pass is stored. The regions are not compared, so passes that share nothing wait as well.
+     - The tile scheduler compares the target and depth regions of the two passes in flight. If they overlap, every load and store of the newer pass waits until the older pass is stored.
      - ``top_pass_overlap``
    * - R2-4
      - A parked interval-2 beat never fits into single-clock gaps among interval-1 beats.

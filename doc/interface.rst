@@ -463,6 +463,8 @@ Abort
 
 Writing CTRL.ABORT cancels every pass that the block has started. Fetch and dispatch stop, stream beats are consumed and dropped up to the TLAST of the newest started pass, every AXI transaction already issued completes, every dispatched quad's return is accepted and dropped, and no further target data is written: no tile store burst has AWVALID rise later than 8 clocks after the access phase of the APB write of ABORT, or after the handshake of the response or return beat that started the abort. A burst whose AW is already valid completes with all its W beats. Each cancelled descriptor is consumed from the ring and counted in ABORT_COUNT, and ABORT_DONE is raised. A bus error or a return protocol violation runs the same sequence.
 
+A cancelled pass is one whose descriptor fetch had started: a pass that renders, a pass that bins, and a descriptor still being fetched or checked. A descriptor already rejected is counted in DESC_ERROR_COUNT only. STATUS.ABORTING is 1 from the clock after the trigger until ABORT_DONE is raised, and ABORT_COUNT is updated no later than ABORT_DONE. The stream of a cancelled pass may still be dropped after ABORT_DONE, and STATUS.BINNING stays 1 until its TLAST has been accepted. A descriptor fetched after the abort binds to the beats that follow that TLAST.
+
 
 Arithmetic
 ----------

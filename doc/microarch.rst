@@ -138,7 +138,7 @@ Passes in flight
 
 Two passes can render together. A bank of the tile buffer takes a new slot layout only once all its slots are free, so the tile scheduler steers the last tiles of a layout into one bank when a domain of another layout is waiting. Once the walk has at most one bank's slots of the old layout left, new slots of that layout are taken only from the bank of the latest allocation, and the other bank empties while these tiles finish.
 
-The block does not compare the regions of two passes. Every load (``prep`` with a target or depth load, or from scratch) and every store of a pass whose first domain arrives while the previous pass is still open waits until that pass's PASS_DONE, when all its stores are acknowledged. The tile scheduler holds such a ``prep`` and parks such a ``slot_done`` on its way from the order unit to the store, and releases the parked slots one per clock when the previous pass completes. A cleared tile renders without waiting, so only its store is held.
+When a pass starts while the other copy is valid, the tile scheduler compares the regions of the two copies' targets and depth buffers (base to base plus pitch times height), one surface pair per clock over 25 clocks in a three-stage pipeline. If any pair overlaps, every load (``prep`` with a target or depth load, or from scratch) and every store of the newer pass, the one whose first domain arrives while the other pass is open, waits until the older pass's PASS_DONE, when all its stores are acknowledged. The newer pass is also held while the comparison runs. The tile scheduler holds such a ``prep`` and parks such a ``slot_done`` on its way from the order unit to the store, and releases the parked slots one per clock when the older pass completes. A cleared tile renders without waiting, so only its store is held.
 
 Quad dispatch and parking
 -------------------------

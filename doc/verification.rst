@@ -169,10 +169,10 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - fails, listed (first round passes, second stops on FP16 and FP32 resolve, not built)
    * - top_pass_overlap
      - Review case R2-3: a pass with a slow last tile (shader 200 to 256 clocks) and a pass right behind it that clears and stores the last four tiles of the same target. Memory must end with the second pass's clear colour, the second pass completes last, and no two writes to one line are in flight together
-     - fails, listed (no ordering between the passes' stores)
+     - passes
    * - top_abort
      - CTRL.ABORT on a 128 x 96 pass in mid-binning (150 beats), mid-render (150 quads dispatched) and mid-store (first store burst), and with one pass rendering while the next bins, then SLVERR or DECERR on binning, list, store, load and flush transfers of either manager, then a return beat whose tag is not in flight. Each round checks ABORT_DONE, ABORT_COUNT (one per cancelled pass), BUS_ERROR, PROTOCOL_ERROR and ERROR_INFO, no transaction or quad outstanding at ABORT_DONE, no tile store burst presented later than 8 clocks after the abort started, the stream dropped up to the newest TLAST, STATUS idle, ERROR_INFO cleared with BUS_ERROR, then a clean pass bit for bit
-     - fails, listed (abort of a started pass not built)
+     - passes
    * - top_reset_modes
      - Reset in mid-traffic during strip binning, an incremental render, an abort and two passes in flight, each followed by the first-cycle checks of top_reset_traffic and a clean pass
      - passes
@@ -253,7 +253,7 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - fails, listed (late depth test not built)
    * - top_pass_change
      - A 4x pass followed by a 1x RGBA8 pass (interval 1) submitted while the first has quads in flight, in three rounds: a one-tile 4x RGBA8 pass (interval 2), a 128 x 96 one, and a one-tile 4x RGBA16F pass (interval 4). Both images are checked
-     - fails, listed (after the 128 x 96 pass the second pass dispatches only once the first has completed, FP resolve not built). The one-tile round reaches the case with 31 quads in flight and matches
+     - fails, listed. The 128 x 96 round reaches the case with 56 quads in flight, the one-tile rounds do not, and every image matches
 
 Measured figures
 ^^^^^^^^^^^^^^^^

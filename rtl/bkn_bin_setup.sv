@@ -321,6 +321,9 @@ module bkn_bin_setup
     end
   end
 
+  // Report the pass end in its own clock, so the command queue frees the binning slot early
+  assign o_bin_pass_end = pass_end;
+
   always_comb begin
     pass_state_nxt = pass_state_r;
     case (pass_state_r)
@@ -341,12 +344,10 @@ module bkn_bin_setup
       strip_top_r    <= '0;
       strip_last_r   <= '0;
       credit_r       <= '0;
-      o_bin_pass_end <= 1'b0;
     end else if (i_abort.clear) begin
       pass_state_r   <= pass_state_nxt;
       tri_sent_r     <= 1'b0;
       credit_r       <= '0;
-      o_bin_pass_end <= pass_end;
     end else begin
       pass_state_r <= pass_state_nxt;
       if (head_pop) tri_sent_r <= 1'b0;
@@ -359,7 +360,6 @@ module bkn_bin_setup
         strip_last_r <= strip_last_r + strip_height_r;
       end
       credit_r <= credit_r + CREDIT_WIDTH'(emit) - CREDIT_WIDTH'(out_pop) - CREDIT_WIDTH'(cull_release);
-      o_bin_pass_end <= pass_end;
     end
   end
 

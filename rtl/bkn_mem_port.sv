@@ -180,6 +180,10 @@ module bkn_mem_port
 
   logic                               rd_quiet;
   logic                               wr_quiet;
+  logic                               clear_rst_n;
+
+  // Reset both sides on the clear of an abort. BREADY and RREADY follow i_rst_n alone.
+  assign clear_rst_n = i_rst_n && !i_abort.clear;
   logic       [             1:0]      rd_error_valid;
   logic       [             1:0][2:0] rd_error_stream;
   logic       [             1:0][1:0] rd_error_resp;
@@ -206,7 +210,7 @@ module bkn_mem_port
       .AGE_LIMIT        (AGE_LIMIT)
   ) u_read (
       .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_rst_n       (clear_rst_n),
       .i_req_valid   (rd_req_valid),
       .o_req_ready   (rd_req_ready),
       .i_req         (rd_req),
@@ -279,7 +283,7 @@ module bkn_mem_port
       .AGE_LIMIT        (AGE_LIMIT)
   ) u_write (
       .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_rst_n       (clear_rst_n),
       .i_req_valid   (wr_req_valid),
       .o_req_ready   (wr_req_ready),
       .i_req         (wr_req),
@@ -344,12 +348,6 @@ module bkn_mem_port
 
   assign o_bus_error  = bus_error_r;
   assign o_quiet      = rd_quiet && wr_quiet;
-
-  // verilator lint_off UNUSEDSIGNAL
-  // The clear phase reaches the port as its reset.
-  logic unused_clear;
-  assign unused_clear = i_abort.clear;
-  // verilator lint_on UNUSEDSIGNAL
   assign o_error_info = error_info_r;
 
   // Raise BREADY and RREADY from the first clock after reset, low in every reset clock

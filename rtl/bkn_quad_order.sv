@@ -10,6 +10,7 @@ module bkn_quad_order
 ) (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
+    input  logic                     i_frame_rst_n,
     input  logic         [LANES-1:0] i_ret_valid,
     input  quad_return_t [LANES-1:0] i_ret,
     input  logic         [LANES-1:0] i_issue_valid,
@@ -37,9 +38,11 @@ module bkn_quad_order
   // Return frames count from the first clock after reset
   logic [FRAME_WIDTH-1:0] frame_r;
 
-  // Reset to the last frame position, so the clock after the first edge out of reset is position 0
+  // Reset to the last frame position, so the clock after the first edge out of reset is position 0.
+  // The clear of an abort resets the rest of the unit but not the frames, which the shader
+  // array counts from the block reset.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_frame_rst_n) begin
       frame_r <= '1;
     end else begin
       frame_r <= frame_r + 1'b1;

@@ -399,8 +399,8 @@ module bkn_tile_sched
   assign o_job      = job_out.job;
   assign o_job_mark = job_out.mark;
 
-  // Hold loads and stores of a pass until the previous pass is stored, because the two can
-  // share a target or depth buffer and the regions are not compared
+  // Hold loads and stores of a pass until the previous pass is stored when the two share a
+  // target or depth region
   logic [PASS_COPIES-1:0] hold;
   logic prep_valid;
   logic prep_loads;
@@ -412,6 +412,7 @@ module bkn_tile_sched
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_rnd_valid      (i_rnd_valid),
+      .i_rnd_pass       (i_rnd_pass),
       .i_domain_fire    (domain_fire),
       .i_domain_copy    (i_domain.copy),
       .i_allocate       (allocate),
@@ -425,7 +426,10 @@ module bkn_tile_sched
   );
 
   always_comb begin
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the load actions of the pass are read here
     pass_t pass;
+    // verilator lint_on UNUSEDSIGNAL
     pass = i_rnd_pass[o_prep.copy];
     prep_loads = o_prep.loaded
         || ((pass.desc.depth_format != DEPTH_NONE) && pass.desc.depth_load);

@@ -433,7 +433,7 @@ module bkn_top
 
   bkn_mem_port u_mem_port (
       .i_clk                (i_clk),
-      .i_rst_n              (unit_rst_n),
+      .i_rst_n              (i_rst_n),
       .i_cmd_rd_req_valid   (cmd_rd_req_valid),
       .o_cmd_rd_req_ready   (cmd_rd_req_ready),
       .i_cmd_rd_req         (cmd_rd_req),
@@ -776,6 +776,7 @@ module bkn_top
   bkn_quad_order u_quad_order (
       .i_clk              (i_clk),
       .i_rst_n            (unit_rst_n),
+      .i_frame_rst_n      (i_rst_n),
       .i_ret_valid        (i_ret_valid),
       .i_ret              (i_ret),
       .i_issue_valid      (issue_valid),

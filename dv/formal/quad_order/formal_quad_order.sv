@@ -212,6 +212,7 @@ module formal_quad_order
   ) u_order (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
+      .i_frame_rst_n      (i_rst_n),
       .i_ret_valid        (i_ret_valid),
       .i_ret              (ret),
       .i_issue_valid      (issue_valid),

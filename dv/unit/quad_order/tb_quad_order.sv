@@ -87,6 +87,7 @@ module tb_quad_order;
   ) u_order (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
+      .i_frame_rst_n      (i_rst_n),
       .i_ret_valid        (ret_valid),
       .i_ret              (ret),
       .i_issue_valid      (issue_valid),

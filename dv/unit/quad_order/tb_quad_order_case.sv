@@ -35,6 +35,7 @@ module tb_quad_order_case;
   ) u_order (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
+      .i_frame_rst_n      (i_rst_n),
       .i_ret_valid        (ret_valid),
       .i_ret              (ret),
       .i_issue_valid      (issue_valid),

@@ -36,6 +36,8 @@ Working and tested at the top level, bit for bit against the C reference model:
 - 2x MSAA, every tile size, and a triangle at the coordinate limits at every tile size and sample count (`top_msaa_2x`, `top_tile_sizes`, `top_limits_images`), slivers and fans on tile boundaries at 2x and 4x (`top_msaa_edges`).
 - Passes with new modes back to back (sample count, targets and formats, depth format, tile order, strip and frame binning), including RGBA16F and R32F targets with FP resolve (`top_pass_modes`).
 - Two tiles finishing on one clock start their stores within 37 cycles of their last returns (`top_store_together`).
+- Abort of every started pass by CTRL.ABORT in mid-binning, mid-render and mid-store and with two passes in flight, by SLVERR or DECERR on each stream kind of either manager and by a return whose tag is not in flight, each followed by a pass bit for bit (`top_abort`).
+- Loads and stores of a pass wait for the previous pass's stores when their target or depth regions overlap (`top_pass_overlap`).
 
 Built and tested in unit testbenches, not yet passing at the top level:
 
@@ -43,7 +45,7 @@ Built and tested in unit testbenches, not yet passing at the top level:
 - FP16 and FP32 resolve at 4x, the unresolved store to scratch and its load back, and a scratch load that waits for earlier stores.
 - The mapping of every RAM over 4,096 bits to the ASAP7 register file macros (`common_ram_macros`).
 
-Not built yet (see Known issues): quad parking in the block (it exists on a development branch and is not integrated), incremental render sequencing, abort of a started pass, the ordering of stores between passes, R32F blending, hierarchical Z, the performance counters of the full register block.
+Not built yet (see Known issues): quad parking in the block (it exists on a development branch and is not integrated), incremental render sequencing, R32F blending, hierarchical Z, the performance counters of the full register block.
 
 ## Running
 
@@ -105,8 +107,9 @@ Every failing test is listed in `dv/known_failures.txt` with its reason; CI repo
 - R32F blending is not built, and an assertion stops the simulation at the first R32F target with blending enabled (`top_targets_four`, `top_formats_color`).
 - Binning: scattered triangles reach 88% of the outstanding-write bound against 90% (`top_bin_rate`). Strip binning runs at 0.929 triangles/clock (`top_strip_rate_mesh`) and a strip's lists complete up to 666 cycles after its end against 320, with one strip's header written a clock before its last entry (`top_strip_latency`).
 - Store: the worst tile starts its store 151 cycles after its last return (`top_retire_store`). The test still measures from the last return, while the microarchitecture counts from the later of the last retire and the tile end, which reaches the order unit late on such a tile. RGBA16F resolves at 3.85 px/clock in the store unit alone and the worst top-level case at 7.36 against 8 (`top_resolve_rate`), because the store client has one 32-byte data channel into the memory port.
-- A pass with new modes does not start while a large previous pass stores; it waits for its completion (`top_pass_change`, second round).
-- Not built: incremental render sequencing in the list writer and tile scheduler (`top_incremental` hangs at pool exhaustion), abort of a started pass and the bus-error abort (`top_abort`; an abort is handled only while idle), the ordering of stores between passes that share a target (`top_pass_overlap`, review case R2-3), hierarchical Z, a second store data channel, and the performance counters of the full register block.
+- A pass with new modes now starts while a 128 x 96 previous pass stores, because the tile scheduler steers the old layout's last tiles into one bank. After a one-tile 4x pass, the 1x pass still dispatches its first quad only once every quad of the 4x pass has retired (`top_pass_change`, first and third rounds).
+- Not built: incremental render sequencing in the list writer and tile scheduler (`top_incremental` hangs at pool exhaustion), hierarchical Z, a second store data channel, and the performance counters of the full register block.
+- A return beat that breaks the spacing or reserved-clock rule is dropped, so its quad never retires and the abort that the violation starts waits without end. A return whose tag is not in flight completes its abort (`top_abort`).
 - `make synth` has not completed. Only `bkn_tile_buffer` has been synthesized with the RAM macros, and no unit has a timing report from it; a flat `bkn_top` does not fit the machine's memory, so the target runs unit by unit. Only `bkn_depth_sum` has been laid out to the end. The RAM macros' collision rule (a read of the word being written returns the old word) is assumed, because their LIB states none, and reads from the macros arrive about 170 ps later than from flops, which is not yet timed.
 - The list writer's mutant rows M09, M13 and M15 survive: M09 weakens an elaboration check that no legal size trips, and M13 and M15 run a loop one step past a two-element array whose extra writes are dropped. They need an equivalence proof, so the list writer stays out of the CI mutant run. CI runs the rows of the units listed in `dv/mutants/units.txt` whose own tests all pass.
 - Coverage and the SymbiYosys proofs are not run in CI. The list-content property of the list writer is bounded to 13 clocks, and the parked-quad bound holds only vacuously until parking is integrated.
