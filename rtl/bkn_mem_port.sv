@@ -64,6 +64,10 @@ module bkn_mem_port
     output logic        o_bus_error,
     output logic [31:0] o_error_info,
 
+    // Abort
+    input  abort_t      i_abort,
+    output logic        o_quiet,
+
     // Manager 0
     output logic            o_m0_axi_awvalid,
     input  logic            i_m0_axi_awready,
@@ -175,6 +179,12 @@ module bkn_mem_port
   logic       [             1:0][1:0] rresp;
   logic       [             1:0]      rlast;
 
+  logic                               rd_quiet;
+  logic                               wr_quiet;
+  logic                               clear_rst_n;
+
+  // Reset both sides on the clear of an abort. BREADY and RREADY follow i_rst_n alone.
+  assign clear_rst_n = i_rst_n && !i_abort.clear;
   logic       [             1:0]      rd_error_valid;
   logic       [             1:0][2:0] rd_error_stream;
   logic       [             1:0][1:0] rd_error_resp;
@@ -201,7 +211,7 @@ module bkn_mem_port
       .AGE_LIMIT        (AGE_LIMIT)
   ) u_read (
       .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_rst_n       (clear_rst_n),
       .i_req_valid   (rd_req_valid),
       .o_req_ready   (rd_req_ready),
       .i_req         (rd_req),
@@ -209,6 +219,8 @@ module bkn_mem_port
       .i_data_ready  (rd_data_ready),
       .o_data        (rd_data),
       .i_qos         (qos[2:0]),
+      .i_cancel      (i_abort.cancel),
+      .o_quiet       (rd_quiet),
       .o_arvalid     (arvalid),
       .i_arready     (arready),
       .o_arid        (arid),
@@ -277,7 +289,7 @@ module bkn_mem_port
       .AGE_LIMIT        (AGE_LIMIT)
   ) u_write (
       .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_rst_n       (clear_rst_n),
       .i_req_valid   (wr_req_valid),
       .o_req_ready   (wr_req_ready),
       .i_req         (wr_req),
@@ -288,6 +300,8 @@ module bkn_mem_port
       .o_ack_valid   (wr_ack_valid),
       .o_ack_tag     (wr_ack_tag),
       .i_qos         (qos[5:3]),
+      .i_cancel      (i_abort.cancel),
+      .o_quiet       (wr_quiet),
       .o_awvalid     (awvalid),
       .i_awready     (awready),
       .o_awid        (awid),
@@ -340,6 +354,7 @@ module bkn_mem_port
   end
 
   assign o_bus_error  = bus_error_r;
+  assign o_quiet      = rd_quiet && wr_quiet;
   assign o_error_info = error_info_r;
 
   // Raise BREADY and RREADY from the first clock after reset, low in every reset clock

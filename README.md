@@ -37,6 +37,8 @@ Working and tested at the top level, bit for bit against the C reference model:
 - Passes with new modes back to back (sample count, targets and formats, depth format, tile order, strip and frame binning), including RGBA16F and R32F targets with FP resolve (`top_pass_modes`).
 - Two tiles finishing on one clock start their stores within 37 cycles of their last returns (`top_store_together`).
 - Blended RGBA16F and R32F targets, and D32F_S8X24 with stencil at every tile size, match the model bit for bit in every pass that the tests complete (`top_tile_orders`, and the passes of `top_msaa_4x`, `top_depth_d32f`, `top_formats_color` and `top_targets_four` before their parked-quad errors). R32F targets blend in FP32 (`blend_r32f` checks the blend unit against the model).
+- Abort of every started pass by CTRL.ABORT in mid-binning, mid-render and mid-store and with two passes in flight, by SLVERR or DECERR on each stream kind of either manager and by a return whose tag is not in flight, each followed by a pass bit for bit (`top_abort`).
+- Loads and stores of a pass wait for the previous pass's stores when their target or depth regions overlap (`top_pass_overlap`).
 
 Built and tested in unit testbenches, not yet passing at the top level:
 
@@ -46,6 +48,7 @@ Built and tested in unit testbenches, not yet passing at the top level:
 - The thirteen performance counters of the register block (`regs_random`, `regs_busy`). No top-level test compares them with the traffic yet.
 
 Not built yet (see Known issues): incremental render sequencing, abort of a started pass, the ordering of stores between passes, hierarchical Z.
+Not built yet (see Known issues): quad parking in the block (it exists on a development branch and is not integrated), incremental render sequencing, R32F blending, hierarchical Z, the performance counters of the full register block.
 
 ## Running
 
@@ -132,6 +135,12 @@ Every failing test is listed in `dv/known_failures.txt` with its reason; CI repo
 - A pass with new modes does not start while a large previous pass stores; it waits for its completion (`top_pass_change`, second round).
 - Not built: incremental render sequencing in the list writer and tile scheduler (`top_incremental` hangs at pool exhaustion), abort of a started pass and the bus-error abort (`top_abort`; an abort is handled only while idle), the ordering of stores between passes that share a target (`top_pass_overlap`, review case R2-3), hierarchical Z (so PERF_HIZ_REJECTS stays 0), and a second store data channel.
 - `make synth` has not completed for every unit. Seven units have timing reports with no failing endpoint. `bkn_quad_dispatch` ran out of its 25 minutes in the flop mapping of an array that is now declared packed and has not been run again, `bkn_blend` was stopped from outside during a memory shortage, and `bkn_raster`, `bkn_tri_setup`, `bkn_quad_order`, `bkn_mem_port`, `bkn_zs`, `bkn_resolve_store`, `bkn_list_reader` and `bkn_list_writer` have no result yet. A flat `bkn_top` does not fit the machine's memory, so the target runs unit by unit. Only `bkn_depth_sum` has been laid out to the end. The RAM macros' collision rule (a read of the word being written returns the old word) is assumed, because their LIB states none.
+- Binning: scattered triangles reach 88% of the outstanding-write bound against 90% (`top_bin_rate`). Strip binning runs at 0.929 triangles/clock (`top_strip_rate_mesh`) and a strip's lists complete up to 666 cycles after its end against 320, with one strip's header written a clock before its last entry (`top_strip_latency`).
+- Store: the worst tile starts its store 151 cycles after its last return (`top_retire_store`). The test still measures from the last return, while the microarchitecture counts from the later of the last retire and the tile end, which reaches the order unit late on such a tile. RGBA16F resolves at 3.85 px/clock in the store unit alone and the worst top-level case at 7.36 against 8 (`top_resolve_rate`), because the store client has one 32-byte data channel into the memory port.
+- A pass with new modes now starts while a 128 x 96 previous pass stores, because the tile scheduler steers the old layout's last tiles into one bank. After a one-tile 4x pass, the 1x pass still dispatches its first quad only once every quad of the 4x pass has retired (`top_pass_change`, first and third rounds).
+- Not built: incremental render sequencing in the list writer and tile scheduler (`top_incremental` hangs at pool exhaustion), hierarchical Z, a second store data channel, and the performance counters of the full register block.
+- A return beat that breaks the spacing or reserved-clock rule is dropped, so its quad never retires and the abort that the violation starts waits without end. A return whose tag is not in flight completes its abort (`top_abort`).
+- `make synth` has not completed. Only `bkn_tile_buffer` has been synthesized with the RAM macros, and no unit has a timing report from it; a flat `bkn_top` does not fit the machine's memory, so the target runs unit by unit. Only `bkn_depth_sum` has been laid out to the end. The RAM macros' collision rule (a read of the word being written returns the old word) is assumed, because their LIB states none, and reads from the macros arrive about 170 ps later than from flops, which is not yet timed.
 - The list writer's mutant rows M09, M13 and M15 survive: M09 weakens an elaboration check that no legal size trips, and M13 and M15 run a loop one step past a two-element array whose extra writes are dropped. They need an equivalence proof, so the list writer stays out of the CI mutant run. CI runs the rows of the units listed in `dv/mutants/units.txt` whose own tests all pass.
 - Store start under the review case R2-6 conditions (`top_retire_store_busy`): with full 16x16 tiles drawn with blending and all four lanes busy, the worst tile starts its store 123 cycles after the later of its last return + 10 and its tile end, against 40.
 - The specification tests of features that this branch does not have fail: `top_regs_counters` (performance counters past PERF_TILES answer PSLVERR), `top_hiz` (no block rejected, every image matches), `top_abort_bus` (no progress after an SLVERR on a tile store) and `top_incremental_hits` (no progress at pool exhaustion).
