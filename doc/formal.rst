@@ -152,9 +152,9 @@ The list property uses one symbolic tile and one symbolic list position in the f
      - Result
    * - No pool unit or chunk is handed out twice before its release
      - ``formal_list_writer_alloc``: ``a_record_unit_fresh``, ``a_chunk_fresh``, ``a_chunk_not_record``, ``a_chunks_apart``, ``a_chunk_in_pool``, ``a_record_in_pool``, ``a_chunk_class`` on ``bkn_list_writer_alloc`` alone
-     - proved, under the allocator's interface rules: a step runs only with units free, a record unit is taken only in a step, a domain ends and a pass starts between steps, and releases return ended domains in order
+     - proved, under the allocator's interface rules: a step runs only while more units are free than the list writer has reserved, and the step takes no more units than that reserve, a record unit is taken only in a step, a domain ends and a pass starts between steps, and releases return ended domains in order
    * - The list writer keeps those interface rules
-     - ``a_alloc_end_alone``, ``a_alloc_room``, ``a_alloc_record_in_step``, ``a_alloc_start_alone``, ``a_domain_end_bump`` in the full model
+     - ``a_alloc_end_alone``, ``a_alloc_room``, ``a_alloc_reserved``, ``a_alloc_record_in_step``, ``a_alloc_start_alone``, ``a_domain_end_bump`` in the full model
      - bounded, 13 clocks
    * - The same pool property in the full model, and pool writes only to handed-out units
      - ``a_record_unit_fresh``, ``a_chunk_fresh``, ``a_write_in_use``, ``a_write_region``, ``a_write_channel``, ``a_strobe_whole``, ``a_data_last``
@@ -162,6 +162,8 @@ The list property uses one symbolic tile and one symbolic list position in the f
    * - Every accepted triangle-tile hit appears exactly once, in order, in its tile's list
      - ``a_header_written``, ``a_header_count``, ``a_header_head``, ``a_pointer_written``, ``a_entry_written``, ``a_next_entry_written``, ``a_entry_record``, ``a_next_entry_record``, ``a_entry_slot``
      - not proved. The bounded run does not reach a completed domain: the earliest pool write is in the last of its 13 clocks, and a domain completes only after its record blocks, its chunks and its headers are written and acknowledged. The property is checked in simulation only.
+
+The full model assumes that no segment ends on an exhausted pool (``as_no_segment``), because the wrapper counts a tile's hits per pass. Segments are checked in simulation by ``list_writer_exhaust``, which follows each tile's list across the segments of a pass.
 
 The allocator proof needs invariants on the ring of units in use: the free count and the fresh units follow the bump and release pointers, a unit outside the ring is unused, the half units and spares of both classes belong to the open domain with their unused chunks unused, and domain ends wait for release in order.
 

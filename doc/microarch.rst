@@ -83,6 +83,15 @@ Memory clients
 
 Read clients (``cmd``, ``list``, ``load``) have ``o_<client>_rd_req_valid``, ``i_<client>_rd_req_ready``, ``o_<client>_rd_req`` (``mem_req_t``) and the data channel ``i_<client>_rd_data_valid``, ``o_<client>_rd_data_ready``, ``i_<client>_rd_data`` (``mem_rdata_t``). Data returns in request order, one beat per clock at most, with ``last`` on each burst's final beat. Write clients (``bin``, ``store``) have the request channel (``mem_wreq_t``), the data channel ``o_<client>_wr_data_*`` (``mem_wdata_t``) in request order, and the pulse ``i_<client>_wr_ack_valid`` with ``i_<client>_wr_ack_tag``, one per acknowledged burst, in any order. A request must not cross a 256-byte boundary or exceed eight beats. The ``bin`` client has two request and data channels, element ``m`` carrying only bursts whose address bit 8 is ``m`` (the bursts of manager ``m``), each in request order, so that binning can write two beats per clock. Its acknowledgements stay one channel. The ``urgent`` flag of a waiting ``bin`` request can rise when the strip of the write ends, and the port takes the stream (binning or flush) from the flag at the handshake. The other request fields are held until the handshake.
 
+Incremental render
+------------------
+
+The list writer admits a slice (up to two hits of one triangle, or one large primitive) into its update pipeline only if the pool can give that slice and every slice ahead of it their largest counts and still keep a unit free. ``reserve_r`` holds the count of the slices inside the pipeline, so an admitted slice never waits for units at the update stage. A slice that finds no room waits for the pipeline to drain. If it still finds no room, and the allocator reports no earlier domain waiting for its release, the list writer ends the segment in that clock. The domain's ways, record block and large list are closed as at the end of a strip, and the next domain slot opens at once with a new generation, the same header area and ``pool_start`` at the bump pointer. That slot takes no hit until the release of the ended segment makes room. Its first slice writes its triangle's record again, whatever its place in the triangle's hits.
+
+The tile scheduler renders every tile of the pass in each segment, with ``segment_final`` low, and sets ``loaded`` on every tile of a later segment of the pass. That is more than the specification's set of tiles (tiles with entries and the large primitives' tile box). The image is the same, but each segment stores the whole render area to scratch and loads it back, and ``domain_t.large_x0`` to ``large_y1`` stay empty.
+
+Incremental render is built for frame binning only. In strip binning a strip that alone exhausts the pool waits for ever.
+
 Depth and stencil unit
 ----------------------
 

@@ -59,6 +59,7 @@ module bkn_list_writer
   } domain_state_e;
 
   typedef logic [7:0] strip_t;
+  typedef logic [RESERVE_WIDTH-1:0] reserve_t;
 
   // Check the sizes against the package's index widths
   if (WAYS > MAX_WAYS || LINES > MAX_LINES || WRITE_TAGS > MAX_WRITE_TAGS) begin : g_size_check
@@ -87,6 +88,7 @@ module bkn_list_writer
   addr_t [DOMAIN_SLOTS-1:0] dom_area_r;
   unit_t [DOMAIN_SLOTS-1:0] dom_start_r, dom_end_r;
   logic [DOMAIN_SLOTS-1:0] dom_final_r;
+  logic [DOMAIN_SLOTS-1:0] dom_segment_r;
   logic [DOMAIN_SLOTS-1:0] dom_ended;
   logic [DOMAIN_SLOTS-1:0] dom_flush;
 
@@ -179,6 +181,8 @@ module bkn_list_writer
   logic s0_live_r;
 
   logic slice_valid, slice_ready, slice_fire, slice_last, slot_open;
+  logic slice_offered, slice_needs_room, pool_room, segment_end, rerecord_r;
+  reserve_t reserve_r, slice_need;
   slice_t slice;
   tile_index_t [HITS-1:0] packed_tile;
   logic [2:0] hit_count;
@@ -206,7 +210,8 @@ module bkn_list_writer
     slice.domain        = s0_slot_r;
     slice.prim_id       = head.first ? head.prim_id : prim_id_r;
     slice.record        = head.first ? head.record : record_r;
-    slice.assign_record = head.kind == BIN_TRIANGLE && !s0_part_r && (head.first || tri_open_r);
+    slice.assign_record = head.kind == BIN_TRIANGLE &&
+        (rerecord_r || (!s0_part_r && (head.first || tri_open_r)));
     if (head.kind == BIN_TRIANGLE) begin
       // Each domain has its own large list, so that a later strip never joins an ended one
       if (head.large_prim) begin
@@ -226,7 +231,9 @@ module bkn_list_writer
   // names the domain in every way and write from here on
   assign slot_open   = head.kind != BIN_TRIANGLE || dom_state_r[s0_slot_r] == DOMAIN_IDLE ||
       (s0_slot_r == cur_slot_r && dom_state_r[s0_slot_r] == DOMAIN_BINNING);
-  assign slice_valid = pass_active_r && !s0_stop_r && head_valid && !beat_empty && slot_open;
+  assign slice_offered = pass_active_r && !s0_stop_r && head_valid && !beat_empty && slot_open;
+  assign slice_needs_room = head.kind == BIN_TRIANGLE;
+  assign slice_valid = slice_offered && (!slice_needs_room || pool_room);
   assign slice_fire = slice_valid && slice_ready;
   assign head_pop    = pass_active_r && !s0_stop_r && head_valid && slot_open && (beat_empty || (slice_fire && slice_last));
 
@@ -259,7 +266,16 @@ module bkn_list_writer
         s0_strip_r <= s0_strip_r + 1'b1;
         s0_live_r  <= s0_strip_r + 1'b1 < strips_r;
       end
+      if (segment_end) s0_slot_r <= s0_slot_r + 1'b1;
     end
+  end
+
+  // Write the interrupted triangle's record again in the new segment, because
+  // its old block is released with the old segment
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || start) rerecord_r <= 1'b0;
+    else if (segment_end) rerecord_r <= 1'b1;
+    else if (slice_fire && head.kind == BIN_TRIANGLE) rerecord_r <= 1'b0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -348,6 +364,14 @@ module bkn_list_writer
         else cur_live_r <= 1'b0;
       end
 
+      // Open the next segment at once. It takes hits only once the release of
+      // the ended one makes room.
+      if (segment_end) begin
+        dom_state_r[cur_slot_r] <= DOMAIN_ENDED;
+        dom_state_r[next_slot]  <= DOMAIN_BINNING;
+        cur_slot_r              <= next_slot;
+      end
+
       // Start headers once every other write of the domain has been launched
       if (dom_state_r[hdr_slot_r] == DOMAIN_ENDED && !cache_busy[hdr_slot_r] && !rec_pending[hdr_slot_r])
         dom_state_r[hdr_slot_r] <= DOMAIN_HEADERS;
@@ -382,18 +406,33 @@ module bkn_list_writer
       dom_area_r[0]  <= i_bin_pass.desc.header_base;
       dom_start_r[0] <= '0;
       dom_final_r[0] <= 1'b0;
+      dom_segment_r[0] <= 1'b0;
     end else if (token_close) begin
       dom_end_r[cur_slot_r]   <= bump;
       dom_final_r[cur_slot_r] <= !next_starts;
       if (next_starts) begin
-        dom_index_r[next_slot] <= cur_strip_r + 1'b1;
-        dom_gen_r[next_slot]   <= next_gen;
-        dom_first_r[next_slot] <= next_first;
-        dom_tiles_r[next_slot] <= (next_left < strip_tiles_r) ? next_left : strip_tiles_r;
-        dom_area_r[next_slot]  <= dom_area_r[cur_slot_r] + addr_t'(stride_r);
-        dom_start_r[next_slot] <= bump;
-        dom_final_r[next_slot] <= 1'b0;
+        dom_index_r[next_slot]   <= cur_strip_r + 1'b1;
+        dom_gen_r[next_slot]     <= next_gen;
+        dom_first_r[next_slot]   <= next_first;
+        dom_tiles_r[next_slot]   <= (next_left < strip_tiles_r) ? next_left : strip_tiles_r;
+        dom_area_r[next_slot]    <= dom_area_r[cur_slot_r] + addr_t'(stride_r);
+        dom_start_r[next_slot]   <= bump;
+        dom_final_r[next_slot]   <= 1'b0;
+        dom_segment_r[next_slot] <= 1'b0;
       end
+    end else if (segment_end) begin
+      // Give the next segment the whole frame again and a new generation
+      dom_end_r[cur_slot_r]     <= bump;
+      dom_final_r[cur_slot_r]   <= 1'b0;
+      dom_segment_r[cur_slot_r] <= 1'b1;
+      dom_index_r[next_slot]    <= dom_index_r[cur_slot_r];
+      dom_gen_r[next_slot]      <= next_gen;
+      dom_first_r[next_slot]    <= dom_first_r[cur_slot_r];
+      dom_tiles_r[next_slot]    <= dom_tiles_r[cur_slot_r];
+      dom_area_r[next_slot]     <= dom_area_r[cur_slot_r];
+      dom_start_r[next_slot]    <= bump;
+      dom_final_r[next_slot]    <= 1'b0;
+      dom_segment_r[next_slot]  <= 1'b0;
     end
   end
 
@@ -403,6 +442,7 @@ module bkn_list_writer
     done_domain.index         = (TILE_COORD_WIDTH + 1)'(dom_index_r[out_slot_r]);
     done_domain.strip         = strip_mode_r;
     done_domain.final_segment = dom_final_r[out_slot_r];
+    done_domain.segment       = dom_segment_r[out_slot_r];
     done_domain.pool_start    = 32'(dom_start_r[out_slot_r]);
     done_domain.pool_end      = 32'(dom_end_r[out_slot_r]);
     done_domain.large_x0      = '1;
@@ -541,9 +581,9 @@ module bkn_list_writer
       .o_token_valid      (token_valid),
       .o_token_kind       (token_kind),
       .o_token_domain     (token_domain),
-      .i_token_step       (token_step),
+      .i_token_step       (token_step || segment_end),
       .i_token_consume    (token_consume),
-      .i_token_close      (token_close),
+      .i_token_close      (token_close || segment_end),
       .i_token_domain     (cur_slot_r),
       .o_chunk_valid      (chunk_valid),
       .o_chunk            (chunk),
@@ -575,10 +615,13 @@ module bkn_list_writer
       .i_chunk_class  (alloc_class),
       .o_record_unit  (record_unit),
       .o_chunk        (alloc_chunk),
-      .i_domain_end   (token_close),
+      .i_domain_end   (token_close || segment_end),
       .o_bump         (bump),
       .i_release_valid(i_release_valid && pass_active_r && i_release.copy == copy_r),
       .i_release_end  (unit_t'(i_release.pool_end)),
+      .i_reserve      (reserve_r),
+      .i_need         (slice_need),
+      .o_room         (pool_room),
       .o_ok           (pool_ok),
       .o_waiting      (pool_waiting)
   );
@@ -595,7 +638,7 @@ module bkn_list_writer
       .o_need_unit     (record_need_unit),
       .o_ready         (record_ready),
       .o_entry         (record_entry),
-      .i_close         (token_close),
+      .i_close         (token_close || segment_end),
       .o_job_valid     (rec_job_valid),
       .o_job_buffer    (rec_job_buffer),
       .o_job_unit      (rec_job_unit),
@@ -689,11 +732,32 @@ module bkn_list_writer
       .o_data            (o_bin_wr_data)
   );
 
-  // Flag an exhausted pool, with no domain left to give units back
+  // Reserve the most units that each slice in the update pipeline can take
+  reserve_t reserve_add, reserve_sub;
+
+  always_comb begin
+    slice_need = reserve_t'(slice.assign_record);
+    for (int k = 0; k < HIT_LANES; k++) slice_need = slice_need + reserve_t'(slice.valid[k]);
+    reserve_add = (slice_fire && slice_needs_room) ? slice_need : '0;
+    reserve_sub = reserve_t'(record_assign);
+    for (int k = 0; k < HIT_LANES; k++) reserve_sub = reserve_sub + reserve_t'(image_write_valid[k]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) reserve_r <= '0;
+    else reserve_r <= reserve_r + reserve_add - reserve_sub;
+  end
+
+  // End the segment when the pipeline has drained, the next slice finds no
+  // room and no earlier domain will give units back
+  assign segment_end = slice_offered && slice_needs_room && !strip_mode_r && cur_live_r &&
+      dom_state_r[cur_slot_r] == DOMAIN_BINNING && reserve_r == '0 && !pool_room && !pool_waiting;
+
+  // Pulse at each segment that pool exhaustion ends
   logic exhausted_r;
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) exhausted_r <= 1'b0;
-    else exhausted_r <= pass_active_r && !start && !pool_ok && !pool_waiting;
+    else exhausted_r <= segment_end;
   end
   assign o_pool_exhausted = exhausted_r;
 
@@ -718,7 +782,7 @@ module bkn_list_writer
   // The slicer's domain count follows the update stage's
   a_slot_mirror :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    token_valid && token_kind == BIN_END_STRIP |-> cur_slot_r == token_domain);
+    token_valid && token_kind == BIN_END_STRIP && strip_mode_r |-> cur_slot_r == token_domain);
 
   // Domains leave in order and every started pass ends with a final domain
   a_domain_hold :
@@ -730,6 +794,15 @@ module bkn_list_writer
   // Headers run for one ended domain at a time
   a_header_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hdr_valid |-> dom_ended[hdr_slot_r]);
+
+  // A segment ends only with the pipeline empty and its next slot free
+  a_segment_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    segment_end |-> !alloc_commit && !token_close && dom_state_r[next_slot] == DOMAIN_IDLE);
+
+  // Reserved units cover every slice in the pipeline
+  a_reserve_floor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reserve_sub <= reserve_r);
 
   // Nothing moves between passes
   a_pass_idle :

@@ -22,6 +22,10 @@ module bkn_list_writer_alloc
     // Units given back by the renderer
     input  logic                   i_release_valid,
     input  unit_t                  i_release_end,
+    // Units that the slices in the update pipeline and the next slice may take
+    input  logic   [RESERVE_WIDTH-1:0] i_reserve,
+    input  logic   [RESERVE_WIDTH-1:0] i_need,
+    output logic                   o_room,
     // Status
     output logic                   o_ok,
     output logic                   o_waiting
@@ -39,7 +43,6 @@ module bkn_list_writer_alloc
   unit_t units_r;
   free_t free_r, free_nxt, domain_units_r, domain_units_nxt;
   unit_t release_ptr_r;
-  logic  ok_r;
 
   // Each class fills its own half of a unit: class 0 the chunks with
   // address bit 8 clear, class 1 those with it set.
@@ -128,7 +131,6 @@ module bkn_list_writer_alloc
       release_ptr_r  <= '0;
       half_left_r    <= '0;
       spare_valid_r  <= '0;
-      ok_r           <= 1'b0;
     end else if (i_start) begin
       units_r <= i_units;
       for (int j = 0; j < FRESH; j++) fresh_r[j] <= unit_t'(j);
@@ -137,12 +139,10 @@ module bkn_list_writer_alloc
       release_ptr_r  <= '0;
       half_left_r    <= '0;
       spare_valid_r  <= '0;
-      ok_r           <= {1'b0, i_units} >= FREE_WIDTH'(FRESH);
     end else begin
       fresh_r        <= fresh_nxt;
       free_r         <= free_nxt;
       domain_units_r <= domain_units_nxt;
-      ok_r           <= free_nxt >= FREE_WIDTH'(FRESH);
       if (i_release_valid) release_ptr_r <= i_release_end;
       if (i_commit || i_domain_end) begin
         half_left_r   <= half_left_nxt;
@@ -159,7 +159,10 @@ module bkn_list_writer_alloc
   end
 
   assign o_bump    = fresh_r[0];
-  assign o_ok      = ok_r;
+  // Admit a slice only if every slice ahead of it and itself can take its most
+  // units and still leave one free, so a step never waits for units once admitted
+  assign o_ok      = free_r > FREE_WIDTH'(i_reserve);
+  assign o_room    = free_r > FREE_WIDTH'(i_reserve) + FREE_WIDTH'(i_need);
   assign o_waiting = ({1'b0, units_r} - free_r) != domain_units_r;
 
 `ifdef BKN_ASSERT

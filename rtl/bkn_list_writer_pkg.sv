@@ -23,6 +23,9 @@ package bkn_list_writer_pkg;
   localparam int unsigned DOMAIN_SLOT_WIDTH = 2;
   localparam int unsigned TAIL_BANKS = 4;
 
+  // Pool units that the slices inside the update pipeline may still take
+  localparam int unsigned RESERVE_WIDTH = 4;
+
   // Chunk image: 31 entries and the next pointer, eight words per beat
   localparam int unsigned BEAT_ENTRIES = 8;
   localparam int unsigned CHUNK_BEATS = 4;

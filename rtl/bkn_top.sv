@@ -197,8 +197,8 @@ module bkn_top
   domain_t domain;
   logic release_valid;
   release_t release_pool;
-  // Pool exhaustion will end a segment once incremental render is built. Until then the
-  // list writer holds its input while the pool is exhausted.
+  // SEGMENT_DONE is raised at the segment's domain handshake, once its lists are
+  // complete, so the list writer's pulse at the segment end is left unused.
   /* verilator lint_off UNUSEDSIGNAL */
   logic pool_exhausted;
   /* verilator lint_on UNUSEDSIGNAL */

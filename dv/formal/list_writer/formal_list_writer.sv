@@ -420,6 +420,10 @@ module formal_list_writer
     tile_hit = tile_hit && hits_take && i_hits_kind == BIN_TRIANGLE && !i_hits_large;
   end
 
+  // Count hits per pass, so the run is held to passes that never end a segment
+  // on an exhausted pool
+  `FORMAL_ASSUME(as_no_segment, !i_rst_n || !u_lw.segment_end)
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tile_hits_r <= '0;
@@ -635,6 +639,10 @@ module formal_list_writer
   `FORMAL_ASSERT(a_alloc_room,
                  !i_rst_n || !alloc_commit || !(record_out || chunk_out != '0) || u_lw.u_alloc.o_ok)
   `FORMAL_ASSERT(a_alloc_record_in_step, !i_rst_n || !u_lw.u_alloc.i_record_need || alloc_commit)
+  `FORMAL_ASSERT(a_alloc_reserved,
+                 !i_rst_n || !alloc_commit || RESERVE_WIDTH'(u_lw.u_alloc.i_record_need) +
+                     RESERVE_WIDTH'(u_lw.u_alloc.i_chunk_need[0]) +
+                     RESERVE_WIDTH'(u_lw.u_alloc.i_chunk_need[1]) <= u_lw.reserve_r)
   `FORMAL_ASSERT(a_alloc_start_alone,
                  !i_rst_n || !pass_start || (!alloc_commit && !u_lw.u_alloc.i_release_valid))
   `FORMAL_ASSERT(

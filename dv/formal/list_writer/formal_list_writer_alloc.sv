@@ -31,6 +31,8 @@ module formal_list_writer_alloc
     input logic [HIT_LANES-1:0] i_chunk_need,
     input logic [HIT_LANES-1:0] i_chunk_class,
     input logic                 i_domain_end,
+    // Units reserved by the list writer for the steps in its pipeline
+    input logic [RESERVE_WIDTH-1:0] i_reserve,
     // Releases of ended domains by the renderer
     input logic                 i_release_valid,
     // Symbolic pool unit, held for the whole run
@@ -85,6 +87,12 @@ module formal_list_writer_alloc
       .o_bump         (bump),
       .i_release_valid(i_release_valid),
       .i_release_end  (release_end),
+      .i_reserve      (i_reserve),
+      .i_need         ('0),
+      // verilator lint_off PINCONNECTEMPTY
+      // Admission of slices belongs to the list writer
+      .o_room         (),
+      // verilator lint_on PINCONNECTEMPTY
       .o_ok           (ok),
       .o_waiting      (waiting)
   );
@@ -104,6 +112,9 @@ module formal_list_writer_alloc
   `FORMAL_ASSUME(as_idle_before_start,
                  started_r || (!i_commit && !i_domain_end && !i_release_valid))
   `FORMAL_ASSUME(as_step_room, !i_commit || ok)
+  `FORMAL_ASSUME(as_step_reserved,
+                 !i_commit || RESERVE_WIDTH'(i_record_need) + RESERVE_WIDTH'(i_chunk_need[0]) +
+                     RESERVE_WIDTH'(i_chunk_need[1]) <= i_reserve)
   `FORMAL_ASSUME(as_record_in_step, !i_record_need || i_commit)
   `FORMAL_ASSUME(as_end_alone, !(i_domain_end && (i_commit || i_start)))
   `FORMAL_ASSUME(as_start_alone, !(i_start && (i_commit || i_release_valid)))
@@ -223,7 +234,7 @@ module formal_list_writer_alloc
 
   `FORMAL_ASSERT(
       h_pool,
-      !i_rst_n || !started_r || (u_alloc.units_r == unit_t'(UNITS) && release_unit == release_ptr_r && u_alloc.release_ptr_r < unit_t'(UNITS) && u_alloc.fresh_r[0] < unit_t'(UNITS) && u_alloc.fresh_r[0] == unit_t'(bump_unit) && u_alloc.free_r == (UNIT_WIDTH + 1)'(UNITS) - (UNIT_WIDTH + 1)'(in_use) && u_alloc.free_r != '0 && u_alloc.ok_r == (u_alloc.free_r >= (UNIT_WIDTH + 1)'(4)) && u_alloc.domain_units_r <= (UNIT_WIDTH + 1)'(in_use) && ring(
+      !i_rst_n || !started_r || (u_alloc.units_r == unit_t'(UNITS) && release_unit == release_ptr_r && u_alloc.release_ptr_r < unit_t'(UNITS) && u_alloc.fresh_r[0] < unit_t'(UNITS) && u_alloc.fresh_r[0] == unit_t'(bump_unit) && u_alloc.free_r == (UNIT_WIDTH + 1)'(UNITS) - (UNIT_WIDTH + 1)'(in_use) && u_alloc.free_r != '0 && u_alloc.domain_units_r <= (UNIT_WIDTH + 1)'(in_use) && ring(
       bump_unit, release_unit) >= domain_units))
   for (genvar j = 1; j < 4; j++) begin : g_fresh
     `FORMAL_ASSERT(h_fresh,

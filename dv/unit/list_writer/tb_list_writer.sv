@@ -398,6 +398,12 @@ module tb_list_writer;
     end
   end
 
+  // Entries that earlier segments of the frame took from each expected list
+  int tile_taken[int];
+  int large_taken;
+  bit found_in_segment[int];
+  int segments_checked, pass_segments, exhaust_pulses;
+
   // Internal events, counted to show which paths a test reached
   int
       ev_evict,
@@ -408,7 +414,8 @@ module tb_list_writer;
       ev_split,
       ev_hard_cap,
       ev_pool_wait,
-      ev_close;
+      ev_close,
+      ev_mid_triangle;
   always @(posedge clk) begin
     if (rst_n) begin
       if (dut.u_cache.s1_go && dut.u_cache.any_miss && dut.u_cache.victim_evicts) ev_evict++;
@@ -422,7 +429,17 @@ module tb_list_writer;
       if (dut.u_cache.u_valid_r && dut.u_cache.hard_cap) ev_hard_cap++;
       if (dut.pass_active_r && !dut.pool_ok) ev_pool_wait++;
       if (dut.u_cache.wb_valid) ev_close++;
+      if (dut.segment_end && (!dut.head.first || dut.s0_part_r)) ev_mid_triangle++;
+      if (pool_exhausted) exhaust_pulses++;
     end
+  end
+
+  // Pool accounting, on request
+  always @(posedge clk) begin
+    if (rst_n && $test$plusargs("pool_trace") && (dut.slice_fire || dut.alloc_commit || dut.segment_end))
+      $display("[%0d] pool: fire %0d valid %b record %0d commit %0d taken %0d free %0d reserved %0d segment end %0d",
+               cycle, dut.slice_fire, dut.slice.valid, dut.slice.assign_record, dut.alloc_commit,
+               dut.u_alloc.taken, dut.u_alloc.free_r, dut.reserve_r, dut.segment_end);
   end
 
   // Outputs stay low while reset is held
@@ -684,19 +701,26 @@ module tb_list_writer;
     end
   endfunction
 
-  // Follow one list from its header and compare every record
-  function automatic void check_list(lw_pass p, domain_t dom, int uid, longint unsigned header,
-                                     lw_list wanted, bit cls, string name, ref longint key_of[int],
-                                     ref int block_max[int]);
+  // Follow one list from its header and compare every record. A segment holds the
+  // part of the expected list that starts at the entries earlier segments took.
+  function automatic int check_list(lw_pass p, domain_t dom, int uid, longint unsigned header,
+                                    lw_list wanted, bit cls, string name, int skip,
+                                    ref longint key_of[int], ref int block_max[int]);
     longint unsigned pointer, count, chunk, entry, rec_addr, prev_key, key;
-    int n, block, slot, want;
+    int n, block, slot, want, left;
     pointer = read32(header);
     count   = read32(header + 4);
-    want    = (wanted == null) ? 0 : wanted.tris.size();
+    left    = ((wanted == null) ? 0 : wanted.tris.size()) - skip;
+    want    = left;
+    if (dom.segment) begin
+      if (count > longint'(left))
+        fail($sformatf("%s: count %0d in a segment, only %0d entries left", name, count, left));
+      want = int'(count);
+    end
     if (count != longint'(want)) fail($sformatf("%s: count %0d, expected %0d", name, count, want));
     if (want == 0) begin
       if (pointer != 0) fail($sformatf("%s: empty list with a head pointer", name));
-      return;
+      return 0;
     end
     if (pointer[31] != 1'b1) fail($sformatf("%s: head pointer not valid", name));
     chunk    = pointer & 32'h7fff_ffff;
@@ -713,7 +737,7 @@ module tb_list_writer;
         if (entry[31:28] != 0) fail($sformatf("%s: entry flags not zero", name));
         block = int'(entry[27:4]);
         slot = int'(entry[3:0]);
-        triangle = wanted.tris[n];
+        triangle = wanted.tris[skip+n];
         if (slot >= RECORDS_PER_BLOCK) fail($sformatf("%s: record slot %0d", name, slot));
         claim_unit(p, dom, block, uid);
         rec_addr = p.pool_base + 512 * longint'(block);
@@ -742,6 +766,7 @@ module tb_list_writer;
         fail($sformatf("%s: chain ends after %0d of %0d entries", name, n, want));
       chunk = pointer & 32'h7fff_ffff;
     end
+    return want;
   endfunction
 
   function automatic void check_domain(domain_t dom);
@@ -759,7 +784,8 @@ module tb_list_writer;
     if (int'(dom.index) != d.index)
       fail($sformatf("domain index %0d, expected %0d", dom.index, d.index));
     if (dom.strip != cur.strip) fail("domain strip flag");
-    if (dom.final_segment != d.final_domain) fail("domain final flag");
+    if (dom.segment && (cur.strip || dom.final_segment)) fail("segment flag on a strip or final domain");
+    if (!dom.segment && dom.final_segment != d.final_domain) fail("domain final flag");
     if (dom.pool_start >= cur.pool_units || dom.pool_end >= cur.pool_units)
       fail("domain pool range");
     if (dom.pool_start != expected_pool_start)
@@ -767,25 +793,34 @@ module tb_list_writer;
     expected_pool_start = dom.pool_end;
     uid = domain_uid++;
     area = cur.area(d.index);
-    check_list(cur, dom, uid, area, d.large_list, 1'b0, $sformatf("domain %0d large list", d.index),
-               key_of, block_max);
+    large_taken += check_list(cur, dom, uid, area, d.large_list, 1'b0,
+                              $sformatf("domain %0d large list", d.index), large_taken, key_of,
+                              block_max);
     for (int b = 8; b < 32; b += 4) if (read32(area + b) != 0) fail("header area padding not zero");
     for (int i = 0; i < d.tiles; i++) begin
-      int tile;
-      tile = d.first_tile + i;
-      check_list(cur, dom, uid, area + 32 + 8 * i, d.lists.exists(tile) ? d.lists[tile] : null,
-                 1'(tile % 2), $sformatf("domain %0d tile %0d", d.index, tile), key_of, block_max);
+      int tile, taken;
+      tile  = d.first_tile + i;
+      taken = tile_taken.exists(tile) ? tile_taken[tile] : 0;
+      taken += check_list(cur, dom, uid, area + 32 + 8 * i,
+                          d.lists.exists(tile) ? d.lists[tile] : null, 1'(tile % 2),
+                          $sformatf("domain %0d tile %0d", d.index, tile), taken, key_of, block_max);
+      tile_taken[tile] = taken;
     end
 
-    // Records follow submission order across the whole domain
+    // Records follow submission order across the domain, and across the segments of a
+    // frame every recorded triangle is found in one of them
     prev = -1;
     foreach (d.recorded[i]) begin
       int triangle;
       triangle = d.recorded[i];
-      if (!key_of.exists(triangle)) fail($sformatf("triangle %0d not found in any list", triangle));
-      if (key_of[triangle] <= prev)
-        fail($sformatf("triangle %0d record out of submission order", triangle));
-      prev = key_of[triangle];
+      if (key_of.exists(triangle)) begin
+        if (key_of[triangle] <= prev)
+          fail($sformatf("triangle %0d record out of submission order", triangle));
+        prev = key_of[triangle];
+        found_in_segment[triangle] = 1'b1;
+      end else if (!dom.segment && !found_in_segment.exists(triangle)) begin
+        fail($sformatf("triangle %0d not found in any list", triangle));
+      end
     end
 
     // Every block but the last is full; unused slots of the last are 0
@@ -838,7 +873,15 @@ module tb_list_writer;
     releases.push_back('{due: cycle + 1 + rnd.below(cfg_release_max + 1), copy: dom.copy,
                        pool_end: dom.pool_end, uid: 32'(uid)});
     domains_checked++;
-    next_domain++;
+    if (dom.segment) begin
+      segments_checked++;
+      pass_segments++;
+    end else begin
+      tile_taken.delete();
+      found_in_segment.delete();
+      large_taken = 0;
+      next_domain++;
+    end
   endfunction
 
   always @(posedge clk) begin
@@ -909,6 +952,11 @@ module tb_list_writer;
     accept_cycle.delete();
     pool_writes.delete();
     expected_pool_start = 0;
+    pass_segments = 0;
+    exhaust_pulses = 0;
+    tile_taken.delete();
+    found_in_segment.delete();
+    large_taken = 0;
     bin_pass  <= cur.descriptor();
     bin_copy  <= cur.copy;
     bin_valid <= 1'b1;
@@ -926,6 +974,8 @@ module tb_list_writer;
         "stall: u_valid %0d token %0d stall %0d pool_ok %0d record_ready %0d spares %b retire_room %0d hard_cap %0d",
         dut.u_cache.u_valid_r, dut.u_cache.u_token, dut.u_cache.u_stall, dut.pool_ok,
         dut.record_ready, dut.u_cache.spare_valid, dut.u_cache.retire_room, dut.u_cache.hard_cap);
+    $display("       pool: free %0d reserved %0d room %0d waiting %0d releases queued %0d",
+             dut.u_alloc.free_r, dut.reserve_r, dut.pool_room, dut.pool_waiting, releases.size());
     $display("       dirty %0d/%0d flagged %0d/%0d chunk_valid %0d job_active %0d writes %0d",
              dut.u_cache.dirty_count_r[0], dut.u_cache.dirty_count_r[1],
              dut.u_cache.flag_count_r[0], dut.u_cache.flag_count_r[1], dut.chunk_valid,
@@ -966,7 +1016,6 @@ module tb_list_writer;
   int resets_done;
   bit cut_short;
   longint unsigned reset_at;
-  int exhaust_triangles;
   real rate, steady_rate, bursts_per_tri, beats_per_tri;
 
   initial begin
@@ -1014,42 +1063,12 @@ module tb_list_writer;
     cur           = new();
     last_progress = 0;
 
-    if (cfg_exhaust) begin
-      // Pool exhaustion stops the input cleanly; incremental render is not built
-      cfg_pool_units = 16;
-      @(negedge clk);
-      do_reset(4);
-      start_pass(0, 1'b0, 1'b1);
-      driving = 1'b1;
-      while (!(rst_n && pool_exhausted)) begin
-        @(negedge clk);
-        if (cycle > 200000) fail("pool exhaustion never reported");
-        if (domain_valid) fail("a domain completed on an exhausted pool");
-      end
-      exhaust_triangles = tris_accepted;
-      $display("[%0d] pool exhaustion reported after %0d triangles on a pool of %0d units", cycle,
-               exhaust_triangles, cfg_pool_units);
-      repeat (100) @(negedge clk);
-      for (int i = 0; i < 3000; i++) begin
-        @(negedge clk);
-        if (hits_ready) fail("hits accepted after pool exhaustion");
-        if (!pool_exhausted) fail("exhaustion flag dropped");
-        if (domain_valid) fail("a domain completed on an exhausted pool");
-      end
-      while (writes.size() > 0) begin
-        @(negedge clk);
-        if (cycle > 400000) fail("writes left outstanding after exhaustion");
-      end
-      $display("[%0d] input held for 3000 clocks, every launched write acknowledged", cycle);
-      cfg_pool_units = 65536;
-      cfg_passes = 1;
-    end
 
     for (int number = 0; number < cfg_passes; number++) begin
       if (number == 0 || cut_short) begin
         if (number == 0) do_reset(2 + int'(rnd.below(4)));
         cut_short = 1'b0;
-        start_pass(number + (cfg_exhaust ? 1 : 0), pick_strip(), 1'b1);
+        start_pass(number, pick_strip(), 1'b1);
         driving = 1'b1;
       end else begin
         // Deliver releases of older passes before a new pass takes their copy
@@ -1078,11 +1097,20 @@ module tb_list_writer;
           dump_state();
           fail("no progress");
         end
-        if (rst_n && pool_exhausted) fail("pool exhausted in a test that does not expect it");
+        if (rst_n && pool_exhausted && !cfg_exhaust)
+          fail("pool exhausted in a test that does not expect it");
       end
       if (cut_short) continue;
       bin_valid <= 1'b0;
       driving = 1'b0;
+
+      if (cfg_exhaust) begin
+        $display("[%0d] pass %0d: %0d segments ended by pool exhaustion on %0d units, %0d inside a triangle's hits",
+                 cycle, number, pass_segments, cur.pool_units, ev_mid_triangle);
+        if (pass_segments == 0) fail("no segment ended on an exhausted pool");
+        if (exhaust_pulses != pass_segments)
+          fail($sformatf("%0d exhaustion pulses for %0d segments", exhaust_pulses, pass_segments));
+      end
 
       if (perf_sum != cur.tile_hits)
         fail($sformatf("hit count %0d, expected %0d", perf_sum, cur.tile_hits));
@@ -1130,6 +1158,11 @@ module tb_list_writer;
         ev_close, ev_split, ev_hard_cap, ev_pool_wait);
     if (cur.strip || cfg_strip_mode != 0)
       $display("        %0d flush-priority chunk and record writes of ended strips", urgent_writes);
+    if (cfg_exhaust) begin
+      $display("        %0d segments checked, %0d of them ended inside a triangle's hits",
+               segments_checked, ev_mid_triangle);
+      if (ev_mid_triangle == 0) fail("no segment ended inside a triangle's hits");
+    end
     if (domains_checked == 0) fail("no domain checked");
     $display("TEST PASSED");
     $finish;

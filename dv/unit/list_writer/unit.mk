@@ -36,7 +36,8 @@ list_writer_small_EXTRA := -GWAYS=8 -GLINES=20 -GRETIRE_ENTRIES=4 -GWRITE_TAGS=8
 UNIT_TESTS += list_writer_exhaust
 list_writer_exhaust_TOP   := tb_list_writer
 list_writer_exhaust_FILES := $(LIST_WRITER_FILES)
-list_writer_exhaust_ARGS  := +seed_name=pool_runs_out +mode=exhaust +strip=0 +passes=1 +tris=600
+list_writer_exhaust_ARGS  := +seed_name=pool_runs_out +mode=exhaust +strip=0 +passes=3 +tris=600 \
+  +pool_units=16 +large_pct=5
 
 UNIT_TESTS += list_writer_rate
 list_writer_rate_TOP   := tb_list_writer
