@@ -44,12 +44,12 @@ First review
      - At pool exhaustion, triangles behind the interrupted one already had records in the old segment's block, which is released.
      - data corruption
      - Records are written at a triangle's first hit, so only the interrupted triangle's record is written again.
-     - ``top_incremental``
+     - ``list_writer_exhaust`` (unit), ``top_incremental``, ``top_incremental_split``
    * - DR-07
      - A full-screen triangle in the large list is lost from the tiles that a non-final segment does not visit.
      - data corruption
-     - The incremental render also visits the union of the large primitives' tile boxes.
-     - ``top_incremental``
+     - The incremental render also visits the union of the large primitives' tile boxes. The scheduler as built renders every tile of the pass in each segment, which includes that box.
+     - ``top_incremental``, ``top_incremental_split``
    * - DR-08
      - A one-tile pass stores to scratch and the next segment loads the same addresses while the store is still in flight.
      - data corruption

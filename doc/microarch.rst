@@ -61,7 +61,7 @@ Channel             Producer                 Consumer                  Payload  
 ``slot_done``       quad_order               resolve_store             ``tile_slot_t``    Pulse. Every quad of the slot has retired and the tile end has passed
 ``slot_free``       resolve_store            tile_sched                ``tile_slot_t``    Pulse. The slot's store has been issued and read out of the buffer
 ``pass_stored``     resolve_store            cmdq                      ``copy_t``         Pulse. Every store of the pass copy is acknowledged
-``slot_ready``      tile_load                zs, quad_order            32-bit mask        Level. Slot prepared (cleared or loaded)
+``slot_ready``      tile_load                zs, resolve_store         32-bit mask        Level. Slot prepared (cleared or loaded)
 ==================  =======================  ========================  =================  =================================================
 
 Pass state reaches the units as levels: ``o_bin_pass`` (``pass_t``) with ``o_bin_valid`` and ``o_bin_copy`` for the binning side, and ``o_rnd_pass[2]`` with ``o_rnd_valid[2]`` for the two rendering copies. A unit takes the copy named by the work it holds and never a live register.
@@ -186,6 +186,8 @@ Scratch store and load
 A job with ``segment_final`` clear is stored to scratch. Its surfaces are every target and depth-stencil whatever their end actions, and each tile row is written once per sample as an unresolved burst (``shape.unresolved``, ``shape.sample``), which takes that sample's bytes from the same words a resolved row reads. Row r of sample s is at row s x tile height + r of a linear surface whose pitch is the tile width in bytes. The tile's area (``scratch_base`` + tile x stride) is computed in two clocks when its store job arrives. Scratch bursts carry tag bit 1, so their acknowledgements are counted apart from the pass's.
 
 A job with ``loaded`` set is filled from scratch the same way, sample by sample, instead of from its targets. Its bursts start only while ``o_scratch_wait`` is low. The store raises it while any scratch burst is unacknowledged, and while a store job of the same copy and tile with ``segment_final`` clear is open in another slot, so the load never overtakes the store of the tile from an earlier segment. A waiting load holds back later loads and clears. Every store that it waits for belongs to a tile that was prepared before it, so that tile renders and stores without help and the wait ends.
+
+The store starts a finished slot only once its clear or load has completed (``slot_ready``), and holds the slot's ``slot_done`` until then. A tile end passes the depth unit without waiting for its slot, so a tile whose triangles send no quad can finish while its load from scratch still waits. Without the hold the store would read the slot before the load had filled it.
 
 Store start
 ^^^^^^^^^^^

@@ -163,7 +163,10 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - fails, listed (0.025 triangles per clock)
    * - top_incremental
      - Pool of 8,192 bytes (16 units): chunks run out inside triangles of 2,000 to 12,000 pixels (steps 0 and 2) and record blocks among 700 small triangles (steps 1 and 3), at 1x D24S8, 1x D32F_S8X24, 4x D32F_S8X24 and 4x D24S8, with stencil increments and two large primitives over the whole area, one of them in the first segment. The image bit for bit against the unbroken pass, SEGMENT_DONE, and SEGMENT_COUNT at least the pool units that the model's lists need divided by the pool units, minus one
-     - fails, listed (incremental render not built, the pass hangs)
+     - fails, listed (step 0 matches with 10 segments; step 1 has 154 stencil words low at D32F_S8X24 16x16; the four steps take longer than 600 s)
+   * - top_incremental_split
+     - Pool of 8,192 bytes at 256 x 192 pixels. Three listed triangles each span more tiles than one segment's chunks can hold (the whole area at 16x16 and 32x32 tiles, a 6 x 12 tile box at 32x16 tiles), among 160 small ones, so the pool runs out inside their hits. Step 0 is 1x D24S8 at 16x16, step 1 4x D32F_S8X24 at 32x16 with one more triangle over the whole area in the large list, step 2 1x D32F_S8X24 at 32x32. Additive blending and stencil increments show a sample hit twice or missed. Checks as top_incremental
+     - fails, listed (not yet run to the end, expected past 600 s)
    * - top_pass_modes
      - Passes submitted back to back and running together: 1x D24S8 raster frame, then 2x with two targets and D32F_S8X24 in Morton order with strip binning, then 4x without depth in strip order. Then 4x RGBA16F in Morton order with strip binning, then four targets of every format with D32F_S8X24. Every image bit for bit
      - fails, listed (first round passes, second stops on FP16 and FP32 resolve, not built)
@@ -376,7 +379,7 @@ Corner cases of the requirements
    * - Slivers and fans sharing edges on tile boundaries, with no sample hit twice or missed
      - top_bin_edges (lists), top_pass_directed (image of an additive mesh), top_msaa_edges (images at 2x and 4x)
    * - Pool exhaustion in the middle of a triangle's tile hits
-     - top_incremental
+     - top_incremental, top_incremental_split
    * - 64 quads at one position, returned in reverse order
      - top_order_reverse
    * - A pass changing modes while the previous one stores
@@ -404,9 +407,9 @@ Design review findings
    * - DR-05
      - top_order_wake_run. The shader model keeps the reserved clocks (tb_shader).
    * - DR-06
-     - top_incremental (record blocks run out among small triangles)
+     - top_incremental (record blocks run out among small triangles), top_incremental_split (chunks run out inside one triangle's hits)
    * - DR-07
-     - top_incremental (a large primitive over the whole area in the first segment)
+     - top_incremental (a large primitive over the whole area in the first segment), top_incremental_split step 1
    * - DR-08
      - top_incremental. The memory model reports a read that overlaps a write in flight.
    * - DR-09

@@ -21,6 +21,7 @@ module bkn_resolve_store
     input  copy_t                           i_store_end,
     input  logic                            i_slot_done_valid,
     input  tile_slot_t                      i_slot_done,
+    input  logic      [TILE_SLOT_COUNT-1:0] i_slot_ready,
     output logic                            o_slot_free_valid,
     output tile_slot_t                      o_slot_free,
     output logic                            o_pass_stored_valid,
@@ -122,6 +123,42 @@ module bkn_resolve_store
     if (area_valid_r) scratch_area_r[area_slot_r] <= area_base_r + (addr_t'(area_units_r) << 8);
   end
 
+  // Hold a finished slot until its clear or load has landed. A tile whose triangles
+  // send no quad can end while its load from scratch still waits for an earlier store.
+  logic       [TILE_SLOT_COUNT-1:0] done_wait_r;
+  logic       [TILE_SLOT_COUNT-1:0] done_wait_ready;
+  logic                             done_now;
+  logic                             done_valid;
+  tile_slot_t                       done_slot;
+  logic                             done_from_wait;
+
+  assign done_now = i_slot_done_valid && i_slot_ready[i_slot_done[SLOT_WIDTH-1:0]];
+  assign done_wait_ready = done_wait_r & i_slot_ready;
+
+  always_comb begin
+    done_valid     = done_now;
+    done_slot      = i_slot_done;
+    done_from_wait = 1'b0;
+    if (!done_now) begin
+      for (int slot = TILE_SLOT_COUNT - 1; slot >= 0; slot--) begin
+        if (done_wait_ready[slot]) begin
+          done_valid     = 1'b1;
+          done_slot      = tile_slot_t'(slot);
+          done_from_wait = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_wait_r <= '0;
+    end else begin
+      if (i_slot_done_valid && !done_now) done_wait_r[i_slot_done[SLOT_WIDTH-1:0]] <= 1'b1;
+      if (done_from_wait) done_wait_r[done_slot[SLOT_WIDTH-1:0]] <= 1'b0;
+    end
+  end
+
   // Hold a finished slot back until its last blend write has landed: slot_done comes at least two
   // clocks after the last retire beat, whose last word is written up to 5 + 3 clocks after the beat
   // and is seen by reads of the following clock
@@ -132,12 +169,12 @@ module bkn_resolve_store
     if (!i_rst_n) begin
       settle_valid_r <= '0;
     end else begin
-      settle_valid_r <= {settle_valid_r[SETTLE-2:0], i_slot_done_valid};
+      settle_valid_r <= {settle_valid_r[SETTLE-2:0], done_valid};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    settle_slot_r <= {settle_slot_r[SETTLE-2:0], i_slot_done};
+    settle_slot_r <= {settle_slot_r[SETTLE-2:0], done_slot};
   end
 
   // Work of a slot that has become ready for store
@@ -256,7 +293,7 @@ module bkn_resolve_store
   // While a finished slot settles, engines wait for it rather than start a burst of an older slot
   logic                                            settling;
 
-  assign settling = i_slot_done_valid || (settle_valid_r[SETTLE-2:0] != '0);
+  assign settling = done_valid || (settle_valid_r[SETTLE-2:0] != '0);
 
   always_comb begin
     fresh_taken = '0;
@@ -657,6 +694,11 @@ module bkn_resolve_store
       i_slot_done_valid |-> job_valid_r[i_slot_done[SLOT_WIDTH-1:0]]);
   a_ready_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ready |-> !storing_r[ready_slot]);
+
+  // A slot ends once, and a held end waits only for its clear or load
+  a_done_wait_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_slot_done_valid |-> !done_wait_r[i_slot_done[SLOT_WIDTH-1:0]]);
 
   a_scratch_pending_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

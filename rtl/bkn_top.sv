@@ -843,6 +843,7 @@ module bkn_top
       .i_store_end            (store_end),
       .i_slot_done_valid      (slot_done_valid),
       .i_slot_done            (slot_done),
+      .i_slot_ready           (slot_ready),
       .o_slot_free_valid      (slot_free_valid),
       .o_slot_free            (slot_free),
       .o_pass_stored_valid    (pass_stored_valid),

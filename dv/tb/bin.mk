@@ -23,6 +23,10 @@ $(eval $(call bin_top_test,top_strip_rate_mesh,strip_rate_mesh,strip_mesh_walk))
 # Incremental render on pool exhaustion, for chunks and records, at 1x and 4x
 $(eval $(call bin_top_test,top_incremental,incremental,pool_exhaustion))
 
+# Incremental render with the pool running out inside the hits of listed triangles over many
+# tiles, at 1x D24S8, 4x D32F_S8X24 with a large primitive, and 1x D32F_S8X24
+$(eval $(call bin_top_test,top_incremental_split,incremental_split,pool_exhaustion_in_hits))
+
 # Passes with new modes submitted while the previous one renders and stores
 $(eval $(call bin_top_test,top_pass_modes,pass_modes,mode_changes))
 

@@ -868,6 +868,54 @@ module tb_top;
         plan_beats[plan_beats.size()/2] = triangle_beat(full_area, 0, 0);
       end
 
+      "incremental_split": begin
+        triangle_t spanning;
+        int unsigned columns;
+        if (step > 2) return 0;
+        // 1x D24S8 at 16x16, 4x D32F_S8X24 at 32x16, 1x D32F_S8X24 at 32x32
+        plan_defaults(256, 192, step, (step == 0) ? 1 : 2);
+        plan_pass.samples = (step == 1) ? 2 : 0;
+        plan_pass.pool_bytes = 8192;
+        plan_pass.large_threshold = (step == 1) ? 80 : 0;
+        plan_pass.scratch_bytes = scratch_area_bytes(plan_pass);
+        plan_states[0].depth_enable = 1;
+        plan_states[0].depth_func = 3;
+        plan_states[0].depth_write = 1;
+        plan_states[0].stencil_enable = 1;
+        plan_states[0].pass_op[0] = 3;
+        plan_states[0].pass_op[1] = 3;
+        plan_states[0].write_mask[0] = 8'hff;
+        plan_states[0].write_mask[1] = 8'hff;
+        plan_states[0].stencil_func[0] = 7;
+        plan_states[0].stencil_func[1] = 7;
+        plan_states[0].blend_enable[0] = 1;
+        plan_states[0].src_color[0] = 1;
+        plan_states[0].dst_color[0] = 1;
+        plan_states[0].src_alpha[0] = 1;
+        plan_states[0].dst_alpha[0] = 1;
+        plan_lists = 0;
+
+        // Listed triangles over far more tiles than one segment's chunks can hold, so the pool
+        // runs out inside their hits; step 1 also puts one over the whole area in the large list
+        columns = 6;
+        for (int round = 0; round < 3; round++) begin
+          random_scene(random, 40, plan_pass.width, plan_pass.height, 16, 1024, 1, plan_beats);
+          spanning.x = '{0, (step == 1) ? int'(columns * tile_width_of(plan_pass)) * PIXEL - 1 :
+                      2 * int'(plan_pass.width) * PIXEL, 0};
+          spanning.y = '{0, 0, 2 * int'(plan_pass.height) * PIXEL};
+          spanning.z = '{32'h3f00_0000 - 32'(round) * 32'h0010_0000, 32'h3f40_0000, 32'h3f20_0000};
+          spanning.prim_id = plan_beats.size();
+          spanning.state_id = 0;
+          plan_beats.push_back(triangle_beat(spanning, 0, 0));
+          if (step == 1 && round == 1) begin
+            spanning.x = '{0, 2 * int'(plan_pass.width) * PIXEL, 0};
+            spanning.prim_id = plan_beats.size();
+            plan_beats.push_back(triangle_beat(spanning, 0, 0));
+          end
+        end
+        random_scene(random, 40, plan_pass.width, plan_pass.height, 16, 1024, 1, plan_beats);
+      end
+
       "pass_directed": begin
         if (step > 1) return 0;
         plan_defaults(128, 96, 0, 1);
@@ -2103,13 +2151,13 @@ module tb_top;
   endfunction
 
   // Incremental render: each step must end at least as many segments as its pool forces
-  task automatic test_incremental();
+  task automatic test_incremental(string name);
     int unsigned step = 0;
     logic [31:0] segments_before;
     logic [31:0] segments_after;
     setup_ring();
     while (prepare(
-        "incremental", step
+        name, step
     )) begin
       int unsigned units;
       int unsigned least;
@@ -2592,8 +2640,8 @@ module tb_top;
       test_regs();
     end else if (test_name == "reset_traffic") begin
       test_reset_traffic();
-    end else if (test_name == "incremental") begin
-      test_incremental();
+    end else if (test_name == "incremental" || test_name == "incremental_split") begin
+      test_incremental(test_name);
     end else if (test_name == "pass_modes" || test_name == "pass_overlap") begin
       test_pass_group(test_name);
     end else if (test_name == "abort") begin

@@ -238,6 +238,7 @@ module tb_resolve_store;
       .i_store_end             (store_end),
       .i_slot_done_valid       (slot_done_valid),
       .i_slot_done             (slot_done),
+      .i_slot_ready            ('1),
       .o_slot_free_valid       (slot_free_valid),
       .o_slot_free             (slot_free),
       .o_pass_stored_valid     (pass_stored_valid),

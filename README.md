@@ -40,10 +40,11 @@ Working and tested at the top level, bit for bit against the C reference model:
 Built and tested in unit testbenches, not yet passing at the top level:
 
 - The late depth and stencil test (first beat only, kept mask, shader depth and plane depth, both depth formats), the late-Z pending count and the demotion of early quads. It waits for the order unit to carry the late fields on the retire beat.
-- FP16 and FP32 resolve at 4x, the unresolved store to scratch and its load back, and a scratch load that waits for earlier stores.
+- FP16 and FP32 resolve at 4x.
+- Incremental render in frame binning: a segment ends when the pool runs out, its tiles are stored unresolved to scratch and loaded back, and binning resumes with the interrupted triangle's record written again (`list_writer_exhaust`, 75 segments). At the top level the first step of `top_incremental` (1x D24S8, 10 segments) matches the unbroken pass bit for bit, and the whole test runs past its time limit.
 - The mapping of every RAM over 4,096 bits to the ASAP7 register file macros (`common_ram_macros`).
 
-Not built yet (see Known issues): quad parking in the block (it exists on a development branch and is not integrated), incremental render sequencing, abort of a started pass, the ordering of stores between passes, R32F blending, hierarchical Z, the performance counters of the full register block.
+Not built yet (see Known issues): quad parking in the block (it exists on a development branch and is not integrated), abort of a started pass, the ordering of stores between passes, R32F blending, hierarchical Z, the performance counters of the full register block.
 
 ## Running
 
@@ -106,7 +107,8 @@ Every failing test is listed in `dv/known_failures.txt` with its reason; CI repo
 - Binning: scattered triangles reach 88% of the outstanding-write bound against 90% (`top_bin_rate`). Strip binning runs at 0.929 triangles/clock (`top_strip_rate_mesh`) and a strip's lists complete up to 666 cycles after its end against 320, with one strip's header written a clock before its last entry (`top_strip_latency`).
 - Store: the worst tile starts its store 151 cycles after its last return (`top_retire_store`). The test still measures from the last return, while the microarchitecture counts from the later of the last retire and the tile end, which reaches the order unit late on such a tile. RGBA16F resolves at 3.85 px/clock in the store unit alone and the worst top-level case at 7.36 against 8 (`top_resolve_rate`), because the store client has one 32-byte data channel into the memory port.
 - A pass with new modes does not start while a large previous pass stores; it waits for its completion (`top_pass_change`, second round).
-- Not built: incremental render sequencing in the list writer and tile scheduler (`top_incremental` hangs at pool exhaustion), abort of a started pass and the bus-error abort (`top_abort`; an abort is handled only while idle), the ordering of stores between passes that share a target (`top_pass_overlap`, review case R2-3), hierarchical Z, a second store data channel, and the performance counters of the full register block.
+- Incremental render renders every tile of the pass in each segment, not only the tiles with entries and the large primitives' tile box, so each segment stores and loads the whole render area to and from scratch. The image is the same, but `top_incremental` and `top_incremental_split` run past the 600 s limit. In strip binning a strip that alone exhausts the pool waits for ever.
+- Not built: abort of a started pass and the bus-error abort (`top_abort`; an abort is handled only while idle), the ordering of stores between passes that share a target (`top_pass_overlap`, review case R2-3), hierarchical Z, a second store data channel, and the performance counters of the full register block.
 - `make synth` has not completed. Only `bkn_tile_buffer` has been synthesized with the RAM macros, and no unit has a timing report from it; a flat `bkn_top` does not fit the machine's memory, so the target runs unit by unit. Only `bkn_depth_sum` has been laid out to the end. The RAM macros' collision rule (a read of the word being written returns the old word) is assumed, because their LIB states none, and reads from the macros arrive about 170 ps later than from flops, which is not yet timed.
 - The list writer's mutant rows M09, M13 and M15 survive: M09 weakens an elaboration check that no legal size trips, and M13 and M15 run a loop one step past a two-element array whose extra writes are dropped. They need an equivalence proof, so the list writer stays out of the CI mutant run. CI runs the rows of the units listed in `dv/mutants/units.txt` whose own tests all pass.
 - Coverage and the SymbiYosys proofs are not run in CI. The list-content property of the list writer is bounded to 13 clocks, and the parked-quad bound holds only vacuously until parking is integrated.
