@@ -680,6 +680,19 @@ module tb_top;
   endfunction
 
   // Steps of each test; a step returns 0 once the test has no more passes
+  // Depth test with writes, and a stencil that counts every covered sample
+  function automatic void counting_state(int unsigned depth_func);
+    plan_states[0].depth_enable = 1;
+    plan_states[0].depth_func = depth_func;
+    plan_states[0].depth_write = 1;
+    plan_states[0].stencil_enable = 1;
+    for (int face = 0; face < 2; face++) begin
+      plan_states[0].pass_op[face] = 3;
+      plan_states[0].write_mask[face] = 8'hff;
+      plan_states[0].stencil_func[face] = 7;
+    end
+  endfunction
+
   function automatic bit prepare(string name, int unsigned step);
     case (name)
       "bin_limits": begin
@@ -838,16 +851,7 @@ module tb_top;
         plan_pass.pool_bytes = 8192;
         plan_pass.large_threshold = (step % 2) ? 32 : 64;
         plan_pass.scratch_bytes = scratch_area_bytes(plan_pass);
-        plan_states[0].depth_enable = 1;
-        plan_states[0].depth_func = 1;
-        plan_states[0].depth_write = 1;
-        plan_states[0].stencil_enable = 1;
-        plan_states[0].pass_op[0] = 3;
-        plan_states[0].pass_op[1] = 3;
-        plan_states[0].write_mask[0] = 8'hff;
-        plan_states[0].write_mask[1] = 8'hff;
-        plan_states[0].stencil_func[0] = 7;
-        plan_states[0].stencil_func[1] = 7;
+        counting_state(1);
         plan_lists = 0;
 
         // A large primitive over the whole area opens the first segment
@@ -878,16 +882,7 @@ module tb_top;
         plan_pass.pool_bytes = 8192;
         plan_pass.large_threshold = (step == 1) ? 80 : 0;
         plan_pass.scratch_bytes = scratch_area_bytes(plan_pass);
-        plan_states[0].depth_enable = 1;
-        plan_states[0].depth_func = 3;
-        plan_states[0].depth_write = 1;
-        plan_states[0].stencil_enable = 1;
-        plan_states[0].pass_op[0] = 3;
-        plan_states[0].pass_op[1] = 3;
-        plan_states[0].write_mask[0] = 8'hff;
-        plan_states[0].write_mask[1] = 8'hff;
-        plan_states[0].stencil_func[0] = 7;
-        plan_states[0].stencil_func[1] = 7;
+        counting_state(3);
         plan_states[0].blend_enable[0] = 1;
         plan_states[0].src_color[0] = 1;
         plan_states[0].dst_color[0] = 1;
