@@ -50,6 +50,12 @@ First review
      - data corruption
      - The incremental render also visits the union of the large primitives' tile boxes.
      - ``top_incremental``, ``top_incremental_hits``
+     - ``list_writer_exhaust`` (unit), ``top_incremental``, ``top_incremental_split``
+   * - DR-07
+     - A full-screen triangle in the large list is lost from the tiles that a non-final segment does not visit.
+     - data corruption
+     - The incremental render also visits the union of the large primitives' tile boxes. The scheduler as built renders every tile of the pass in each segment, which includes that box.
+     - ``top_incremental``, ``top_incremental_split``
    * - DR-08
      - A one-tile pass stores to scratch and the next segment loads the same addresses while the store is still in flight.
      - data corruption

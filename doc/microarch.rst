@@ -63,7 +63,7 @@ Channel             Producer                 Consumer                  Payload  
 ``slot_done``       quad_order               tile_sched, then store    ``tile_slot_t``    Pulse. Every quad of the slot has retired and the tile end has passed
 ``slot_free``       resolve_store            tile_sched                ``tile_slot_t``    Pulse. The slot's store has been issued and read out of the buffer
 ``pass_stored``     resolve_store            cmdq                      ``copy_t``         Pulse. Every store of the pass copy is acknowledged
-``slot_ready``      tile_load                zs, quad_order            32-bit mask        Level. Slot prepared (cleared or loaded)
+``slot_ready``      tile_load                zs, resolve_store         32-bit mask        Level. Slot prepared (cleared or loaded)
 ==================  =======================  ========================  =================  =================================================
 
 Pass state reaches the units as levels: ``o_bin_pass`` (``pass_t``) with ``o_bin_valid`` and ``o_bin_copy`` for the binning side, and ``o_rnd_pass[2]`` with ``o_rnd_valid[2]`` for the two rendering copies. A unit takes the copy named by the work it holds and never a live register.
@@ -93,6 +93,15 @@ List reader and rasterizer
 The list reader groups the entries of a tile that share a record block and reads each group as one burst per run of slots, plus the ID beats it needs: beat 14 for slots 0 to 7, beat 15 for slots 8 to 13. A run that reaches slot 13 brings beat 15 (and beat 14) along, and a beat the group does not need is dropped on arrival. Each group therefore costs at least two bursts unless its run reaches slot 13, so scattered triangles are bound by the 64 reads outstanding on the two managers.
 
 The rasterizer walks each pair in windows 16 pixels wide and 16, 8 or 4 rows tall (1x, 2x, 4x), one window per clock. A triangle window asks hierarchical Z which 8x8 blocks of the tile reject it in the clock it enters the cover stage (``hiz_query``), and its coverage waits ``HIZ_LATENCY`` clocks for the answer. Samples in rejected blocks are cleared before the window is dealt to the lane queues, and the lane queues and the token queue are ``HIZ_LATENCY - 1`` entries deeper to keep one window per clock. Windows that are held for the answer are not yet counted in ``hiz_deal``, so hierarchical Z must treat the blocks of the windows it has answered but not yet seen dealt as busy.
+
+Incremental render
+------------------
+
+The list writer admits a slice (up to two hits of one triangle, or one large primitive) into its update pipeline only if the pool can give that slice and every slice ahead of it their largest counts and still keep a unit free. ``reserve_r`` holds the count of the slices inside the pipeline, so an admitted slice never waits for units at the update stage. A slice that finds no room waits for the pipeline to drain. If it still finds no room, and the allocator reports no earlier domain waiting for its release, the list writer ends the segment in that clock. The domain's ways, record block and large list are closed as at the end of a strip, and the next domain slot opens at once with a new generation, the same header area and ``pool_start`` at the bump pointer. That slot takes no hit until the release of the ended segment makes room. Its first slice writes its triangle's record again, whatever its place in the triangle's hits.
+
+The tile scheduler renders every tile of the pass in each segment, with ``segment_final`` low, and sets ``loaded`` on every tile of a later segment of the pass. That is more than the specification's set of tiles (tiles with entries and the large primitives' tile box). The image is the same, but each segment stores the whole render area to scratch and loads it back, and ``domain_t.large_x0`` to ``large_y1`` stay empty.
+
+Incremental render is built for frame binning only. In strip binning a strip that alone exhausts the pool waits for ever.
 
 Depth and stencil unit
 ----------------------
@@ -218,6 +227,8 @@ Scratch store and load
 A job with ``segment_final`` clear is stored to scratch. Its surfaces are every target and depth-stencil whatever their end actions, and each tile row is written once per sample as an unresolved burst (``shape.unresolved``, ``shape.sample``), which takes that sample's bytes from the same words a resolved row reads. Row r of sample s is at row s x tile height + r of a linear surface whose pitch is the tile width in bytes. The tile's area (``scratch_base`` + tile x stride) is computed in two clocks when its store job arrives. Scratch bursts carry tag bit 1, so their acknowledgements are counted apart from the pass's.
 
 A job with ``loaded`` set is filled from scratch the same way, sample by sample, instead of from its targets. Its bursts start only while ``o_scratch_wait`` is low. The store raises it while any scratch burst is unacknowledged, and while a store job of the same copy and tile with ``segment_final`` clear is open in another slot, so the load never overtakes the store of the tile from an earlier segment. A waiting load holds back later loads and clears. Every store that it waits for belongs to a tile that was prepared before it, so that tile renders and stores without help and the wait ends.
+
+The store starts a finished slot only once its clear or load has completed (``slot_ready``), and holds the slot's ``slot_done`` until then. A tile end passes the depth unit without waiting for its slot, so a tile whose triangles send no quad can finish while its load from scratch still waits. Without the hold the store would read the slot before the load had filled it.
 
 Store start
 ^^^^^^^^^^^

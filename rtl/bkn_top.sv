@@ -204,8 +204,8 @@ module bkn_top
   domain_t domain;
   logic release_valid;
   release_t release_pool;
-  // Pool exhaustion will end a segment once incremental render is built. Until then the
-  // list writer holds its input while the pool is exhausted.
+  // SEGMENT_DONE is raised at the segment's domain handshake, once its lists are
+  // complete, so the list writer's pulse at the segment end is left unused.
   /* verilator lint_off UNUSEDSIGNAL */
   logic pool_exhausted;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -927,6 +927,7 @@ module bkn_top
       .i_store_end            (store_end),
       .i_slot_done_valid      (store_slot_done_valid),
       .i_slot_done            (store_slot_done),
+      .i_slot_ready           (slot_ready),
       .o_slot_free_valid      (slot_free_valid),
       .o_slot_free            (slot_free),
       .o_pass_stored_valid    (pass_stored_valid),
