@@ -44,18 +44,12 @@ First review
      - At pool exhaustion, triangles behind the interrupted one already had records in the old segment's block, which is released.
      - data corruption
      - Records are written at a triangle's first hit, so only the interrupted triangle's record is written again.
-     - ``top_incremental``, ``top_incremental_hits``
-   * - DR-07
-     - A full-screen triangle in the large list is lost from the tiles that a non-final segment does not visit.
-     - data corruption
-     - The incremental render also visits the union of the large primitives' tile boxes.
-     - ``top_incremental``, ``top_incremental_hits``
-     - ``list_writer_exhaust`` (unit), ``top_incremental``, ``top_incremental_split``
+     - ``list_writer_exhaust`` (unit), ``top_incremental``, ``top_incremental_split``, ``top_incremental_hits``
    * - DR-07
      - A full-screen triangle in the large list is lost from the tiles that a non-final segment does not visit.
      - data corruption
      - The incremental render also visits the union of the large primitives' tile boxes. The scheduler as built renders every tile of the pass in each segment, which includes that box.
-     - ``top_incremental``, ``top_incremental_split``
+     - ``top_incremental``, ``top_incremental_split``, ``top_incremental_hits``
    * - DR-08
      - A one-tile pass stores to scratch and the next segment loads the same addresses while the store is still in flight.
      - data corruption
@@ -64,10 +58,8 @@ First review
    * - DR-09
      - Abort with two passes in flight drops the stream to the wrong TLAST or frees lists and tags still in use.
      - data corruption, hang
-     - Abort cancels every started pass and waits for every response and return before it resets pool, slots and tags.
-     - ``top_abort``, ``top_abort_bus``
      - Abort cancels every started pass, turns the binning pass into a stream drop to its TLAST, and waits until no descriptor read, AXI transaction or quad is open before a one-clock reset of the binning and rendering units frees pool, slots and tags.
-     - ``top_abort`` (round 3 has one pass rendering and the next binning)
+     - ``top_abort`` (round 3 has one pass rendering and the next binning), ``top_abort_bus``
    * - DR-10
      - Setup every two clocks and lanes in lockstep gave 40% of the quad rate on 16-pixel triangles.
      - throughput
