@@ -62,7 +62,7 @@ The bound is checked in every clock against the pool of 128. Once returns have s
 Retire is not seen at the ports. For the figures that need it, the monitor observes the ``retire`` and ``retire_beat`` channels of the microarchitecture document through hierarchical references to the nets of those names in ``bkn_top`` (``dut.retire_valid``, ``dut.retire``, ``dut.retire_beat_valid`` and ``dut.retire_beat``). With them it checks the following:
 
 - Quads retire at each position in dispatch order, and only after all of their beats have returned.
-- A quad whose beats had all returned when its predecessor's retire notice was seen is woken in that clock. Its own retire notice must follow within 64 x (p + 1) + 3 + 10 clocks, where p counts the beats of earlier woken quads of its lane that have returned and not yet left the retire pipeline, plus the quad's own beats before its last.
+- A beat that enters retire more than 3 clocks after its return was parked. It is ready from the later of two clocks: 2 clocks after its return, when it parks, and its predecessor's retire notice, which marks the entry of the predecessor's last beat. It must enter retire within 64 x (p + 1) + 6 clocks of becoming ready, the specification's bound. p counts the parked beats of its lane that became ready before it and entered retire 3 or more clocks after it became ready (a beat picked in that clock enters 2 clocks later). Beats woken in the clock in which it parks count as ahead, and so do its own quad's earlier beats. A beat without samples leaves no retire beat, so it counts as waiting until its quad's retire notice, which can only raise p.
 - A quad whose predecessor had retired before its first beat returned is unparked. The clocks from its last return to its retire notice are printed, and top_order_late_retire checks them against 10. The retire notice can come before the blend pipeline has written the tile buffer, which is not seen at these channels.
 
 The monitor also counts, from the retire notices, the credits taken by quads that found an earlier quad not yet retired. That count is printed but not checked, because the clock in which the block takes its decision is not visible.
@@ -189,7 +189,7 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - 400 one-pixel triangles on four positions (one and four targets) and on sixteen positions (two targets). Returns are held until dispatch has been quiet for 500 clocks. The credits surely in use stay at or below 128 in every clock, and at the first stall they exceed 128 less the target count while quads are still to be dispatched
      - fails, listed (parking not built)
    * - top_order_parked_bound
-     - 400 overlapping triangles on a 64 x 64 area, early and late states, one and two targets, newest-first returns. Every woken quad's retire against 64 x (p + 1) + 3 + 10 clocks from its predecessor's retire
+     - 400 overlapping triangles on a 64 x 64 area, early and late states, one and two targets, newest-first returns. Every parked beat's entry into retire against 64 x (p + 1) + 6 clocks from the clock in which it became ready
      - fails, listed (parking and the late test not built)
    * - top_order_late_retire
      - 300 small triangles on a 256 x 256 area, early and late states, random return order. Last return to retire notice of every unparked quad, at most 10 clocks for early and for late quads
@@ -198,7 +198,7 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - Two targets, a state with ``may_discard``, depth LESS, stencil INCR_SAT on pass and INCR_WRAP on depth fail, 300 overlapping triangles returned newest first and at random. A second late test on the second beat changes the stencil image
      - fails, listed (late test not built)
    * - top_order_wake_run
-     - Quads A and B at one position and 200 unparked one-pixel quads on the same lane. The script returns B, then A, then the 200 quads back to back, so B is woken ahead of a dense run and must retire within 77 clocks of A
+     - Quads A and B at one position and 200 unparked one-pixel quads on the same lane. The script returns B, then A, then the 200 quads back to back, so B is woken ahead of a dense run and must enter retire within 70 clocks of A's retire
      - fails, listed (parking not built)
    * - top_order_wake_interval
      - As top_order_wake_run with an R32F target, where B's state blends (interval 2) and every other quad's does not (interval 1)
@@ -291,9 +291,9 @@ The tests print these, each with its conditions. The README lists the figures me
    * - Raster rate per triangle size
      - As above on a 256 x 256 area, with right triangles of exactly 16, 64, 256 or 1,024 pixels, at 16x16 and at 32x32 tiles
      - 13.6 pixels per clock in every step, covered samples per clock printed beside it
-   * - Parked quad wake to retire
-     - Retire notice of the predecessor to the quad's own, with p beats ahead in its lane
-     - 64 x (p + 1) + 3 + 10 clocks
+   * - Parked beat ready to retire
+     - From the clock in which the beat became ready to its entry into retire, with p ready parked beats ahead in its lane
+     - 64 x (p + 1) + 6 clocks
    * - Unparked quad return to retire
      - Last returned beat to the retire notice, early and late quads apart
      - 10 clocks (top_order_late_retire), printed by every ordering test

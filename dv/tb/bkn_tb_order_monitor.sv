@@ -35,10 +35,22 @@ module bkn_tb_order_monitor
     longint unsigned retire_edge;
     longint unsigned last_beat_edge;
     longint signed   predecessor;
-    bit              woken;
-    longint unsigned wake_edge;
-    int unsigned     beats_ahead;
+    longint unsigned beat_return[4];
+    longint unsigned beat_entry[4];
+    bit              beat_entered[4];
   } quad_record_t;
+
+  // A parked beat that has entered retire, kept for the count of beats ahead of later ones
+  typedef struct {
+    longint unsigned id;
+    int unsigned     target;
+    longint unsigned ready;
+    bit              woken;
+    longint unsigned entry;
+  } parked_beat_t;
+
+  // Parked beats kept per lane for the count
+  int unsigned history_depth = 4000;
 
   // Dispatch is quiet when no quad has been taken for this many clocks
   int unsigned quiet_clocks = 400;
@@ -51,7 +63,7 @@ module bkn_tb_order_monitor
   longint unsigned lane_tag[LANES][int unsigned];
   longint unsigned unreturned[longint unsigned][$];
   longint unsigned unretired[longint unsigned][$];
-  longint unsigned ready_parked[LANES][$];
+  parked_beat_t parked_history[LANES][$];
   longint unsigned next_id = 0;
   longint unsigned edge_count = 0;
   longint unsigned last_dispatch = 0;
@@ -70,7 +82,6 @@ module bkn_tb_order_monitor
   int unsigned first_quiet_credits;
   int unsigned first_quiet_quads;
   int unsigned woken_measured;
-  int unsigned woken_partial;
   longint unsigned worst_wake_delay;
   int unsigned worst_wake_ahead;
   longint signed worst_wake_slack;
@@ -91,7 +102,6 @@ module bkn_tb_order_monitor
     first_quiet_credits = 0;
     first_quiet_quads = 0;
     woken_measured = 0;
-    woken_partial = 0;
     worst_wake_delay = 0;
     worst_wake_ahead = 0;
     worst_wake_slack = 1 << 30;
@@ -105,9 +115,9 @@ module bkn_tb_order_monitor
 
   initial clear_figures();
 
-  // The specification's bound from a predecessor's retire to a parked beat in the tile buffer
+  // The specification's bound from a parked beat becoming ready to its entry into retire
   function automatic longint unsigned wake_bound(int unsigned beats_ahead);
-    return 64 * (beats_ahead + 1) + 3 + 10;
+    return 64 * (beats_ahead + 1) + 6;
   endfunction
 
   function automatic void order_error(string message);
@@ -129,9 +139,9 @@ module bkn_tb_order_monitor
     record.last_return = 0;
     record.retire_edge = 0;
     record.last_beat_edge = 0;
-    record.woken = 0;
-    record.wake_edge = 0;
-    record.beats_ahead = 0;
+    record.beat_return = '{0, 0, 0, 0};
+    record.beat_entry = '{0, 0, 0, 0};
+    record.beat_entered = '{0, 0, 0, 0};
 
     // An earlier quad still in the shader array is surely pending, so this quad surely takes
     // credits; one that retired is known only from the retire notices
@@ -157,6 +167,7 @@ module bkn_tb_order_monitor
     if (!lane_tag[lane].exists(beat.tag)) return;
     id = lane_tag[lane][beat.tag];
     position = records[id].position;
+    if (records[id].beats_returned < 4) records[id].beat_return[records[id].beats_returned] = edge_count;
     records[id].beats_returned++;
     if (records[id].beats_returned == 1) records[id].first_return = edge_count;
     if (records[id].beats_returned < records[id].targets) return;
@@ -172,24 +183,113 @@ module bkn_tb_order_monitor
     end
   endfunction
 
-  function automatic void beat_retired(int unsigned lane, retire_beat_t beat);
-    if (!lane_tag[lane].exists(beat.tag)) return;
-    records[lane_tag[lane][beat.tag]].beats_retired++;
-    records[lane_tag[lane][beat.tag]].last_beat_edge = edge_count;
+  // A beat parks at the end of its second clock after the return and enters retire one clock later
+  // when it goes straight. It is ready once it has parked and its predecessor's last beat has
+  // entered retire, and a wake in the clock of a park puts the woken beats ahead of it.
+  function automatic bit ready_of(longint unsigned id, int unsigned target, output longint unsigned ready,
+                                  output bit woken);
+    longint unsigned wake_edge = 0;
+    longint signed predecessor = records[id].predecessor;
+    if (predecessor >= 0 && records.exists(predecessor)) begin
+      if (records[predecessor].retire_edge == 0) return 0;
+      wake_edge = records[predecessor].retire_edge;
+    end
+    ready = records[id].beat_return[target] + 2;
+    woken = wake_edge > ready;
+    if (woken) ready = wake_edge;
+    return 1;
   endfunction
 
-  // Count the beats that wait ahead of a newly woken quad in its lane's queue
-  function automatic void wake(longint unsigned id);
+  // Count the ready parked beats ahead of a beat, which must enter retire at least three clocks
+  // after it became ready, because a pick in the ready clock enters two clocks later
+  function automatic int unsigned count_ahead(int unsigned lane, longint unsigned id, int unsigned target,
+                                              longint unsigned ready, bit woken);
     int unsigned ahead = 0;
-    int unsigned lane = records[id].lane;
-    foreach (ready_parked[lane][i]) begin
-      longint unsigned other = ready_parked[lane][i];
-      ahead += records[other].beats_returned - records[other].beats_retired;
+    foreach (parked_history[lane][i]) begin
+      parked_beat_t other = parked_history[lane][i];
+      if (other.entry < ready + 3) continue;
+      if (other.id == id) begin
+        if (other.target < target) ahead++;
+      end else if (other.ready < ready || (other.ready == ready && other.woken && !woken)) begin
+        ahead++;
+      end
     end
-    records[id].woken = 1;
-    records[id].wake_edge = edge_count;
-    records[id].beats_ahead = ahead + records[id].targets - 1;
-    ready_parked[lane].push_back(id);
+
+    // Beats still waiting, including those without samples, which leave no retire beat
+    foreach (lane_tag[lane][tag]) begin
+      longint unsigned other = lane_tag[lane][tag];
+      if (other == id) continue;
+      for (int unsigned beat = 0; beat < records[other].beats_returned && beat < 4; beat++) begin
+        longint unsigned other_ready;
+        bit other_woken;
+        if (records[other].beat_entered[beat]) continue;
+        if (!ready_of(other, beat, other_ready, other_woken)) continue;
+        if (other_ready < ready || (other_ready == ready && other_woken && !woken)) ahead++;
+      end
+    end
+    return ahead;
+  endfunction
+
+  // Check a parked beat against the bound when it enters retire
+  function automatic void beat_entered(int unsigned lane, int unsigned tag, longint unsigned id,
+                                      int unsigned target, bit seen);
+    longint unsigned ready;
+    bit woken;
+    int unsigned ahead;
+    longint unsigned delay;
+    longint signed slack;
+    records[id].beat_entered[target] = 1;
+    records[id].beat_entry[target] = edge_count;
+    if (edge_count <= records[id].beat_return[target] + 3) return;
+    if (!ready_of(id, target, ready, woken)) begin
+      if (!seen) return;
+      order_error($sformatf("lane %0d tag %0d target %0d entered retire before its predecessor retired", lane, tag,
+                            target));
+      return;
+    end
+    // Keep a beat seen only at its quad's retire notice, with that clock as its latest entry
+    if (!seen) begin
+      parked_history[lane].push_back('{id: id, target: target, ready: ready, woken: woken, entry: edge_count});
+      return;
+    end
+
+    ahead = count_ahead(lane, id, target, ready, woken);
+    delay = edge_count - ready;
+    slack = longint'(wake_bound(ahead)) - longint'(delay);
+    woken_measured++;
+    if (delay > worst_wake_delay) begin
+      worst_wake_delay = delay;
+      worst_wake_ahead = ahead;
+    end
+    if (slack < worst_wake_slack) begin
+      worst_wake_slack  = slack;
+      worst_slack_ahead = ahead;
+      worst_slack_delay = delay;
+    end
+    if (slack < 0)
+      order_error($sformatf(
+                  "lane %0d tag %0d target %0d entered retire %0d cycles after it became ready, above %0d for %0d beats ahead",
+                  lane,
+                  tag,
+                  target,
+                  delay,
+                  wake_bound(
+                      ahead
+                  ),
+                  ahead
+                  ));
+    parked_history[lane].push_back('{id: id, target: target, ready: ready, woken: woken, entry: edge_count});
+    if (parked_history[lane].size() > history_depth) void'(parked_history[lane].pop_front());
+  endfunction
+
+  function automatic void beat_retired(int unsigned lane, retire_beat_t beat);
+    longint unsigned id;
+    if (!lane_tag[lane].exists(beat.tag)) return;
+    id = lane_tag[lane][beat.tag];
+    records[id].beats_retired++;
+    records[id].last_beat_edge = edge_count;
+    if (beat.target < records[id].beats_returned && !records[id].beat_entered[beat.target])
+      beat_entered(lane, beat.tag, id, beat.target, 1);
   endfunction
 
   function automatic void retired(int unsigned lane, retire_t notice);
@@ -226,40 +326,15 @@ module bkn_tb_order_monitor
       end
     end
     if (record.credit_taken) credits_exact -= record.targets;
-    foreach (ready_parked[lane][i]) begin
-      if (ready_parked[lane][i] == id) begin
-        ready_parked[lane].delete(i);
-        break;
-      end
+
+    // Beats without samples enter retire unseen, the last one with the retire notice
+    for (int unsigned target = 0; target < record.targets && target < 4; target++) begin
+      if (!records[id].beat_entered[target])
+        beat_entered(lane, notice.tag, id, target, target + 1 == record.targets);
     end
 
-    // A quad parked in full when its predecessor retired is measured from that retire
-    if (record.woken) begin
-      longint unsigned delay = edge_count - record.wake_edge;
-      longint signed slack = longint'(wake_bound(record.beats_ahead)) - longint'(delay);
-      woken_measured++;
-      if (delay > worst_wake_delay) begin
-        worst_wake_delay = delay;
-        worst_wake_ahead = record.beats_ahead;
-      end
-      if (slack < worst_wake_slack) begin
-        worst_wake_slack  = slack;
-        worst_slack_ahead = record.beats_ahead;
-        worst_slack_delay = delay;
-      end
-      if (slack < 0)
-        order_error($sformatf(
-                    "lane %0d tag %0d retired %0d cycles after its predecessor, above %0d for %0d beats ahead",
-                    lane,
-                    notice.tag,
-                    delay,
-                    wake_bound(
-                        record.beats_ahead
-                    ),
-                    record.beats_ahead
-                    ));
-    end else if (record.predecessor < 0 ||
-                 records[record.predecessor].retire_edge < record.first_return) begin
+    // A quad that found no earlier quad pending when it returned is measured from its last return
+    if (record.predecessor < 0 || records[record.predecessor].retire_edge < record.first_return) begin
       longint unsigned delay = edge_count - record.last_return;
       unparked_measured[record.late]++;
       if (delay > worst_unparked[record.late]) worst_unparked[record.late] = delay;
@@ -268,13 +343,6 @@ module bkn_tb_order_monitor
         worst_unparked_beat[record.late] = record.last_beat_edge - record.last_return;
     end
     records[id].retire_edge = edge_count;
-
-    // The next quad at the position becomes ready if all of its beats are parked
-    if (unretired[position].size() != 0) begin
-      longint unsigned next = unretired[position][0];
-      if (records[next].beats_returned == records[next].targets) wake(next);
-      else if (records[next].beats_returned != 0) woken_partial++;
-    end
     lane_tag[lane].delete(notice.tag);
     if (record.predecessor >= 0) records.delete(record.predecessor);
   endfunction
@@ -284,7 +352,7 @@ module bkn_tb_order_monitor
     unreturned.delete();
     unretired.delete();
     foreach (lane_tag[lane]) lane_tag[lane].delete();
-    foreach (ready_parked[lane]) ready_parked[lane].delete();
+    foreach (parked_history[lane]) parked_history[lane].delete();
     credits_lower = 0;
     credits_exact = 0;
   endfunction

@@ -1274,7 +1274,7 @@ module tb_top;
              ));
         if (order_monitor.woken_measured != 0)
           note("order", $sformatf(
-               "parked quads: %0d woken, worst %0d cycles from the predecessor's retire with %0d beats ahead; least slack %0d cycles (%0d against %0d)",
+               "parked beats: %0d measured, worst %0d cycles from ready to retire with %0d beats ahead, least slack %0d cycles (%0d against %0d)",
                order_monitor.woken_measured,
                order_monitor.worst_wake_delay,
                order_monitor.worst_wake_ahead,
@@ -1325,7 +1325,7 @@ module tb_top;
         end
         if (name == "order_parked_bound" || name == "order_wake_run" ||
             name == "order_wake_interval" || name == "order_beat_parked") begin
-          if (order_monitor.woken_measured == 0) fail("order", "no parked quad was woken");
+          if (order_monitor.woken_measured == 0) fail("order", "no parked beat was measured");
         end
         if (name == "order_late_retire") begin
           for (int late = 0; late < 2; late++) begin
