@@ -205,7 +205,7 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - listed, not rerun since parking and R32F blending were built
    * - top_order_beat_parked
      - Two targets, quads A, B and C at one position, 40 passes. B's first beat returns before A, and its second beat 0 to 16 clocks after A's last beat, before or after C's first beat. B fails its late depth test in half of the passes and passes in the others
-     - fails, listed (parking and the late test not built)
+     - passes
    * - top_raster_rate_16x16
      - Raster rate of right triangles of exactly 16, 64, 256 and 1,024 pixels (one step each, about 64,000 pixels per step on a 256 x 256 area), 16x16 tiles, shader 64 to 256 clocks out of order, each step against 13.6 pixels per clock
      - fails, listed (parking not built)
@@ -217,16 +217,16 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - passes
    * - top_msaa_4x
      - The same at 4x, where D32F_S8X24 falls back to D24S8 when it does not fit
-     - fails, listed (parked quads beyond the bound, images match)
+     - passes
    * - top_formats_color
      - One target of each format at 1x, then each format at 4x, random blend states, random tile size and depth format
-     - fails, listed (parked quads beyond the bound, images match)
+     - passes
    * - top_targets_four
      - Four passes of four targets in formats drawn from all four until the footprint fits, random sample count and tile size
-     - fails, listed (parked quads beyond the bound, images match)
+     - passes
    * - top_depth_d32f
      - D32F_S8X24 at 1x and 2x with 32x32 tiles, at 4x with 32x16 and 16x16 tiles, random depth and stencil states
-     - fails, listed (parked quads beyond the bound, images match)
+     - passes
    * - top_tile_sizes
      - One random pass at each tile size
      - passes

@@ -36,7 +36,7 @@ Working and tested at the top level, bit for bit against the C reference model:
 - 2x MSAA, every tile size, and a triangle at the coordinate limits at every tile size and sample count (`top_msaa_2x`, `top_tile_sizes`, `top_limits_images`), slivers and fans on tile boundaries at 2x and 4x (`top_msaa_edges`).
 - Passes with new modes back to back (sample count, targets and formats, depth format, tile order, strip and frame binning), including RGBA16F and R32F targets with FP resolve (`top_pass_modes`).
 - Two tiles finishing on one clock start their stores within 37 cycles of their last returns (`top_store_together`).
-- Blended RGBA16F and R32F targets, and D32F_S8X24 with stencil at every tile size, match the model bit for bit in every pass that the tests complete (`top_tile_orders`, and the passes of `top_msaa_4x`, `top_depth_d32f`, `top_formats_color` and `top_targets_four` before their parked-quad errors). R32F targets blend in FP32 (`blend_r32f` checks the blend unit against the model).
+- Blended RGBA16F and R32F targets, and D32F_S8X24 with stencil at every tile size, match the model bit for bit in every pass that the tests complete (`top_tile_orders`, `top_msaa_4x`, `top_depth_d32f`, `top_formats_color` and `top_targets_four`). R32F targets blend in FP32 (`blend_r32f` checks the blend unit against the model).
 
 Built and tested in unit testbenches, not yet passing at the top level:
 
@@ -103,9 +103,8 @@ The quad ordering protocol is model-checked in Murphi (`make model`); `doc/order
 
 Every failing test is listed in `dv/known_failures.txt` with its reason; CI reports them as known failures and does not fail on them.
 
-- Quad parking (shared credits, parking storage, wake, oldest-ready retire) is built, and dispatch keeps a position pending until blend has written its predecessor's last beat, so an unparked quad never meets blend's five-clock spacing. Its unit tests pass. The top-level tests that depend on it have not been rerun with it and stay listed: the raster rate (`top_raster_rate`, `top_raster_rate_2x`, `top_raster_rate_4x`, `top_raster_rate_16x16`, `top_raster_rate_32x32`) and the parking tests (`top_order_reverse`, `top_order_credits`, `top_order_wake_run`, `top_order_wake_interval`, `top_order_beat_parked`, `top_order_parked_bound`).
+- Quad parking (shared credits, parking storage, wake, oldest-ready retire) is built, and dispatch keeps a position pending until blend has written its predecessor's last beat, so an unparked quad never meets blend's five-clock spacing. Its unit tests pass. The top-level tests that depend on it have not been rerun with it and stay listed: the raster rate (`top_raster_rate`, `top_raster_rate_2x`, `top_raster_rate_4x`, `top_raster_rate_16x16`, `top_raster_rate_32x32`) and the parking tests (`top_order_reverse`, `top_order_credits`, `top_order_wake_run`, `top_order_wake_interval`, `top_order_parked_bound`). `top_order_beat_parked` passes.
 - The late depth and stencil test never runs at the top level, because the order unit does not yet carry the late flag, facing, primitive slot and shader depth on the retire beat: `top_pass_discard`, `top_discard_d32f`, `top_order_discard`, `top_order_random`, `top_order_late_retire`, `top_order_two_target_stencil` fail. A late 4x quad (two depth words) is not handled by the late lane and stops on an assertion.
-- In the 4x passes of `top_msaa_4x`, `top_depth_d32f`, `top_formats_color` and `top_targets_four` every image matches the model, but the order monitor sees parked quads retire up to 1,792 cycles after their predecessor, beyond the specification's bound for the beats ahead of them. `top_formats_color` and `top_targets_four` stop at 40 such errors before their last passes.
 - Hierarchical Z is not built. The specification requires a block to be rejected whenever its conditions hold, so that requirement and PERF_HIZ_REJECTS are not met.
 - Binning: scattered triangles reach 88% of the outstanding-write bound against 90% (`top_bin_rate`). Strip binning runs at 0.929 triangles/clock (`top_strip_rate_mesh`) and a strip's lists complete up to 666 cycles after its end against 320, with one strip's header written a clock before its last entry (`top_strip_latency`).
 - Store: the worst tile starts its store 151 cycles after its last return (`top_retire_store`). The test still measures from the last return, while the microarchitecture counts from the later of the last retire and the tile end, which reaches the order unit late on such a tile. RGBA16F resolves at 3.85 px/clock in the store unit alone and the worst top-level case at 7.36 against 8 (`top_resolve_rate`), because the store client has one 32-byte data channel into the memory port.
