@@ -166,7 +166,7 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - fails, listed (incremental render not built, the pass hangs)
    * - top_pass_modes
      - Passes submitted back to back and running together: 1x D24S8 raster frame, then 2x with two targets and D32F_S8X24 in Morton order with strip binning, then 4x without depth in strip order. Then 4x RGBA16F in Morton order with strip binning, then four targets of every format with D32F_S8X24. Every image bit for bit
-     - fails, listed (first round passes, second stops on FP16 and FP32 resolve, not built)
+     - passes
    * - top_pass_overlap
      - Review case R2-3: a pass with a slow last tile (shader 200 to 256 clocks) and a pass right behind it that clears and stores the last four tiles of the same target. Memory must end with the second pass's clear colour, the second pass completes last, and no two writes to one line are in flight together
      - fails, listed (no ordering between the passes' stores)
