@@ -178,7 +178,7 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - passes
    * - top_order_reverse
      - 64 quads at one quad position (three-pixel triangles over quad (5, 3)), every return held until dispatch has been quiet for 300 clocks and then returned newest first, in four steps: one target early, one target late, four targets early, four targets late. Order-dependent blending, stencil INCR_WRAP and a depth write make any reordering visible in the image. At least 63 quads with one target, and 32 with four (one pool of credits), must be dispatched behind an earlier quad, and with four targets the quads return newest first in batches that the pool allows
-     - fails, listed (parking and the late test not built)
+     - passes
    * - top_order_discard
      - The scene of top_pass_discard with two and with four targets, a late state that writes depth, stencil REPLACE and INVERT operations, returned in random and newest-first order
      - fails, listed (late test not built)
@@ -187,10 +187,10 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - fails, listed (late test not built)
    * - top_order_credits
      - 400 one-pixel triangles on four positions (one and four targets) and on sixteen positions (two targets). Returns are held until dispatch has been quiet for 500 clocks. The credits surely in use stay at or below 128 in every clock, and at the first stall they exceed 128 less the target count while quads are still to be dispatched
-     - fails, listed (parking not built)
+     - passes
    * - top_order_parked_bound
      - 400 overlapping triangles on a 64 x 64 area, early and late states, one and two targets, newest-first returns. Every parked beat's entry into retire against 64 x (p + 1) + 6 clocks from the clock in which it became ready
-     - fails, listed (parking and the late test not built)
+     - passes
    * - top_order_late_retire
      - 300 small triangles on a 256 x 256 area, early and late states, random return order. Last return to retire notice of every unparked quad, at most 10 clocks for early and for late quads
      - fails, listed (late test not built)
@@ -199,10 +199,10 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - fails, listed (late test not built)
    * - top_order_wake_run
      - Quads A and B at one position and 200 unparked one-pixel quads on the same lane. The script returns B, then A, then the 200 quads back to back, so B is woken ahead of a dense run and must enter retire within 70 clocks of A's retire
-     - fails, listed (parking not built)
+     - passes
    * - top_order_wake_interval
      - As top_order_wake_run with an R32F target, where B's state blends (interval 2) and every other quad's does not (interval 1)
-     - listed, not rerun since parking and R32F blending were built
+     - passes
    * - top_order_beat_parked
      - Two targets, quads A, B and C at one position, 40 passes. B's first beat returns before A, and its second beat 0 to 16 clocks after A's last beat, before or after C's first beat. B fails its late depth test in half of the passes and passes in the others
      - passes

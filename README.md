@@ -103,7 +103,7 @@ The quad ordering protocol is model-checked in Murphi (`make model`); `doc/order
 
 Every failing test is listed in `dv/known_failures.txt` with its reason; CI reports them as known failures and does not fail on them.
 
-- Quad parking (shared credits, parking storage, wake, oldest-ready retire) is built, and dispatch keeps a position pending until blend has written its predecessor's last beat, so an unparked quad never meets blend's five-clock spacing. Its unit tests pass. The top-level tests that depend on it have not been rerun with it and stay listed: the raster rate (`top_raster_rate`, `top_raster_rate_2x`, `top_raster_rate_4x`, `top_raster_rate_16x16`, `top_raster_rate_32x32`) and the parking tests (`top_order_reverse`, `top_order_credits`, `top_order_wake_run`, `top_order_wake_interval`, `top_order_parked_bound`). `top_order_beat_parked` passes.
+- Quad parking (shared credits, parking storage, wake, oldest-ready retire) is built, and dispatch keeps a position pending until blend has written its predecessor's last beat, so an unparked quad never meets blend's five-clock spacing. Its unit tests pass. The top-level tests that depend on it have not been rerun with it and stay listed: the raster rate (`top_raster_rate`, `top_raster_rate_2x`, `top_raster_rate_4x`, `top_raster_rate_16x16`, `top_raster_rate_32x32`). The parking tests (`top_order_reverse`, `top_order_credits`, `top_order_wake_run`, `top_order_wake_interval`, `top_order_parked_bound` and `top_order_beat_parked`) pass.
 - The late depth and stencil test never runs at the top level, because the order unit does not yet carry the late flag, facing, primitive slot and shader depth on the retire beat: `top_pass_discard`, `top_discard_d32f`, `top_order_discard`, `top_order_random`, `top_order_late_retire`, `top_order_two_target_stencil` fail. A late 4x quad (two depth words) is not handled by the late lane and stops on an assertion.
 - Hierarchical Z is not built. The specification requires a block to be rejected whenever its conditions hold, so that requirement and PERF_HIZ_REJECTS are not met.
 - Binning: scattered triangles reach 88% of the outstanding-write bound against 90% (`top_bin_rate`). Strip binning runs at 0.929 triangles/clock (`top_strip_rate_mesh`) and a strip's lists complete up to 666 cycles after its end against 320, with one strip's header written a clock before its last entry (`top_strip_latency`).
