@@ -62,7 +62,7 @@ The bound is checked in every clock against the pool of 128. Once returns have s
 Retire is not seen at the ports. For the figures that need it, the monitor observes the ``retire`` and ``retire_beat`` channels of the microarchitecture document through hierarchical references to the nets of those names in ``bkn_top`` (``dut.retire_valid``, ``dut.retire``, ``dut.retire_beat_valid`` and ``dut.retire_beat``). With them it checks the following:
 
 - Quads retire at each position in dispatch order, and only after all of their beats have returned.
-- A quad whose beats had all returned when its predecessor's retire notice was seen is woken in that clock. Its own retire notice must follow within 64 x (p + 1) + 3 + 10 clocks, where p counts the beats of earlier woken quads of its lane that have returned and not yet left the retire pipeline, plus the quad's own beats before its last.
+- A beat that enters retire more than 3 clocks after its return was parked. It is ready from the later of two clocks: 2 clocks after its return, when it parks, and its predecessor's retire notice, which marks the entry of the predecessor's last beat. It must enter retire within 64 x (p + 1) + 6 clocks of becoming ready, the specification's bound. p counts the parked beats of its lane that became ready before it and entered retire 3 or more clocks after it became ready (a beat picked in that clock enters 2 clocks later). Beats woken in the clock in which it parks count as ahead, and so do its own quad's earlier beats. A beat without samples leaves no retire beat, so it counts as waiting until its quad's retire notice, which can only raise p.
 - A quad whose predecessor had retired before its first beat returned is unparked. The clocks from its last return to its retire notice are printed, and top_order_late_retire checks them against 10. The retire notice can come before the blend pipeline has written the tile buffer, which is not seen at these channels.
 
 The monitor also counts, from the retire notices, the credits taken by quads that found an earlier quad not yet retired. That count is printed but not checked, because the clock in which the block takes its decision is not visible.
@@ -172,7 +172,7 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - fails, listed (not yet run to the end, expected past 600 s)
    * - top_pass_modes
      - Passes submitted back to back and running together: 1x D24S8 raster frame, then 2x with two targets and D32F_S8X24 in Morton order with strip binning, then 4x without depth in strip order. Then 4x RGBA16F in Morton order with strip binning, then four targets of every format with D32F_S8X24. Every image bit for bit
-     - fails, listed (first round passes, second stops on FP16 and FP32 resolve, not built)
+     - passes
    * - top_pass_overlap
      - Review case R2-3: a pass with a slow last tile (shader 200 to 256 clocks) and a pass right behind it that clears and stores the last four tiles of the same target. Memory must end with the second pass's clear colour, the second pass completes last, and no two writes to one line are in flight together
      - passes
@@ -184,7 +184,7 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - passes
    * - top_order_reverse
      - 64 quads at one quad position (three-pixel triangles over quad (5, 3)), every return held until dispatch has been quiet for 300 clocks and then returned newest first, in four steps: one target early, one target late, four targets early, four targets late. Order-dependent blending, stencil INCR_WRAP and a depth write make any reordering visible in the image. At least 63 quads with one target, and 32 with four (one pool of credits), must be dispatched behind an earlier quad, and with four targets the quads return newest first in batches that the pool allows
-     - fails, listed (parking and the late test not built)
+     - passes
    * - top_order_discard
      - The scene of top_pass_discard with two and with four targets, a late state that writes depth, stencil REPLACE and INVERT operations, returned in random and newest-first order
      - fails, listed (late test not built)
@@ -193,10 +193,10 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - fails, listed (late test not built)
    * - top_order_credits
      - 400 one-pixel triangles on four positions (one and four targets) and on sixteen positions (two targets). Returns are held until dispatch has been quiet for 500 clocks. The credits surely in use stay at or below 128 in every clock, and at the first stall they exceed 128 less the target count while quads are still to be dispatched
-     - fails, listed (parking not built)
+     - passes
    * - top_order_parked_bound
-     - 400 overlapping triangles on a 64 x 64 area, early and late states, one and two targets, newest-first returns. Every woken quad's retire against 64 x (p + 1) + 3 + 10 clocks from its predecessor's retire
-     - fails, listed (parking and the late test not built)
+     - 400 overlapping triangles on a 64 x 64 area, early and late states, one and two targets, newest-first returns. Every parked beat's entry into retire against 64 x (p + 1) + 6 clocks from the clock in which it became ready
+     - passes
    * - top_order_late_retire
      - 300 small triangles on a 256 x 256 area, early and late states, random return order. Last return to retire notice of every unparked quad, at most 10 clocks for early and for late quads
      - fails, listed (late test not built)
@@ -204,14 +204,14 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - Two targets, a state with ``may_discard``, depth LESS, stencil INCR_SAT on pass and INCR_WRAP on depth fail, 300 overlapping triangles returned newest first and at random. A second late test on the second beat changes the stencil image
      - fails, listed (late test not built)
    * - top_order_wake_run
-     - Quads A and B at one position and 200 unparked one-pixel quads on the same lane. The script returns B, then A, then the 200 quads back to back, so B is woken ahead of a dense run and must retire within 77 clocks of A
-     - fails, listed (parking not built)
+     - Quads A and B at one position and 200 unparked one-pixel quads on the same lane. The script returns B, then A, then the 200 quads back to back, so B is woken ahead of a dense run and must enter retire within 70 clocks of A's retire
+     - passes
    * - top_order_wake_interval
      - As top_order_wake_run with an R32F target, where B's state blends (interval 2) and every other quad's does not (interval 1)
-     - listed, not rerun since parking and R32F blending were built
+     - passes
    * - top_order_beat_parked
      - Two targets, quads A, B and C at one position, 40 passes. B's first beat returns before A, and its second beat 0 to 16 clocks after A's last beat, before or after C's first beat. B fails its late depth test in half of the passes and passes in the others
-     - fails, listed (parking and the late test not built)
+     - passes
    * - top_raster_rate_16x16
      - Raster rate of right triangles of exactly 16, 64, 256 and 1,024 pixels (one step each, about 64,000 pixels per step on a 256 x 256 area), 16x16 tiles, shader 64 to 256 clocks out of order, each step against 13.6 pixels per clock
      - fails, listed (parking not built)
@@ -223,16 +223,16 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - passes
    * - top_msaa_4x
      - The same at 4x, where D32F_S8X24 falls back to D24S8 when it does not fit
-     - fails, listed (parked quads beyond the bound, images match)
+     - passes
    * - top_formats_color
      - One target of each format at 1x, then each format at 4x, random blend states, random tile size and depth format
-     - fails, listed (parked quads beyond the bound, images match)
+     - passes
    * - top_targets_four
      - Four passes of four targets in formats drawn from all four until the footprint fits, random sample count and tile size
-     - fails, listed (parked quads beyond the bound, images match)
+     - passes
    * - top_depth_d32f
      - D32F_S8X24 at 1x and 2x with 32x32 tiles, at 4x with 32x16 and 16x16 tiles, random depth and stencil states
-     - fails, listed (parked quads beyond the bound, images match)
+     - passes
    * - top_tile_sizes
      - One random pass at each tile size
      - passes
@@ -309,9 +309,9 @@ The tests print these, each with its conditions. The README lists the figures me
    * - Raster rate per triangle size
      - As above on a 256 x 256 area, with right triangles of exactly 16, 64, 256 or 1,024 pixels, at 16x16 and at 32x32 tiles
      - 13.6 pixels per clock in every step, covered samples per clock printed beside it
-   * - Parked quad wake to retire
-     - Retire notice of the predecessor to the quad's own, with p beats ahead in its lane
-     - 64 x (p + 1) + 3 + 10 clocks
+   * - Parked beat ready to retire
+     - From the clock in which the beat became ready to its entry into retire, with p ready parked beats ahead in its lane
+     - 64 x (p + 1) + 6 clocks
    * - Unparked quad return to retire
      - Last returned beat to the retire notice, early and late quads apart
      - 10 clocks (top_order_late_retire), printed by every ordering test

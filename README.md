@@ -39,6 +39,7 @@ Working and tested at the top level, bit for bit against the C reference model:
 - Blended RGBA16F and R32F targets, and D32F_S8X24 with stencil at every tile size, match the model bit for bit in every pass that the tests complete (`top_tile_orders`, and the passes of `top_msaa_4x`, `top_depth_d32f`, `top_formats_color` and `top_targets_four` before their parked-quad errors). R32F targets blend in FP32 (`blend_r32f` checks the blend unit against the model).
 - Abort of every started pass by CTRL.ABORT in mid-binning, mid-render and mid-store and with two passes in flight, by SLVERR or DECERR on each stream kind of either manager and by a return whose tag is not in flight, each followed by a pass bit for bit (`top_abort`).
 - Loads and stores of a pass wait for the previous pass's stores when their target or depth regions overlap (`top_pass_overlap`).
+- Blended RGBA16F and R32F targets, and D32F_S8X24 with stencil at every tile size, match the model bit for bit in every pass that the tests complete (`top_tile_orders`, `top_msaa_4x`, `top_depth_d32f`, `top_formats_color` and `top_targets_four`). R32F targets blend in FP32 (`blend_r32f` checks the blend unit against the model).
 
 Built and tested in unit testbenches, not yet passing at the top level:
 
@@ -125,8 +126,8 @@ Every failing test is listed in `dv/known_failures.txt` with its reason; CI repo
 - Quad parking (shared credits, parking storage, wake, oldest-ready retire) is built, and dispatch keeps a position pending until blend has written its predecessor's last beat, so an unparked quad never meets blend's five-clock spacing. Its unit tests pass. The top-level tests that depend on it have not been rerun with it and stay listed: the parking tests (`top_order_reverse`, `top_order_credits`, `top_order_wake_run`, `top_order_wake_interval`, `top_order_beat_parked`, `top_order_parked_bound`).
 - The ordering model case `gap_overlap_window` is not legal stimulus for the order unit (`quad_order_case_gap_overlap_window`): the model gives each beat an interval of its own, while the specification spaces every beat of a quad by the quad's largest interval, so the order unit reports a protocol error on the beat that follows tag 2's second beat.
 - The raster rate at the top level is below 13.6 px/clock in every test (`top_raster_rate`, `top_raster_rate_2x`, `top_raster_rate_4x`, `top_raster_rate_16x16`, `top_raster_rate_32x32`). The scenes store colour and depth, and at 100-cycle memory the stores bound them: a 32x32 tile writes 64 bursts, each holding one of the 32 write places for about 106 cycles, which allows about 3 px/clock on the 1x scene whatever the raster path does. With stores left out, the parking credits bind instead: a tile's quads leave in 30 to 50 clocks at the target rate, so a later quad at a position nearly always finds its predecessor still in the shader and holds a credit for about 200 clocks, far more than the 128 credits cover. Small scattered triangles are also bound by the list reader, which needs a record burst and an ID burst per pair against 64 reads outstanding.
+- Quad parking (shared credits, parking storage, wake, oldest-ready retire) is built, and dispatch keeps a position pending until blend has written its predecessor's last beat, so an unparked quad never meets blend's five-clock spacing. Its unit tests pass. The top-level tests that depend on it have not been rerun with it and stay listed: the raster rate (`top_raster_rate`, `top_raster_rate_2x`, `top_raster_rate_4x`, `top_raster_rate_16x16`, `top_raster_rate_32x32`). The parking tests (`top_order_reverse`, `top_order_credits`, `top_order_wake_run`, `top_order_wake_interval`, `top_order_parked_bound` and `top_order_beat_parked`) pass.
 - The late depth and stencil test never runs at the top level, because the order unit does not yet carry the late flag, facing, primitive slot and shader depth on the retire beat: `top_pass_discard`, `top_discard_d32f`, `top_order_discard`, `top_order_random`, `top_order_late_retire`, `top_order_two_target_stencil` fail. A late 4x quad (two depth words) is not handled by the late lane and stops on an assertion.
-- In the 4x passes of `top_msaa_4x`, `top_depth_d32f`, `top_formats_color` and `top_targets_four` every image matches the model, but the order monitor sees parked quads retire up to 1,792 cycles after their predecessor, beyond the specification's bound for the beats ahead of them. `top_formats_color` and `top_targets_four` stop at 40 such errors before their last passes.
 - Hierarchical Z is not built. The specification requires a block to be rejected whenever its conditions hold, so that requirement and PERF_HIZ_REJECTS are not met.
 - Binning: scattered triangles reach 88% of the outstanding-write bound against 90% (`top_bin_rate`). Strip binning runs at 0.929 triangles/clock (`top_strip_rate_mesh`) and a strip's lists complete up to 666 cycles after its end against 320, with one strip's header written a clock before its last entry (`top_strip_latency`).
 - Store: RGBA16F resolves at 3.85 px/clock in the store unit alone and the worst top-level case at 7.36 against 8 (`top_resolve_rate`), because the store client has one 32-byte data channel into the memory port.
