@@ -130,7 +130,7 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - passes
    * - top_bin_rate
      - Binning rate with triangles on at most two tiles scattered over 2,048 tiles, 100-clock memory, against 90% of the outstanding-write bound of the specification's Binning rate section, computed from the bursts and beats that each manager took during the run
-     - fails, listed (0.176 triangles per clock against a bound of 0.200)
+     - passes (0.182 triangles per clock, 91% of the bound 0.200)
    * - top_bin_rate_mesh
      - Binning rate with triangles in mesh order (a cursor tile that steps to a neighbour about once in ten triangles), at most two tiles each, 100-clock memory, and write bursts per triangle
      - passes (0.992 triangles per clock)
@@ -145,7 +145,7 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - passes
    * - top_pass_discard
      - A tile whose every fragment is discarded, next to tiles with sparse discards
-     - fails, listed (the retire beat does not carry the late fields yet)
+     - passes
    * - top_raster_rate
      - Raster throughput with the shader at 64 to 256 clocks, out of order
      - fails, listed (1.27 px/clock, parking not built)
@@ -187,10 +187,10 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - passes
    * - top_order_discard
      - The scene of top_pass_discard with two and with four targets, a late state that writes depth, stencil REPLACE and INVERT operations, returned in random and newest-first order
-     - fails, listed (late test not built)
+     - passes
    * - top_order_random
      - 500 random triangles on a 64 x 64 area with four states (early, discard, shader depth, both), random stencil, one, two and four targets, shader latency 1 to 400 clocks, newest-first returns in three steps and random in one
-     - fails, listed (late test not built)
+     - passes
    * - top_order_credits
      - 400 one-pixel triangles on four positions (one and four targets) and on sixteen positions (two targets). Returns are held until dispatch has been quiet for 500 clocks. The credits surely in use stay at or below 128 in every clock, and at the first stall they exceed 128 less the target count while quads are still to be dispatched
      - passes
@@ -199,10 +199,10 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - passes
    * - top_order_late_retire
      - 300 small triangles on a 256 x 256 area, early and late states, random return order. Last return to retire notice of every unparked quad, at most 10 clocks for early and for late quads
-     - fails, listed (late test not built)
+     - passes
    * - top_order_two_target_stencil
      - Two targets, a state with ``may_discard``, depth LESS, stencil INCR_SAT on pass and INCR_WRAP on depth fail, 300 overlapping triangles returned newest first and at random. A second late test on the second beat changes the stencil image
-     - fails, listed (late test not built)
+     - passes
    * - top_order_wake_run
      - Quads A and B at one position and 200 unparked one-pixel quads on the same lane. The script returns B, then A, then the 200 quads back to back, so B is woken ahead of a dense run and must enter retire within 70 clocks of A's retire
      - passes
@@ -259,7 +259,7 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - fails, listed (incremental render not built)
    * - top_raster_rate_2x, top_raster_rate_4x
      - The scene and conditions of top_raster_rate at 2x and 4x
-     - fail, listed (1.18 and 0.81 px/clock)
+     - fail, listed (1.73 and 1.16 px/clock)
    * - top_resolve_rate
      - Store rate per format on a 128 x 128 area, 16x16 tiles, at 4x and 2x, with the area drawn by two triangles and then cleared only
      - fails, listed (7.52 px/clock cleared, 4.62 at 4x and 5.68 at 2x drawn, FP resolve not built)
@@ -268,7 +268,7 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - passes (worst 31 cycles)
    * - top_discard_d32f
      - 2x D32F_S8X24 with a discarding shader, stencil increment on pass and invert on depth fail, and a tile whose every fragment is discarded
-     - fails, listed (late depth test not built)
+     - passes
    * - top_pass_change
      - A 4x pass followed by a 1x RGBA8 pass (interval 1) submitted while the first has quads in flight, in three rounds: a one-tile 4x RGBA8 pass (interval 2), a 128 x 96 one, and a one-tile 4x RGBA16F pass (interval 4). Both images are checked
      - fails, listed. The 128 x 96 round reaches the case with 56 quads in flight, the one-tile rounds do not, and every image matches
