@@ -168,16 +168,24 @@ Unit                   Cells         Macros  Area     Slack    Depth  Worst path
 ``bkn_tile_buffer``    573,286       848     154,290  +255.0   19     ``i_color_wr_addr[11]`` to ``colour macro wmask_in[0]``  744
 ``bkn_quad_dispatch``  not finished                                                                                            timeout after 1500 s
 ``bkn_blend``          not finished                                                                                            stopped after 18 s
+``bkn_raster``         not finished                                                                                            timeout after 1500 s
 =====================  ============  ======  =======  =======  =====  =======================================================  ====================
 
 No unit has a failing endpoint. The worst paths start at input ports, whose
 30% input delay dominates. ``bkn_tile_buffer`` holds 16 colour parts per
 bank, each on its own 32 x 46 macros. Of its 42,800 flops, 36,864 are the
 copies of the last read word that ``bkn_ram_regfile`` keeps per part, and
-these copies with their read selection make up most of its cells. ``bkn_blend`` was stopped from outside while the machine ran out of
-memory and has not been run again. ``bkn_quad_dispatch`` spent its 25 minutes
-in the flop mapping of the primitive reference counts described above. It has
-not been synthesized again since they were declared packed. The units not in
-the table (``bkn_raster``, ``bkn_tri_setup``, ``bkn_quad_order``,
-``bkn_mem_port``, ``bkn_zs``, ``bkn_resolve_store``, ``bkn_list_reader`` and
-``bkn_list_writer``) have no result yet.
+these copies with their read selection make up most of its cells.
+
+``bkn_blend`` was stopped from outside while the machine ran out of memory.
+``bkn_quad_dispatch`` spent its 25 minutes in the flop mapping of the
+primitive reference counts described above, before they were declared
+packed. ``bkn_raster`` spent 13 minutes in Yosys before the cell mapping, handed 1,086,452 gates to ABC and was stopped at 25
+minutes. Its 32 ``bkn_depth_sum`` instances (eight per lane) alone come to
+about 508,000 cells at the 15,881 cells of the ``bkn_depth_sum`` layout, and
+``bkn_zs`` has as many. Synthesizing ``bkn_depth_sum`` as a module of its own
+(the flow's ``SYNTH_HIERARCHICAL`` with ``SYNTH_MINIMUM_KEEP_SIZE``) would give
+ABC one adder tree at a time. It has not been tried. The units
+``bkn_tri_setup``, ``bkn_quad_order``, ``bkn_mem_port``, ``bkn_zs``,
+``bkn_resolve_store``, ``bkn_list_reader`` and ``bkn_list_writer`` have no
+result yet.
