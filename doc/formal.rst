@@ -21,13 +21,13 @@ You need Yosys with its ``read_slang`` front end, SymbiYosys and the Yices SMT s
    * - ``quad_order``
      - ``dv/formal/quad_order/quad_order.sby``, ``bmc``
      - dispatch and order, 16 tags, 4 credits
-     - not run on the parking RTL yet
-     - --
+     - fails: time limit at step 22 of 24, with no assertion failing in steps 0 to 21, on a machine shared with other builds
+     - 900 s (limit)
    * - ``quad_order_cover``
      - ``quad_order.sby``, ``cover``
      - the same
-     - fails: stopped by hand after 813 s at step 19 of 34 with no cover point reached (the ticket tables take the first 16 clocks)
-     - more than 813 s
+     - fails: time limit at step 20 of 34, with ``c_wait_behind`` (step 11), ``c_back_to_back`` (step 15) and ``c_all_tags`` (step 17) reached and the four others not
+     - 1,500 s (limit)
    * - ``list_writer_pool``
      - ``dv/formal/list_writer/list_writer.sby``, ``pool``
      - pool allocator, 8 units
@@ -106,10 +106,10 @@ The environment follows the specification. The rasterizer hands out primitive to
      - ``a_no_protocol_error``: no legal beat is flagged or dropped. ``a_beat_in_order``, ``a_beat_position``: every returned beat leaves the order unit once, in target order, with its quad's position and mask. ``a_retire_with_last_beat``.
      - proved
    * - Tags and credits are conserved
-     - ``a_tag_conserved``: per lane, free tags, tags in flight and the tag in dispatch's output register partition the tags. ``a_credits_conserved``: free credits plus credits held by quads in flight equal the pool. ``a_retire_credits``: a retire returns what its quad took.
+     - ``a_tag_conserved``: per lane, free tags, tags in flight, the tag in dispatch's output register and the tags of retire notices not yet applied by dispatch partition the tags. ``a_credits_conserved``: free credits plus the credits of quads in flight, of quads in dispatch's output registers and of retire notices not yet applied equal the pool. ``a_retire_credits``: a retire returns what its quad took.
      - proved
    * - A quad that takes no credit finds no earlier quad pending
-     - ``a_unparked_first``
+     - ``a_unparked_first``. ``a_unparked_written``: the quad is dispatched at least 6 clocks after its predecessor's retire notice, so after blend's last write of the predecessor (5 clocks after the notice).
      - proved
    * - A parked quad retires within the bound of its predecessor's retire
      - ``a_retire_bound`` for quads that hold credits: 64 x 4 + 6 + 10 = 272 clocks, the ordering model's bound at four parking entries.
@@ -117,7 +117,7 @@ The environment follows the specification. The rasterizer hands out primitive to
 
 Every result of this table other than the bound is bounded to the depth of the ``bmc`` task. The k-induction invariants of the unit before parking tied every table and pipeline register of the order unit to the helper registers. They do not hold for the parking storage, its lists and its wake, and they were removed with it. A new set for the parking lists is not written, so the quad ordering properties are not proved for every reachable state.
 
-The cover task reaches, within 34 clocks, a quad accepted while an earlier quad waits at its position, all four tags of a lane in flight, a four-target quad retiring, a position used a second time, back-to-back beats on a lane, a parked quad retiring from parking (``c_parked_retire``) and a parked two-target quad retiring from parking (``c_parked_two_targets``). The last two show that the parked-quad bound is not vacuous at the proof size.
+The cover task keeps lanes 1 to 3 idle and runs two tile slots (``-G TILE_SLOT_COUNT=2``), so that the ticket tables take 8 clocks to clear instead of 16. Every cover point is on lane 0. It is meant to reach, within 34 clocks, a quad accepted while an earlier quad waits at its position, all four tags of a lane in flight, a four-target quad retiring, a position used a second time, back-to-back beats on a lane, a parked quad retiring from parking (``c_parked_retire``) and a parked two-target quad retiring from parking (``c_parked_two_targets``). The last two would show that the parked-quad bound is not vacuous at the proof size. In the run above the solver needed 4 to 5 minutes per clock past step 15, and the task ended at its time limit before reaching them.
 
 Tile list writer
 ----------------
