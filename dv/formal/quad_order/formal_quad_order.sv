@@ -77,22 +77,6 @@ module formal_quad_order
   typedef logic [AGE_WIDTH-1:0] age_t;
   typedef logic [COUNT_WIDTH-1:0] count_t;
 
-  // Layout of the order unit's tag table, read through the RAM probe
-  typedef struct packed {
-    copy_t       copy;
-    tile_slot_t  slot;
-    quad_coord_t qx;
-    quad_coord_t qy;
-    quad_mask_t  mask;
-    ticket_t     ticket;
-    logic        parked;
-    logic [1:0]  targets_m1;
-    interval_t   interval;
-    prim_slot_t  prim_slot;
-    state_id_t   state_id;
-    logic        may_discard;
-  } order_entry_t;
-
   // Table address of the one quad position that a lane has in a 4x4-pixel tile
   function automatic logic [TABLE_ADDR_WIDTH-1:0] position_addr(logic [SLOT_BITS-1:0] slot);
     return TABLE_ADDR_WIDTH'(slot) << (2 * POSITION_BITS);
