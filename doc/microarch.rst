@@ -126,7 +126,7 @@ Blend computes beside the late test and, in its write stage (clock 5 of the beat
 
 The late lane holds the ports in the clock of its read and in the clock three later, because the early lane writes two clocks after its own read and a late write lands five clocks after the late read. Two tests at one quad position must be at least five clocks apart, since a read is merged only with the write of its own clock. Blend relies on the same spacing for colour, and both units assert it.
 
-A late 4x quad needs two depth words and is not tested by the late lane. Its beat raises an assertion.
+A late 4x quad has two depth words, one for pixels 0 and 1 and one for pixels 2 and 3. The late lane tests the first word in the beat's own clock and the second one clock later, each through the table above, which the quad's interval of two leaves free. Blend's first colour word meets the first half's survivors and its later words meet the whole quad's, one clock behind. The kept mask is written from the second half, so a late 4x quad reaches the tile buffer 9 clocks after its return.
 
 Abort
 -----

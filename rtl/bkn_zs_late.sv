@@ -50,6 +50,8 @@ module bkn_zs_late
   typedef struct packed {
     logic                             test;
     logic                             later;
+    logic                             half;
+    logic                             last_half;
     logic                             float_depth;
     samples_e                         samples;
     depth_format_e                    depth_format;
@@ -62,9 +64,18 @@ module bkn_zs_late
   } carry_t;
 
   // Place the beat and read its words, state and planes
-  bkn_tile_buffer_pkg::layout_t beat_layout;
-  carry_t                       beat_carry;
-  logic                         beat_test;
+  bkn_tile_buffer_pkg::layout_t                        beat_layout;
+  carry_t                                              beat_carry;
+  logic                                                beat_test;
+  logic                                                second_valid_r;
+  carry_t                                              second_r;
+  logic                         [STATE_ADDR_WIDTH-1:0] second_state_addr_r;
+  prim_slot_t                                          second_slot_r;
+  carry_t                                              place;
+  logic                                                place_test;
+  logic                                                place_valid;
+  logic                         [STATE_ADDR_WIDTH-1:0] place_state_addr;
+  prim_slot_t                                          place_slot;
 
   assign beat_layout = i_layout[i_retire_beat.copy];
   assign beat_test = i_retire_beat_valid && i_retire_beat.late && i_retire_beat.first
@@ -74,6 +85,8 @@ module bkn_zs_late
     beat_carry.test = beat_test;
     beat_carry.later = i_retire_beat_valid && i_retire_beat.late && !i_retire_beat.first
         && (beat_layout.depth_format != DEPTH_NONE);
+    beat_carry.half = 1'b0;
+    beat_carry.last_half = (samples_e'(beat_layout.samples_log2) != SAMPLES_4);
     beat_carry.float_depth = (beat_layout.depth_format == DEPTH_D32F_S8);
     beat_carry.samples = samples_e'(beat_layout.samples_log2);
     beat_carry.depth_format = beat_layout.depth_format;
@@ -91,10 +104,39 @@ module bkn_zs_late
     );
   end
 
-  assign o_depth_rd_en = i_rst_n && beat_test;
-  assign o_depth_rd_addr = beat_carry.depth_addr;
-  assign o_stencil_rd_en = i_rst_n && beat_test && beat_carry.float_depth;
-  assign o_stencil_rd_addr = beat_carry.stencil_addr;
+  // Step a 4x quad to its second depth word in the next clock, which its interval of two keeps free
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      second_valid_r <= 1'b0;
+    end else begin
+      second_valid_r <= beat_test && !beat_carry.last_half;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (beat_test) begin
+      second_r <= beat_carry;
+      second_r.half <= 1'b1;
+      second_r.last_half <= 1'b1;
+      second_r.depth_addr <= bkn_tile_buffer_pkg::depth_word(
+          beat_layout, i_retire_beat.slot, beat_carry.quad, 2'd1
+      );
+      second_state_addr_r <= STATE_ADDR_WIDTH'({i_retire_beat.copy, i_retire_beat.state_id});
+      second_slot_r <= i_retire_beat.prim_slot;
+    end
+  end
+
+  assign place = second_valid_r ? second_r : beat_carry;
+  assign place_test = second_valid_r || beat_test;
+  assign place_valid = second_valid_r || i_retire_beat_valid;
+  assign place_state_addr = second_valid_r ? second_state_addr_r
+      : STATE_ADDR_WIDTH'({i_retire_beat.copy, i_retire_beat.state_id});
+  assign place_slot = second_valid_r ? second_slot_r : i_retire_beat.prim_slot;
+
+  assign o_depth_rd_en = i_rst_n && place_test;
+  assign o_depth_rd_addr = place.depth_addr;
+  assign o_stencil_rd_en = i_rst_n && place_test && place.float_depth;
+  assign o_stencil_rd_addr = place.stencil_addr;
 
   zs_state_t            state;
   fp32_t     [     2:0] planes;
@@ -105,8 +147,8 @@ module bkn_zs_late
       .DEPTH(STATE_DEPTH)
   ) u_state (
       .i_clk    (i_clk),
-      .i_rd_en  (beat_test),
-      .i_rd_addr(STATE_ADDR_WIDTH'({i_retire_beat.copy, i_retire_beat.state_id})),
+      .i_rd_en  (place_test),
+      .i_rd_addr(place_state_addr),
       .o_rd_data(state),
       .i_wr_en  (i_state_wr_en),
       .i_wr_addr(i_state_wr_addr),
@@ -118,8 +160,8 @@ module bkn_zs_late
       .DEPTH(PRIM_SLOTS)
   ) u_planes (
       .i_clk    (i_clk),
-      .i_rd_en  (beat_test),
-      .i_rd_addr(i_retire_beat.prim_slot),
+      .i_rd_en  (place_test),
+      .i_rd_addr(place_slot),
       .o_rd_data(planes),
       .i_wr_en  (i_plane_wr_en),
       .i_wr_addr(i_plane_wr_slot),
@@ -144,13 +186,15 @@ module bkn_zs_late
     if (!i_rst_n) begin
       first_valid_r <= 1'b0;
     end else begin
-      first_valid_r <= i_retire_beat_valid;
+      first_valid_r <= place_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
+    if (place_valid) begin
+      first_r <= place;
+    end
     if (i_retire_beat_valid) begin
-      first_r <= beat_carry;
       shader_raw_r <= i_retire_beat.depth;
       tile_qx_r <= (beat_layout.tile_width_log2 == 3'd4) ? {2'd0, i_retire_beat.qx[2:0]}
           : {1'b0, i_retire_beat.qx[3:0]};
@@ -174,7 +218,7 @@ module bkn_zs_late
     end
   end
 
-  // Interpolate the depth of up to eight samples from the slot's plane
+  // Interpolate the depth of up to eight samples, one depth word, from the slot's plane
   offset_t [UNITS-1:0] offset_x;
   offset_t [UNITS-1:0] offset_y;
   fp32_t   [UNITS-1:0] sum;
@@ -183,8 +227,20 @@ module bkn_zs_late
     for (int unit = 0; unit < UNITS; unit++) begin
       logic [1:0] pixel;
       logic [1:0] sample;
-      pixel  = (first_r.samples == SAMPLES_2) ? 2'(unit >> 1) : 2'(unit);
-      sample = (first_r.samples == SAMPLES_2) ? 2'(unit & 1) : 2'd0;
+      case (first_r.samples)
+        SAMPLES_2: begin
+          pixel  = 2'(unit >> 1);
+          sample = 2'(unit & 1);
+        end
+        SAMPLES_4: begin
+          pixel  = {first_r.half, 1'(unit >> 2)};
+          sample = 2'(unit & 3);
+        end
+        default: begin
+          pixel  = 2'(unit);
+          sample = 2'd0;
+        end
+      endcase
       offset_x[unit] = offset_t'({tile_qx_r, pixel[0], 8'd128})
           + offset_t'(bkn_raster_pkg::sample_offset_x(first_r.samples, sample));
       offset_y[unit] = offset_t'({tile_qy_r, pixel[1], 8'd128})
@@ -278,7 +334,9 @@ module bkn_zs_late
     incoming = shader_r[SUM_LATENCY-1];
     if (!test_state.writes_depth) begin
       for (int unit = 0; unit < UNITS; unit++) begin
-        if (test.samples == SAMPLES_2) begin
+        if (test.samples == SAMPLES_4) begin
+          incoming[8*int'(test.half)+unit] = sum_clamp(!test.float_depth, sum[unit]);
+        end else if (test.samples == SAMPLES_2) begin
           incoming[4*(unit>>1)+(unit&1)] = sum_clamp(!test.float_depth, sum[unit]);
         end else if (unit < 4) begin
           incoming[4*unit] = sum_clamp(!test.float_depth, sum[unit]);
@@ -291,7 +349,7 @@ module bkn_zs_late
       .i_samples     (test.samples),
       .i_depth_format(test.depth_format),
       .i_quad_index  (test.quad[2:0]),
-      .i_word        (1'b0),
+      .i_word        (test.half),
       .i_mask        (test.mask),
       .i_depth       (incoming),
       .i_state       (test_state),
@@ -305,8 +363,17 @@ module bkn_zs_late
       .o_killed      (killed)
   );
 
-  assign test_mask = test.mask & ~killed;
-  assign kept_write = test_valid && test.test;
+  // Keep the first half's kills for the quad's full mask
+  quad_mask_t killed_first_r;
+
+  always_ff @(posedge i_clk) begin
+    if (test_valid && test.test && !test.last_half) begin
+      killed_first_r <= killed;
+    end
+  end
+
+  assign test_mask = test.mask & ~killed & (test.half ? ~killed_first_r : '1);
+  assign kept_write = test_valid && test.test && test.last_half;
   assign kept = (kept_last_r && (kept_last_tag_r == test.tag)) ? kept_last_mask_r : kept_read;
 
   always_ff @(posedge i_clk) begin
@@ -318,8 +385,10 @@ module bkn_zs_late
   end
 
   always_ff @(posedge i_clk) begin
-    kept_last_tag_r  <= test.tag;
-    kept_last_mask_r <= test_mask;
+    if (kept_write) begin
+      kept_last_tag_r  <= test.tag;
+      kept_last_mask_r <= test_mask;
+    end
   end
 
   // Hand the surviving samples to blend's write stage, held until the next beat
@@ -371,10 +440,10 @@ module bkn_zs_late
   assign o_hold = o_depth_rd_en || (carry_valid_r[SUM_LATENCY-2] && carry_r[SUM_LATENCY-2].test);
 
 `ifdef BKN_ASSERT
-  // One word per quad, so 4x quads are not tested here
-  a_one_word :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_test |-> beat_carry.samples != SAMPLES_4)
-  else $error("bkn_zs_late: a late 4x quad needs two depth words");
+  // A late 4x quad's second word takes the clock after its beat
+  a_second_word_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) second_valid_r |-> !i_retire_beat_valid)
+  else $error("bkn_zs_late: a beat arrived in the second word's clock of a late 4x quad");
 
   // Beats at one quad position are at least five clocks apart, because a read is
   // forwarded only the write of its own clock

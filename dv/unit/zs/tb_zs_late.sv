@@ -125,7 +125,8 @@ module tb_zs_late;
     longint       due;
     retire_beat_t beat;
     quad_mask_t   survivors;
-    bit           writes;
+    quad_mask_t   compare;
+    bit [1:0]     writes;
   } scheduled_t;
 
   scheduled_t   schedule [LANES][$];
@@ -217,7 +218,8 @@ module tb_zs_late;
   endfunction
 
   // The specification's per-sample test of a late quad against the expected buffer
-  function automatic quad_mask_t model_test(int lane, retire_beat_t quad, output bit writes);
+  // A 4x quad writes its two depth words separately, so writes are flagged per word
+  function automatic quad_mask_t model_test(int lane, retire_beat_t quad, output bit [1:0] writes);
     state_t         state;
     stencil_state_t stencil;
     quad_mask_t     result;
@@ -228,7 +230,7 @@ module tb_zs_late;
     d24     = (rnd_pass[0].desc.depth_format == DEPTH_D24S8);
     samples = int'(sample_count(rnd_pass[0].desc.samples));
     result  = quad.mask;
-    writes  = 1'b0;
+    writes  = '0;
     for (int pixel = 0; pixel < 4; pixel++) begin
       for (int sample = 0; sample < samples; sample++) begin
         longint unsigned incoming;
@@ -270,7 +272,7 @@ module tb_zs_late;
         end
         if (d24) expect_depth[lane][address+3] = 8'(stencil_new);
         else expect_stencil[lane][stencil_address] = 8'(stencil_new);
-        writes |= (state.depth_enable && state.depth_write) || (d24 && state.stencil_enable);
+        writes[(samples == 4) ? (4 * pixel + sample) / 8 : 0] |= (state.depth_enable && state.depth_write) || (d24 && state.stencil_enable);
         samples_tested++;
         if (!(stencil_pass && depth_pass)) begin
           result[4*pixel+sample] = 1'b0;
@@ -423,10 +425,11 @@ module tb_zs_late;
     longint       due;
     quad_mask_t   limit;
     quad_mask_t   result;
-    bit           writes;
+    bit   [1:0]   writes;
     width = int'(tile_width(rnd_pass[0].desc.tile_size)) / 2;
     height = int'(tile_height(rnd_pass[0].desc.tile_size)) / 2;
-    limit = (rnd_pass[0].desc.samples == SAMPLES_2) ? 16'h3333 : 16'h1111;
+    limit = (rnd_pass[0].desc.samples == SAMPLES_4) ? 16'hFFFF
+        : (rnd_pass[0].desc.samples == SAMPLES_2) ? 16'h3333 : 16'h1111;
     slot = rng.range(0, int'(rnd_pass[0].derived.slots_per_bank) - 1) + 16 * rng.range(0, 1);
     first = '0;
     first.slot = tile_slot_t'(slot);
@@ -461,7 +464,7 @@ module tb_zs_late;
                               expect_depth[lane][address+1], expect_depth[lane][address]};
       end
     end
-    writes = 1'b0;
+    writes = '0;
     result = late ? model_test(lane, first, writes) : '1;
     if (late) quads_tested++;
     targets = rng.range(1, 4);
@@ -473,11 +476,17 @@ module tb_zs_late;
       item.first = (target == 0);
       item.last = (target == targets - 1);
       if (target > 0) item.depth = '0;
-      schedule[lane].push_back('{due: due, beat: item, survivors: result, writes: writes && target == 0});
-      due += longint'(rng.range(1, 3));
+      schedule[lane].push_back('{due: due, beat: item, survivors: result, compare: '1,
+                                 writes: (target == 0) ? writes : 2'b00});
+      due += longint'(rng.range(min_interval(), 3));
     end
     position_used[lane][key] = due;
   endtask
+
+  // A late 4x beat holds its lane for two clocks
+  function automatic int min_interval();
+    return (rnd_pass[0].desc.samples == SAMPLES_4) ? 2 : 1;
+  endfunction
 
   // Drive due beats, check survivors five clocks later and count the late writes
   task automatic drive_and_check();
@@ -492,14 +501,24 @@ module tb_zs_late;
         valid_next[lane] = 1'b1;
         beat_next[lane] = item.beat;
         item.due = cycle + 1 + TEST_CLOCKS;
+        if (rnd_pass[0].desc.samples == SAMPLES_4 && item.beat.first && item.beat.late) begin
+          // Blend's first word sees the first half's result, its second word the whole quad's
+          scheduled_t low;
+          low = item;
+          low.compare = 16'h00FF;
+          low.writes = 2'b00;
+          checks[lane].push_back(low);
+          item.due = cycle + 2 + TEST_CLOCKS;
+        end
         checks[lane].push_back(item);
-        if (item.writes) write_due[lane].push_back(cycle + 1);
+        if (item.writes[0]) write_due[lane].push_back(cycle + 1);
+        if (item.writes[1]) write_due[lane].push_back(cycle + 1);
         if (!item.beat.first) later_beats++;
       end
       if (checks[lane].size() != 0 && checks[lane][0].due == cycle) begin
         scheduled_t item;
         item = checks[lane].pop_front();
-        if (survivors[lane] != item.survivors) begin
+        if ((survivors[lane] & item.compare) != (item.survivors & item.compare)) begin
           fail($sformatf("lane %0d tag %0d target %0d (%0d,%0d): survivors %h, expected %h", lane,
                          item.beat.tag, item.beat.target, item.beat.qx, item.beat.qy,
                          survivors[lane], item.survivors));
@@ -549,7 +568,7 @@ module tb_zs_late;
       for (int lane = 0; lane < LANES; lane++) begin
         if (made < quads_per_phase && schedule[lane].size() < 4) begin
           longint after;
-          after = (schedule[lane].size() != 0) ? schedule[lane][$].due + longint'(rng.range(1, 3))
+          after = (schedule[lane].size() != 0) ? schedule[lane][$].due + longint'(rng.range(min_interval(), 3))
               : cycle + 2;
           make_quad(lane, after, rng.chance(85));
           made++;
@@ -612,14 +631,14 @@ module tb_zs_late;
       expect_depth[lane][address+3] = 8'd5;
       depth_ram[lane][address+3] = 8'd5;
       begin
-        bit         writes;
+        bit   [1:0] writes;
         quad_mask_t result;
         result = model_test(lane, quad, writes);
-        schedule[lane].push_back('{due: cycle + 2, beat: quad, survivors: result, writes: writes});
+        schedule[lane].push_back('{due: cycle + 2, beat: quad, survivors: result, compare: '1, writes: writes});
         quad.first = 1'b0;
         quad.last = 1'b1;
         quad.target = 2'd1;
-        schedule[lane].push_back('{due: cycle + 3, beat: quad, survivors: result, writes: 1'b0});
+        schedule[lane].push_back('{due: cycle + 3, beat: quad, survivors: result, compare: '1, writes: 2'b00});
       end
     end
     while (busy()) begin
@@ -764,6 +783,8 @@ module tb_zs_late;
       run_phase("D32F 1x", DEPTH_D32F_S8, SAMPLES_1, TILE_32X32);
       run_phase("D24S8 2x", DEPTH_D24S8, SAMPLES_2, TILE_32X16);
       run_phase("D32F 2x", DEPTH_D32F_S8, SAMPLES_2, TILE_16X16);
+      run_phase("D24S8 4x", DEPTH_D24S8, SAMPLES_4, TILE_16X16);
+      run_phase("D32F 4x", DEPTH_D32F_S8, SAMPLES_4, TILE_32X16);
       if (writes_seen == 0) fail("no late depth write was seen");
       $display("late test: depth written %0d clocks after the retire beat (worst of %0d writes), survivors at blend's write stage %0d clocks after it",
                worst_write, writes_seen, TEST_CLOCKS);
