@@ -3,7 +3,9 @@ export PLATFORM = asap7
 export DESIGN_NICKNAME = $(DESIGN_NAME)
 export SDC_FILE = $(BKN_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS = -noabc
+# The SAT-based share pass ran for over ten minutes on bkn_blend without finishing. It only
+# merges operators for area, so it is left out.
+export SYNTH_ARGS = -noabc -noshare
 # SYNTH_ARGS only drops the generic abc pass. The cell mapping always runs abc, and its speed
 # script repeats five rounds of restructuring over the flattened unit, which kept bkn_raster in
 # abc for over an hour. The area script maps once and still sizes gates against the clock.

@@ -27,27 +27,54 @@ else
 fi
 [ -n "$units" ] || fail "no unit found in rtl/bkn_top.sv"
 
+# Name the modules that a unit takes as separately synthesized netlists. Flattened, the 32
+# depth interpolators of bkn_raster gave ABC about a million gates and did not finish in the
+# time limit, and the eight pixel datapaths of bkn_blend took Yosys past the memory limit.
+# Every instance of a kept module has its default parameters, so one netlist serves them all.
+kept_modules() {
+  case $1 in
+    bkn_raster | bkn_zs) echo bkn_depth_sum ;;
+    bkn_blend) echo bkn_blend_pixel bkn_blend_f32 ;;
+  esac
+}
+
 # Synthesize and time one unit in its own flow directory
 run_unit() {
   local unit=$1
   local dir=$work/$unit
+  local kept
+  kept=$(kept_modules "$unit")
   local flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" BKN_ROOT="$root"
-    DESIGN_NAME="$unit" VERILOG_FILES="$files" NUM_CORES=1 WORK_HOME="$dir")
+    DESIGN_NAME="$unit" VERILOG_FILES="$files" NUM_CORES=1 WORK_HOME="$dir" SYNTH_BLACKBOXES="$kept")
   local report=$dir/reports/asap7/$unit/base/bkn_timing.txt
+  local results=$dir/results/asap7/$unit/base
+
+  # Bring the netlists of the kept modules up to date first
+  local module
+  local kept_netlists=()
+  for module in $kept; do
+    if ! (run_unit "$module"); then
+      echo "failed 0" >"$work/$module/status"
+      return 1
+    fi
+    echo "done $(cat "$work/$module/seconds")" >"$work/$module/status"
+    kept_netlists+=("$work/$module/results/asap7/$module/base/1_2_yosys.v")
+  done
   mkdir -p "$dir"
   cd "$dir" || return 1
 
   # Keep a report, or a netlist, that is newer than its sources
-  local netlist=$dir/results/asap7/$unit/base/1_2_yosys.v
+  local netlist=$results/1_2_yosys.v
   local sources=("$root"/rtl/"$unit"*.sv "$root"/rtl/*pkg.sv "$root"/rtl/common/*.sv "$root"/syn/config.mk
     "$root"/syn/constraint.sdc "$root"/syn/flops.tcl)
   if [ -s "$report" ] &&
-      [ -z "$(find "${sources[@]}" "$root"/syn/timing.tcl -newer "$report" | head -n 1)" ]; then
+      [ -z "$(find "${sources[@]}" "${kept_netlists[@]}" "$root"/syn/timing.tcl -newer "$report" 2>/dev/null |
+        head -n 1)" ]; then
     echo "synth: $unit is up to date"
     return 0
   fi
   local start=$SECONDS
-  if [ -s "$netlist" ] && [ -z "$(find "${sources[@]}" -newer "$netlist" | head -n 1)" ]; then
+  if [ -s "$netlist" ] && [ -z "$(find "${sources[@]}" -newer "$netlist" 2>/dev/null | head -n 1)" ]; then
     echo "synth: $unit netlist is up to date, timing again"
   else
     rm -rf "$dir/results" "$dir/logs" "$dir/reports" "$dir/objects"
@@ -57,7 +84,11 @@ run_unit() {
       return 1
     fi
   fi
-  rm -f "$report"
+  # Time the unit together with the netlists of its kept modules
+  rm -f "$report" "$results/1_2_linked.v"
+  if [ -n "$kept" ]; then
+    cat "$netlist" "${kept_netlists[@]}" >"$results/1_2_linked.v"
+  fi
   if ! "${flow[@]}" run RUN_SCRIPT="$root/syn/timing.tcl" RUN_LOG_NAME_STEM=bkn_timing \
       >"$dir/timing.log" 2>&1; then
     echo "synth: $unit timing failed (log $dir/timing.log)"
@@ -66,7 +97,7 @@ run_unit() {
   echo $((SECONDS - start)) >"$dir/seconds"
   echo "synth: $unit done"
 }
-export -f run_unit
+export -f run_unit kept_modules
 export root work files FLOW_HOME TMPDIR
 
 # Bound every unit in time and address space, so that a unit that cannot finish fails
@@ -101,7 +132,8 @@ status=0
 echo "synth: clock 3125 ps, corner WC, before placement, reset paths not timed"
 printf '%-18s %9s %6s %11s %9s %6s %8s %7s  %s\n' unit cells macros area_um2 slack_ps depth failing \
   seconds "worst path"
-for unit in $units; do
+listed=$(for unit in $units; do kept_modules "$unit"; echo "$unit"; done | awk '!seen[$0]++' | tr '\n' ' ')
+for unit in $listed; do
   report=$work/$unit/reports/asap7/$unit/base/bkn_timing.txt
   read -r outcome spent <"$work/$unit/status" 2>/dev/null || outcome=missing
   if [ "$outcome" != done ] || [ ! -s "$report" ] || ! grep -q '^design ' "$report"; then

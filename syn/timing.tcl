@@ -1,10 +1,18 @@
 # Pre-placement timing of a synthesized unit
 
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 1_2_yosys.v 1_2_yosys.sdc
+# Take the netlist linked with the kept modules where the unit has them
+if { [file exists $::env(RESULTS_DIR)/1_2_linked.v] } {
+  load_design 1_2_linked.v 1_2_yosys.sdc
+} else {
+  load_design 1_2_yosys.v 1_2_yosys.sdc
+}
 
 # Time data pins only, because the reset net is not buffered before placement
-set_false_path -from [get_ports i_rst_n]
+set reset_port [get_ports -quiet i_rst_n]
+if { [llength $reset_port] > 0 } {
+  set_false_path -from $reset_port
+}
 
 set report [open $::env(REPORTS_DIR)/bkn_timing.txt w]
 set block [ord::get_db_block]
