@@ -127,6 +127,25 @@ that the last run took. The report of each unit
 (``build/synth/<unit>/reports/asap7/<unit>/base/bkn_timing.txt``) adds the
 cells and area per block and the 20 worst endpoints.
 
+Kept modules
+^^^^^^^^^^^^
+
+Three units contain many copies of one large datapath, and flattened they do
+not finish. ``bkn_raster`` and ``bkn_zs`` each hold 32 ``bkn_depth_sum``
+instances, and ``bkn_blend`` holds eight ``bkn_blend_pixel`` and eight
+``bkn_blend_f32`` instances. ``syn/synth.sh`` therefore synthesizes each of
+these modules once as a design of its own, with its default parameters, and
+synthesizes the unit with the module as a black box (``SYNTH_BLACKBOXES``).
+The timing step then links the unit's netlist with the module netlists, so
+the unit is timed flat, across the module boundaries, as one design. No
+logic is optimized across a kept module's ports. The module's own run is
+timed against the port delays like a unit, and its row is printed above the
+unit's in the summary.
+
+Every instance of a kept module must use the default parameters, because
+one netlist serves them all. ``bkn_tri_setup`` uses ``bkn_depth_sum`` with a
+wider offset, so there it stays flattened.
+
 Run time
 ^^^^^^^^
 
@@ -138,16 +157,21 @@ over an hour. ``syn/config.mk`` therefore sets ``ABC_AREA = 1``. The area
 script maps once and still buffers and sizes the gates against the clock
 period.
 
+``SYNTH_ARGS`` also holds ``-noshare``. The SAT-based sharing of operators
+ran for over ten minutes on ``bkn_blend`` without an end, and it only saves
+area.
+
 The timing step no longer visits every register pin from Tcl. It asks the
 timer once for the worst endpoints and counts the failing ones with
 ``sta::endpoint_violation_count``. The earlier script also stopped with an
 error at the output ports on this OpenROAD version (a port object has no
 ``is_top_level_port`` method), so it could not have produced a report.
 
-Arrays outside the RAM wrappers are mapped to flops by ``syn/flops.tcl``. An
-unpacked array whose every entry is written in a loop becomes a memory with a
-write port per entry there, and mapping it is slow. Such arrays are declared
-packed, so that they are plain registers from the start.
+The slang front end infers no memories (``--no-implicit-memories``), so every
+array in the RTL becomes flops as it is read, and only the macro instances of
+the RAM wrappers are RAMs. An inferred memory of an unpacked array whose every
+entry is written in a loop has a write port per entry, and mapping it to flops
+took ``bkn_quad_order`` past the memory limit.
 
 Results
 ^^^^^^^

@@ -26,4 +26,7 @@ export SKIP_LAST_GASP = 1
 RAM_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export SYNTH_CANONICALIZE_TCL = $(BKN_ROOT)/syn/flops.tcl
+# Infer no memories. Every RAM over 4,096 bits is already a macro instance in its wrapper, and
+# an array written per entry in a loop became a memory with a write port per entry, which took
+# bkn_quad_order past the memory limit in memory_map. The arrays are flops either way.
+export SYNTH_SLANG_ARGS = --no-implicit-memories
