@@ -213,3 +213,24 @@ ABC one adder tree at a time. It has not been tried. The units
 ``bkn_tri_setup``, ``bkn_quad_order``, ``bkn_mem_port``, ``bkn_zs``,
 ``bkn_resolve_store``, ``bkn_list_reader`` and ``bkn_list_writer`` have no
 result yet.
+
+Layout
+------
+
+``make pnr PNR_TOP=<module> PNR_LIST=<file list>`` runs the whole flow on one
+module from the same ``syn/config.mk`` and ``syn/constraint.sdc``, at 45%
+core utilization. The layouts below were run to the end. Slack is in ps at
+the slow corner for setup and at the fast corner for hold.
+
+=================  ==========  =========  ===========  ==========  ==========  ===========================
+Module             File list   Cells      Area um2     Setup       Hold        Router DRC violations
+=================  ==========  =========  ===========  ==========  ==========  ===========================
+``bkn_depth_sum``  common.f    15,881     not kept     +48.8       +50.8       0
+``bkn_regs``       bkn_top.f   6,201      777.8        +956.1      +35.6       0
+=================  ==========  =========  ===========  ==========  ==========  ===========================
+
+``bkn_regs`` has no antenna violation and took about 20 minutes. The layout
+of ``bkn_tile_overlap`` (82,460 cells) reached global routing with a setup
+slack of +955.7 ps and no hold violation after repair, and was stopped in
+detailed routing when it reached 17 GB. No larger unit has been laid out.
+

@@ -91,6 +91,7 @@ The software register header is `sw/include/bkn_regs.h`.
 | Store start, review case R2-6 | 40 cycles | worst 154 cycles | full 16x16 tiles blended, four lanes busy, tiles of one bank rendering | `make test-top_retire_store_busy` |
 | Resolve and store rate | 8 px/clock | 3.90 px/clock for RGBA16F at 4x, 7.12 to 7.52 for the 32-bit formats | every format at 2x and 4x, 16x16 tiles, memory 20 cycles | `make test-top_resolve_rate` |
 | Layout of `bkn_depth_sum` on ASAP7 | 320 MHz | routed, 0 DRC, setup slack +48.8 ps, hold slack +50.8 ps, 15,881 cells | slow and fast corners | `make pnr PNR_TOP=bkn_depth_sum PNR_LIST=rtl/common.f` |
+| Layout of `bkn_regs` on ASAP7 | 320 MHz | routed, 0 DRC, 0 antenna violations, setup slack +956.1 ps, hold slack +35.6 ps, 6,201 cells, 777.8 um2 | slow and fast corners | `make pnr PNR_TOP=bkn_regs PNR_LIST=rtl/bkn_top.f` |
 | Layout of `bkn_tile_overlap` on ASAP7, up to global route | 320 MHz | setup slack +955.7 ps (fmax 461 MHz) after global route, no hold violation after repair, 82,460 cells; detailed routing was stopped at 17 GB | slow corner | `make pnr PNR_TOP=bkn_tile_overlap PNR_LIST=rtl/bkn_top.f` |
 | Timing of seven units before placement | 320 MHz | no failing endpoint: `bkn_regs` +1133 ps, `bkn_tile_sched` +1083, `bkn_tile_load` +810, `bkn_cmdq` +624, `bkn_bin_setup` +1524, `bkn_tile_overlap` +1534, `bkn_tile_buffer` +255 (573,286 cells, 848 register file macros) | slow corner, full size, RAMs on macros, each unit alone (`doc/implementation.rst`) | `make synth` |
 
