@@ -118,9 +118,14 @@ is not run again, and a unit whose netlist is still current is only timed
 again. You can name units on the command line, for example
 ``syn/synth.sh bkn_regs bkn_cmdq``.
 
-The timing is taken before placement. The clock is ideal, wires have no
-parasitics, and no cell is resized or buffered after synthesis. The reset
-input is not timed, because its net is not buffered until placement. The
+The timing is taken before placement. The clock is ideal and wires have no
+parasitics. The timing step first runs ``repair_design``, which buffers and
+sizes cells against the library's slew and capacitance limits from pin loads
+alone, as the flow does after placement. Without it the register that
+addresses the 192 macros of the list writer's tail table gave a slack of
+-480 ns, because its slew lay far outside the library's tables and every gate
+behind it inherited the error. The reset input is not timed, because its net
+is not buffered until placement. The
 summary gives per unit the cell count, macros, area, worst slack with its
 logic depth and end points, the number of failing endpoints and the seconds
 that the last run took. The report of each unit

@@ -145,9 +145,12 @@ for unit in $listed; do
   awk -v unit="$unit" -v spent="$spent" '
     $1 == "design" { cells = $4; macros = $6; area = $8; slack = $10; depth = $12; path = $14 " -> " $16 }
     $1 == "failing-endpoints" { failing = $2 }
+    $1 == "internal" { internal = $3; internal_depth = $5; internal_path = $7 " -> " $9 }
     END {
       printf "%-18s %9s %6s %11s %9s %6s %8s %7s  %s\n", unit, cells, macros, area, slack, depth, failing,
         spent, path
+      printf "%-18s %9s %6s %11s %9s %6s %8s %7s  %s\n", "  between flops", "", "", "", internal,
+        internal_depth, "", "", internal_path
     }' "$report"
 done
 echo "synth: per-block worst paths in $work/<unit>/reports/asap7/<unit>/base/bkn_timing.txt"

@@ -14,6 +14,13 @@ if { [llength $reset_port] > 0 } {
   set_false_path -from $reset_port
 }
 
+# Buffer and size against the library's slew and capacitance limits, as the flow does after
+# placement. Without it a register that drives thousands of macro pins gives delays far outside
+# the library's tables, and every path behind it reads hundreds of nanoseconds.
+puts "bkn_timing: repairing slew and capacitance"
+set_dont_use $::env(DONT_USE_CELLS)
+repair_design
+
 set report [open $::env(REPORTS_DIR)/bkn_timing.txt w]
 set block [ord::get_db_block]
 set dbu [expr { double([$block getDbUnitsPerMicron]) }]
@@ -79,6 +86,16 @@ foreach path_end [find_timing_paths -path_delay max -corner WC -group_path_count
   lappend worst [describe $path_end]
 }
 
+# Find the worst path between registers, which the port delays do not hide
+set internal "slack INF depth 0 start none end none"
+set registers [all_registers]
+if { [llength $registers] > 0 } {
+  foreach path_end [find_timing_paths -from $registers -to $registers -path_delay max -corner WC \
+    -group_path_count 1] {
+    set internal [describe $path_end]
+  }
+}
+
 # Count failing endpoints only after the paths are described, because a new search frees the
 # path objects of the previous one
 set failing [sta::endpoint_violation_count max]
@@ -91,6 +108,7 @@ if { [llength $worst] == 0 } {
 puts $report [format "design %s cells %d macros %d area %.1f %s" $::env(DESIGN_NAME) \
   [llength [$block getInsts]] $macros $total_area $summary]
 puts $report "failing-endpoints $failing"
+puts $report "internal $internal"
 dict for {group count} $block_count {
   puts $report [format "block %s cells %d area %.1f" $group $count [dict get $block_area $group]]
 }
