@@ -30,3 +30,4 @@ export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 # an array written per entry in a loop became a memory with a write port per entry, which took
 # bkn_quad_order past the memory limit in memory_map. The arrays are flops either way.
 export SYNTH_SLANG_ARGS = --no-implicit-memories
+export SYNTH_CANONICALIZE_TCL = $(BKN_ROOT)/syn/blackbox.tcl

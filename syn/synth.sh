@@ -66,7 +66,7 @@ run_unit() {
   # Keep a report, or a netlist, that is newer than its sources
   local netlist=$results/1_2_yosys.v
   local sources=("$root"/rtl/"$unit"*.sv "$root"/rtl/*pkg.sv "$root"/rtl/common/*.sv "$root"/syn/config.mk
-    "$root"/syn/constraint.sdc)
+    "$root"/syn/constraint.sdc "$root"/syn/blackbox.tcl)
   if [ -s "$report" ] &&
       [ -z "$(find "${sources[@]}" "${kept_netlists[@]}" "$root"/syn/timing.tcl -newer "$report" 2>/dev/null |
         head -n 1)" ]; then

@@ -16,10 +16,11 @@ if { [llength $reset_port] > 0 } {
 
 # Buffer and size against the library's slew and capacitance limits, as the flow does after
 # placement. Without it a register that drives thousands of macro pins gives delays far outside
-# the library's tables, and every path behind it reads hundreds of nanoseconds.
+# the library's tables, and every path behind it reads hundreds of nanoseconds. Nothing is
+# placed yet, so buffer trees are built by gain from pin loads alone.
 puts "bkn_timing: repairing slew and capacitance"
 set_dont_use $::env(DONT_USE_CELLS)
-repair_design
+repair_design -pre_placement
 
 set report [open $::env(REPORTS_DIR)/bkn_timing.txt w]
 set block [ord::get_db_block]
