@@ -118,14 +118,38 @@ is not run again, and a unit whose netlist is still current is only timed
 again. You can name units on the command line, for example
 ``syn/synth.sh bkn_regs bkn_cmdq``.
 
-The timing is taken before placement. The clock is ideal, wires have no
-parasitics, and no cell is resized or buffered after synthesis. The reset
-input is not timed, because its net is not buffered until placement. The
+The timing is taken before placement. The clock is ideal and wires have no
+parasitics. The timing step first runs ``repair_design``, which buffers and
+sizes cells against the library's slew and capacitance limits from pin loads
+alone, as the flow does after placement. Without it the register that
+addresses the 192 macros of the list writer's tail table gave a slack of
+-480 ns, because its slew lay far outside the library's tables and every gate
+behind it inherited the error. The reset input is not timed, because its net
+is not buffered until placement. The
 summary gives per unit the cell count, macros, area, worst slack with its
 logic depth and end points, the number of failing endpoints and the seconds
 that the last run took. The report of each unit
 (``build/synth/<unit>/reports/asap7/<unit>/base/bkn_timing.txt``) adds the
 cells and area per block and the 20 worst endpoints.
+
+Kept modules
+^^^^^^^^^^^^
+
+Three units contain many copies of one large datapath, and flattened they do
+not finish. ``bkn_raster`` and ``bkn_zs`` each hold 32 ``bkn_depth_sum``
+instances, and ``bkn_blend`` holds eight ``bkn_blend_pixel`` and eight
+``bkn_blend_f32`` instances. ``syn/synth.sh`` therefore synthesizes each of
+these modules once as a design of its own, with its default parameters, and
+synthesizes the unit with the module as a black box (``SYNTH_BLACKBOXES``).
+The timing step then links the unit's netlist with the module netlists, so
+the unit is timed flat, across the module boundaries, as one design. No
+logic is optimized across a kept module's ports. The module's own run is
+timed against the port delays like a unit, and its row is printed above the
+unit's in the summary.
+
+Every instance of a kept module must use the default parameters, because
+one netlist serves them all. ``bkn_tri_setup`` uses ``bkn_depth_sum`` with a
+wider offset, so there it stays flattened.
 
 Run time
 ^^^^^^^^
@@ -138,16 +162,21 @@ over an hour. ``syn/config.mk`` therefore sets ``ABC_AREA = 1``. The area
 script maps once and still buffers and sizes the gates against the clock
 period.
 
+``SYNTH_ARGS`` also holds ``-noshare``. The SAT-based sharing of operators
+ran for over ten minutes on ``bkn_blend`` without an end, and it only saves
+area.
+
 The timing step no longer visits every register pin from Tcl. It asks the
 timer once for the worst endpoints and counts the failing ones with
 ``sta::endpoint_violation_count``. The earlier script also stopped with an
 error at the output ports on this OpenROAD version (a port object has no
 ``is_top_level_port`` method), so it could not have produced a report.
 
-Arrays outside the RAM wrappers are mapped to flops by ``syn/flops.tcl``. An
-unpacked array whose every entry is written in a loop becomes a memory with a
-write port per entry there, and mapping it is slow. Such arrays are declared
-packed, so that they are plain registers from the start.
+The slang front end infers no memories (``--no-implicit-memories``), so every
+array in the RTL becomes flops as it is read, and only the macro instances of
+the RAM wrappers are RAMs. An inferred memory of an unpacked array whose every
+entry is written in a loop has a write port per entry, and mapping it to flops
+took ``bkn_quad_order`` past the memory limit.
 
 Results
 ^^^^^^^
@@ -189,3 +218,24 @@ ABC one adder tree at a time. It has not been tried. The units
 ``bkn_tri_setup``, ``bkn_quad_order``, ``bkn_mem_port``, ``bkn_zs``,
 ``bkn_resolve_store``, ``bkn_list_reader`` and ``bkn_list_writer`` have no
 result yet.
+
+Layout
+------
+
+``make pnr PNR_TOP=<module> PNR_LIST=<file list>`` runs the whole flow on one
+module from the same ``syn/config.mk`` and ``syn/constraint.sdc``, at 45%
+core utilization. The layouts below were run to the end. Slack is in ps at
+the slow corner for setup and at the fast corner for hold.
+
+=================  ==========  =========  ===========  ==========  ==========  ===========================
+Module             File list   Cells      Area um2     Setup       Hold        Router DRC violations
+=================  ==========  =========  ===========  ==========  ==========  ===========================
+``bkn_depth_sum``  common.f    15,881     not kept     +48.8       +50.8       0
+``bkn_regs``       bkn_top.f   6,201      777.8        +956.1      +35.6       0
+=================  ==========  =========  ===========  ==========  ==========  ===========================
+
+``bkn_regs`` has no antenna violation and took about 20 minutes. The layout
+of ``bkn_tile_overlap`` (82,460 cells) reached global routing with a setup
+slack of +955.7 ps and no hold violation after repair, and was stopped in
+detailed routing when it reached 17 GB. No larger unit has been laid out.
+
