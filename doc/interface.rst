@@ -152,7 +152,7 @@ Port                              Dir    Width   Description
 ``i_ret[L].discard``              in     4       Discard per pixel, first beat only, used when the state has ``may_discard``
 ================================  =====  ======  ===============================================
 
-The beats of one quad arrive in increasing target order, starting with target 0. Beats of different quads of a lane may interleave in any order, and quads return in any order. A beat occupies the lane for the quad's interval: after a beat with interval ``n`` the next beat on that lane may arrive ``n`` clocks later at the earliest. The clocks of each lane are grouped in frames of 64 clocks counted from the first clock after reset. No beat arrives in the last 4 clocks of a frame, and no beat's interval reaches into them. The block uses these reserved clocks to retire parked quads. A beat that breaks either rule, names a tag that is not in flight, or repeats a target sets IRQ_STATUS.PROTOCOL_ERROR, is dropped and starts an abort.
+The beats of one quad arrive in increasing target order, starting with target 0. Beats of different quads of a lane may interleave in any order, and quads return in any order. A beat occupies the lane for the quad's interval: after a beat with interval ``n`` the next beat on that lane may arrive ``n`` clocks later at the earliest. The clocks of each lane are grouped in frames of 64 clocks counted from the first clock after reset. No beat arrives in the last 4 clocks of a frame, and no beat's interval reaches into them. The block uses these reserved clocks to retire parked quads. A beat that breaks either rule, names a tag that is not in flight, or does not follow its quad's target order (target and ``last``) sets IRQ_STATUS.PROTOCOL_ERROR, writes nothing to the tile buffer and starts an abort. Such a beat still counts toward its quad when the tag is in flight. A beat that breaks only a timing rule is taken as its quad's beat, so the quad retires, and a dropped beat with ``last`` set ends its quad. The abort therefore waits for no beat that the shader array has already returned.
 
 The interval of a quad is the number of 256-bit words that one beat reads and writes in the tile buffer, at least 1. For target ``t`` that is 4 x samples x bytes per pixel / 32, rounded up, and it is doubled for an R32F target with blending enabled. For a late quad the depth-stencil words of the quad (4 x samples x 4 / 32, rounded up) also count. The quad's interval is the largest of these over its targets. At 1x and 2x with 32-bit targets and D24S8 it is 1.
 
@@ -444,7 +444,7 @@ Interrupt set and W1C clear in one clock    The set wins, so no event is lost.
 Return timing and parking
 -------------------------
 
-A quad's position is its quad coordinates within its pass, so quads of two passes never wait for each other. An earlier quad is pending at the position from its dispatch until its last beat has been written to the tile buffer. Blend reads the stored value of a position when a beat enters and writes it at the end of the pipeline, so a beat that followed its predecessor more closely would blend with a stale value. A quad that finds no earlier quad pending at its position when it is dispatched takes no parking credit. It reaches the tile buffer within 10 cycles of its last beat's return. A quad that finds an earlier quad pending takes one parking credit per render target from a pool of 128, and dispatch stalls while the pool is short. Its beats are parked until the earlier quad has retired, and a beat whose quad has an earlier beat parked is parked behind it. Once its predecessor has retired, a parked quad becomes ready, and its beats retire in target order. Each lane keeps one queue of ready parked beats, in the order in which their quads became ready. A ready beat with an interval of one clock starts in any clock in which no beat arrives on its lane and no earlier beat's interval is still running, and a longer one starts only inside the reserved clocks of a frame and must end with the frame. Blend reads a stored word only after the previous write to it, so a beat enters the retire pipeline at least 5 clocks after the beat of the same position and target before it, and a ready parked beat waits for that. A ready parked beat therefore enters the retire pipeline within 64 x (p + 1) + 6 clocks, where p is the number of ready parked beats ahead of it in its lane, and reaches the tile buffer 5 clocks after it enters. Of the 6 clocks, 3 are the spacing behind the predecessor's beat. The ordering model document gives the proof.
+A quad's position is its quad coordinates within its pass, so quads of two passes never wait for each other. An earlier quad is pending at the position from its dispatch until its last beat has been written to the tile buffer. Blend reads the stored value of a position when a beat enters and writes it at the end of the pipeline, so a beat that followed its predecessor more closely would blend with a stale value. A quad that finds no earlier quad pending at its position when it is dispatched takes no parking credit. It reaches the tile buffer within 10 cycles of its last beat's return. A quad that finds an earlier quad pending takes one parking credit per render target from a pool of 128, and dispatch stalls while the pool is short. The credits go back to the pool when the quad retires. They go back earlier when no beat of the quad has been returned by the clock after the later of its dispatch and its predecessor's retire, because such a quad can no longer park, and then they go back 2 clocks after that later event. PERF_PARKED counts the quad either way. Its beats are parked until the earlier quad has retired, and a beat whose quad has an earlier beat parked is parked behind it. Once its predecessor has retired, a parked quad becomes ready, and its beats retire in target order. Each lane keeps one queue of ready parked beats, in the order in which their quads became ready. A ready beat with an interval of one clock starts in any clock in which no beat arrives on its lane and no earlier beat's interval is still running, and a longer one starts only inside the reserved clocks of a frame and must end with the frame. Blend reads a stored word only after the previous write to it, so a beat enters the retire pipeline at least 5 clocks after the beat of the same position and target before it, and a ready parked beat waits for that. A ready parked beat therefore enters the retire pipeline within 64 x (p + 1) + 6 clocks, where p is the number of ready parked beats ahead of it in its lane, and reaches the tile buffer 5 clocks after it enters. Of the 6 clocks, 3 are the spacing behind the predecessor's beat. The ordering model document gives the proof.
 
 The shader array may return a quad from the clock after its dispatch handshake on.
 

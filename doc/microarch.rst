@@ -33,38 +33,39 @@ Channels
 
 Every channel is valid/ready with the payload type of ``bkn_pkg`` unless it is marked as a pulse. A producer names its ports ``o_<channel>_valid``, ``i_<channel>_ready`` and ``o_<channel>``; the consumer names them ``i_<channel>_valid``, ``o_<channel>_ready`` and ``i_<channel>``. Per-lane channels are packed arrays indexed by lane. The top level connects the channels by these names.
 
-==================  =======================  ========================  =================  =================================================
-Channel             Producer                 Consumer                  Payload            Notes
-==================  =======================  ========================  =================  =================================================
-``state_write``     cmdq                     bin_setup, zs, blend,     ``state_write_t``  Pulse (valid only). One state record per beat, tagged with the copy it belongs to
+==================  =======================  ========================  ==================  =================================================
+Channel             Producer                 Consumer                  Payload             Notes
+==================  =======================  ========================  ==================  =================================================
+``state_write``     cmdq                     bin_setup, zs, blend,     ``state_write_t``   Pulse (valid only). One state record per beat, tagged with the copy it belongs to
                                              quad_dispatch, order,
                                              tri_setup
-``bin_tri``         bin_setup                tile_overlap              ``bin_tri_t``      Triangles and end-of-strip and end-of-pass tokens
-``bin_hits``        tile_overlap             list_writer               ``bin_hits_t``     Up to four hits per beat. ``first`` on the triangle's first beat
-``domain``          list_writer              tile_sched                ``domain_t``       A strip or segment whose writes are all acknowledged
-``release``         list_reader              list_writer               ``release_t``      Pulse. Pool units up to ``pool_end`` may be reused
-``job``             tile_sched               list_reader               ``tile_job_t``     Tiles in visit order, each with its slot
-``job_mark``        tile_sched               list_reader               ``job_mark_t``     Beside ``job``: last tile of its domain, last tile of its pass
-``reader_domain``   tile_sched               list_reader               ``domain_t``       Each domain, ahead of its jobs, with its pool range
-``store_end``       tile_sched               resolve_store             ``copy_t``         Pulse with the store job of a pass's last tile
-``prep``            tile_sched               tile_load                 ``tile_job_t``     Clear or load of the slot
-``store_job``       tile_sched               resolve_store             ``tile_job_t``     Job of a slot, given when the slot opens
-``pair``            list_reader              tri_setup                 ``pair_t``         Triangles of a tile in submission order, between tile start and tile end tokens
-``setup``           tri_setup                raster                    ``setup_t``        One triangle-tile pair per clock
-``raster_quad``     raster                   zs                        ``raster_quad_t``  Per lane. Tile start and end tokens appear on every lane
-``prim_token``      raster                   quad_dispatch             ``prim_token_t``   One per triangle-tile pair that produced a quad, in order
-``hiz_query``       raster                   hiz                       ``hiz_query_t``    Pulse per triangle window. ``hiz_reject`` (one bit per 8x8 block) answers it ``HIZ_LATENCY`` clocks later
-``hiz_deal``        raster                   hiz                       ``hiz_deal_t``     Pulse per lane, in the clock of the answer: the quads per block that the lane queue takes from the window
-``zs_quad``         zs                       quad_dispatch             ``zs_quad_t``      Per lane, after the early test. Killed quads are not forwarded
-``issue``           quad_dispatch            quad_order                ``issue_t``        Pulse per lane. Written into the tag table at dispatch
-``retire``          quad_order               quad_dispatch, zs         ``retire_t``       Pulse per lane. Frees the tag, credits and primitive reference
-``retire_beat``     quad_order               blend, zs                 ``retire_beat_t``  Pulse per lane, from the retire pipeline
-``survivors``       zs                       blend                     ``quad_mask_t``    Level per lane. Samples of the beat in blend's write stage that passed the late test
-``slot_done``       quad_order               tile_sched, then store    ``tile_slot_t``    Pulse. Every quad of the slot has retired and the tile end has passed
-``slot_free``       resolve_store            tile_sched                ``tile_slot_t``    Pulse. The slot's store has been issued and read out of the buffer
-``pass_stored``     resolve_store            cmdq                      ``copy_t``         Pulse. Every store of the pass copy is acknowledged
-``slot_ready``      tile_load                zs, resolve_store         32-bit mask        Level. Slot prepared (cleared or loaded)
-==================  =======================  ========================  =================  =================================================
+``bin_tri``         bin_setup                tile_overlap              ``bin_tri_t``       Triangles and end-of-strip and end-of-pass tokens
+``bin_hits``        tile_overlap             list_writer               ``bin_hits_t``      Up to four hits per beat. ``first`` on the triangle's first beat
+``domain``          list_writer              tile_sched                ``domain_t``        A strip or segment whose writes are all acknowledged
+``release``         list_reader              list_writer               ``release_t``       Pulse. Pool units up to ``pool_end`` may be reused
+``job``             tile_sched               list_reader               ``tile_job_t``      Tiles in visit order, each with its slot
+``job_mark``        tile_sched               list_reader               ``job_mark_t``      Beside ``job``: last tile of its domain, last tile of its pass
+``reader_domain``   tile_sched               list_reader               ``domain_t``        Each domain, ahead of its jobs, with its pool range
+``store_end``       tile_sched               resolve_store             ``copy_t``          Pulse with the store job of a pass's last tile
+``prep``            tile_sched               tile_load                 ``tile_job_t``      Clear or load of the slot
+``store_job``       tile_sched               resolve_store             ``tile_job_t``      Job of a slot, given when the slot opens
+``pair``            list_reader              tri_setup                 ``pair_t``          Triangles of a tile in submission order, between tile start and tile end tokens
+``setup``           tri_setup                raster                    ``setup_t``         One triangle-tile pair per clock
+``raster_quad``     raster                   zs                        ``raster_quad_t``   Per lane. Tile start and end tokens appear on every lane
+``prim_token``      raster                   quad_dispatch             ``prim_token_t``    One per triangle-tile pair that produced a quad, in order
+``hiz_query``       raster                   hiz                       ``hiz_query_t``     Pulse per triangle window. ``hiz_reject`` (one bit per 8x8 block) answers it ``HIZ_LATENCY`` clocks later
+``hiz_deal``        raster                   hiz                       ``hiz_deal_t``      Pulse per lane, in the clock of the answer: the quads per block that the lane queue takes from the window
+``zs_quad``         zs                       quad_dispatch             ``zs_quad_t``       Per lane, after the early test. Killed quads are not forwarded
+``issue``           quad_dispatch            quad_order                ``issue_t``         Pulse per lane. Written into the tag table at dispatch
+``retire``          quad_order               quad_dispatch, zs         ``retire_t``        Pulse per lane. Frees the tag, credits and primitive reference
+``credit_return``   quad_order               quad_dispatch             ``credit_count_t``  Level per lane. Credits given back this clock by quads that can no longer park
+``retire_beat``     quad_order               blend, zs                 ``retire_beat_t``   Pulse per lane, from the retire pipeline
+``survivors``       zs                       blend                     ``quad_mask_t``     Level per lane. Samples of the beat in blend's write stage that passed the late test
+``slot_done``       quad_order               tile_sched, then store    ``tile_slot_t``     Pulse. Every quad of the slot has retired and the tile end has passed
+``slot_free``       resolve_store            tile_sched                ``tile_slot_t``     Pulse. The slot's store has been issued and read out of the buffer
+``pass_stored``     resolve_store            cmdq                      ``copy_t``          Pulse. Every store of the pass copy is acknowledged
+``slot_ready``      tile_load                zs, resolve_store         32-bit mask         Level. Slot prepared (cleared or loaded)
+==================  =======================  ========================  ==================  =================================================
 
 Pass state reaches the units as levels: ``o_bin_pass`` (``pass_t``) with ``o_bin_valid`` and ``o_bin_copy`` for the binning side, and ``o_rnd_pass[2]`` with ``o_rnd_valid[2]`` for the two rendering copies. A unit takes the copy named by the work it holds and never a live register.
 
@@ -141,17 +142,17 @@ Unit                         While ``cancel`` is high
 ``bkn_cmdq``                 Starts no fetch. A fetch in progress takes the data of the requests already taken, issues no further state read, and is then consumed from the ring (RING_HEAD advances) and counted. The binning pass becomes a stream drop unless its TLAST is already in, and PASS_DONE is not raised
 ``bkn_bin_setup``            Drops the running pass's beats up to its TLAST from the clock in which ``cancel`` rises, and emits nothing
 ``bkn_mem_port``             Grants no new request except the descriptor reads of the command queue. Every address already granted is issued, its W beats are sent and its response is taken
-``bkn_quad_dispatch``        Takes no quad or primitive token, because the top level holds the valid and ready of both channels low. Quads already inside dispatch still leave and return
-``bkn_quad_order``           Takes and retires every return as usual, so every tag, credit and primitive reference is freed
+``bkn_quad_dispatch``        Takes and drops every quad and primitive token and starts no quad. A quad already in its output register still leaves and returns
+``bkn_quad_order``           Takes every return and retires its quads as usual, but sends no beat to blend
 ===========================  ==========================================================================================
 
 A tile store burst can only start at a grant of the memory port, which follows the trigger by at most four clocks, so no tile store AWVALID rises later than 8 clocks after the trigger. Loads, list reads and binning writes that are waiting at the port stay waiting, and a finished tile is never stored.
 
-The sequencer counts the quads in the shader array per lane (dispatch handshakes less retire pulses). It moves to the second phase once the command queue has no descriptor read open, both managers have no transaction outstanding, no quad or planes valid is up and no quad is in the shader array, and all of this has held for 16 clocks. The 16 clocks cover a quad that is still inside dispatch's pipeline when the last return retires.
+The sequencer moves to the second phase once the command queue has no descriptor read open, both managers have no transaction outstanding, no quad or planes valid is up and the order unit is quiet, and all of this has held for 16 clocks. The order unit's ``o_quiet`` stands for the quads in the shader array: it is high while the shader array owes no beat and the unit's intake holds none, counted from the dispatch handshake, which also writes the quad into the order unit.
 
 In the second phase ``clear`` is high for one clock and acts as a synchronous reset of every unit except the register block, the command queue and the input buffer and pass state of bin setup. Every pool pointer, tile slot, tag, primitive slot, credit, ticket and late-Z count therefore returns to its reset value, and the units that clear a table by a walk after reset (dispatch, order and the list writer's tail table) walk again and hold their inputs until done, as after ``i_rst_n``. In the same clock the command queue frees both rendering copies and reports the cancelled passes (the rendering copies that were valid and the fetches consumed during ``cancel``) to ABORT_COUNT, and ABORT_DONE is raised in the next clock. Bin setup keeps dropping the stream up to the TLAST of each cancelled pass, so a descriptor fetched after the abort binds to the right beats.
 
-A return that breaks the timing rules of the return channel is dropped by the order unit, so its quad never retires and the abort that it starts does not leave the first phase. Only a return whose tag is not in flight has been run at the top level (``top_abort``).
+A return beat that breaks a timing rule of the return channel goes through the order unit with an empty mask, so it writes nothing and its quad retires. A beat dropped for its tag or target order ends its quad when ``last`` is set. Either way the abort that the beat starts finds every returned quad accounted for.
 
 Passes in flight
 ----------------
@@ -178,9 +179,11 @@ Ready list               1          Head, tail and count of the lane's ready par
 
 A returned beat reads its tag entry in the clock after its return and the position's retire ticket in the clock after that, with the retire writes of both clocks forwarded. It goes straight to the retire stage when its quad holds the ticket and has no beat parked. Otherwise it is written into a free entry and appended to the ready list if its quad holds the ticket, or to its quad's own list if not. When a quad's last beat enters the retire stage, the retire ticket advances and the successor's list, if it has one, is spliced onto the tail of the ready list in the same clock. Parked beats leave from the head of the ready list through a one-clock read of the parking RAM, so a pick is made only for a clock whose beat slot (the clock before the pick) carries no return and no running interval. A beat longer than one clock is picked only for a slot in the reserved clocks of a frame from which its interval ends with the frame. Blend forwards a stored word only from the write of the clock in which it reads it, so beats of one position and target must enter blend at least five clocks apart. The order unit keeps the keys (position and target) of the last four beats that entered the retire stage. A returned beat that would follow one of them too closely is parked as a ready beat, and a pick whose head is too close waits. Only quads that took credits can meet this case. Dispatch applies each retire notice 4 clocks after the order unit sends it, and a quad leaves dispatch at the earliest 2 clocks after the notice is applied, so a quad that finds its position free is handed out after its predecessor's last colour write (5 clocks after the retire beat) and returns at least 10 clocks after that beat entered. The delay also holds the tag, the credits and the primitive reference 4 clocks longer. The return path takes 3 clocks from the return to the retire beat (``o_retire_beat``).
 
+A quad with credits gives them back early when it can no longer park. When its predecessor's last beat enters the retire stage (clock T), or at its own issue if the predecessor retired before that, the quad is queued for a check in clock T + 2. Its beats go straight to retire from then on unless one of them arrived by clock T + 1: such a beat meets the spacing behind the predecessor's last beat, or holds no ticket yet. A per-tag flag records every beat that reaches the intake, and the check also looks at the beat in the intake stage of clock T + 2. If neither shows a beat, the credits go to dispatch on ``credit_return`` and a second per-tag flag zeroes the credits of the quad's retire notice. Two checks can start in a clock (one from a retire, one from an issue), so the count can reach 8 per lane. Dispatch adds the count to its pool in the next clock, without the 4-clock delay of the retire notices, because a credit does not guard a position.
+
 The spacing delays a ready parked beat only behind its own predecessor's beat, which entered the retire stage no later than the clock in which the beat became ready. A pick is therefore free of the spacing from 3 clocks after that, and every beat ahead of it in the ready list is too, because it became ready earlier. The window argument of the ordering model then holds from that clock, which gives the specification's 64 x (p + 1) + 6 clocks. The unit tests measure every ready parked beat against it, counting the beats without samples that leave no retire beat.
 
-An abort's ``clear`` resets dispatch and the order unit as ``i_rst_n`` does and starts their table walks again, except for the order unit's frame count, which keeps counting from the block's reset as the shader array does. While ``cancel`` is high, dispatch takes and drops quads and primitive tokens and starts no quad, and the order unit retires every quad as usual but sends no beat to blend. A last beat that a return rule drops still ends its quad during ``cancel``, so a quad whose beat was lost to the error that started the abort is not waited for. The order unit's ``o_quiet`` is high while the shader array owes it no beat and its intake holds none. Parked beats that are still waiting at the ``clear`` are dropped by it.
+An abort's ``clear`` resets dispatch and the order unit as ``i_rst_n`` does and starts their table walks again, except for the order unit's frame count, which keeps counting from the block's reset as the shader array does. While ``cancel`` is high, dispatch takes and drops quads and primitive tokens and starts no quad, and the order unit retires every quad as usual but sends no beat to blend. A quad that is still waiting for its predecessor, or whose last beat was dropped, need not retire: ``o_quiet`` looks only at the beats that the shader array owes, and parked beats that are still waiting at the ``clear`` are dropped by it.
 
 Tile buffer
 -----------

@@ -55,7 +55,7 @@ The monitor sees every dispatch handshake and every returned beat at the ports. 
 
 - A quad surely takes credits when, at its dispatch handshake, an earlier quad at its quad position has not yet returned all of its beats, because that quad cannot have retired.
 - It surely still holds them while it or an earlier quad at its position has beats to return.
-- It then holds its number of targets in credits.
+- It then holds its number of targets in credits until every earlier quad at its position has returned all of its beats. From then on its predecessor can retire, and the quad can give its credits back before it returns.
 
 The bound is checked in every clock against the pool of 128. Once returns have started, a quad whose predecessor returned shortly before its dispatch is not counted, so the bound can lie below the true count. Before the first return of a pass nothing can have retired, so the bound is exact. The credit tests hold every return until dispatch has been quiet for 500 clocks, and at that first stall the credits in use must exceed 128 less the quad's target count, with quads still to be dispatched.
 
@@ -63,9 +63,10 @@ Retire is not seen at the ports. For the figures that need it, the monitor obser
 
 - Quads retire at each position in dispatch order, and only after all of their beats have returned.
 - A beat that enters retire more than 3 clocks after its return was parked. It is ready from the later of two clocks: 2 clocks after its return, when it parks, and its predecessor's retire notice, which marks the entry of the predecessor's last beat. It must enter retire within 64 x (p + 1) + 6 clocks of becoming ready, the specification's bound. p counts the parked beats of its lane that became ready before it and entered retire 3 or more clocks after it became ready (a beat picked in that clock enters 2 clocks later). Beats woken in the clock in which it parks count as ahead, and so do its own quad's earlier beats. A beat without samples leaves no retire beat, so it counts as waiting until its quad's retire notice, which can only raise p.
-- A quad whose predecessor had retired before its first beat returned is unparked. The clocks from its last return to its retire notice are printed, and top_order_late_retire checks them against 10. The retire notice can come before the blend pipeline has written the tile buffer, which is not seen at these channels.
+- A quad whose predecessor had retired before its first beat returned is unparked. The clocks from its last return to its retire notice are printed, and top_order_late_retire checks them against 10.
+- The same quads are followed to the tile buffer on the lanes' colour write ports (``dut.color_wr_en``). Blend writes a beat's first word 5 clocks after the beat enters it (microarchitecture document, "Blend"), so a colour write belongs to the latest retire beat of its lane that entered 5 or more clocks before it. The clocks from a quad's last return to its last colour write are printed, and top_order_late_retire checks them against 10 for early and for late quads. A quad whose samples were all discarded or failed the late test writes nothing and is not measured.
 
-The monitor also counts, from the retire notices, the credits taken by quads that found an earlier quad not yet retired. That count is printed but not checked, because the clock in which the block takes its decision is not visible.
+The monitor also counts, from the retire notices, the credits taken by quads that found an earlier quad not yet retired, less the credits that such a quad gives back early by the specification's rule (no beat returned by the clock after its predecessor's retire notice). That count is printed but not checked, because the clock in which the block takes its decision is not visible.
 
 Running the tests
 -----------------
@@ -198,7 +199,7 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - 400 overlapping triangles on a 64 x 64 area, early and late states, one and two targets, newest-first returns. Every parked beat's entry into retire against 64 x (p + 1) + 6 clocks from the clock in which it became ready
      - passes
    * - top_order_late_retire
-     - 300 small triangles on a 256 x 256 area, early and late states, random return order. Last return to retire notice of every unparked quad, at most 10 clocks for early and for late quads
+     - 300 small triangles on a 256 x 256 area, early and late states, random return order. Last return to retire notice, and last return to last colour write in the tile buffer, of every unparked quad, at most 10 clocks for early and for late quads
      - passes
    * - top_order_two_target_stencil
      - Two targets, a state with ``may_discard``, depth LESS, stencil INCR_SAT on pass and INCR_WRAP on depth fail, 300 overlapping triangles returned newest first and at random. A second late test on the second beat changes the stencil image
@@ -313,7 +314,7 @@ The tests print these, each with its conditions. The README lists the figures me
      - From the clock in which the beat became ready to its entry into retire, with p ready parked beats ahead in its lane
      - 64 x (p + 1) + 6 clocks
    * - Unparked quad return to retire
-     - Last returned beat to the retire notice, early and late quads apart
+     - Last returned beat to the retire notice, and to the quad's last colour write in the tile buffer, early and late quads apart
      - 10 clocks (top_order_late_retire), printed by every ordering test
    * - Parking credits in use
      - Lower bound from the ports, and the count from the retire notices
@@ -449,7 +450,7 @@ Design review findings
    * - DR-13
      - top_bin_rate (write bursts per triangle)
    * - DR-14
-     - top_retire_store (retire and store start together), top_order_late_retire (late quads, return to retire notice)
+     - top_retire_store (retire and store start together), top_order_late_retire (late quads, return to retire notice and to the tile buffer)
    * - DR-15
      - top_strip_latency (stores and loads running)
    * - R2-1

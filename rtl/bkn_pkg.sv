@@ -576,6 +576,9 @@ package bkn_pkg;
     logic        front;
   } issue_t;
 
+  // Parking credits that the order unit gives back ahead of retire, per lane and clock
+  typedef logic [3:0] credit_count_t;
+
   // Retire notice from the order unit back to dispatch, per lane
   typedef struct packed {
     tag_t       tag;

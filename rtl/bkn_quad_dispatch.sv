@@ -23,6 +23,7 @@ module bkn_quad_dispatch
     output issue_t         [      LANES-1:0] o_issue,
     input  logic           [      LANES-1:0] i_retire_valid,
     input  retire_t        [      LANES-1:0] i_retire,
+    input  credit_count_t  [      LANES-1:0] i_credit_return,
     output logic           [      LANES-1:0] o_quad_valid,
     input  logic           [      LANES-1:0] i_quad_ready,
     output quad_dispatch_t [      LANES-1:0] o_quad,
@@ -310,12 +311,14 @@ module bkn_quad_dispatch
 
   assign o_perf_credit_stall = |(credit_request & ~credit_grant);
 
+  // Credits come back with the delayed retire notices, and at once from quads that can no longer park
   always_comb begin
     credits_returned = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       if (retire_valid[lane]) begin
         credits_returned = credits_returned + CREDIT_WIDTH'(retire[lane].credits);
       end
+      credits_returned = credits_returned + CREDIT_WIDTH'(i_credit_return[lane]);
     end
   end
 

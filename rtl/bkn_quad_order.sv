@@ -18,6 +18,7 @@ module bkn_quad_order
     input  issue_t       [LANES-1:0] i_issue,
     output logic         [LANES-1:0] o_retire_valid,
     output retire_t      [LANES-1:0] o_retire,
+    output credit_count_t [LANES-1:0] o_credit_return,
     output logic         [LANES-1:0] o_retire_beat_valid,
     output retire_beat_t [LANES-1:0] o_retire_beat,
     output logic                     o_slot_done_valid,
@@ -107,6 +108,7 @@ module bkn_quad_order
         .i_ret              (i_ret[lane]),
         .o_retire_valid     (o_retire_valid[lane]),
         .o_retire           (o_retire[lane]),
+        .o_credit_return    (o_credit_return[lane]),
         .o_retire_beat_valid(o_retire_beat_valid[lane]),
         .o_retire_beat      (o_retire_beat[lane]),
         .o_error            (lane_error[lane]),
@@ -217,6 +219,7 @@ module bkn_quad_order
           taken = (PARKED_WIDTH + 1)'(i_issue[lane].targets_m1) + 1'b1;
         end
         if (o_retire_valid[lane]) freed = (PARKED_WIDTH + 1)'(o_retire[lane].credits);
+        freed = freed + (PARKED_WIDTH + 1)'(o_credit_return[lane]);
         held_r[lane] <= held_r[lane] + taken - freed;
       end
     end

@@ -31,6 +31,7 @@ module bkn_quad_order_lane
     input  quad_return_t                         i_ret,
     output logic                                 o_retire_valid,
     output retire_t                              o_retire,
+    output credit_count_t                        o_credit_return,
     output logic                                 o_retire_beat_valid,
     output retire_beat_t                         o_retire_beat,
     output logic                                 o_error,
@@ -146,6 +147,7 @@ module bkn_quad_order_lane
   logic                  spacing_ok;
   logic                  frame_ok;
   logic                  s1_accept;
+  logic                  s1_silent;
   logic                  s1_done;
   logic                  s1_first;
   quad_mask_t            s1_mask;
@@ -157,12 +159,15 @@ module bkn_quad_order_lane
       && (s1_beat_r.last == (s1_beat_r.target == entry.targets_m1));
   assign spacing_ok = (s1_gap_r >= 3'(previous_r));
   assign frame_ok = (32'(s1_frame_r) + 32'(interval)) <= LAST_BEAT_END;
-  assign s1_accept = s1_valid_r && tag_known && order_ok && spacing_ok && frame_ok;
-  assign o_error = s1_valid_r && !s1_accept;
+  assign o_error = s1_valid_r && !(tag_known && order_ok && spacing_ok && frame_ok);
 
-  // While an abort cancels, a last beat ends its quad even when a rule drops it, so that a quad
-  // whose beat was lost to the error that started the abort is not waited for
-  assign s1_done = s1_valid_r && s1_beat_r.last && (s1_accept || (i_cancel && tag_known));
+  // A beat that breaks a timing rule still counts as its quad's beat but writes nothing, so its
+  // quad retires and the abort that it starts finds every return accepted
+  assign s1_accept = s1_valid_r && tag_known && order_ok;
+  assign s1_silent = !(spacing_ok && frame_ok);
+
+  // A dropped last beat still ends its quad, so that the abort waits for no further beat of it
+  assign s1_done = s1_valid_r && tag_known && s1_beat_r.last;
 
   // Discard removes every sample of a pixel, on the first beat only
   always_comb begin
@@ -208,6 +213,7 @@ module bkn_quad_order_lane
   order_entry_t s2_entry_r;
   /* verilator lint_on UNUSEDSIGNAL */
   logic         s2_first_r;
+  logic         s2_silent_r;
   quad_mask_t   s2_mask_r;
   ticket_t      retire_read;
   quad_mask_t   kept_read;
@@ -227,8 +233,9 @@ module bkn_quad_order_lane
     if (s1_accept) begin
       s2_beat_r  <= s1_beat_r;
       s2_entry_r <= entry;
-      s2_first_r <= s1_first;
-      s2_mask_r  <= s1_mask;
+      s2_first_r  <= s1_first;
+      s2_silent_r <= s1_silent;
+      s2_mask_r   <= s1_mask;
     end
   end
 
@@ -242,7 +249,9 @@ module bkn_quad_order_lane
   assign kept_write = s2_valid_r && s2_first_r;
 
   always_comb begin
-    if (s2_first_r) begin
+    if (s2_silent_r) begin
+      s2_mask = '0;
+    end else if (s2_first_r) begin
       s2_mask = s2_mask_r;
     end else if (kept_last_r && (kept_last_tag_r == s2_beat_r.tag)) begin
       s2_mask = kept_last_mask_r;
@@ -365,6 +374,7 @@ module bkn_quad_order_lane
   logic        park_space;
   logic        pick_valid;
   order_beat_t pick_beat;
+  logic        retire_returned;
 
   // Blend forwards a stored word only from the write of the clock in which it reads it, so beats of
   // one position and target enter retire at least five clocks apart. A closer beat waits in parking.
@@ -431,8 +441,10 @@ module bkn_quad_order_lane
       .i_issue_tag        (tag_index_t'(i_issue.tag)),
       .i_issue_parked     (i_issue.parked),
       .i_issue_predecessor(tag_index_t'(i_issue.predecessor)),
+      .i_issue_targets_m1 (i_issue.targets_m1),
       .i_frame            (i_frame),
       .i_arrival_valid    (s1_valid_r),
+      .i_arrival_tag      (s1_beat_r.tag),
       .i_arrival_interval (interval),
       .i_query_tag        (s2_beat_r.tag),
       .o_query_parked     (quad_parked),
@@ -445,6 +457,8 @@ module bkn_quad_order_lane
       .o_space            (park_space),
       .i_retire_valid     (o_retire_valid),
       .i_retire_tag       (tag_index_t'(s3_item_r.tag)),
+      .o_retire_returned  (retire_returned),
+      .o_credit_return    (o_credit_return),
       .o_pick_valid       (pick_valid),
       .o_pick_beat        (pick_beat),
       .o_parked           (o_parked)
@@ -497,7 +511,7 @@ module bkn_quad_order_lane
     o_retire.qy = s3_item_r.qy;
     o_retire.retire_ticket = s3_item_r.ticket + 1'b1;
     o_retire.prim_slot = s3_item_r.prim_slot;
-    o_retire.credits = s3_item_r.parked ? 3'(s3_item_r.targets_m1) + 3'd1 : 3'd0;
+    o_retire.credits = (s3_item_r.parked && !retire_returned) ? 3'(s3_item_r.targets_m1) + 3'd1 : 3'd0;
     o_retire.late = s3_item_r.late;
   end
 

@@ -18,8 +18,10 @@ module bkn_quad_order_park
     input  logic        [   TAG_BITS-1:0] i_issue_tag,
     input  logic                          i_issue_parked,
     input  logic        [   TAG_BITS-1:0] i_issue_predecessor,
+    input  logic        [            1:0] i_issue_targets_m1,
     input  logic        [FRAME_WIDTH-1:0] i_frame,
     input  logic                          i_arrival_valid,
+    input  logic        [   TAG_BITS-1:0] i_arrival_tag,
     input  interval_t                     i_arrival_interval,
     input  logic        [   TAG_BITS-1:0] i_query_tag,
     output logic                          o_query_parked,
@@ -32,6 +34,8 @@ module bkn_quad_order_park
     output logic                          o_space,
     input  logic                          i_retire_valid,
     input  logic        [   TAG_BITS-1:0] i_retire_tag,
+    output logic                          o_retire_returned,
+    output credit_count_t                 o_credit_return,
     output logic                          o_pick_valid,
     output order_beat_t                   o_pick_beat,
     output logic        [COUNT_WIDTH-1:0] o_parked
@@ -57,6 +61,7 @@ module bkn_quad_order_park
   quad_count_t                     quad_count_r   [TAGS];
   logic         [        TAGS-1:0] link_valid_r;
   tag_index_t                      link_tag_r     [TAGS];
+  logic         [             2:0] link_credits_r [TAGS];
   logic         [        TAGS-1:0] retired_r;
 
   // Ready list of the lane, oldest first
@@ -230,12 +235,74 @@ module bkn_quad_order_park
       && !(i_retire_valid && (i_retire_tag == i_issue_predecessor));
 
   always_ff @(posedge i_clk) begin
+    if (link_new) begin
+      link_tag_r[i_issue_predecessor]     <= i_issue_tag;
+      link_credits_r[i_issue_predecessor] <= 3'(i_issue_targets_m1) + 3'd1;
+    end
+  end
+
+  // Give credits back early. Once its predecessor has retired, a quad can park only through a beat
+  // that arrives by the next clock and meets blend's spacing, so a quad with no beat in by then
+  // gives its credits back two clocks after the retire, or after its issue if that is later.
+  localparam int unsigned CHECK_DELAY = 2;
+  localparam int unsigned SOURCES = 2;
+
+  logic       [SOURCES-1:0]                                 check_valid;
+  tag_index_t [SOURCES-1:0]                                 check_tag;
+  logic       [SOURCES-1:0][                           2:0] check_credits;
+  logic       [CHECK_DELAY-1:0][SOURCES-1:0]                delay_valid_r;
+  tag_index_t [CHECK_DELAY-1:0][SOURCES-1:0]                delay_tag_r;
+  logic       [CHECK_DELAY-1:0][SOURCES-1:0][          2:0] delay_credits_r;
+  logic       [SOURCES-1:0]                                 give_back;
+  logic       [   TAGS-1:0]                                 arrived_r;
+  logic       [   TAGS-1:0]                                 returned_r;
+
+  assign check_valid[0] = i_retire_valid && link_valid_r[i_retire_tag];
+  assign check_tag[0] = link_tag_r[i_retire_tag];
+  assign check_credits[0] = link_credits_r[i_retire_tag];
+  assign check_valid[1] = i_issue_valid && i_issue_parked && !link_new;
+  assign check_tag[1] = i_issue_tag;
+  assign check_credits[1] = 3'(i_issue_targets_m1) + 3'd1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      delay_valid_r <= '0;
+    end else begin
+      delay_valid_r <= {delay_valid_r[CHECK_DELAY-2:0], check_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    delay_tag_r     <= {delay_tag_r[CHECK_DELAY-2:0], check_tag};
+    delay_credits_r <= {delay_credits_r[CHECK_DELAY-2:0], check_credits};
+  end
+
+  always_comb begin
+    o_credit_return = '0;
+    for (int source = 0; source < SOURCES; source++) begin
+      give_back[source] = delay_valid_r[CHECK_DELAY-1][source] &&
+          !arrived_r[delay_tag_r[CHECK_DELAY-1][source]] &&
+          !(i_arrival_valid && (i_arrival_tag == delay_tag_r[CHECK_DELAY-1][source]));
+      if (give_back[source]) begin
+        o_credit_return = o_credit_return + credit_count_t'(delay_credits_r[CHECK_DELAY-1][source]);
+      end
+    end
+  end
+
+  // Per-quad flags: links, retired, beats arrived and credits given back
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       link_valid_r <= '0;
       retired_r    <= '1;
+      arrived_r    <= '0;
+      returned_r   <= '0;
     end else begin
       // Later writes win: a retire clears a link made in its clock, and an issue starts the tag afresh
       if (link_new) link_valid_r[i_issue_predecessor] <= 1'b1;
+      if (i_arrival_valid) arrived_r[i_arrival_tag] <= 1'b1;
+      for (int source = 0; source < SOURCES; source++) begin
+        if (give_back[source]) returned_r[delay_tag_r[CHECK_DELAY-1][source]] <= 1'b1;
+      end
       if (i_retire_valid) begin
         link_valid_r[i_retire_tag] <= 1'b0;
         retired_r[i_retire_tag]    <= 1'b1;
@@ -243,13 +310,13 @@ module bkn_quad_order_park
       if (i_issue_valid) begin
         link_valid_r[i_issue_tag] <= 1'b0;
         retired_r[i_issue_tag]    <= 1'b0;
+        arrived_r[i_issue_tag]    <= 1'b0;
+        returned_r[i_issue_tag]   <= 1'b0;
       end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (link_new) link_tag_r[i_issue_predecessor] <= i_issue_tag;
-  end
+  assign o_retire_returned = returned_r[i_retire_tag];
 
   // Parked beats
   logic pick_r;
@@ -299,6 +366,15 @@ module bkn_quad_order_park
   // A parked pick never meets a beat of the intake
   a_pick_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pick |-> !i_arrival_valid);
+
+  // A quad that gave its credits back never parks, and gives them back once
+  a_returned_unparked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_park_valid |-> !returned_r[park_tag]);
+  for (genvar source = 0; source < SOURCES; source++) begin : g_give_back
+    a_give_back_once :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        give_back[source] |-> !returned_r[delay_tag_r[CHECK_DELAY-1][source]]);
+  end
 `endif
 
 endmodule

@@ -257,10 +257,6 @@ module bkn_top
   assign hiz_reject = '0;
   logic [LANES-1:0] zs_quad_valid;
   logic [LANES-1:0] zs_quad_ready;
-  logic [LANES-1:0] dispatch_quad_valid;
-  logic [LANES-1:0] dispatch_quad_ready;
-  logic dispatch_token_valid;
-  logic dispatch_token_ready;
   zs_quad_t [LANES-1:0] zs_quad;
 
   // Dispatch and order
@@ -268,10 +264,8 @@ module bkn_top
   issue_t [LANES-1:0] issue;
   logic [LANES-1:0] retire_valid;
   retire_t [LANES-1:0] retire;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Taken by the abort sequencer
+  credit_count_t [LANES-1:0] credit_return;
   logic order_quiet;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [LANES-1:0] retire_beat_valid;
   retire_beat_t [LANES-1:0] retire_beat;
   logic slot_done_valid;
@@ -382,9 +376,7 @@ module bkn_top
       .i_mem_quiet     (mem_quiet),
       .i_order_quiet   (order_quiet),
       .i_quad_valid    (o_quad_valid),
-      .i_quad_ready    (i_quad_ready),
       .i_prim_valid    (o_prim_valid),
-      .i_retire_valid  (retire_valid),
       .o_abort         (abort_seq),
       .o_abort_done    (abort_done)
   );
@@ -773,26 +765,21 @@ module bkn_top
       .o_zs_stencil_wr_mask(zs_stencil_wr_mask)
   );
 
-  // Keep new work out of dispatch while an abort cancels
-  assign dispatch_quad_valid = zs_quad_valid & {LANES{!abort_seq.cancel}};
-  assign zs_quad_ready = dispatch_quad_ready & {LANES{!abort_seq.cancel}};
-  assign dispatch_token_valid = prim_token_valid && !abort_seq.cancel;
-  assign prim_token_ready = dispatch_token_ready && !abort_seq.cancel;
-
   bkn_quad_dispatch u_quad_dispatch (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_abort            (abort_seq),
-      .i_zs_quad_valid    (dispatch_quad_valid),
-      .o_zs_quad_ready    (dispatch_quad_ready),
+      .i_zs_quad_valid    (zs_quad_valid),
+      .o_zs_quad_ready    (zs_quad_ready),
       .i_zs_quad          (zs_quad),
-      .i_prim_token_valid (dispatch_token_valid),
-      .o_prim_token_ready (dispatch_token_ready),
+      .i_prim_token_valid (prim_token_valid),
+      .o_prim_token_ready (prim_token_ready),
       .i_prim_token       (prim_token),
       .o_issue_valid      (issue_valid),
       .o_issue            (issue),
       .i_retire_valid     (retire_valid),
       .i_retire           (retire),
+      .i_credit_return    (credit_return),
       .o_quad_valid       (o_quad_valid),
       .i_quad_ready       (i_quad_ready),
       .o_quad             (o_quad),
@@ -818,6 +805,7 @@ module bkn_top
       .i_issue            (issue),
       .o_retire_valid     (retire_valid),
       .o_retire           (retire),
+      .o_credit_return    (credit_return),
       .o_retire_beat_valid(retire_beat_valid),
       .o_retire_beat      (retire_beat),
       .o_slot_done_valid  (slot_done_valid),

@@ -16,7 +16,8 @@ module bkn_tb_order_monitor
     input logic           [LANES-1:0] i_retire_valid,
     input retire_t        [LANES-1:0] i_retire,
     input logic           [LANES-1:0] i_retire_beat_valid,
-    input retire_beat_t   [LANES-1:0] i_retire_beat
+    input retire_beat_t   [LANES-1:0] i_retire_beat,
+    input logic           [LANES-1:0] i_color_wr_en
 );
 
   import bkn_tb_pkg::*;
@@ -35,6 +36,9 @@ module bkn_tb_order_monitor
     longint unsigned retire_edge;
     longint unsigned last_beat_edge;
     longint signed   predecessor;
+    bit              credits_back;
+    bit              measure_write;
+    bit              write_seen;
     longint unsigned beat_return[4];
     longint unsigned beat_entry[4];
     bit              beat_entered[4];
@@ -51,6 +55,26 @@ module bkn_tb_order_monitor
 
   // Parked beats kept per lane for the count
   int unsigned history_depth = 4000;
+
+  // Blend writes a beat's first colour word this many clocks after the beat enters it, and its
+  // further words in the clocks after that
+  localparam int unsigned BLEND_WRITE = 5;
+
+  // Retire beats of each lane in entry order, for the colour writes that follow them
+  typedef struct {
+    longint unsigned id;
+    longint unsigned entry;
+  } entered_beat_t;
+
+  entered_beat_t entered[LANES][$];
+
+  // Quads that took credits, whose predecessor retired at the given clock
+  typedef struct {
+    longint unsigned id;
+    longint unsigned since;
+  } give_back_t;
+
+  give_back_t give_back_queue[$];
 
   // Dispatch is quiet when no quad has been taken for this many clocks
   int unsigned quiet_clocks = 400;
@@ -90,6 +114,9 @@ module bkn_tb_order_monitor
   int unsigned unparked_measured[2];
   longint unsigned worst_unparked[2];
   longint unsigned worst_unparked_beat[2];
+  int unsigned unparked_written[2];
+  longint unsigned worst_unparked_write[2];
+  int unsigned credits_given_back;
   int unsigned order_errors;
 
   function automatic void clear_figures();
@@ -110,6 +137,9 @@ module bkn_tb_order_monitor
     unparked_measured = '{0, 0};
     worst_unparked = '{0, 0};
     worst_unparked_beat = '{0, 0};
+    unparked_written = '{0, 0};
+    worst_unparked_write = '{0, 0};
+    credits_given_back = 0;
     order_errors = 0;
   endfunction
 
@@ -139,6 +169,9 @@ module bkn_tb_order_monitor
     record.last_return = 0;
     record.retire_edge = 0;
     record.last_beat_edge = 0;
+    record.credits_back = 0;
+    record.measure_write = 0;
+    record.write_seen = 0;
     record.beat_return = '{0, 0, 0, 0};
     record.beat_entry = '{0, 0, 0, 0};
     record.beat_entered = '{0, 0, 0, 0};
@@ -174,12 +207,21 @@ module bkn_tb_order_monitor
     records[id].last_return = edge_count;
     returns_seen++;
 
-    // Quads leave the unreturned list once they and every earlier quad at the position are back
+    // Quads leave the unreturned list once they and every earlier quad at the position are back.
+    // A quad whose earlier quads are all back may give its credits back before it returns itself,
+    // so its credits are no longer surely in use.
     while (unreturned[position].size() != 0 &&
            records[unreturned[position][0]].beats_returned == records[unreturned[position][0]].targets)
     begin
       longint unsigned done = unreturned[position].pop_front();
-      if (records[done].credit_seen) credits_lower -= records[done].targets;
+      if (records[done].credit_seen) begin
+        credits_lower -= records[done].targets;
+        records[done].credit_seen = 0;
+      end
+    end
+    if (unreturned[position].size() != 0 && records[unreturned[position][0]].credit_seen) begin
+      credits_lower -= records[unreturned[position][0]].targets;
+      records[unreturned[position][0]].credit_seen = 0;
     end
   endfunction
 
@@ -286,6 +328,7 @@ module bkn_tb_order_monitor
     longint unsigned id;
     if (!lane_tag[lane].exists(beat.tag)) return;
     id = lane_tag[lane][beat.tag];
+    entered[lane].push_back('{id: id, entry: edge_count});
     records[id].beats_retired++;
     records[id].last_beat_edge = edge_count;
     if (beat.target < records[id].beats_returned && !records[id].beat_entered[beat.target])
@@ -325,7 +368,7 @@ module bkn_tb_order_monitor
         break;
       end
     end
-    if (record.credit_taken) credits_exact -= record.targets;
+    if (record.credit_taken && !record.credits_back) credits_exact -= record.targets;
 
     // Beats without samples enter retire unseen, the last one with the retire notice
     for (int unsigned target = 0; target < record.targets && target < 4; target++) begin
@@ -337,6 +380,7 @@ module bkn_tb_order_monitor
     if (record.predecessor < 0 || records[record.predecessor].retire_edge < record.first_return) begin
       longint unsigned delay = edge_count - record.last_return;
       unparked_measured[record.late]++;
+      records[id].measure_write = 1;
       if (delay > worst_unparked[record.late]) worst_unparked[record.late] = delay;
       if (record.last_beat_edge >= record.last_return &&
           record.last_beat_edge - record.last_return > worst_unparked_beat[record.late])
@@ -345,6 +389,44 @@ module bkn_tb_order_monitor
     records[id].retire_edge = edge_count;
     lane_tag[lane].delete(notice.tag);
     if (record.predecessor >= 0) records.delete(record.predecessor);
+
+    // The next quad at the position gives its credits back if none of its beats has returned by
+    // the clock after this retire
+    if (unretired[position].size() != 0 && records.exists(unretired[position][0]) &&
+        records[unretired[position][0]].credit_taken)
+      give_back_queue.push_back('{id: unretired[position][0], since: edge_count});
+  endfunction
+
+  function automatic void check_give_back();
+    give_back_t waiting[$];
+    foreach (give_back_queue[i]) begin
+      give_back_t item = give_back_queue[i];
+      if (edge_count <= item.since + 1) begin
+        waiting.push_back(item);
+      end else if (records.exists(item.id) && !records[item.id].credits_back &&
+                   (records[item.id].beats_returned == 0 || records[item.id].first_return > item.since + 1)) begin
+        records[item.id].credits_back = 1;
+        credits_exact -= records[item.id].targets;
+        credits_given_back += records[item.id].targets;
+      end
+    end
+    give_back_queue = waiting;
+  endfunction
+
+  // A colour write belongs to the latest beat that entered blend BLEND_WRITE or more clocks before it
+  function automatic void color_written(int unsigned lane);
+    longint unsigned id;
+    while (entered[lane].size() > 1 && entered[lane][1].entry + BLEND_WRITE <= edge_count)
+      void'(entered[lane].pop_front());
+    if (entered[lane].size() == 0 || entered[lane][0].entry + BLEND_WRITE > edge_count) return;
+    id = entered[lane][0].id;
+    if (!records.exists(id) || !records[id].measure_write) return;
+    if (!records[id].write_seen) begin
+      records[id].write_seen = 1;
+      unparked_written[records[id].late]++;
+    end
+    if (edge_count - records[id].last_return > worst_unparked_write[records[id].late])
+      worst_unparked_write[records[id].late] = edge_count - records[id].last_return;
   endfunction
 
   function automatic void reset_state();
@@ -353,6 +435,8 @@ module bkn_tb_order_monitor
     unretired.delete();
     foreach (lane_tag[lane]) lane_tag[lane].delete();
     foreach (parked_history[lane]) parked_history[lane].delete();
+    foreach (entered[lane]) entered[lane].delete();
+    give_back_queue.delete();
     credits_lower = 0;
     credits_exact = 0;
   endfunction
@@ -362,6 +446,9 @@ module bkn_tb_order_monitor
     if (!i_rst_n) begin
       reset_state();
     end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (i_color_wr_en[lane]) color_written(lane);
+      end
       for (int lane = 0; lane < LANES; lane++) begin
         if (i_retire_beat_valid[lane]) beat_retired(lane, i_retire_beat[lane]);
       end
@@ -375,6 +462,7 @@ module bkn_tb_order_monitor
         if (i_quad_valid[lane] && i_quad_ready[lane]) take(lane, i_quad[lane]);
       end
       if (i_prim_valid && i_prim_ready) slot_copy[i_prim.slot] = i_prim.copy;
+      check_give_back();
 
       // Credits never exceed the pool, and the first quiet dispatch side shows the pool short
       if (credits_lower > max_credits_lower) max_credits_lower = credits_lower;

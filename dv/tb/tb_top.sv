@@ -257,7 +257,8 @@ module tb_top;
       .i_retire_valid(dut.retire_valid),
       .i_retire(dut.retire),
       .i_retire_beat_valid(dut.retire_beat_valid),
-      .i_retire_beat(dut.retire_beat)
+      .i_retire_beat(dut.retire_beat),
+      .i_color_wr_en(dut.color_wr_en)
   );
 
   bkn_tb_apb apb (
@@ -1451,10 +1452,11 @@ module tb_top;
              shader.out_of_order_returns
              ));
         note("order", $sformatf(
-             "credits in use: at most %0d seen at the ports, %0d from the retire notices (pool %0d)",
+             "credits in use: at most %0d seen at the ports, %0d from the retire notices (pool %0d), %0d given back before retire",
              order_monitor.max_credits_lower,
              order_monitor.max_credits_exact,
-             PARK_CREDITS
+             PARK_CREDITS,
+             order_monitor.credits_given_back
              ));
         if (order_monitor.woken_measured != 0)
           note("order", $sformatf(
@@ -1476,6 +1478,13 @@ module tb_top;
              order_monitor.unparked_measured[1],
              order_monitor.worst_unparked_beat[0],
              order_monitor.worst_unparked_beat[1]
+             ));
+        note("order", $sformatf(
+             "unparked quads, last return to last colour write in the tile buffer: early worst %0d over %0d, late worst %0d over %0d, bound 10",
+             order_monitor.worst_unparked_write[0],
+             order_monitor.unparked_written[0],
+             order_monitor.worst_unparked_write[1],
+             order_monitor.unparked_written[1]
              ));
         if (order_monitor.quads_taken == 0) fail("order", "no quad dispatched");
         if (name == "order_reverse") begin
@@ -1520,6 +1529,14 @@ module tb_top;
                    "an unparked %0s quad retired %0d cycles after its return, above 10",
                    late ? "late" : "early",
                    order_monitor.worst_unparked[late]
+                   ));
+            if (order_monitor.unparked_written[late] == 0)
+              fail("order", $sformatf("no colour write of an unparked %0s quad measured", late ? "late" : "early"));
+            if (order_monitor.worst_unparked_write[late] > 10)
+              fail("order", $sformatf(
+                   "an unparked %0s quad reached the tile buffer %0d cycles after its return, above 10",
+                   late ? "late" : "early",
+                   order_monitor.worst_unparked_write[late]
                    ));
           end
         end

@@ -117,6 +117,7 @@ module formal_quad_order
   tile_slot_t                       slot_done;
   logic                             protocol_error;
   logic                             order_quiet;
+  credit_count_t  [      LANES-1:0] credit_return;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -179,6 +180,7 @@ module formal_quad_order
       .o_issue            (issue),
       .i_retire_valid     (retire_valid),
       .i_retire           (retire),
+      .i_credit_return    (credit_return),
       .o_quad_valid       (quad_valid),
       .i_quad_ready       (i_quad_ready),
       .o_quad             (quad),
@@ -207,6 +209,7 @@ module formal_quad_order
       .i_issue            (issue),
       .o_retire_valid     (retire_valid),
       .o_retire           (retire),
+      .o_credit_return    (credit_return),
       .o_retire_beat_valid(beat_valid),
       .o_retire_beat      (beat),
       .o_slot_done_valid  (slot_done_valid),
@@ -364,6 +367,44 @@ module formal_quad_order
     end
   end
 
+  // A quad with credits gives them back two clocks after the later of its predecessor's retire
+  // notice and its own dispatch, when none of its beats has returned by the clock after that
+  logic [LANES-1:0][TAGS-1:0] give_event;
+  logic [LANES-1:0][TAGS-1:0] give_first_r;
+  logic [LANES-1:0][TAGS-1:0] give_second_r;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int tag = 0; tag < TAGS; tag++) begin
+        logic returning;
+        logic behind_retire;
+        logic taken_free;
+        returning = i_ret_valid[lane] && 32'(i_ret_tag[lane]) == tag;
+        behind_retire = retire_valid[lane] && busy_r[lane][tag] && held_r[lane][tag] != '0 &&
+            next_r[lane][tag] == '0 && !done_r[lane][tag] && slot_r[lane][tag] == slot_r[lane][retire_tag[lane]] &&
+            seq_r[lane][tag] == ticket_t'(seq_r[lane][retire_tag[lane]] + 1'b1);
+        taken_free = quad_take[lane] && 32'(quad_tag[lane]) == tag && issue[lane].parked &&
+            queue_head[lane].seq == ticket_t'(retired_r[lane][queue_head[lane].slot] +
+            ticket_t'(retire_valid[lane] && slot_r[lane][retire_tag[lane]] == queue_head[lane].slot));
+        give_event[lane][tag] = (behind_retire || taken_free) && !returning;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      give_first_r  <= '0;
+      give_second_r <= '0;
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        for (int tag = 0; tag < TAGS; tag++) begin
+          give_first_r[lane][tag]  <= give_event[lane][tag];
+          give_second_r[lane][tag] <= give_first_r[lane][tag] && !(i_ret_valid[lane] && 32'(i_ret_tag[lane]) == tag);
+        end
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       queue_count_r <= '0;
@@ -401,6 +442,11 @@ module formal_quad_order
           if (!head_ready[lane][tag] || (retire_valid[lane] && retire_tag[lane] == tag))
             age_r[lane][tag] <= '0;
           else if (age_r[lane][tag] != '1) age_r[lane][tag] <= age_r[lane][tag] + 1'b1;
+        end
+
+        // Credits given back early
+        for (int tag = 0; tag < TAGS; tag++) begin
+          if (give_second_r[lane][tag]) held_r[lane][tag] <= '0;
         end
 
         // Returned beats

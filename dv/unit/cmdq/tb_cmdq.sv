@@ -80,9 +80,7 @@ module tb_cmdq;
       .i_mem_quiet     (1'b1),
       .i_order_quiet   (1'b1),
       .i_quad_valid    ('0),
-      .i_quad_ready    ('0),
       .i_prim_valid    (1'b0),
-      .i_retire_valid  ('0),
       .o_abort         (abort_seq),
       .o_abort_done    (abort_done)
   );

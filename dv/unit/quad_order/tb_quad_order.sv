@@ -38,6 +38,7 @@ module tb_quad_order;
   issue_t         [      LANES-1:0] issue;
   logic           [      LANES-1:0] retire_valid;
   retire_t        [      LANES-1:0] retire;
+  credit_count_t  [      LANES-1:0] credit_return;
   logic           [      LANES-1:0] quad_valid;
   logic           [      LANES-1:0] quad_ready;
   quad_dispatch_t [      LANES-1:0] quad;
@@ -76,6 +77,7 @@ module tb_quad_order;
       .o_issue            (issue),
       .i_retire_valid     (retire_valid),
       .i_retire           (retire),
+      .i_credit_return    (credit_return),
       .o_quad_valid       (quad_valid),
       .i_quad_ready       (quad_ready),
       .o_quad             (quad),
@@ -101,6 +103,7 @@ module tb_quad_order;
       .i_issue            (issue),
       .o_retire_valid     (retire_valid),
       .o_retire           (retire),
+      .o_credit_return    (credit_return),
       .o_retire_beat_valid(beat_valid),
       .o_retire_beat      (beat),
       .o_slot_done_valid  (slot_done_valid),
@@ -174,7 +177,9 @@ module tb_quad_order;
     int         prim_slot;
     int         ticket;
     longint     dispatched;
+    longint     first_return;
     bit         parked;
+    bit         gave_back;
     bit         free;
     int         retired_beats;
     longint     key;
@@ -185,6 +190,19 @@ module tb_quad_order;
   int      position_ticket[longint];
   int      position_order [longint] [$];
   longint  holds_at       [int];
+
+  // Quads that took credits and whose predecessor has retired: the clock of that retire (or of the
+  // quad's dispatch, if later) and the credits expected back early, by the clock of their return
+  typedef struct {
+    int     lane;
+    int     tag;
+    int     id;
+    longint since;
+  } give_back_t;
+
+  give_back_t give_back_queue[$];
+  int         give_back_due  [LANES] [longint];
+  int         credits_given_back;
   longint  written_at     [longint];
   longint  lane_free_at   [LANES];
 
@@ -614,6 +632,8 @@ module tb_quad_order;
         entry.next_beat = 0;
         entry.ready_at = cycle + longint'(rng.range(latency_min, latency_max));
         entry.dispatched = cycle - 1;
+        entry.first_return = -1;
+        entry.gave_back = 1'b0;
         entry.final_mask = item.mask;
         entry.prim_slot = int'(quad[lane].prim_slot);
         entry.retired_beats = 0;
@@ -642,6 +662,8 @@ module tb_quad_order;
                          lane, item.qx, item.qy));
         end
         if (position_busy[key] == 0) holds_at[item.id] = cycle;
+        if (entry.parked && position_busy[key] == 0)
+          give_back_queue.push_back('{lane: lane, tag: tag, id: item.id, since: cycle});
         if (entry.parked) begin
           credits_held += entry.targets;
           parked_quads++;
@@ -750,6 +772,7 @@ module tb_quad_order;
         data.target = 2'(entry.next_beat);
         data.last = (entry.next_beat == entry.targets - 1);
         if (entry.next_beat == 0) begin
+          entry.first_return = cycle;
           data.discard = rng.chance(25) ? 4'(rng.next()) : 4'd0;
           if (state.may_discard) entry.final_mask = entry.item.mask & ~discard_mask(data.discard);
         end
@@ -933,7 +956,7 @@ module tb_quad_order;
         end
         if (int'(retire[lane].slot) != entry.item.slot || int'(retire[lane].qx) != entry.item.qx
             || int'(retire[lane].qy) != entry.item.qy || int'(retire[lane].prim_slot) != entry.prim_slot
-            || int'(retire[lane].credits) != (entry.parked ? entry.targets : 0)
+            || int'(retire[lane].credits) != ((entry.parked && !entry.gave_back) ? entry.targets : 0)
             || retire[lane].late != (entry.item.late || states[entry.item.copy][entry.item.state].writes_depth
                                      || states[entry.item.copy][entry.item.state].may_discard)) begin
           fail($sformatf(
@@ -959,11 +982,19 @@ module tb_quad_order;
         end
 
         // The next quad at the position holds the retire ticket from this clock
-        if (position_order[entry.key].size() != 0) holds_at[position_order[entry.key][0]] = cycle;
+        if (position_order[entry.key].size() != 0) begin
+          int next_id;
+          next_id = position_order[entry.key][0];
+          holds_at[next_id] = cycle;
+          foreach (flight[lane][other]) begin
+            if (flight[lane][other].item.id == next_id && flight[lane][other].parked)
+              give_back_queue.push_back('{lane: lane, tag: other, id: next_id, since: cycle});
+          end
+        end
         written_at[entry.key] = cycle - 1 + BLEND_WRITE;
         holds_at.delete(entry.item.id);
         position_busy[entry.key]--;
-        if (entry.parked) credits_held -= entry.targets;
+        if (entry.parked && !entry.gave_back) credits_held -= entry.targets;
         flight[lane].delete(tag);
         tiles[entry.item.tile].retired++;
         retires_seen++;
@@ -1026,6 +1057,38 @@ module tb_quad_order;
     if (order_quiet && owed) fail("the order unit is quiet while the shader array owes a beat");
   endtask
 
+  // A quad whose predecessor has retired, and none of whose beats had returned by the clock after
+  // that retire, gives its credits back two clocks after it
+  task automatic check_give_back();
+    give_back_t waiting[$];
+    foreach (give_back_queue[index]) begin
+      give_back_t item;
+      item = give_back_queue[index];
+      if (cycle <= item.since) begin
+        waiting.push_back(item);
+      end else if (flight[item.lane].exists(item.tag) && flight[item.lane][item.tag].item.id == item.id) begin
+        flight_t entry;
+        entry = flight[item.lane][item.tag];
+        if (entry.first_return < 0 || entry.first_return > item.since) begin
+          entry.gave_back = 1'b1;
+          flight[item.lane][item.tag] = entry;
+          credits_held -= entry.targets;
+          credits_given_back += entry.targets;
+          if (!give_back_due[item.lane].exists(item.since + 2)) give_back_due[item.lane][item.since+2] = 0;
+          give_back_due[item.lane][item.since+2] += entry.targets;
+        end
+      end
+    end
+    give_back_queue = waiting;
+    for (int lane = 0; lane < LANES; lane++) begin
+      int expected;
+      expected = give_back_due[lane].exists(cycle) ? give_back_due[lane][cycle] : 0;
+      give_back_due[lane].delete(cycle);
+      if (!cancelling && int'(credit_return[lane]) != expected)
+        fail($sformatf("lane %0d gave %0d credits back early, expected %0d", lane, credit_return[lane], expected));
+    end
+  endtask
+
   task automatic check_reset_outputs();
     if (zs_ready != '0 || token_ready || quad_valid != '0 || prim_valid || issue_valid != '0 || retire_valid != '0
         || beat_valid != '0 || slot_done_valid || protocol_error) begin
@@ -1054,6 +1117,8 @@ module tb_quad_order;
     written_at.delete();
     bytes_retired.delete();
     credits_held = 0;
+    give_back_queue.delete();
+    for (int lane = 0; lane < LANES; lane++) give_back_due[lane].delete();
     position_order.delete();
     for (int slot = 0; slot < TILE_SLOTS; slot++) begin
       slot_tile[slot] = -1;
@@ -1098,6 +1163,7 @@ module tb_quad_order;
     check_dispatch();
     if (cancelling) check_cancel();
     else check_retire();
+    check_give_back();
     take_items(zs_taken);
     if (token_taken) begin
       void'(token_items.pop_front());
@@ -1152,92 +1218,101 @@ module tb_quad_order;
     ret <= data_next;
   endtask
 
-  task automatic wait_error(string rule, int beats_expected);
-    int seen;
-    int beats;
-    seen  = errors_seen;
-    beats = 0;
-    repeat (6) begin
-      @(posedge i_clk);
-      cycle++;
-      ret_valid <= '0;
-      if (protocol_error) errors_seen++;
-      beats += $countones(beat_valid);
-    end
-    if (beats != beats_expected)
-      fail($sformatf("%s: %0d beats retired, expected %0d", rule, beats, beats_expected));
-    if (errors_seen != seen + 1)
-      fail($sformatf("%s: %0d protocol errors, expected 1", rule, errors_seen - seen));
-    $display("[protocol] %s: error raised once, beat dropped", rule);
-  endtask
+  // Clock without traffic, counting beats, retires, finished slots and errors
+  int protocol_beats;
+  int protocol_errors;
 
-  task automatic run_protocol();
-    int tag;
-    int lane;
-    // A beat in the first clock after reset names no quad in flight
-    send_beat(0, 3, 0, 1'b1);
-    wait_error("first clock after reset, tag not in flight", 0);
-    // Dispatch one two-target quad of the 4x copy on lane 0 and hold it in the shader model
-    latency_min = 100000;
-    latency_max = 100000;
-    quad_ready_percent = 100;
-    tile_target = 1;
-    make_tile(0, 1, 1, 1, 1, 1'b1, 4'h1, -1);
-    while (flight[0].num() == 0 || token_items.size() != 0 || lane_items[0].size() != 0 || lane_items[1].size() != 0
-           || lane_items[2].size() != 0 || lane_items[3].size() != 0 || zs_valid != '0 || token_valid) begin
-      step();
-    end
-    lane = 0;
-    void'(flight[0].first(tag));
-    while (int'((cycle - first_cycle) % RETURN_FRAME_CLOCKS) != 10) begin
+  task automatic idle_clocks(int clocks);
+    repeat (clocks) begin
       @(posedge i_clk);
       cycle++;
       ret_valid <= '0;
       zs_valid  <= '0;
+      if (protocol_error) protocol_errors++;
+      protocol_beats += $countones(beat_valid);
+      retires_seen += $countones(retire_valid);
+      if (slot_done_valid) tiles_done++;
     end
-    // The second beat of an interval 4 quad one clock after the first
+  endtask
+
+  task automatic wait_frame(int position);
+    while (int'((cycle - first_cycle) % RETURN_FRAME_CLOCKS) != position) idle_clocks(1);
+  endtask
+
+  task automatic wait_error(string rule, int beats_expected);
+    int errors;
+    protocol_beats = 0;
+    errors = protocol_errors;
+    idle_clocks(6);
+    if (protocol_beats != beats_expected)
+      fail($sformatf("%s: %0d beats retired, expected %0d", rule, protocol_beats, beats_expected));
+    if (protocol_errors != errors + 1)
+      fail($sformatf("%s: %0d protocol errors, expected 1", rule, protocol_errors - errors));
+    $display("[protocol] %s: error raised once, nothing written", rule);
+  endtask
+
+  // Dispatch one two-target quad of the 4x copy on lane 0 into a new tile and hold it in the shader model
+  task automatic protocol_quad(int slot, output int tag);
+    tile_target = tiles_made + 1;
+    make_tile(slot, 1, 1, 1, 1, 1'b1, 4'h1, -1);
+    while (flight[0].num() == 0 || token_items.size() != 0 || lane_items[0].size() != 0 || lane_items[1].size() != 0
+           || lane_items[2].size() != 0 || lane_items[3].size() != 0 || zs_valid != '0 || token_valid) begin
+      step();
+    end
+    void'(flight[0].first(tag));
     if (flight[0][tag].interval != 4) fail("the protocol quad does not have interval 4");
-    send_beat(lane, tag, 0, 1'b0);
-    @(posedge i_clk);
-    cycle++;
-    send_beat(lane, tag, 1, 1'b1);
-    wait_error("interval spacing", 1);
-    // A repeated target
-    send_beat(lane, tag, 0, 1'b0);
-    wait_error("repeated target", 0);
-    // A wrong last flag
-    send_beat(lane, tag, 1, 1'b0);
-    wait_error("last flag", 0);
-    // A beat whose interval reaches into the reserved clocks
-    while (int'((cycle - first_cycle) % RETURN_FRAME_CLOCKS) != int'(FRAME_END) - 3) begin
-      @(posedge i_clk);
-      cycle++;
-      ret_valid <= '0;
-    end
-    send_beat(lane, tag, 1, 1'b1);
-    wait_error("reserved clocks", 0);
-    // The proper beat retires the quad, and the slot completes
-    while (int'((cycle - first_cycle) % RETURN_FRAME_CLOCKS) != 5) begin
-      @(posedge i_clk);
-      cycle++;
-      ret_valid <= '0;
-    end
     flight[0].delete(tag);
-    send_beat(lane, tag, 1, 1'b1);
-    repeat (8) begin
-      @(posedge i_clk);
-      cycle++;
-      ret_valid <= '0;
-      if (protocol_error) fail("a legal beat raised a protocol error");
-      if (retire_valid[0]) retires_seen++;
-      if (slot_done_valid) begin
-        if (slot_done != '0 || retires_seen != 1) fail("slot done before its quad retired");
-        tiles_done++;
-      end
-    end
-    if (retires_seen != 1 || tiles_done != 1)
-      fail("the quad did not retire, or its slot did not complete");
-    $display("[protocol] legal beats after the errors retired the quad and completed its slot");
+  endtask
+
+  // The quad ends with the beat that breaks a timing rule, writes nothing for it, and its slot completes
+  task automatic check_protocol_end(string rule, int retires, int tiles);
+    idle_clocks(10);
+    if (retires_seen != retires || tiles_done != tiles)
+      fail($sformatf("%s: %0d quads retired and %0d slots done, expected %0d and %0d", rule, retires_seen,
+                     tiles_done, retires, tiles));
+    $display("[protocol] %s: the beat ended its quad without a write, and the slot completed", rule);
+  endtask
+
+  task automatic run_protocol();
+    int tag;
+    latency_min = 100000;
+    latency_max = 100000;
+    quad_ready_percent = 100;
+    retires_seen = 0;
+    tiles_done = 0;
+    protocol_errors = errors_seen;
+
+    // A beat in the first clock after reset names no quad in flight
+    send_beat(0, 3, 0, 1'b1);
+    wait_error("first clock after reset, tag not in flight", 0);
+
+    // A legal first beat, then a repeated target and a wrong last flag, which are dropped
+    protocol_quad(0, tag);
+    wait_frame(10);
+    send_beat(0, tag, 0, 1'b0);
+    protocol_beats = 0;
+    idle_clocks(6);
+    if (protocol_beats != 1 || protocol_errors != 1) fail("a legal beat did not retire alone");
+    send_beat(0, tag, 0, 1'b0);
+    wait_error("repeated target", 0);
+    send_beat(0, tag, 1, 1'b0);
+    wait_error("last flag", 0);
+
+    // The last beat reaching into the reserved clocks
+    wait_frame(int'(FRAME_END) - 3);
+    send_beat(0, tag, 1, 1'b1);
+    wait_error("reserved clocks", 0);
+    check_protocol_end("reserved clocks", 1, 1);
+
+    // The last beat of an interval 4 quad one clock after the first
+    protocol_quad(1, tag);
+    wait_frame(10);
+    send_beat(0, tag, 0, 1'b0);
+    idle_clocks(1);
+    send_beat(0, tag, 1, 1'b1);
+    wait_error("interval spacing", 1);
+    check_protocol_end("interval spacing", 2, 2);
+    errors_seen = protocol_errors;
   endtask
 
   initial begin
@@ -1471,7 +1546,8 @@ module tb_quad_order;
           parked_beats, park_delay_worst, park_delay_worst_p, 64 * (park_delay_worst_p + 1) + 3 + int'(SPACING_HOLD),
           -park_slack_worst, park_ahead_max);
     end
-    $display("parked quads %0d, peak credits held %0d of %0d", parked_quads, credits_peak, PARK_CREDITS);
+    $display("parked quads %0d, peak credits held %0d of %0d, %0d credits given back before retire", parked_quads,
+             credits_peak, PARK_CREDITS, credits_given_back);
     if (errors_seen != errors_expected)
       fail($sformatf("%0d protocol errors, expected %0d", errors_seen, errors_expected));
     for (int tile = 0; tile < tiles_made; tile++) begin

@@ -21,6 +21,7 @@ module tb_quad_order_case;
   issue_t       [LANES-1:0] issue;
   logic         [LANES-1:0] retire_valid;
   retire_t      [LANES-1:0] retire;
+  credit_count_t [LANES-1:0] credit_return;
   logic         [LANES-1:0] beat_valid;
   retire_beat_t [LANES-1:0] beat;
   logic                     slot_done_valid;
@@ -44,6 +45,7 @@ module tb_quad_order_case;
       .i_issue            (issue),
       .o_retire_valid     (retire_valid),
       .o_retire           (retire),
+      .o_credit_return    (credit_return),
       .o_retire_beat_valid(beat_valid),
       .o_retire_beat      (beat),
       .o_slot_done_valid  (slot_done_valid),
@@ -156,6 +158,7 @@ module tb_quad_order_case;
     int     ticket;
     bit     parked;
     longint holds;
+    bit     gave_back;
   } quad_t;
 
   quad_t  quads             [$];
@@ -163,6 +166,10 @@ module tb_quad_order_case;
   int     position_count    [int];
   int     position_last_tag [int];
   int     position_live     [int] [$];
+
+  // Parked quads whose predecessor has retired, and the credits due back early per lane and clock
+  int     give_back_quads   [$];
+  int     give_back_due     [LANES] [longint];
 
   // Expected and seen beats per position, as quad quad_number and target
   int     expect_position   [int] [$];
@@ -249,7 +256,7 @@ module tb_quad_order_case;
         data.interval = interval_t'(item.interval);
         data.prim_slot = prim_slot_t'(quads.size());
         quad = '{position: key, lane: item.lane, targets: item.targets, ticket: position_count[key],
-                 parked: data.parked, holds: (position_live[key].size() == 0) ? cycle : -1};
+                 parked: data.parked, holds: (position_live[key].size() == 0) ? cycle : -1, gave_back: 0};
         live[item.lane][item.tag] = quads.size();
         position_live[key].push_back(quads.size());
         quads.push_back(quad);
@@ -319,10 +326,40 @@ module tb_quad_order_case;
         key = quads[quad].position;
         if (position_live[key][0] != quad) fail("a quad retired ahead of an earlier quad at its position");
         void'(position_live[key].pop_front());
-        if (position_live[key].size() != 0) quads[position_live[key][0]].holds = cycle;
-        if (int'(retire[lane].credits) != (quads[quad].parked ? quads[quad].targets : 0))
+        if (position_live[key].size() != 0) begin
+          quads[position_live[key][0]].holds = cycle;
+          if (quads[position_live[key][0]].parked) give_back_quads.push_back(position_live[key][0]);
+        end
+        if (int'(retire[lane].credits) != ((quads[quad].parked && !quads[quad].gave_back) ? quads[quad].targets : 0))
           fail("retire notice returns the wrong credits");
       end
+    end
+
+    // A quad none of whose beats had returned by the clock after its predecessor's retire gives its
+    // credits back two clocks after that retire
+    begin
+      int waiting[$];
+      foreach (give_back_quads[index]) begin
+        int     quad;
+        longint since;
+        quad  = give_back_quads[index];
+        since = quads[quad].holds;
+        if (cycle <= since) begin
+          waiting.push_back(quad);
+        end else if (!returned_at.exists(quad * 4) || returned_at[quad*4] > since) begin
+          quads[quad].gave_back = 1'b1;
+          if (!give_back_due[quads[quad].lane].exists(since + 2)) give_back_due[quads[quad].lane][since+2] = 0;
+          give_back_due[quads[quad].lane][since+2] += quads[quad].targets;
+        end
+      end
+      give_back_quads = waiting;
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      int expected;
+      expected = give_back_due[lane].exists(cycle) ? give_back_due[lane][cycle] : 0;
+      give_back_due[lane].delete(cycle);
+      if (int'(credit_return[lane]) != expected)
+        fail($sformatf("lane %0d gave %0d credits back early, expected %0d", lane, credit_return[lane], expected));
     end
     if (protocol_error) fail("protocol error on a legal case");
   endtask
