@@ -3,8 +3,11 @@
 FORMAL_DIR := dv/formal
 
 # Proof tasks: <name> runs task <task> of <folder>/<folder>.sby and writes build/results/formal_<name>.result
-FORMAL_PROOFS := quad_order quad_order_cover list_writer_pool list_writer_pool_cover list_writer_lists_bmc \
-  list_writer_lists_cover
+FORMAL_PROOFS := order_lane order_lane_bound order_lane_cover quad_order quad_order_cover list_writer_pool \
+  list_writer_pool_cover list_writer_lists_bmc list_writer_lists_cover
+formal_order_lane_SBY              := order_lane:prove
+formal_order_lane_bound_SBY        := order_lane:park_bound
+formal_order_lane_cover_SBY        := order_lane:cover
 formal_quad_order_SBY              := quad_order:bmc
 formal_quad_order_cover_SBY        := quad_order:cover
 formal_list_writer_pool_SBY        := list_writer:pool

@@ -308,6 +308,7 @@ module formal_quad_order
   count_t [LANES-1:0] queue_count_r;
   ticket_t [LANES-1:0][TILE_SLOT_COUNT-1:0] issued_r;
   ticket_t [LANES-1:0][TILE_SLOT_COUNT-1:0] retired_r;
+  logic [LANES-1:0][TILE_SLOT_COUNT-1:0][TAG_BITS-1:0] last_tag_r;
   logic [LANES-1:0] quad_take;
   logic [LANES-1:0] zs_triangle;
   accepted_t [LANES-1:0] queue_head;
@@ -369,6 +370,7 @@ module formal_quad_order
       queue_count_r <= '0;
       issued_r      <= '0;
       retired_r     <= '0;
+      last_tag_r    <= '0;
       busy_r        <= '0;
       done_r        <= '0;
       age_r         <= '0;
@@ -428,6 +430,7 @@ module formal_quad_order
           slot_r[lane][quad_tag[lane]] <= queue_head[lane].slot;
           seq_r[lane][quad_tag[lane]] <= queue_head[lane].seq;
           mask_r[lane][quad_tag[lane]] <= queue_head[lane].mask;
+          last_tag_r[lane][queue_head[lane].slot] <= quad_tag[lane];
           held_r[lane][quad_tag[lane]]       <= issue[lane].parked ? 3'(quad[lane].targets_m1) + 3'd1 : 3'd0;
         end
       end
@@ -556,6 +559,9 @@ module formal_quad_order
   end
 
   logic [$clog2(CREDITS+1)-1:0] credits_free;
+  logic order_walk;
+
+  assign order_walk = u_order.init_valid_r;
 
   assign credits_free = u_dispatch.credits_r;
 
@@ -587,6 +593,18 @@ module formal_quad_order
         (issue[lane].tag == quad[lane].tag && issue[lane].job.slot == tile_slot_t'(queue_head[lane].slot) &&
          issue[lane].qx == quad[lane].qx && issue[lane].qy == quad[lane].qy && issue[lane].mask == quad[lane].mask &&
          issue[lane].targets_m1 == quad[lane].targets_m1 && issue[lane].interval == quad[lane].interval))
+
+    // Issues meet the rules that the order lane proof assumes: none during the ticket walk, the
+    // position's next ticket, an interval of one to four clocks, and for a quad with credits the tag
+    // of the last quad issued at its position as predecessor
+    `FORMAL_ASSERT(a_issue_after_walk, !i_rst_n || !issue_valid[lane] || !order_walk)
+    `FORMAL_ASSERT(a_issue_ticket, !i_rst_n || !quad_take[lane] || issue[lane].ticket == queue_head[lane].seq)
+    `FORMAL_ASSERT(a_issue_interval,
+                   !i_rst_n || !quad_take[lane] ||
+        (issue[lane].interval >= interval_t'(1) && issue[lane].interval <= interval_t'(4)))
+    `FORMAL_ASSERT(a_issue_predecessor,
+                   !i_rst_n || !quad_take[lane] || !issue[lane].parked ||
+        TAG_BITS'(issue[lane].predecessor) == last_tag_r[lane][queue_head[lane].slot])
 
     // A quad that takes no credit has no earlier quad pending at its position
     `FORMAL_ASSERT(a_unparked_first,

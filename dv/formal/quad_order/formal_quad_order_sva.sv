@@ -50,7 +50,9 @@ module formal_quad_order_sva
     input logic [HELD_WIDTH-1:0] i_credits_held,
     input logic [LANES-1:0][TILE_SLOT_COUNT-1:0][2:0] i_since_retire,
     input logic [HELD_WIDTH-1:0] i_credits_noticed,
-    input logic [LANES-1:0][2:0] i_credits_staged
+    input logic [LANES-1:0][2:0] i_credits_staged,
+    input logic [LANES-1:0][TILE_SLOT_COUNT-1:0][TAG_BITS-1:0] i_last_tag,
+    input logic i_order_walk
 );
 
   logic [LANES-1:0][TAG_BITS-1:0] quad_tag;
@@ -96,6 +98,20 @@ module formal_quad_order_sva
         i_issue[lane].job.slot == tile_slot_t'(i_head_slot[lane]) && i_issue[lane].qx == i_quad[lane].qx &&
         i_issue[lane].qy == i_quad[lane].qy && i_issue[lane].mask == i_quad[lane].mask &&
         i_issue[lane].targets_m1 == i_quad[lane].targets_m1 && i_issue[lane].interval == i_quad[lane].interval);
+
+    // Issues meet the rules that the order lane proof assumes
+    p_issue_after_walk :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue_valid[lane] |-> !i_order_walk);
+    p_issue_ticket :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_quad_take[lane] |-> i_issue[lane].ticket == i_head_seq[lane]);
+    p_issue_interval :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_quad_take[lane] |-> i_issue[lane].interval >= interval_t'(1) && i_issue[lane].interval <= interval_t'(4));
+    p_issue_predecessor :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_quad_take[lane] && i_issue[lane].parked |->
+        TAG_BITS'(i_issue[lane].predecessor) == i_last_tag[lane][i_head_slot[lane]]);
 
     // A quad that takes no credit has no earlier quad pending at its position
     p_unparked_first :
@@ -200,5 +216,7 @@ bind formal_quad_order formal_quad_order_sva #(
     .i_credits_held  (credits_held),
     .i_since_retire  (since_retire_r),
     .i_credits_noticed(credits_noticed),
-    .i_credits_staged(credits_staged)
+    .i_credits_staged(credits_staged),
+    .i_last_tag      (last_tag_r),
+    .i_order_walk    (order_walk)
 );

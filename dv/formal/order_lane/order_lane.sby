@@ -1,0 +1,31 @@
+[tasks]
+prove
+park_bound
+cover
+
+[options]
+prove: mode prove
+prove: depth 1
+park_bound: mode prove
+cover: mode cover
+cover: depth 24
+
+[engines]
+prove: smtbmc bitwuzla
+park_bound: abc pdr
+cover: smtbmc yices
+
+[script]
+prove: read_slang -D FORMAL -D FORMAL_GROUP -D FORMAL_PROTOCOL -D FORMAL_RETIRE -D FORMAL_BEATS -D FORMAL_BOUND bkn_pkg.sv bkn_ram_1r1w.sv bkn_quad_order_pkg.sv bkn_quad_order_park.sv bkn_quad_order_lane.sv formal_ram_probe.sv formal_order_lane.sv --top formal_order_lane
+park_bound: read_slang -D FORMAL -D FORMAL_GROUP -D FORMAL_PARK_BOUND -D FORMAL_ASSUME_HELPERS bkn_pkg.sv bkn_ram_1r1w.sv bkn_quad_order_pkg.sv bkn_quad_order_park.sv bkn_quad_order_lane.sv formal_ram_probe.sv formal_order_lane.sv --top formal_order_lane
+cover: read_slang -D FORMAL -D FORMAL_GROUP -D FORMAL_NO_HELPERS bkn_pkg.sv bkn_ram_1r1w.sv bkn_quad_order_pkg.sv bkn_quad_order_park.sv bkn_quad_order_lane.sv formal_ram_probe.sv formal_order_lane.sv --top formal_order_lane -G TILE_SLOT_COUNT=2
+prep -top formal_order_lane
+
+[files]
+../../../rtl/bkn_pkg.sv
+../../../rtl/common/bkn_ram_1r1w.sv
+../../../rtl/bkn_quad_order_pkg.sv
+../../../rtl/bkn_quad_order_park.sv
+../../../rtl/bkn_quad_order_lane.sv
+../formal_ram_probe.sv
+formal_order_lane.sv
