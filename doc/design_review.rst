@@ -39,7 +39,7 @@ First review
      - After a parked quad is woken, a run of unparked beats on its lane leaves it no clock to retire.
      - hang, unprovable bound
      - Reserved clocks on every return lane. The second review changed the rule to the last four clocks of every 64-clock frame (case R2-4).
-     - Murphi models (``make model``), ``quad_order_heavy``, ``quad_order_reverse_*`` (unit), ``top_order_wake_run``
+     - Murphi models (``make model``), ``formal_order_lane_bound`` and ``formal_order_lane_cover`` (proof), ``quad_order_heavy``, ``quad_order_reverse_*`` (unit), ``top_order_wake_run``
    * - DR-06
      - At pool exhaustion, triangles behind the interrupted one already had records in the old segment's block, which is released.
      - data corruption
@@ -107,7 +107,7 @@ Second review
      - Two targets, quads A, B, C at one position. B's parked first beat waits for a free clock while B's second beat, with a matching ticket, retires first with no late-test mask and lets C overtake B on target 0.
      - data corruption
      - A beat goes straight to retire only when its ticket matches and no earlier beat of its quad is parked. Otherwise it parks on the credit that its quad already holds.
-     - Murphi models, negative variant (``make model-neg``), ``quad_order_case_same_quad_park*`` (unit), ``top_order_beat_parked``
+     - Murphi models, negative variant (``make model-neg``), ``formal_order_lane`` (proof), ``quad_order_case_same_quad_park*`` (unit), ``top_order_beat_parked``
    * - R2-2
      - Hierarchical Z rejects B (LESS, z = 0.5) against a block maximum of 0.2 while A (ALWAYS, z = 0.9, depth write) waits in the lane queues to raise it.
      - data corruption
@@ -122,7 +122,7 @@ Second review
      - A parked interval-2 beat never fits into single-clock gaps among interval-1 beats.
      - hang, unprovable bound
      - The last four clocks of every 64-clock frame carry no return beat, enough for the longest beat.
-     - Murphi models (``make model``), ``quad_order_case_*window*`` (unit), ``top_order_wake_interval``
+     - Murphi models (``make model``), ``formal_order_lane_bound`` (proof), ``quad_order_case_*window*`` (unit), ``top_order_wake_interval``
    * - R2-5
      - With chunks bump-allocated, 40 of 60 dirty lines can sit on one manager and the strip flush ends after 340 cycles, and a smaller cap drops the binning rate.
      - latency, throughput

@@ -1,14 +1,14 @@
 Formal verification
 ===================
 
-Two parts of the block are verified with SymbiYosys: the quad dispatch and order units, which keep quads in primitive order at each quad position, and the tile list writer, which turns triangle-tile hits into lists in memory. Each proof wraps its units at a small size, constrains the inputs to what the specification allows, and states every property as an assertion over the unit ports and a few helper registers. The pool allocator proof is complete. The quad ordering properties and the list contents of the list writer are checked to a bounded depth only, and in simulation.
+Two parts of the block are verified with SymbiYosys: the quad order unit with quad dispatch, which keep quads in primitive order at each quad position, and the tile list writer, which turns triangle-tile hits into lists in memory. Each proof wraps its units at a small size, constrains the inputs to what the specification allows, and states every property as an assertion over the unit ports and a few helper registers. The ordering properties of the order unit, the parked-quad bound and the pool allocator are proved for every reachable state. That dispatch meets the order unit's issue rules, and the list contents of the list writer, are checked to a bounded depth only, and in simulation.
 
 Running the proofs
 ------------------
 
-``make formal`` runs every proof task below, four at a time, and ``make formal-<name>`` runs one. Each task writes ``build/results/formal_<name>.result`` (``PASS`` or ``FAIL``) and a log that says what kind of result it is: proved, bounded to a depth, or every cover point reached. A bounded task that passes means only that no counterexample exists within its depth. A time-out, an undecided induction, a failed cover point or a missing tool is a ``FAIL``. The time limit of a task is 900 seconds (``FORMAL_TIMEOUT`` changes it). The runs go to ``build/formal/<name>``.
+``make formal`` runs every proof task below, two at a time, and ``make formal-<name>`` runs one. Each task writes ``build/results/formal_<name>.result`` (``PASS`` or ``FAIL``) and a log that says what kind of result it is: proved, bounded to a depth, or every cover point reached. A bounded task that passes means only that no counterexample exists within its depth. A time-out, an undecided induction, a failed cover point or a missing tool is a ``FAIL``. The time limit of a task is 900 seconds (``FORMAL_TIMEOUT`` changes it). The runs go to ``build/formal/<name>``.
 
-You need Yosys with its ``read_slang`` front end, SymbiYosys and the Yices SMT solver. Every proof uses the ``smtbmc`` engine with Yices.
+You need Yosys with its ``read_slang`` front end, SymbiYosys and the Yices and Bitwuzla SMT solvers. The order lane proofs use the ``smtbmc`` engine with Bitwuzla, which decides their induction steps in minutes where Yices did not finish. Every other task uses Yices.
 
 .. list-table::
    :header-rows: 1
@@ -18,16 +18,31 @@ You need Yosys with its ``read_slang`` front end, SymbiYosys and the Yices SMT s
      - Units and size
      - Result
      - Time
+   * - ``order_lane``
+     - ``dv/formal/order_lane/order_lane.sby``, ``prove``
+     - one order lane with its parking, 4 tags, 4 credits, 4 tile slots
+     - proved, k-induction at depth 1
+     - 181 s
+   * - ``order_lane_bound``
+     - ``order_lane.sby``, ``park_bound``
+     - the same
+     - proved, k-induction at depth 1
+     - 55 s
+   * - ``order_lane_cover``
+     - ``order_lane.sby``, ``cover``
+     - the same, 2 tile slots
+     - every cover point reached within 19 clocks
+     - 836 s
    * - ``quad_order``
      - ``dv/formal/quad_order/quad_order.sby``, ``bmc``
      - dispatch and order, 16 tags, 4 credits
-     - fails: time limit at step 22 of 24, with no assertion failing in steps 0 to 21, on a machine shared with other builds
-     - 900 s (limit)
+     - bounded only, no counterexample in 18 clocks
+     - 134 s
    * - ``quad_order_cover``
      - ``quad_order.sby``, ``cover``
-     - the same
-     - fails: time limit at step 20 of 34, with ``c_wait_behind`` (step 11), ``c_back_to_back`` (step 15) and ``c_all_tags`` (step 17) reached and the four others not
-     - 1,500 s (limit)
+     - the same, lane 0 only, 2 tile slots
+     - every cover point reached within 17 clocks
+     - 644 s
    * - ``list_writer_pool``
      - ``dv/formal/list_writer/list_writer.sby``, ``pool``
      - pool allocator, 8 units
@@ -49,12 +64,12 @@ You need Yosys with its ``read_slang`` front end, SymbiYosys and the Yices SMT s
      - every cover point reached within 13 clocks
      - 40 s
 
-The times were measured on the 8-core development machine. ``make formal`` takes about 12 minutes with four tasks at a time. The depth of the bounded task is chosen to stay below ten minutes: each further clock roughly doubles its run time.
+The times were measured on the 8-core development machine while other builds ran, and ``make formal`` takes about 20 minutes. The depth of a bounded task is chosen to stay below ten minutes, because each further clock roughly doubles its run time.
 
 How a proof is built
 --------------------
 
-Each folder of ``dv/formal`` holds a wrapper module that instantiates the units at the proof size, the SymbiYosys file, a file with the same properties as concurrent assertions, and a Verilator testbench. The wrapper contains:
+Each folder of ``dv/formal`` holds a wrapper module that instantiates the units at the proof size and the SymbiYosys file. The dispatch and order folder and the list writer folder also hold a file with the same properties as concurrent assertions and a Verilator testbench. A wrapper contains:
 
 - the environment, as assumptions over its inputs, with registers that follow the handshakes (``as_*``);
 - helper registers that record what the environment has sent and what has come back, for example each quad's position and its number at that position;
@@ -63,12 +78,12 @@ Each folder of ``dv/formal`` holds a wrapper module that instantiates the units 
 
 In a proof the assertions are immediate, so that induction sees them in the same clock. In simulation the same lines are sampled at each clock edge outside reset. The invariants read RAM contents through ``formal_ram_probe``, which is bound into every ``bkn_ram_1r1w``. The first clock of every proof is in reset, and reset may be asserted again at any clock.
 
-A proof by k-induction passes only if the base case holds for the first clocks after reset and every run of two clocks that satisfies all assertions is followed by a clock that satisfies them too. Such a proof covers every reachable state, not only those near reset. The cover tasks show that the environment is not over-constrained: each cover point must be reached by a legal trace.
+A proof by k-induction passes only if the base case holds for the first k clocks after reset and every run of k clocks that satisfies all assertions is followed by a clock that satisfies them too. Such a proof covers every reachable state, not only those near reset. The cover tasks show that the environment is not over-constrained: each cover point must be reached by a legal trace.
 
-Quad dispatch and order
------------------------
+Quad order lane
+---------------
 
-The proof runs ``bkn_quad_dispatch`` and ``bkn_quad_order`` together at the specification's proof size:
+The ordering properties are proved on one lane of the order unit, ``bkn_quad_order_lane`` with its parking storage ``bkn_quad_order_park``, at the specification's proof size. The lanes of the order unit share nothing but the frame count and the ticket walk, which the wrapper drives as the unit's top level does, so one lane stands for all four. The other half of the argument, that dispatch gives the lane only issues that meet the lane's assumptions, is checked in the dispatch and order model below.
 
 .. list-table::
    :header-rows: 1
@@ -76,19 +91,17 @@ The proof runs ``bkn_quad_dispatch`` and ``bkn_quad_order`` together at the spec
    * - Parameter
      - Value
    * - Tile size
-     - 4x4 pixels, so each lane has one quad position per tile slot (``POSITION_BITS`` 1, quad coordinates fixed to the lane's class)
+     - 4x4 pixels, so the lane has one quad position per tile slot (``POSITION_BITS`` 1)
    * - Tags
-     - 16 in all, 4 per lane (``TAGS`` 4)
-   * - Parking credits
-     - 4 (``CREDITS`` 4)
+     - 4 per lane, 16 in all (``TAGS`` 4)
+   * - Parking credits and entries
+     - 4 (``CREDITS`` 4, ``PARK_DEPTH`` 4)
    * - Tile slots
-     - 4, so a lane has as many positions as tags
-   * - Primitive slots
-     - 4
+     - 4, so the lane has as many positions as tags. The cover task runs 2, so that the ticket walk takes 8 clocks instead of 16.
    * - Return frame
-     - 64 clocks with 4 reserved, from the package. The units have no frame parameter.
+     - 64 clocks with 4 reserved, from the package
 
-The environment follows the specification. The rasterizer hands out primitive tokens in order, and a quad names a token already taken and no older than the last item of its lane. Quads have a non-empty mask. Every channel holds its payload until it is taken. The shader array returns only dispatched tags, from the clock after the dispatch handshake, each target exactly once in target order, with ``last`` on the final target. A beat starts only when the interval of the lane's previous beat has passed, and no beat or its interval reaches into the last 4 clocks of a frame. Frame position 0 is the first cycle after reset, as the specification defines it. A tile token or lane marker names the next token or a taken one, never older than the last item of its lane. A token named further ahead is handled by dispatch like the next one, so the proof needs no case of its own for it. Pass modes, state flags and the ready inputs are free. The shader returns no discard, because discard changes data and not order, and each beat's colour carries its tag and target so that retired beats can be identified.
+The issue side follows what dispatch guarantees. A quad takes a free tag, never during the ticket walk, and carries its position's next ticket, a non-empty mask and an interval of one to four clocks. Its predecessor is the tag of the last quad issued at its position. A quad without credits is issued only when no earlier quad is pending at its position and the last one retired at least 5 clocks before, when blend has written it. A quad with credits may find its predecessor still pending or already retired, but a retired predecessor's tag has not been handed out again. The credits of the quads in flight never exceed the pool. The shader side is the one of the dispatch and order model: beats only for quads in flight, each target once in target order, spaced by the interval of the beat before, and clear of the reserved clocks of each frame. Reset may come at any clock.
 
 .. list-table::
    :header-rows: 1
@@ -96,28 +109,64 @@ The environment follows the specification. The rasterizer hands out primitive to
    * - Property
      - Assertions
      - Result
-   * - Quads retire per position in issue order
-     - ``a_retire_order``: a retiring quad has the number of the next quad to retire at its position. ``a_retire_position``, ``a_issue_fields``: the order unit learns the quad's position and tag at its dispatch.
-     - proved
-   * - No quad lost or duplicated
-     - ``a_dispatch_expected``, ``a_dispatch_quad``: dispatch forwards the accepted quads in order. ``a_dispatch_tag_free``: a tag in flight is never handed out. ``a_retire_in_flight``: only a quad in flight with every beat back retires, once. ``a_retire_bound``: a quad whose beats are back and whose turn has come retires within 10 clocks, the specification's retire latency.
-     - proved
    * - The return channel never blocks
-     - ``a_no_protocol_error``: no legal beat is flagged or dropped. ``a_beat_in_order``, ``a_beat_position``: every returned beat leaves the order unit once, in target order, with its quad's position and mask. ``a_retire_with_last_beat``.
+     - ``a_no_protocol_error``: no legal beat is flagged or dropped, so parking always has room
      - proved
-   * - Tags and credits are conserved
-     - ``a_tag_conserved``: per lane, free tags, tags in flight, the tag in dispatch's output register and the tags of retire notices not yet applied by dispatch partition the tags. ``a_credits_conserved``: free credits plus the credits of quads in flight, of quads in dispatch's output registers and of retire notices not yet applied equal the pool. ``a_retire_credits``: a retire returns what its quad took.
+   * - Quads retire per position in issue order, none lost or duplicated
+     - ``a_retire_order``: a retiring quad holds its position's next ticket. ``a_retire_in_flight``: only a quad in flight with every beat back retires, once. ``a_retire_position``, ``a_retire_credits``: the notice names the quad's position and returns its credits.
      - proved
-   * - A quad that takes no credit finds no earlier quad pending
-     - ``a_unparked_first``. ``a_unparked_written``: the quad is dispatched at least 6 clocks after its predecessor's retire notice, so after blend's last write of the predecessor (5 clocks after the notice).
+   * - Every beat leaves once, in order
+     - ``a_beat_in_order``: every returned beat goes to blend once, in target order. ``a_beat_turn``: only while its quad holds its position's turn, so no later quad overtakes on any target. ``a_beat_position``, ``a_retire_with_last_beat``.
+     - proved
+   * - A quad without credits retires within the retire latency
+     - ``a_retire_bound``: 10 clocks from its last beat, the specification's figure
      - proved
    * - A parked quad retires within the bound of its predecessor's retire
-     - ``a_retire_bound`` for quads that hold credits: 64 x 4 + 6 + 10 = 272 clocks, the ordering model's bound at four parking entries.
-     - not proved. The bounded task is shorter than the bound, and the cover points that show a parked quad retiring were not reached in the run above. In the ``formal_sva_quad_order`` simulations the test fails unless a quad with credits retires.
+     - ``a_parked_bound``: 64 x 4 + 6 + 10 = 272 clocks from the clock its turn has come and its beats are back, the ordering model's bound at four parking entries
+     - proved
 
-Every result of this table other than the bound is bounded to the depth of the ``bmc`` task. The k-induction invariants of the unit before parking tied every table and pipeline register of the order unit to the helper registers. They do not hold for the parking storage, its lists and its wake, and they were removed with it. A new set for the parking lists is not written, so the quad ordering properties are not proved for every reachable state.
+The ``prove`` task proves the first four rows by k-induction at depth 1 with Bitwuzla in about two minutes. Induction at depth 1 needs every reachable state to be described by invariants (``h_*``) over the lane's registers and the wrapper's helper registers:
 
-The cover task keeps lanes 1 to 3 idle and runs two tile slots (``-G TILE_SLOT_COUNT=2``), so that the ticket tables take 8 clocks to clear instead of 16. Every cover point is on lane 0. It is meant to reach, within 34 clocks, a quad accepted while an earlier quad waits at its position, all four tags of a lane in flight, a four-target quad retiring, a position used a second time, back-to-back beats on a lane, a parked quad retiring from parking (``c_parked_retire``) and a parked two-target quad retiring from parking (``c_parked_two_targets``). The last two would show that the parked-quad bound is not vacuous at the proof size. In the run above the solver needed 4 to 5 minutes per clock past step 15, and the task ended at its time limit before reaching them.
+- the tag table, the kept masks and the retire tickets hold the quad fields and the retire counts of the wrapper, once the walk has passed them;
+- each beat in the arrival, ticket and retire stages and in the pick register belongs to a quad in flight and has its next target, and the beats of a quad returned so far are exactly those retired, in the pipeline and parked;
+- each parking entry in use holds a beat of a quad with credits, no two of one quad share a target, and it is on the ready list if its quad holds its turn and on its quad's own list otherwise, each list in target order and ending at its tail;
+- a quad that waits for its turn has a valid successor link from its predecessor, which is in flight at the same position with the ticket before;
+- a quad without credits holds its turn, parks nothing, and its predecessor retired at least 5 clocks before, so no beat of the same position and target entered retire in the last 3 clocks.
+
+The ``park_bound`` task proves the parked bound by k-induction at depth 1 with Bitwuzla. It assumes the invariants above, which ``prove`` has proved for every reachable state, and adds three of its own:
+
+- the beat in the pick stage, arrived or picked, has ended by the first reserved clock of its frame (``h_pick_busy``), so the ready list picks in that clock unless its head is blocked by blend's spacing;
+- a quad ages only from the clock its turn has come with every beat back, and its last beat is then in the arrival stage with age 0, in the ticket stage with age at most 1, in the pick register or retire stage within the bound, or on the ready list at index k with its age plus the clocks to the next reserved window plus 64 k plus 2 at most 272 (``h_age_stage``);
+- a quad whose last beat is listed behind a beat of a quad that got its turn in the last 3 clocks has aged at most 2 clocks longer than that turn (``h_age_behind``). Blend's spacing blocks the head only in the 2 clocks after its quad got its turn, so a blocked window costs a waiting quad at most one frame, and only at the start of its wait.
+
+With four parking entries, a quad's last beat waits behind at most three entries, so it is picked within the clocks to the next window plus 3 x 64 and retires 2 clocks later. This is within the 272 clocks of the ordering model.
+
+The cover task (``cover``, Yices) reaches, on the lane alone, back-to-back beats (step 11), all four parking entries in use (``c_parked_full``), a quad with credits retiring from parking at least 4 clocks after its turn came (``c_parked_retire``), the same for a two-target quad (``c_parked_two_targets``), a four-target quad retiring and a position used a second time. The parked cases show that the parked bound is not vacuous at the proof size.
+
+Quad dispatch and order
+-----------------------
+
+The dispatch and order model runs ``bkn_quad_dispatch`` and ``bkn_quad_order`` together, four lanes, at the same size with 4 primitive slots.
+
+The environment follows the specification. The rasterizer hands out primitive tokens in order, and a quad names a token already taken and no older than the last item of its lane. Quads have a non-empty mask. Every channel holds its payload until it is taken. The shader array returns only dispatched tags, from the clock after the dispatch handshake, each target exactly once in target order, with ``last`` on the final target. A beat starts only when the interval of the lane's previous beat has passed, and no beat or its interval reaches into the last 4 clocks of a frame. Frame position 0 is the first cycle after reset, as the specification defines it. A tile token or lane marker names the next token or a taken one, never older than the last item of its lane. A token named further ahead is handled by dispatch like the next one, so the model needs no case of its own for it. Pass modes, state flags and the ready inputs are free. The shader returns no discard, because discard changes data and not order, and each beat's colour carries its tag and target so that retired beats can be identified.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Assertions
+   * - Dispatch meets the issue assumptions of the lane proof
+     - ``a_issue_after_walk``, ``a_issue_ticket``, ``a_issue_interval``, ``a_dispatch_tag_free``, ``a_dispatch_quad``. ``a_issue_predecessor``: a quad with credits names the last quad issued at its position, and that tag is either retired and not handed out again or still at the position. ``a_unparked_first``, ``a_unparked_written``: a quad without credits finds no earlier quad pending, and its predecessor's retire notice is at least 5 clocks old, after blend's last write of it.
+   * - Dispatch forwards the accepted quads in order
+     - ``a_dispatch_expected``, ``a_issue_with_quad``, ``a_issue_fields``
+   * - Tags and credits are conserved
+     - ``a_tag_conserved``: per lane, free tags, tags in flight, the tag in dispatch's output register and the tags of retire notices not yet applied partition the tags. ``a_credits_conserved``: free credits plus the credits of quads in flight, in dispatch's output registers and in notices not yet applied equal the pool, so no lane holds more than the pool.
+   * - The lane properties on all four lanes together
+     - the assertions of the lane proof with the same names, and ``a_retire_bound`` with both bounds
+
+These are bounded only: the ``bmc`` task finds no counterexample in 18 clocks. They also run as concurrent assertions in ``formal_sva_quad_order`` and ``formal_sva_quad_order_busy``. The dispatch unit is not proved for every reachable state, so the lane proof holds for every issue sequence that meets its assumptions, and dispatch is shown to meet them only to that depth and in simulation.
+
+The cover task keeps lanes 1 to 3 idle and runs two tile slots. It reaches a quad accepted while an earlier quad waits at its position (``c_wait_behind``), all four tags of a lane in flight (``c_all_tags``) and back-to-back beats (``c_back_to_back``) within 20 clocks. The parked cases are reached by the lane's cover task, which is far smaller.
 
 Tile list writer
 ----------------
@@ -172,7 +221,7 @@ The cover tasks reach a unit given back and handed out again and a spare half ta
 Simulation of the properties
 ----------------------------
 
-Every property above is also written as a concurrent assertion (``p_*``), in ``formal_quad_order_sva.sv`` and ``formal_list_writer_sva.sv``, each bound into its wrapper. The ``formal_sva_*`` tests run each wrapper in Verilator with random legal stimulus, so the assumptions, the immediate properties, the invariants (of the list writer) and the concurrent assertions all run as checks. They are part of ``make test``.
+Every property above is also written as a concurrent assertion (``p_*``), in ``formal_quad_order_sva.sv`` and ``formal_list_writer_sva.sv``, each bound into its wrapper. The properties of the order lane proof have their twins in the dispatch and order model under the same names, checked on all four lanes, and so do the issue rules that the lane proof assumes. The ``formal_sva_*`` tests run each wrapper in Verilator with random legal stimulus, so the assumptions, the immediate properties, the invariants (of the list writer) and the concurrent assertions all run as checks. They are part of ``make test``. The invariants of the order lane proof run only in its proof tasks.
 
 .. list-table::
    :header-rows: 1
@@ -196,6 +245,7 @@ Known limits
 ------------
 
 - The list contents of the list writer are not formally proved. A full proof needs invariants for the update pipeline, the ways, the tail table, the chunk images and the write launcher.
-- The quad ordering properties are bounded, not proved. The parked-quad bound (272 clocks) is longer than the depth of the bounded task, so no counterexample to it can appear there. The bound is measured in simulation by the quad order unit tests (``quad_order_heavy``, the ``quad_order_reverse_*`` tests and the case replays), which print the worst delay beside it.
+- The dispatch unit is not proved for every reachable state. That it issues only what the order lane proof assumes is bounded to the depth of the ``quad_order`` task and checked in simulation, so the ordering proof is complete for the order unit and bounded for the pair.
+- The order lane proof drives no abort and no discard. A beat that breaks the return rules is outside its environment, so only the legal case of the return protocol is proved.
 - No property checks the slot completion output of the order unit (``o_slot_done``).
-- The frame length is a package constant, so the proof runs the full 64-clock frame. The induction covers it in full.
+- The frame length is a package constant, so the proofs run the full 64-clock frame. The induction covers it in full.

@@ -15,16 +15,14 @@ formal_list_writer_pool_cover_SBY  := list_writer:pool_cover
 formal_list_writer_lists_bmc_SBY   := list_writer:bmc
 formal_list_writer_lists_cover_SBY := list_writer:cover
 
-# Time limits in seconds, 900 unless given here
-formal_quad_order_cover_LIMIT := 1500
-
+# Two tasks at a time, because each solver can take gigabytes
 formal:
 	@rm -f $(addprefix $(BUILD)/results/formal_,$(addsuffix .result,$(FORMAL_PROOFS)))
-	-@$(MAKE) --no-print-directory -k -j$${JOBS:-4} $(addprefix formal-,$(FORMAL_PROOFS))
+	-@$(MAKE) --no-print-directory -k -j$${JOBS:-2} $(addprefix formal-,$(FORMAL_PROOFS))
 	@scripts/summarize.sh $(addprefix formal_,$(FORMAL_PROOFS))
 
 formal-%:
-	@FORMAL_TIMEOUT=$${FORMAL_TIMEOUT:-$(or $(formal_$*_LIMIT),900)} $(FORMAL_DIR)/run_proof.sh $* $(formal_$*_SBY)
+	@FORMAL_TIMEOUT=$${FORMAL_TIMEOUT:-900} $(FORMAL_DIR)/run_proof.sh $* $(formal_$*_SBY)
 
 # Concurrent assertions of the proofs, run in Verilator with random legal stimulus
 FORMAL_QUAD_ORDER_FILES := rtl/bkn_pkg.sv rtl/common/bkn_ram_1r1w.sv rtl/common/bkn_arb_rr.sv \

@@ -303,7 +303,7 @@ module formal_order_lane
   // -------------------------------------------------------------------------
   // Properties
 
-  // Each group is proved in a task of its own, and simulation and the cover task check them all
+  // Each task picks its groups of properties, and a build that picks none checks them all
 `ifndef FORMAL_GROUP
 `define FORMAL_PROTOCOL
 `define FORMAL_RETIRE
@@ -328,7 +328,8 @@ module formal_order_lane
 `endif
 
 `ifdef FORMAL_BEATS
-  // Every returned beat retires once, in target order, with its quad's position and mask
+  // Every returned beat retires once, in target order and in its quad's turn, with its quad's
+  // position and mask
   `FORMAL_ASSERT(a_beat_in_order,
                  !i_rst_n || !beat_valid ||
       (busy_r[beat_tag] && beat.color[0][9:8] == beat.target && beat.target == beats_out_r[beat_tag] &&
@@ -337,6 +338,7 @@ module formal_order_lane
   `FORMAL_ASSERT(a_beat_position,
                  !i_rst_n || !beat_valid ||
       (beat.slot == tile_slot_t'(slot_r[beat_tag]) && beat.mask == quad_mask_t'(mask_r[beat_tag])))
+  `FORMAL_ASSERT(a_beat_turn, !i_rst_n || !beat_valid || seq_r[beat_tag] == retired_r[slot_r[beat_tag]])
   `FORMAL_ASSERT(a_retire_with_last_beat,
                  !i_rst_n || !retire_valid ||
       (beat_valid && beat_tag == retire_tag && beat.target == targets_m1_r[retire_tag]))
@@ -346,9 +348,6 @@ module formal_order_lane
   for (genvar tag = 0; tag < TAGS; tag++) begin : g_bound
 `ifdef FORMAL_BOUND
     `FORMAL_ASSERT(a_retire_bound, !i_rst_n || held_r[tag] != '0 || 32'(age_r[tag]) <= RETIRE_BOUND)
-`endif
-`ifdef FORMAL_PARK_BOUND
-    `FORMAL_ASSERT(a_parked_bound, !i_rst_n || held_r[tag] == '0 || 32'(age_r[tag]) <= PARK_BOUND)
 `endif
   end
 
@@ -692,6 +691,7 @@ module formal_order_lane
                    !i_rst_n || !busy_r[tag] ||
         ((done_r[tag] ? next_r[tag] == targets_m1_r[tag] + 2'd1 : next_r[tag] <= targets_m1_r[tag]) &&
          interval_r[tag] >= interval_t'(1) && interval_r[tag] <= interval_t'(4) && mask_r[tag] != '0 &&
+         beats_out_r[tag] <= targets_m1_r[tag] &&
          (held_r[tag] == '0 || held_r[tag] == 3'(targets_m1_r[tag]) + 3'd1) &&
          returned[tag] == out_first[tag] + quad_count[tag] + 3'(in_s2[tag]) + 3'(in_s1[tag]) &&
          entries_of[tag] == quad_count[tag] && (holds[tag] || (!in_s3[tag] && !in_pick[tag]))))
@@ -743,12 +743,84 @@ module formal_order_lane
   end
 `endif
 
+`ifdef FORMAL_PARK_BOUND
+  // The pick stage sees frame position slot_frame. The ready list picks at the latest in the first
+  // reserved clock (slot_frame 60, frame count 61) unless its head was woken by a retire of the last
+  // clocks, and a quad's last parked beat waits behind at most three entries.
+  localparam int unsigned WINDOW_START = LAST_BEAT_END + 1;
+  localparam int unsigned PICK_TO_RETIRE = 2;
+
+  logic [FRAME_WIDTH-1:0] slot_frame;
+  logic [FRAME_WIDTH-1:0] to_window;
+
+  assign slot_frame = frame_r - 1'b1;
+  assign to_window  = FRAME_WIDTH'(WINDOW_START) - frame_r;
+
+  // The beat before the pick stage, arrived or picked, has ended by the reserved clocks
+  `FORMAL_ASSERT(h_pick_busy,
+                 !i_rst_n || u_lane.u_park.busy_r == '0 ||
+      7'(slot_frame) + 7'(u_lane.u_park.busy_r) <= 7'(LAST_BEAT_END) ||
+      (32'(slot_frame) > LAST_BEAT_END && 7'(slot_frame) + 7'(u_lane.u_park.busy_r) <= 7'(RETURN_FRAME_CLOCKS)))
+
+  // Place of each quad's last beat on the ready list
+  logic [TAGS-1:0] last_listed;
+  logic [TAGS-1:0][2:0] last_index;
+  logic [TAGS-1:0] aging;
+
+  always_comb begin
+    for (int tag = 0; tag < TAGS; tag++) begin
+      aging[tag] = busy_r[tag] && done_r[tag] && holds[tag];
+      last_listed[tag] = 1'b0;
+      last_index[tag] = '0;
+      for (int index = 0; index < CREDITS; index++) begin
+        if (32'(index) < 32'(ready_count) && parked_tag[ready_entry[index]] == tag &&
+            parked_item[ready_entry[index]].last) begin
+          last_listed[tag] = 1'b1;
+          last_index[tag] = 3'(index);
+        end
+      end
+    end
+  end
+
+  for (genvar tag = 0; tag < TAGS; tag++) begin : g_age
+    // A quad ages from the clock its turn has come with every beat back, and its last beat then
+    // moves towards retire: arrival, ticket stage, ready list, pick register, retire
+    `FORMAL_ASSERT(h_age_idle, !i_rst_n || !busy_r[tag] || aging[tag] || age_r[tag] == '0)
+    `FORMAL_ASSERT(h_age_stage,
+                   !i_rst_n || !aging[tag] || held_r[tag] == '0 ||
+        (in_s1[tag] && u_lane.s1_beat_r.last && age_r[tag] == '0) ||
+        (in_s2[tag] && u_lane.s2_beat_r.last && 32'(age_r[tag]) <= 1) ||
+        (last_listed[tag] &&
+         32'(age_r[tag]) + 32'(to_window) + RETURN_FRAME_CLOCKS * 32'(last_index[tag]) + PICK_TO_RETIRE
+         <= PARK_BOUND) ||
+        (in_pick[tag] && pick_item.last && 32'(age_r[tag]) + 1 <= PARK_BOUND) ||
+        (in_s3[tag] && s3_item.last && 32'(age_r[tag]) <= PARK_BOUND))
+
+    // A quad whose last beat is listed behind the beat of a quad that got its turn in the last
+    // clocks has aged no longer than that
+    for (genvar index = 0; index < CREDITS; index++) begin : g_ahead
+      tag_index_t ahead;
+
+      assign ahead = parked_tag[ready_entry[index]];
+
+      `FORMAL_ASSERT(h_age_behind,
+                     !i_rst_n || !aging[tag] || !last_listed[tag] || 32'(index) > 32'(last_index[tag]) ||
+          32'(since_retire_r[slot_r[ahead]]) > 3 ||
+          32'(age_r[tag]) <= 32'(since_retire_r[slot_r[ahead]]) + 2)
+    end
+
+    `FORMAL_ASSERT(a_parked_bound, !i_rst_n || held_r[tag] == '0 || 32'(age_r[tag]) <= PARK_BOUND)
+  end
+`endif
+
   // Reachability of the parked cases
   logic beat_before_r;
 
   always_ff @(posedge i_clk) beat_before_r <= i_rst_n && i_ret_valid;
 
   `FORMAL_COVER(c_back_to_back, i_rst_n && i_ret_valid && beat_before_r)
+  `FORMAL_COVER(c_four_targets, i_rst_n && retire_valid && targets_m1_r[retire_tag] == 2'd3)
+  `FORMAL_COVER(c_position_reused, i_rst_n && retire_valid && seq_r[retire_tag] != '0)
   `FORMAL_COVER(c_parked_retire,
                 i_rst_n && retire_valid && held_r[retire_tag] != '0 && seq_r[retire_tag] != '0
                 && age_r[retire_tag] > age_t'(3))

@@ -7,12 +7,13 @@ cover
 prove: mode prove
 prove: depth 1
 park_bound: mode prove
+park_bound: depth 1
 cover: mode cover
 cover: depth 24
 
 [engines]
 prove: smtbmc bitwuzla
-park_bound: abc pdr
+park_bound: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]

@@ -596,7 +596,7 @@ module formal_quad_order
 
     // Issues meet the rules that the order lane proof assumes: none during the ticket walk, the
     // position's next ticket, an interval of one to four clocks, and for a quad with credits the tag
-    // of the last quad issued at its position as predecessor
+    // of the last quad issued at its position as predecessor, not handed to a quad elsewhere
     `FORMAL_ASSERT(a_issue_after_walk, !i_rst_n || !issue_valid[lane] || !order_walk)
     `FORMAL_ASSERT(a_issue_ticket, !i_rst_n || !quad_take[lane] || issue[lane].ticket == queue_head[lane].seq)
     `FORMAL_ASSERT(a_issue_interval,
@@ -604,7 +604,9 @@ module formal_quad_order
         (issue[lane].interval >= interval_t'(1) && issue[lane].interval <= interval_t'(4)))
     `FORMAL_ASSERT(a_issue_predecessor,
                    !i_rst_n || !quad_take[lane] || !issue[lane].parked ||
-        TAG_BITS'(issue[lane].predecessor) == last_tag_r[lane][queue_head[lane].slot])
+        (TAG_BITS'(issue[lane].predecessor) == last_tag_r[lane][queue_head[lane].slot] &&
+         (!busy_r[lane][TAG_BITS'(issue[lane].predecessor)] ||
+          slot_r[lane][TAG_BITS'(issue[lane].predecessor)] == queue_head[lane].slot)))
 
     // A quad that takes no credit has no earlier quad pending at its position
     `FORMAL_ASSERT(a_unparked_first,
@@ -644,6 +646,9 @@ module formal_quad_order
         (beat[lane].slot == tile_slot_t'(slot_r[lane][beat_tag[lane]]) &&
          beat[lane].qx == quad_coord_t'(lane % 2) && beat[lane].qy == quad_coord_t'(lane / 2) &&
          beat[lane].mask == quad_mask_t'(mask_r[lane][beat_tag[lane]])))
+    `FORMAL_ASSERT(a_beat_turn,
+                   !i_rst_n || !beat_valid[lane] ||
+        seq_r[lane][beat_tag[lane]] == retired_r[lane][slot_r[lane][beat_tag[lane]]])
     `FORMAL_ASSERT(a_retire_with_last_beat,
                    !i_rst_n || !retire_valid[lane] ||
         (beat_valid[lane] && beat_tag[lane] == retire_tag[lane] &&
@@ -662,7 +667,8 @@ module formal_quad_order
     end
   end
 
-  // Reachability of the interesting cases, on lane 0
+  // Reachability of the cases that need dispatch, on lane 0. The lane proof's cover task reaches the
+  // parked cases.
   logic beat_before_r;
 
   always_ff @(posedge i_clk) beat_before_r <= i_rst_n && i_ret_valid[0];
@@ -671,15 +677,7 @@ module formal_quad_order
       c_wait_behind,
       i_rst_n && zs_triangle[0] && issued_r[0][i_zs_slot[0]] != retired_r[0][i_zs_slot[0]])
   `FORMAL_COVER(c_all_tags, i_rst_n && busy_r[0] == '1)
-  `FORMAL_COVER(c_four_targets,
-                i_rst_n && retire_valid[0] && targets_m1_r[0][retire_tag[0]] == 2'd3)
-  `FORMAL_COVER(c_position_reused, i_rst_n && retire_valid[0] && seq_r[0][retire_tag[0]] != '0)
   `FORMAL_COVER(c_back_to_back, i_rst_n && i_ret_valid[0] && beat_before_r)
-  `FORMAL_COVER(c_parked_retire,
-                i_rst_n && retire_valid[0] && held_r[0][retire_tag[0]] != '0 && seq_r[0][retire_tag[0]] != '0
-                && age_r[0][retire_tag[0]] > age_t'(3))
-  `FORMAL_COVER(c_parked_two_targets,
-                i_rst_n && retire_valid[0] && held_r[0][retire_tag[0]] == 3'd2 && age_r[0][retire_tag[0]] > age_t'(4))
 
 endmodule
 

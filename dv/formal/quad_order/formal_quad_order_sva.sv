@@ -111,7 +111,9 @@ module formal_quad_order_sva
     p_issue_predecessor :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_quad_take[lane] && i_issue[lane].parked |->
-        TAG_BITS'(i_issue[lane].predecessor) == i_last_tag[lane][i_head_slot[lane]]);
+        TAG_BITS'(i_issue[lane].predecessor) == i_last_tag[lane][i_head_slot[lane]] &&
+        (!i_busy[lane][TAG_BITS'(i_issue[lane].predecessor)] ||
+         i_slot[lane][TAG_BITS'(i_issue[lane].predecessor)] == i_head_slot[lane]));
 
     // A quad that takes no credit has no earlier quad pending at its position
     p_unparked_first :
@@ -150,6 +152,9 @@ module formal_quad_order_sva
         i_beat_valid[lane] |-> i_beat[lane].slot == tile_slot_t'(i_slot[lane][beat_tag[lane]]) &&
         i_beat[lane].qx == quad_coord_t'(lane % 2) && i_beat[lane].qy == quad_coord_t'(lane / 2) &&
         i_beat[lane].mask == quad_mask_t'(i_mask[lane][beat_tag[lane]]));
+    p_beat_turn :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_beat_valid[lane] |-> i_seq[lane][beat_tag[lane]] == i_retired[lane][i_slot[lane][beat_tag[lane]]]);
     p_retire_with_last_beat :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_retire_valid[lane] |-> i_beat_valid[lane] && beat_tag[lane] == retire_tag[lane] &&

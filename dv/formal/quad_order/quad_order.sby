@@ -4,9 +4,9 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 24
+bmc: depth 18
 cover: mode cover
-cover: depth 34
+cover: depth 20
 
 [engines]
 smtbmc yices
