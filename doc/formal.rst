@@ -8,7 +8,7 @@ Running the proofs
 
 ``make formal`` runs every proof task below, two at a time, and ``make formal-<name>`` runs one. Each task writes ``build/results/formal_<name>.result`` (``PASS`` or ``FAIL``) and a log that says what kind of result it is: proved, bounded to a depth, or every cover point reached. A bounded task that passes means only that no counterexample exists within its depth. A time-out, an undecided induction, a failed cover point or a missing tool is a ``FAIL``. The time limit of a task is 900 seconds (``FORMAL_TIMEOUT`` changes it). The runs go to ``build/formal/<name>``.
 
-You need Yosys with its ``read_slang`` front end, SymbiYosys and the Yices and Bitwuzla SMT solvers. The order lane proofs use the ``smtbmc`` engine with Bitwuzla, which decides their induction steps in minutes where Yices did not finish. Every other task uses Yices.
+You need Yosys with its ``read_slang`` front end, SymbiYosys and the Yices and Bitwuzla SMT solvers. Every task uses the ``smtbmc`` engine. The order lane tasks and the list contents tasks use Bitwuzla, which decides the lane's induction steps in minutes where Yices did not finish and runs the list writer's deeper clocks faster. The others use Yices.
 
 .. list-table::
    :header-rows: 1
@@ -22,22 +22,22 @@ You need Yosys with its ``read_slang`` front end, SymbiYosys and the Yices and B
      - ``dv/formal/order_lane/order_lane.sby``, ``prove``
      - one order lane with its parking, 4 tags, 4 credits, 4 tile slots
      - proved, k-induction at depth 1
-     - 181 s
+     - 265 s
    * - ``order_lane_bound``
      - ``order_lane.sby``, ``park_bound``
      - the same
      - proved, k-induction at depth 1
-     - 55 s
+     - 36 s
    * - ``order_lane_cover``
      - ``order_lane.sby``, ``cover``
      - the same, 2 tile slots
      - every cover point reached within 19 clocks
-     - 836 s
+     - 199 s
    * - ``quad_order``
      - ``dv/formal/quad_order/quad_order.sby``, ``bmc``
      - dispatch and order, 16 tags, 4 credits
      - bounded only, no counterexample in 18 clocks
-     - 134 s
+     - 67 s
    * - ``quad_order_cover``
      - ``quad_order.sby``, ``cover``
      - the same, lane 0 only, 2 tile slots
@@ -101,7 +101,7 @@ The ordering properties are proved on one lane of the order unit, ``bkn_quad_ord
    * - Return frame
      - 64 clocks with 4 reserved, from the package
 
-The issue side follows what dispatch guarantees. A quad takes a free tag, never during the ticket walk, and carries its position's next ticket, a non-empty mask and an interval of one to four clocks. Its predecessor is the tag of the last quad issued at its position. A quad without credits is issued only when no earlier quad is pending at its position and the last one retired at least 5 clocks before, when blend has written it. A quad with credits may find its predecessor still pending or already retired, but a retired predecessor's tag has not been handed out again. The credits of the quads in flight never exceed the pool. The shader side is the one of the dispatch and order model: beats only for quads in flight, each target once in target order, spaced by the interval of the beat before, and clear of the reserved clocks of each frame. Reset may come at any clock.
+The issue side follows what dispatch guarantees. A quad takes a free tag, never during the ticket walk, and carries its position's next ticket, a non-empty mask and an interval of one to four clocks. Its predecessor is the tag of the last quad issued at its position. A quad without credits is issued only when no earlier quad is pending at its position and the last one retired at least 5 clocks before, when blend has written it. A quad with credits may find its predecessor still pending or already retired, but a retired predecessor's tag has not been handed out again. The credits of the quads in flight never exceed the pool, and a quad stops counting once it has given its credits back early. The shader side is the one of the dispatch and order model: beats only for quads in flight, each target once in target order, spaced by the interval of the beat before, and clear of the reserved clocks of each frame. Reset may come at any clock.
 
 .. list-table::
    :header-rows: 1
@@ -113,25 +113,30 @@ The issue side follows what dispatch guarantees. A quad takes a free tag, never 
      - ``a_no_protocol_error``: no legal beat is flagged or dropped, so parking always has room
      - proved
    * - Quads retire per position in issue order, none lost or duplicated
-     - ``a_retire_order``: a retiring quad holds its position's next ticket. ``a_retire_in_flight``: only a quad in flight with every beat back retires, once. ``a_retire_position``, ``a_retire_credits``: the notice names the quad's position and returns its credits.
+     - ``a_retire_order``: a retiring quad holds its position's next ticket. ``a_retire_in_flight``: only a quad in flight with every beat back retires, once. ``a_retire_position``: the notice names the quad's position.
+     - proved
+   * - Each quad returns its credits once
+     - ``a_credit_return``: credits come back early exactly when the specification's rule gives them back, 2 clocks after the later of the predecessor's retire and the quad's issue when no beat of the quad has returned by the clock after that. ``a_retire_credits``: otherwise the retire notice returns them.
      - proved
    * - Every beat leaves once, in order
      - ``a_beat_in_order``: every returned beat goes to blend once, in target order. ``a_beat_turn``: only while its quad holds its position's turn, so no later quad overtakes on any target. ``a_beat_position``, ``a_retire_with_last_beat``.
      - proved
    * - A quad without credits retires within the retire latency
-     - ``a_retire_bound``: 10 clocks from its last beat, the specification's figure
+     - ``a_retire_bound``: 10 clocks from its last beat, the specification's figure, also for a quad that gave its credits back
      - proved
    * - A parked quad retires within the bound of its predecessor's retire
      - ``a_parked_bound``: 64 x 4 + 6 + 10 = 272 clocks from the clock its turn has come and its beats are back, the ordering model's bound at four parking entries
      - proved
 
-The ``prove`` task proves the first four rows by k-induction at depth 1 with Bitwuzla in about two minutes. Induction at depth 1 needs every reachable state to be described by invariants (``h_*``) over the lane's registers and the wrapper's helper registers:
+The ``prove`` task proves the first five rows by k-induction at depth 1 with Bitwuzla in about three minutes. Induction at depth 1 needs every reachable state to be described by invariants (``h_*``) over the lane's registers and the wrapper's helper registers:
 
 - the tag table, the kept masks and the retire tickets hold the quad fields and the retire counts of the wrapper, once the walk has passed them;
 - each beat in the arrival, ticket and retire stages and in the pick register belongs to a quad in flight and has its next target, and the beats of a quad returned so far are exactly those retired, in the pipeline and parked;
 - each parking entry in use holds a beat of a quad with credits, no two of one quad share a target, and it is on the ready list if its quad holds its turn and on its quad's own list otherwise, each list in target order and ending at its tail;
 - a quad that waits for its turn has a valid successor link from its predecessor, which is in flight at the same position with the ticket before;
-- a quad without credits holds its turn, parks nothing, and its predecessor retired at least 5 clocks before, so no beat of the same position and target entered retire in the last 3 clocks.
+- a quad without credits holds its turn, parks nothing, and its predecessor retired at least 5 clocks before, so no beat of the same position and target entered retire in the last 3 clocks;
+- a quad that gave its credits back holds its turn and parks nothing, and its beats reach the ticket stage at least 3 clocks after its predecessor's retire;
+- each give-back check in the unit's two-clock delay names a quad that has a beat in, or a quad with credits that holds its turn, and names it once.
 
 The ``park_bound`` task proves the parked bound by k-induction at depth 1 with Bitwuzla. It assumes the invariants above, which ``prove`` has proved for every reachable state, and adds three of its own:
 
@@ -141,7 +146,7 @@ The ``park_bound`` task proves the parked bound by k-induction at depth 1 with B
 
 With four parking entries, a quad's last beat waits behind at most three entries, so it is picked within the clocks to the next window plus 3 x 64 and retires 2 clocks later. This is within the 272 clocks of the ordering model.
 
-The cover task (``cover``, Yices) reaches, on the lane alone, back-to-back beats (step 11), all four parking entries in use (``c_parked_full``), a quad with credits retiring from parking at least 4 clocks after its turn came (``c_parked_retire``), the same for a two-target quad (``c_parked_two_targets``), a four-target quad retiring and a position used a second time. The parked cases show that the parked bound is not vacuous at the proof size.
+The cover task reaches, on the lane alone, back-to-back beats (step 11), credits given back early (``c_credits_back``, step 11), all four parking entries in use (``c_parked_full``), a quad with credits retiring from parking at least 4 clocks after its turn came (``c_parked_retire``, step 18), the same for a two-target quad (``c_parked_two_targets``, step 19), a four-target quad retiring and a position used a second time. The parked cases show that the parked bound is not vacuous at the proof size, and the early give-back shows the same for ``a_credit_return``.
 
 Quad dispatch and order
 -----------------------

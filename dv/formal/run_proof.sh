@@ -25,7 +25,7 @@ finish() {
   [ "$1" = "PASS" ]
 }
 
-for tool in sby yosys yosys-smtbmc yices-smt2 bitwuzla yosys-abc; do
+for tool in sby yosys yosys-smtbmc yices-smt2 bitwuzla; do
   if ! command -v "$tool" >/dev/null 2>&1; then
     finish FAIL "tool $tool is missing"
     exit 1
@@ -35,7 +35,7 @@ done
 sby_file=$root/dv/formal/$folder/$folder.sby
 mode=$(sed -n "s/^$task: mode //p" "$sby_file" | head -n 1)
 depth=$(sed -n "s/^$task: depth //p" "$sby_file" | head -n 1)
-engine=$(sed -n "s/^$task: \(abc pdr\|smtbmc .*\)$/\1/p" "$sby_file" | head -n 1)
+engine=$(sed -n "s/^$task: \(smtbmc .*\)$/\1/p" "$sby_file" | head -n 1)
 if [ -z "$mode" ]; then
   finish FAIL "task $task not found in $folder.sby"
   exit 1
@@ -54,13 +54,7 @@ if [ $rc -eq 124 ]; then
   exit 1
 fi
 case "$mode:$status" in
-  prove:PASS)
-    if [ "$engine" = "abc pdr" ]; then
-      finish PASS "proved by abc pdr, ${seconds}s"
-    else
-      finish PASS "proved by k-induction at depth ${depth}, ${seconds}s"
-    fi
-    ;;
+  prove:PASS) finish PASS "proved by k-induction at depth ${depth}, ${seconds}s" ;;
   bmc:PASS) finish PASS "bounded only: no counterexample in ${depth} steps, not a full proof, ${seconds}s" ;;
   cover:PASS) finish PASS "every cover point reached within ${depth} steps, ${seconds}s" ;;
   prove:UNKNOWN) finish FAIL "undecided: induction failed, ${seconds}s" ;;

@@ -95,6 +95,7 @@ module formal_order_lane
   quad_return_t                                      ret;
   logic                                              retire_valid;
   retire_t                                           retire;
+  credit_count_t                                     credit_return;
   logic                                              beat_valid;
   retire_beat_t                                      beat;
   logic                                              lane_error;
@@ -143,6 +144,7 @@ module formal_order_lane
       .i_ret              (ret),
       .o_retire_valid     (retire_valid),
       .o_retire           (retire),
+      .o_credit_return    (credit_return),
       .o_retire_beat_valid(beat_valid),
       .o_retire_beat      (beat),
       .o_error            (lane_error),
@@ -162,6 +164,7 @@ module formal_order_lane
   ticket_t   [TAGS-1:0]                seq_r;
   logic      [TAGS-1:0][          3:0] mask_r;
   logic      [TAGS-1:0][          2:0] held_r;
+  logic      [TAGS-1:0]                parked_r;
   logic      [TAGS-1:0][ TAG_BITS-1:0] pred_r;
   age_t      [TAGS-1:0]                age_r;
   logic      [TAGS-1:0]                head_ready;
@@ -179,6 +182,38 @@ module formal_order_lane
   always_comb begin
     for (int tag = 0; tag < TAGS; tag++) begin
       head_ready[tag] = busy_r[tag] && done_r[tag] && seq_r[tag] == retired_r[slot_r[tag]];
+    end
+  end
+
+  // A quad with credits gives them back two clocks after the later of its predecessor's retire and
+  // its own issue, when none of its beats has returned by the clock after that
+  logic [TAGS-1:0] give_event;
+  logic [TAGS-1:0] give_first_r;
+  logic [TAGS-1:0] give_second_r;
+
+  always_comb begin
+    for (int tag = 0; tag < TAGS; tag++) begin
+      logic returning;
+      logic behind_retire;
+      logic issued_free;
+      returning = i_ret_valid && 32'(i_ret_tag) == tag;
+      behind_retire = retire_valid && busy_r[tag] && held_r[tag] != '0 && next_r[tag] == '0 && !done_r[tag] &&
+          slot_r[tag] == slot_r[retire_tag] && seq_r[tag] == seq_r[retire_tag] + 1'b1;
+      issued_free = i_issue_valid && 32'(i_issue_tag) == tag && i_issue_parked &&
+          issued_r[i_issue_slot] == retired_r[i_issue_slot] + ticket_t'(retire_valid && slot_r[retire_tag] == i_issue_slot);
+      give_event[tag] = (behind_retire || issued_free) && !returning;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      give_first_r  <= '0;
+      give_second_r <= '0;
+    end else begin
+      for (int tag = 0; tag < TAGS; tag++) begin
+        give_first_r[tag]  <= give_event[tag];
+        give_second_r[tag] <= give_first_r[tag] && !(i_ret_valid && 32'(i_ret_tag) == tag);
+      end
     end
   end
 
@@ -201,6 +236,11 @@ module formal_order_lane
       for (int tag = 0; tag < TAGS; tag++) begin
         if (!head_ready[tag] || (retire_valid && 32'(retire_tag) == tag)) age_r[tag] <= '0;
         else if (age_r[tag] != '1) age_r[tag] <= age_r[tag] + 1'b1;
+      end
+
+      // Credits given back early
+      for (int tag = 0; tag < TAGS; tag++) begin
+        if (give_second_r[tag]) held_r[tag] <= '0;
       end
 
       // Returned beats
@@ -228,6 +268,7 @@ module formal_order_lane
         seq_r[i_issue_tag]        <= issued_r[i_issue_slot];
         mask_r[i_issue_tag]       <= i_issue_mask;
         held_r[i_issue_tag]       <= i_issue_parked ? 3'(i_issue_targets_m1) + 3'd1 : 3'd0;
+        parked_r[i_issue_tag]     <= i_issue_parked;
         pred_r[i_issue_tag]       <= last_tag_r[i_issue_slot];
         issued_r[i_issue_slot]    <= issued_r[i_issue_slot] + 1'b1;
         last_tag_r[i_issue_slot]  <= i_issue_tag;
@@ -325,6 +366,18 @@ module formal_order_lane
   `FORMAL_ASSERT(a_retire_position,
                  !i_rst_n || !retire_valid || retire.slot == tile_slot_t'(slot_r[retire_tag]))
   `FORMAL_ASSERT(a_retire_credits, !i_rst_n || !retire_valid || retire.credits == held_r[retire_tag])
+
+  // Credits come back early exactly when the rule gives them back, so each quad returns its credits once
+  logic [HELD_WIDTH-1:0] credits_given;
+
+  always_comb begin
+    credits_given = '0;
+    for (int tag = 0; tag < TAGS; tag++) begin
+      if (give_second_r[tag]) credits_given = credits_given + HELD_WIDTH'(held_r[tag]);
+    end
+  end
+
+  `FORMAL_ASSERT(a_credit_return, !i_rst_n || 32'(credit_return) == 32'(credits_given))
 `endif
 
 `ifdef FORMAL_BEATS
@@ -544,7 +597,7 @@ module formal_order_lane
        u_lane.s1_beat_r.color[0][9:0] == {s1_target, 8'(s1_tag)} && u_lane.s1_beat_r.discard == '0 &&
        s1_entry.slot == tile_slot_t'(slot_r[s1_tag]) && s1_entry.qx == '0 && s1_entry.qy == '0 &&
        s1_entry.mask == quad_mask_t'(mask_r[s1_tag]) && s1_entry.ticket == seq_r[s1_tag] &&
-       s1_entry.parked == (held_r[s1_tag] != '0) && s1_entry.targets_m1 == targets_m1_r[s1_tag] &&
+       s1_entry.parked == parked_r[s1_tag] && s1_entry.targets_m1 == targets_m1_r[s1_tag] &&
        s1_entry.interval == interval_r[s1_tag] && !s1_entry.may_discard))
 
   // Ticket stage
@@ -553,12 +606,12 @@ module formal_order_lane
       (busy_r[s2_tag] && 3'(s2_target) + 3'd1 + 3'(in_s1[s2_tag]) == returned[s2_tag] &&
        s2_target <= targets_m1_r[s2_tag] && u_lane.s2_beat_r.last == (s2_target == targets_m1_r[s2_tag]) &&
        u_lane.s2_beat_r.color[0][9:0] == {s2_target, 8'(s2_tag)} && u_lane.s2_beat_r.discard == '0 &&
-       u_lane.s2_first_r == (s2_target == 2'd0) &&
+       u_lane.s2_first_r == (s2_target == 2'd0) && !u_lane.s2_silent_r &&
        (!u_lane.s2_first_r || u_lane.s2_mask_r == quad_mask_t'(mask_r[s2_tag])) &&
        (u_lane.s2_first_r || (u_lane.kept_last_r && u_lane.kept_last_tag_r == s2_tag) ||
         u_lane.kept_read == quad_mask_t'(mask_r[s2_tag])) &&
        s2_entry.slot == tile_slot_t'(slot_r[s2_tag]) && s2_entry.qx == '0 && s2_entry.qy == '0 &&
-       s2_entry.ticket == seq_r[s2_tag] && s2_entry.parked == (held_r[s2_tag] != '0) &&
+       s2_entry.ticket == seq_r[s2_tag] && s2_entry.parked == parked_r[s2_tag] &&
        s2_entry.targets_m1 == targets_m1_r[s2_tag] && s2_entry.interval == interval_r[s2_tag] &&
        (u_lane.retire_read == retired_r[slot_r[s2_tag]] ||
         (u_lane.retire_last_r && u_lane.retire_last_addr_r == position_addr(slot_r[s2_tag])))))
@@ -577,7 +630,7 @@ module formal_order_lane
        s3_item.color[0][9:0] == {s3_item.target, 8'(s3_tag)} &&
        s3_item.mask == quad_mask_t'(mask_r[s3_tag]) && s3_item.slot == tile_slot_t'(slot_r[s3_tag]) &&
        s3_item.qx == '0 && s3_item.qy == '0 && s3_item.ticket == seq_r[s3_tag] &&
-       s3_item.parked == (held_r[s3_tag] != '0) && s3_item.targets_m1 == targets_m1_r[s3_tag] &&
+       s3_item.parked == parked_r[s3_tag] && s3_item.targets_m1 == targets_m1_r[s3_tag] &&
        s3_item.interval == interval_r[s3_tag]))
   `FORMAL_HELPER(h_pick_beat,
                  !i_rst_n || !pick_valid ||
@@ -590,6 +643,45 @@ module formal_order_lane
        pick_item.mask == quad_mask_t'(mask_r[pick_tag]) && pick_item.slot == tile_slot_t'(slot_r[pick_tag]) &&
        pick_item.qx == '0 && pick_item.qy == '0 && pick_item.ticket == seq_r[pick_tag] && pick_item.parked &&
        pick_item.targets_m1 == targets_m1_r[pick_tag] && pick_item.interval == interval_r[pick_tag]))
+
+  // Quads checked for an early give-back of their credits
+  for (genvar stage = 0; stage < 2; stage++) begin : g_delay
+    for (genvar source = 0; source < 2; source++) begin : g_source
+      tag_index_t tag;
+      logic linked;
+
+      assign tag = u_lane.u_park.delay_tag_r[stage][source];
+
+      always_comb begin
+        linked = 1'b0;
+        for (int other = 0; other < TAGS; other++) begin
+          if (u_lane.u_park.link_valid_r[other] && tag_index_t'(u_lane.u_park.link_tag_r[other]) == tag)
+            linked = 1'b1;
+        end
+      end
+
+      // A check names a quad with a beat in, or a quad with credits that holds its turn
+      `FORMAL_HELPER(h_delay,
+                     !i_rst_n || !u_lane.u_park.delay_valid_r[stage][source] ||
+          (u_lane.u_park.arrived_r[tag] && (busy_r[tag] || stage == 1)) ||
+          (busy_r[tag] && held_r[tag] != '0 && holds[tag] && !u_lane.u_park.returned_r[tag] &&
+           u_lane.u_park.delay_credits_r[stage][source] == held_r[tag] &&
+           32'(since_retire_r[slot_r[tag]]) >= stage &&
+           (source == 1 || 32'(since_retire_r[slot_r[tag]]) == stage)))
+
+      // A quad is checked once, and a quad checked at its issue has no predecessor link
+      `FORMAL_HELPER(h_delay_unlinked,
+                     !i_rst_n || !u_lane.u_park.delay_valid_r[stage][source] || source == 0 || !linked)
+      for (genvar other = 0; other < 4; other++) begin : g_other
+        if (other != 2 * stage + source) begin : g_pair
+          `FORMAL_HELPER(h_delay_distinct,
+                         !i_rst_n || !u_lane.u_park.delay_valid_r[stage][source] ||
+              !u_lane.u_park.delay_valid_r[other/2][other%2] || u_lane.u_park.arrived_r[tag] ||
+              u_lane.u_park.delay_tag_r[other/2][other%2] != tag)
+        end
+      end
+    end
+  end
 
   // Beats that entered retire in the last clocks, by position and target
   for (genvar index = 0; index < 3; index++) begin : g_recent
@@ -692,7 +784,7 @@ module formal_order_lane
         ((done_r[tag] ? next_r[tag] == targets_m1_r[tag] + 2'd1 : next_r[tag] <= targets_m1_r[tag]) &&
          interval_r[tag] >= interval_t'(1) && interval_r[tag] <= interval_t'(4) && mask_r[tag] != '0 &&
          beats_out_r[tag] <= targets_m1_r[tag] &&
-         (held_r[tag] == '0 || held_r[tag] == 3'(targets_m1_r[tag]) + 3'd1) &&
+         (held_r[tag] == '0 || held_r[tag] == 3'(targets_m1_r[tag]) + 3'd1) && (parked_r[tag] || held_r[tag] == '0) &&
          returned[tag] == out_first[tag] + quad_count[tag] + 3'(in_s2[tag]) + 3'(in_s1[tag]) &&
          entries_of[tag] == quad_count[tag] && (holds[tag] || (!in_s3[tag] && !in_pick[tag]))))
     `FORMAL_HELPER(h_in_flight,
@@ -703,7 +795,7 @@ module formal_order_lane
                    !i_rst_n || !busy_r[tag] ||
         (table_entry.slot == tile_slot_t'(slot_r[tag]) && table_entry.qx == '0 && table_entry.qy == '0 &&
          table_entry.mask == quad_mask_t'(mask_r[tag]) && table_entry.ticket == seq_r[tag] &&
-         table_entry.parked == (held_r[tag] != '0) && table_entry.targets_m1 == targets_m1_r[tag] &&
+         table_entry.parked == parked_r[tag] && table_entry.targets_m1 == targets_m1_r[tag] &&
          table_entry.interval == interval_r[tag] && !table_entry.may_discard))
     `FORMAL_HELPER(h_kept_table,
                    !i_rst_n || !busy_r[tag] || returned[tag] == 3'(in_s1[tag]) + 3'(in_s2[tag]) ||
@@ -727,11 +819,44 @@ module formal_order_lane
     `FORMAL_HELPER(h_link,
                    !i_rst_n || !u_lane.u_park.link_valid_r[tag] ||
         (busy_r[tag] && busy_r[successor] && held_r[successor] != '0 && slot_r[successor] == slot_r[tag] &&
-         seq_r[successor] == seq_r[tag] + 1'b1 && pred_r[successor] == TAG_BITS'(tag)))
+         seq_r[successor] == seq_r[tag] + 1'b1 && pred_r[successor] == TAG_BITS'(tag) &&
+         u_lane.u_park.link_credits_r[tag] == held_r[successor]))
+
+    // A quad that gave its credits back holds its turn and parks nothing, and its beats reach the
+    // ticket stage only after its predecessor's last beat has left blend's window
+    `FORMAL_HELPER(h_returned,
+                   !i_rst_n || !busy_r[tag] || !parked_r[tag] || held_r[tag] != '0 ||
+        (u_lane.u_park.returned_r[tag] && holds[tag] && quad_count[tag] == '0 && !in_pick[tag] &&
+         32'(since_retire_r[slot_r[tag]]) >= 1 && (!in_s1[tag] || 32'(since_retire_r[slot_r[tag]]) >= 2) &&
+         (!in_s2[tag] || 32'(since_retire_r[slot_r[tag]]) >= 3)))
+    `FORMAL_HELPER(h_returned_flag,
+                   !i_rst_n || !busy_r[tag] || u_lane.u_park.returned_r[tag] == (parked_r[tag] && held_r[tag] == '0))
+    `FORMAL_HELPER(h_arrived,
+                   !i_rst_n || !busy_r[tag] || u_lane.u_park.arrived_r[tag] == (returned[tag] != 3'(in_s1[tag])))
+
+    // The give-back model follows the two clocks of the unit's check
+    logic checked_first;
+    logic checked_second;
+
+    always_comb begin
+      checked_first  = 1'b0;
+      checked_second = 1'b0;
+      for (int source = 0; source < 2; source++) begin
+        if (u_lane.u_park.delay_valid_r[0][source] && u_lane.u_park.delay_tag_r[0][source] == tag)
+          checked_first = 1'b1;
+        if (u_lane.u_park.delay_valid_r[1][source] && u_lane.u_park.delay_tag_r[1][source] == tag)
+          checked_second = 1'b1;
+      end
+    end
+
+    `FORMAL_HELPER(h_give_first,
+                   !i_rst_n || give_first_r[tag] == (checked_first && !u_lane.u_park.arrived_r[tag] && !in_s1[tag]))
+    `FORMAL_HELPER(h_give_second,
+                   !i_rst_n || give_second_r[tag] == (checked_second && !u_lane.u_park.arrived_r[tag] && !in_s1[tag]))
 
     // A quad without credits holds its turn, parks nothing, and ages with its last beat
     `FORMAL_HELPER(h_unparked,
-                   !i_rst_n || !busy_r[tag] || held_r[tag] != '0 ||
+                   !i_rst_n || !busy_r[tag] || parked_r[tag] ||
         (holds[tag] && quad_count[tag] == '0 && !in_pick[tag] &&
          32'(since_retire_r[slot_r[tag]]) >= BLEND_WRITE))
     `FORMAL_HELPER(h_age,
@@ -827,6 +952,7 @@ module formal_order_lane
   `FORMAL_COVER(c_parked_two_targets,
                 i_rst_n && retire_valid && held_r[retire_tag] == 3'd2 && age_r[retire_tag] > age_t'(4))
   `FORMAL_COVER(c_parked_full, i_rst_n && lane_parked == CREDITS)
+  `FORMAL_COVER(c_credits_back, i_rst_n && credit_return != '0)
 
 endmodule
 

@@ -14,7 +14,7 @@ cover: depth 24
 [engines]
 prove: smtbmc bitwuzla
 park_bound: smtbmc bitwuzla
-cover: smtbmc yices
+cover: smtbmc bitwuzla
 
 [script]
 prove: read_slang -D FORMAL -D FORMAL_GROUP -D FORMAL_PROTOCOL -D FORMAL_RETIRE -D FORMAL_BEATS -D FORMAL_BOUND bkn_pkg.sv bkn_ram_1r1w.sv bkn_quad_order_pkg.sv bkn_quad_order_park.sv bkn_quad_order_lane.sv formal_ram_probe.sv formal_order_lane.sv --top formal_order_lane
