@@ -25,7 +25,7 @@ finish() {
   [ "$1" = "PASS" ]
 }
 
-for tool in sby yosys yosys-smtbmc yices-smt2; do
+for tool in sby yosys yosys-smtbmc yices-smt2 bitwuzla; do
   if ! command -v "$tool" >/dev/null 2>&1; then
     finish FAIL "tool $tool is missing"
     exit 1
@@ -35,12 +35,13 @@ done
 sby_file=$root/dv/formal/$folder/$folder.sby
 mode=$(sed -n "s/^$task: mode //p" "$sby_file" | head -n 1)
 depth=$(sed -n "s/^$task: depth //p" "$sby_file" | head -n 1)
+engine=$(sed -n "s/^$task: \(smtbmc .*\)$/\1/p" "$sby_file" | head -n 1)
 if [ -z "$mode" ]; then
   finish FAIL "task $task not found in $folder.sby"
   exit 1
 fi
 
-echo "[formal_$name] running $folder.sby task $task ($mode, depth ${depth:-default}, limit ${limit}s)"
+echo "[formal_$name] running $folder.sby task $task ($mode, ${engine:-smtbmc}, depth ${depth:-default}, limit ${limit}s)"
 start=$(date +%s)
 cd "$root/dv/formal/$folder"
 timeout "$limit" sby -f -d "$out" "$folder.sby" "$task" >"$out.sby.log" 2>&1

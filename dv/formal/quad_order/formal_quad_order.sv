@@ -311,6 +311,7 @@ module formal_quad_order
   count_t [LANES-1:0] queue_count_r;
   ticket_t [LANES-1:0][TILE_SLOT_COUNT-1:0] issued_r;
   ticket_t [LANES-1:0][TILE_SLOT_COUNT-1:0] retired_r;
+  logic [LANES-1:0][TILE_SLOT_COUNT-1:0][TAG_BITS-1:0] last_tag_r;
   logic [LANES-1:0] quad_take;
   logic [LANES-1:0] zs_triangle;
   accepted_t [LANES-1:0] queue_head;
@@ -410,6 +411,7 @@ module formal_quad_order
       queue_count_r <= '0;
       issued_r      <= '0;
       retired_r     <= '0;
+      last_tag_r    <= '0;
       busy_r        <= '0;
       done_r        <= '0;
       age_r         <= '0;
@@ -474,6 +476,7 @@ module formal_quad_order
           slot_r[lane][quad_tag[lane]] <= queue_head[lane].slot;
           seq_r[lane][quad_tag[lane]] <= queue_head[lane].seq;
           mask_r[lane][quad_tag[lane]] <= queue_head[lane].mask;
+          last_tag_r[lane][queue_head[lane].slot] <= quad_tag[lane];
           held_r[lane][quad_tag[lane]]       <= issue[lane].parked ? 3'(quad[lane].targets_m1) + 3'd1 : 3'd0;
         end
       end
@@ -602,6 +605,9 @@ module formal_quad_order
   end
 
   logic [$clog2(CREDITS+1)-1:0] credits_free;
+  logic order_walk;
+
+  assign order_walk = u_order.init_valid_r;
 
   assign credits_free = u_dispatch.credits_r;
 
@@ -633,6 +639,20 @@ module formal_quad_order
         (issue[lane].tag == quad[lane].tag && issue[lane].job.slot == tile_slot_t'(queue_head[lane].slot) &&
          issue[lane].qx == quad[lane].qx && issue[lane].qy == quad[lane].qy && issue[lane].mask == quad[lane].mask &&
          issue[lane].targets_m1 == quad[lane].targets_m1 && issue[lane].interval == quad[lane].interval))
+
+    // Issues meet the rules that the order lane proof assumes: none during the ticket walk, the
+    // position's next ticket, an interval of one to four clocks, and for a quad with credits the tag
+    // of the last quad issued at its position as predecessor, not handed to a quad elsewhere
+    `FORMAL_ASSERT(a_issue_after_walk, !i_rst_n || !issue_valid[lane] || !order_walk)
+    `FORMAL_ASSERT(a_issue_ticket, !i_rst_n || !quad_take[lane] || issue[lane].ticket == queue_head[lane].seq)
+    `FORMAL_ASSERT(a_issue_interval,
+                   !i_rst_n || !quad_take[lane] ||
+        (issue[lane].interval >= interval_t'(1) && issue[lane].interval <= interval_t'(4)))
+    `FORMAL_ASSERT(a_issue_predecessor,
+                   !i_rst_n || !quad_take[lane] || !issue[lane].parked ||
+        (TAG_BITS'(issue[lane].predecessor) == last_tag_r[lane][queue_head[lane].slot] &&
+         (!busy_r[lane][TAG_BITS'(issue[lane].predecessor)] ||
+          slot_r[lane][TAG_BITS'(issue[lane].predecessor)] == queue_head[lane].slot)))
 
     // A quad that takes no credit has no earlier quad pending at its position
     `FORMAL_ASSERT(a_unparked_first,
@@ -672,6 +692,9 @@ module formal_quad_order
         (beat[lane].slot == tile_slot_t'(slot_r[lane][beat_tag[lane]]) &&
          beat[lane].qx == quad_coord_t'(lane % 2) && beat[lane].qy == quad_coord_t'(lane / 2) &&
          beat[lane].mask == quad_mask_t'(mask_r[lane][beat_tag[lane]])))
+    `FORMAL_ASSERT(a_beat_turn,
+                   !i_rst_n || !beat_valid[lane] ||
+        seq_r[lane][beat_tag[lane]] == retired_r[lane][slot_r[lane][beat_tag[lane]]])
     `FORMAL_ASSERT(a_retire_with_last_beat,
                    !i_rst_n || !retire_valid[lane] ||
         (beat_valid[lane] && beat_tag[lane] == retire_tag[lane] &&
@@ -690,7 +713,8 @@ module formal_quad_order
     end
   end
 
-  // Reachability of the interesting cases, on lane 0
+  // Reachability of the cases that need dispatch, on lane 0. The lane proof's cover task reaches the
+  // parked cases.
   logic beat_before_r;
 
   always_ff @(posedge i_clk) beat_before_r <= i_rst_n && i_ret_valid[0];
@@ -699,15 +723,7 @@ module formal_quad_order
       c_wait_behind,
       i_rst_n && zs_triangle[0] && issued_r[0][i_zs_slot[0]] != retired_r[0][i_zs_slot[0]])
   `FORMAL_COVER(c_all_tags, i_rst_n && busy_r[0] == '1)
-  `FORMAL_COVER(c_four_targets,
-                i_rst_n && retire_valid[0] && targets_m1_r[0][retire_tag[0]] == 2'd3)
-  `FORMAL_COVER(c_position_reused, i_rst_n && retire_valid[0] && seq_r[0][retire_tag[0]] != '0)
   `FORMAL_COVER(c_back_to_back, i_rst_n && i_ret_valid[0] && beat_before_r)
-  `FORMAL_COVER(c_parked_retire,
-                i_rst_n && retire_valid[0] && held_r[0][retire_tag[0]] != '0 && seq_r[0][retire_tag[0]] != '0
-                && age_r[0][retire_tag[0]] > age_t'(3))
-  `FORMAL_COVER(c_parked_two_targets,
-                i_rst_n && retire_valid[0] && held_r[0][retire_tag[0]] == 3'd2 && age_r[0][retire_tag[0]] > age_t'(4))
 
 endmodule
 
