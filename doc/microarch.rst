@@ -46,6 +46,7 @@ Channel             Producer                 Consumer                  Payload  
 ``job``             tile_sched               list_reader               ``tile_job_t``     Tiles in visit order, each with its slot
 ``job_mark``        tile_sched               list_reader               ``job_mark_t``     Beside ``job``: last tile of its domain, last tile of its pass
 ``reader_domain``   tile_sched               list_reader               ``domain_t``       Each domain, ahead of its jobs, with its pool range
+``scan_req``        tile_sched               list_reader               ``mem_req_t``      Header bursts of a segment's scan. The reader answers with the pulse ``scan_data_valid`` and ``scan_entries``, one flag per header of the beat
 ``store_end``       tile_sched               resolve_store             ``copy_t``         Pulse with the store job of a pass's last tile
 ``prep``            tile_sched               tile_load                 ``tile_job_t``     Clear or load of the slot
 ``store_job``       tile_sched               resolve_store             ``tile_job_t``     Job of a slot, given when the slot opens
@@ -73,7 +74,7 @@ Payload conventions
 
 - The command queue raises ``o_bin_valid`` only after every state record of the pass has been written, and holds ``o_bin_pass`` steady while the pass is open. A rejected descriptor is shown as ``o_bin_drop`` high with ``o_bin_valid`` low, held until bin setup reports the pass's TLAST. Both drop for at least one clock between passes. Records with ``bin_copy`` set arrive only while no binning pass is open.
 - ``o_rnd_pass[c]`` is valid only after its state records are written. Sizes and counts in ``desc_t`` hold real values. ``tile_slot_stride`` is 65,536 divided by ``slots_per_bank``, in colour bytes.
-- ``bin_hits.hit_tile`` is the pass-wide raster tile index. A triangle with no hits produces no beat, and its last beat may carry no hits. Tokens and large primitives are one beat each, with ``first`` and ``last`` set.
+- ``bin_hits.hit_tile`` is the pass-wide raster tile index. A triangle with no hits produces no beat, and its last beat may carry no hits. Tokens and large primitives are one beat each, with ``first`` and ``last`` set. A large primitive's beat carries its tile box in ``hit_tile`` (x0, y0, x1, y1 in elements 0 to 3) with ``hit_valid`` clear, and the list writer widens the domain's ``large_x0`` to ``large_y1`` with it when the primitive enters the large list.
 - ``edge_t.origin`` is the exact edge value at the first sample reference of the tile (the centre of its first pixel). ``step_x`` and ``step_y`` are per 1/256 pixel, so a pixel step is the step shifted left by 8. The pixel box of ``setup_t`` is inclusive, in tile pixel coordinates, and an empty box has x0 greater than x1. For D24 passes the planes carry the scaled plane. ``planes.slot`` is assigned by dispatch.
 - The pool fields of ``domain_t`` and ``release_t`` count 512-byte pool units from ``pool_base``, and an end is exclusive. Releases come in domain order. The list writer takes ``i_bin_pass`` at the first beat of a pass and holds ``o_bin_hits_ready`` low after the pass's end token until ``o_bin_done``.
 - A ``retire_beat`` carries the quad's tag, its first and last beat flags, the ``late`` flag and, on the first beat, the shader's depth and discard bits. Its mask is the dispatched mask less the discarded pixels, and the order unit keeps that mask for the quad's later beats. For a late quad the depth unit runs the late test on the first beat, keeps the passing mask per lane and tag, and applies it to the later beats, so blend writes only samples that passed. ``retire.late`` lets the depth unit count the late quads still pending at each position.
@@ -99,7 +100,9 @@ Incremental render
 
 The list writer admits a slice (up to two hits of one triangle, or one large primitive) into its update pipeline only if the pool can give that slice and every slice ahead of it their largest counts and still keep a unit free. ``reserve_r`` holds the count of the slices inside the pipeline, so an admitted slice never waits for units at the update stage. A slice that finds no room waits for the pipeline to drain. If it still finds no room, and the allocator reports no earlier domain waiting for its release, the list writer ends the segment in that clock. The domain's ways, record block and large list are closed as at the end of a strip, and the next domain slot opens at once with a new generation, the same header area and ``pool_start`` at the bump pointer. That slot takes no hit until the release of the ended segment makes room. Its first slice writes its triangle's record again, whatever its place in the triangle's hits.
 
-The tile scheduler renders every tile of the pass in each segment, with ``segment_final`` low, and sets ``loaded`` on every tile of a later segment of the pass. That is more than the specification's set of tiles (tiles with entries and the large primitives' tile box). The image is the same, but each segment stores the whole render area to scratch and loads it back, and ``domain_t.large_x0`` to ``large_y1`` stay empty.
+The tile scheduler finds a segment's tiles before it walks them. ``bkn_tile_sched_scan`` reads the segment's header area in one burst per granule through the list reader's read client (``scan`` requests share its arbiter and come back as one flag per header, set when the entry count is not 0). Each beat covers four tiles, which are also tested against the segment's large box, so the scan keeps up with the memory port at four tiles per clock. The flags are gathered into words of 32 tiles, in raster order from the domain's first tile, and written to a tile map, a 1R1W RAM of 1,024 words with one region per pass copy. A word holds the tiles that the segment renders and the tiles that an earlier segment of the pass rendered. The scan reads each old word before it writes the new one, and the first segment of a pass writes no earlier tiles.
+
+The walk then looks every tile up in the map in visit order, one per clock, and passes on only the tiles that the segment renders, with ``loaded`` set for those rendered before. The scan also counts the tiles it keeps, so the last of them carries ``domain_last`` and the domain is released after it. A segment whose scan keeps no tile renders the walk's last tile, because a domain without a job would never be released. The domain that follows the segments (the final segment of a frame pass, or a strip's last domain) renders every tile of its area and sets ``loaded`` on each tile that one of those segments kept. A domain that follows no segment skips the scan and the map. In strip binning the segments of one strip come in a row with the same strip index and header area, so the map region of the copy serves them as it serves a frame pass.
 
 Incremental render is built for frame binning only. In strip binning a strip that alone exhausts the pool waits for ever.
 

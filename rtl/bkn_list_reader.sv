@@ -33,6 +33,12 @@ module bkn_list_reader
     output logic                         o_job_ready,
     input  tile_job_t                    i_job,
     input  job_mark_t                    i_job_mark,
+    // Header scan of the scheduler, sharing the read client
+    input  logic                         i_scan_req_valid,
+    output logic                         o_scan_req_ready,
+    input  mem_req_t                     i_scan_req,
+    output logic                         o_scan_data_valid,
+    output logic       [  HEADER_LANES-1:0] o_scan_entries,
     // Read client list
     output logic                         o_list_rd_req_valid,
     input  logic                         i_list_rd_req_ready,
@@ -54,11 +60,12 @@ module bkn_list_reader
 
   localparam int unsigned CONTEXT_INDEX_WIDTH = $clog2(TILE_CONTEXTS);
   localparam int unsigned DOMAIN_INDEX_WIDTH = (DOMAINS > 1) ? $clog2(DOMAINS) : 1;
-  localparam int unsigned SOURCES = 4;
+  localparam int unsigned SOURCES = 5;
   localparam int unsigned SOURCE_HEADER = 0;
   localparam int unsigned SOURCE_TILE = 1;
   localparam int unsigned SOURCE_LARGE = 2;
   localparam int unsigned SOURCE_RECORD = 3;
+  localparam int unsigned SOURCE_SCAN = 4;
   localparam int unsigned HEADER_BEATS = GRANULE_BYTES / 32;
   localparam int unsigned HEADER_SHIFT = $clog2(TILE_HEADER_BYTES);
   localparam int unsigned CHUNK_SHIFT = $clog2(CHUNK_BYTES);
@@ -417,6 +424,7 @@ module bkn_list_reader
   assign source_valid[SOURCE_TILE]   = chain_request_valid[0];
   assign source_valid[SOURCE_LARGE]  = chain_request_valid[1];
   assign source_valid[SOURCE_RECORD] = group_read_valid;
+  assign source_valid[SOURCE_SCAN]   = i_scan_req_valid;
 
   always_comb begin
     domain_index_t chunk_domain;
@@ -485,6 +493,10 @@ module bkn_list_reader
         (addr_t'(group_head.block) << UNIT_SHIFT) +
         (addr_t'(source_read[SOURCE_RECORD].first) << BEAT_SHIFT);
     source_req[SOURCE_RECORD].beats_m1 = source_read[SOURCE_RECORD].beats_m1;
+
+    source_req[SOURCE_SCAN]           = i_scan_req;
+    source_read[SOURCE_SCAN].kind     = READ_SCAN;
+    source_read[SOURCE_SCAN].beats_m1 = i_scan_req.beats_m1;
   end
 
   assign load = (!req_valid_r || i_list_rd_req_ready) && order_ready && source_valid != '0;
@@ -505,6 +517,7 @@ module bkn_list_reader
   assign chain_grant[1]  = load && source_grant[SOURCE_LARGE];
   assign dom_ask         = load && source_grant[SOURCE_HEADER] && dom_ask_valid;
   assign group_read_pop  = load && source_grant[SOURCE_RECORD] && record_done;
+  assign o_scan_req_ready = load && source_grant[SOURCE_SCAN];
 
   logic header_grant;
   assign header_grant = load && source_grant[SOURCE_HEADER] && !dom_ask_valid;
@@ -574,6 +587,12 @@ module bkn_list_reader
   assign dom_large_chunk_in = i_list_rd_data.data[CHUNK_WIDTH-1:0];
   assign dom_large_count_in = i_list_rd_data.data[32+:COUNT_WIDTH];
   assign header_data_now     = data_fire && order_head.kind == READ_HEADER && order_head.gen == win_gen_r;
+
+  // Give the scan one flag per header of the beat: the tile has entries
+  assign o_scan_data_valid = data_fire && order_head.kind == READ_SCAN;
+  always_comb begin
+    for (int k = 0; k < HEADER_LANES; k++) o_scan_entries[k] = i_list_rd_data.data[64*k+32+:32] != '0;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

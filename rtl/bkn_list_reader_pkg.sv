@@ -66,11 +66,12 @@ package bkn_list_reader_pkg;
   } keyed_entry_t;
 
   // Reads in flight, in request order
-  typedef enum logic [1:0] {
-    READ_HEADER       = 2'd0,
-    READ_LARGE_HEADER = 2'd1,
-    READ_CHUNK        = 2'd2,
-    READ_RECORD       = 2'd3
+  typedef enum logic [2:0] {
+    READ_HEADER       = 3'd0,
+    READ_LARGE_HEADER = 3'd1,
+    READ_CHUNK        = 3'd2,
+    READ_RECORD       = 3'd3,
+    READ_SCAN         = 3'd4
   } read_kind_e;
 
   typedef struct packed {

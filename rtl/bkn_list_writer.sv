@@ -339,6 +339,32 @@ module bkn_list_writer
     if (done_push) domain_clear[out_slot_r] = 1'b1;
   end
 
+  // Widen each domain's union of large-primitive tile boxes, which the renderer of a
+  // segment visits besides the tiles with entries. An empty box has x0 above x1.
+  localparam tile_coord_t [3:0] EMPTY_BOX = {
+    {TILE_COORD_WIDTH{1'b0}}, {TILE_COORD_WIDTH{1'b0}}, {TILE_COORD_WIDTH{1'b1}}, {TILE_COORD_WIDTH{1'b1}}
+  };
+
+  tile_coord_t [DOMAIN_SLOTS-1:0][3:0] large_box_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int d = 0; d < DOMAIN_SLOTS; d++) large_box_r[d] <= EMPTY_BOX;
+    end else begin
+      for (int d = 0; d < DOMAIN_SLOTS; d++) begin
+        tile_coord_t [3:0] box;
+        box = domain_clear[d] ? EMPTY_BOX : large_box_r[d];
+        if (slice_fire && slice.kind == BIN_TRIANGLE && head.large_prim && s0_slot_r == dslot_t'(d)) begin
+          for (int k = 0; k < 2; k++) begin
+            if (tile_coord_t'(head.hit_tile[k]) < box[k]) box[k] = tile_coord_t'(head.hit_tile[k]);
+            if (tile_coord_t'(head.hit_tile[k+2]) > box[k+2]) box[k+2] = tile_coord_t'(head.hit_tile[k+2]);
+          end
+        end
+        large_box_r[d] <= box;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pass_active_r <= 1'b0;
@@ -446,8 +472,10 @@ module bkn_list_writer
     done_domain.segment       = dom_segment_r[out_slot_r];
     done_domain.pool_start    = 32'(dom_start_r[out_slot_r]);
     done_domain.pool_end      = 32'(dom_end_r[out_slot_r]);
-    done_domain.large_x0      = '1;
-    done_domain.large_y0      = '1;
+    done_domain.large_x0      = large_box_r[out_slot_r][0];
+    done_domain.large_y0      = large_box_r[out_slot_r][1];
+    done_domain.large_x1      = large_box_r[out_slot_r][2];
+    done_domain.large_y1      = large_box_r[out_slot_r][3];
   end
 
   // Queue completed domains for the scheduler and free their slots at once, so

@@ -78,6 +78,7 @@ module bkn_tile_overlap
     logic [BLOCK-1:0]        col_inside;
     logic [BLOCK-1:0]        row_inside;
     tile_index_t             base;
+    tile_coord_t [3:0]       large_box;
     edge_value_t [EDGES-1:0] corner;
     triple_t [EDGES-1:0]     dx;
     triple_t [EDGES-1:0]     dy;
@@ -357,6 +358,7 @@ module bkn_tile_overlap
     block_nxt.large_prim = head.carry.large_prim;
     block_nxt.last_block = last_block;
     block_nxt.base       = block_base;
+    block_nxt.large_box  = {head.carry.tile_y1, head.carry.tile_x1, head.carry.tile_y0, head.carry.tile_x0};
     block_nxt.prim_id    = head.carry.prim_id;
     block_nxt.record     = head.carry.record;
     for (int k = 0; k < BLOCK; k++) begin
@@ -425,6 +427,11 @@ module bkn_tile_overlap
     h2_nxt.row_base[1] = h1_r.base + TILE_INDEX_WIDTH'(tiles_x_r);
     h2_nxt.row_base[2] = h1_r.base + tiles_x2_r;
     h2_nxt.row_base[3] = h1_r.base + tiles_x3_r;
+
+    // Carry a large primitive's tile box to its beat in place of the row bases
+    if (h1_r.large_prim) begin
+      for (int k = 0; k < BLOCK; k++) h2_nxt.row_base[k] = tile_index_t'(h1_r.large_box[k]);
+    end
     for (int row = 0; row < BLOCK; row++) begin
       for (int col = 0; col < BLOCK; col++) begin
         h2_nxt.in_box[row*BLOCK+col] = h1_r.row_inside[row] && h1_r.col_inside[col];
@@ -531,6 +538,9 @@ module bkn_tile_overlap
     emit_hits.last       = h4_walked ? (h4_r.last_block && final_beat) : 1'b1;
     emit_hits.prim_id    = h4_r.prim_id;
     emit_hits.record     = h4_r.record;
+    if (h4_r.large_prim) begin
+      for (int k = 0; k < HITS; k++) emit_hits.hit_tile[k] = h4_r.tile[k*BLOCK];
+    end
     for (int slot = 0; slot < HITS; slot++) begin
       for (int k = 0; k < BLOCK_TILES; k++) begin
         if (h4_r.hit[k] && h4_r.position[k] == {beat_r, 2'(slot)}) begin

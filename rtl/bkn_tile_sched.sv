@@ -19,6 +19,12 @@ module bkn_tile_sched
     output logic                         o_reader_domain_valid,
     input  logic                         i_reader_domain_ready,
     output domain_t                      o_reader_domain,
+    // Header scan of a segment, through the list reader's read client
+    output logic                         o_scan_req_valid,
+    input  logic                         i_scan_req_ready,
+    output mem_req_t                     o_scan_req,
+    input  logic                         i_scan_data_valid,
+    input  logic      [HEADER_LANES-1:0] i_scan_entries,
     // Tiles to the list reader
     output logic                         o_job_valid,
     input  logic                         i_job_ready,
@@ -47,6 +53,7 @@ module bkn_tile_sched
   localparam int unsigned BANK_SLOTS = TILE_SLOT_COUNT / BANKS;
   localparam int unsigned BANK_INDEX_WIDTH = $clog2(BANK_SLOTS);
   localparam int unsigned SLOT_WIDTH = $clog2(TILE_SLOT_COUNT);
+  localparam int unsigned TILE_QUEUE = 4;
 
   if (TILE_SLOT_COUNT < 2 || TILE_SLOT_COUNT > TILE_SLOTS || (TILE_SLOT_COUNT & (TILE_SLOT_COUNT - 1)) != 0)
   begin : g_slot_check
@@ -105,6 +112,7 @@ module bkn_tile_sched
     SETUP_ROWS,
     SETUP_END,
     SETUP_COUNT,
+    SETUP_SCAN,
     SETUP_WALK
   } setup_e;
 
@@ -118,14 +126,22 @@ module bkn_tile_sched
   layout_t domain_layout_r;
   logic [PASS_COPIES-1:0] continuing_r;
   logic loaded_r;
+  logic scan_r;
+  addr_t header_base_r, area_r;
+  logic [31:0] header_stride_r;
+  logic [39:0] header_offset_r;
+  tile_index_t first_tile_r;
+  tile_coord_t [3:0] large_box_r;
+  logic scan_busy;
+  logic [TILE_INDEX_WIDTH:0] scan_kept;
   row_t row_first_r, row_end_r;
-  logic walk_busy, walk_start;
+  logic walk_busy, walk_start, filter_busy;
   logic reader_push_ready;
   logic domain_fire;
 
   assign o_domain_ready = i_rst_n && setup_r == SETUP_IDLE && reader_push_ready && i_rnd_valid[i_domain.copy];
   assign domain_fire = i_domain_valid && o_domain_ready;
-  assign walk_start = setup_r == SETUP_COUNT;
+  assign walk_start = (setup_r == SETUP_COUNT && !scan_r) || (setup_r == SETUP_SCAN && !scan_busy);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -136,14 +152,15 @@ module bkn_tile_sched
         SETUP_IDLE: begin
           if (domain_fire) begin
             setup_r <= SETUP_ROWS;
-            // Only a frame pass has segments, and every one after the first loads its tiles
-            if (!i_domain.strip) continuing_r[i_domain.copy] <= !i_domain.final_segment;
+            // The domain after a segment loads the tiles that the segment rendered
+            continuing_r[i_domain.copy] <= i_domain.segment;
           end
         end
         SETUP_ROWS:  setup_r <= SETUP_END;
         SETUP_END:   setup_r <= SETUP_COUNT;
-        SETUP_COUNT: setup_r <= SETUP_WALK;
-        default:     if (!walk_busy) setup_r <= SETUP_IDLE;
+        SETUP_COUNT: setup_r <= scan_r ? SETUP_SCAN : SETUP_WALK;
+        SETUP_SCAN:  if (!scan_busy) setup_r <= SETUP_WALK;
+        default:     if (!walk_busy && !filter_busy) setup_r <= SETUP_IDLE;
       endcase
     end
   end
@@ -162,14 +179,21 @@ module bkn_tile_sched
           tiles_y_r <= i_rnd_pass[i_domain.copy].derived.tiles_y;
           strip_rows_r <= i_rnd_pass[i_domain.copy].desc.strip_rows;
           domain_layout_r <= layout_of(i_rnd_pass[i_domain.copy].derived.slots_per_bank);
-          loaded_r <= !i_domain.strip && continuing_r[i_domain.copy];
+          loaded_r <= continuing_r[i_domain.copy];
+          scan_r <= i_domain.segment;
+          header_base_r <= i_rnd_pass[i_domain.copy].desc.header_base;
+          header_stride_r <= i_rnd_pass[i_domain.copy].derived.strip_header_stride;
+          large_box_r <= {i_domain.large_y1, i_domain.large_x1, i_domain.large_y0, i_domain.large_x0};
         end
       end
       SETUP_ROWS: begin
         // A strip's first row lies inside the grid, so the product fits a row number
         row_first_r <= domain_strip_r ? row_t'(domain_index_r * row_t'(strip_rows_r)) : '0;
+        header_offset_r <= domain_strip_r ? 40'(domain_index_r) * 40'(header_stride_r) : '0;
       end
       SETUP_END: begin
+        area_r <= header_base_r + addr_t'(header_offset_r);
+        first_tile_r <= tile_index_t'(row_first_r) * tile_index_t'(tiles_x_r);
         strip_end = 9'(row_first_r) + 9'(strip_rows_r);
         row_end_r <= (domain_strip_r && strip_end < 9'(tiles_y_r)) ? row_t'(strip_end) : tiles_y_r;
       end
@@ -230,41 +254,124 @@ module bkn_tile_sched
       .o_tile_last (walk_last)
   );
 
+  // -------------------------------------------------------------------------
+  // Segment scan and tile filter
+
+  logic lookup_keep, lookup_loaded;
+  logic f1_valid_r, f2_valid_r;
+  logic f1_last_r, f2_last_r;
+  logic [TILE_COORD_WIDTH-1:0] f1_x_r, f1_y_r, f2_x_r, f2_y_r;
+  logic [TILE_INDEX_WIDTH:0] kept_r;
+  tile_index_t f1_index;
+
+  bkn_tile_sched_scan u_scan (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_start          (setup_r == SETUP_COUNT && scan_r),
+      .i_copy           (domain_copy_r),
+      .i_area           (area_r),
+      .i_row_first      (row_first_r),
+      .i_width          (tiles_x_r),
+      .i_tiles          (walk_tiles),
+      .i_large_box      (large_box_r),
+      .i_continuing     (loaded_r),
+      .o_busy           (scan_busy),
+      .o_kept           (scan_kept),
+      .o_scan_req_valid (o_scan_req_valid),
+      .i_scan_req_ready (i_scan_req_ready),
+      .o_scan_req       (o_scan_req),
+      .i_scan_data_valid(i_scan_data_valid),
+      .i_scan_entries   (i_scan_entries),
+      .i_lookup_valid   (f1_valid_r),
+      .i_lookup_copy    (domain_copy_r),
+      .i_lookup_tile    (f1_index - first_tile_r),
+      .o_lookup_keep    (lookup_keep),
+      .o_lookup_loaded  (lookup_loaded),
+      .i_mark           (f2_valid_r && scan_r && scan_kept == '0 && f2_last_r)
+  );
+
+  // Take a walk tile only with room for every tile in the filter
+  logic tile_valid, tile_pop;
+  logic [2:0] tile_count;
+  walk_tile_t tile;
+
+  assign walk_ready  = 32'(tile_count) + 32'(f1_valid_r) + 32'(f2_valid_r) < TILE_QUEUE;
+  assign filter_busy = f1_valid_r || f2_valid_r;
+  assign f1_index    = tile_index_t'(f1_y_r) * tile_index_t'(tiles_x_r) + tile_index_t'(f1_x_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      f1_valid_r <= 1'b0;
+      f2_valid_r <= 1'b0;
+    end else begin
+      f1_valid_r <= walk_valid && walk_ready;
+      f2_valid_r <= f1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    f1_x_r    <= walk_x;
+    f1_y_r    <= walk_y;
+    f1_last_r <= walk_last;
+    f2_x_r    <= f1_x_r;
+    f2_y_r    <= f1_y_r;
+    f2_last_r <= f1_last_r;
+  end
+
+  // A segment keeps the tiles that its scan marked, and the walk's last tile when it
+  // marked none, so that the domain still ends and is released. That tile is marked in
+  // the map, because later segments must load it.
+  logic filter_keep, filter_loaded, filter_domain_last;
   walk_tile_t walk_tile;
 
   always_comb begin
+    filter_keep        = 1'b1;
+    filter_loaded      = 1'b0;
+    filter_domain_last = f2_last_r;
+    if (scan_r) begin
+      filter_keep   = lookup_keep || (scan_kept == '0 && f2_last_r);
+      filter_loaded = lookup_loaded;
+      if (scan_kept != '0) filter_domain_last = kept_r + 1'b1 == scan_kept;
+    end else if (loaded_r) begin
+      filter_loaded = lookup_keep || lookup_loaded;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (walk_start) kept_r <= '0;
+    else if (f2_valid_r && filter_keep) kept_r <= kept_r + 1'b1;
+  end
+
+  always_comb begin
     walk_tile               = '0;
-    walk_tile.x             = walk_x;
-    walk_tile.y             = walk_y;
+    walk_tile.x             = f2_x_r;
+    walk_tile.y             = f2_y_r;
     walk_tile.width         = tiles_x_r;
     walk_tile.copy          = domain_copy_r;
     walk_tile.domain        = domain_index_r;
-    walk_tile.segment_final = domain_strip_r || domain_final_r;
-    walk_tile.loaded        = loaded_r;
-    walk_tile.domain_last   = walk_last;
-    walk_tile.pass_last     = walk_last && domain_final_r;
+    walk_tile.segment_final = domain_strip_r ? !scan_r : domain_final_r;
+    walk_tile.loaded        = filter_loaded;
+    walk_tile.domain_last   = filter_domain_last;
+    walk_tile.pass_last     = filter_domain_last && domain_final_r;
     walk_tile.layout        = domain_layout_r;
   end
 
-  logic tile_valid, tile_pop;
-  walk_tile_t tile;
-
   bkn_fifo #(
       .WIDTH($bits(walk_tile_t)),
-      .DEPTH(2)
+      .DEPTH(TILE_QUEUE)
   ) u_tiles (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_push_valid(walk_valid),
-      .o_push_ready(walk_ready),
+      .i_push_valid(f2_valid_r && filter_keep),
+      // verilator lint_off PINCONNECTEMPTY
+      // The filter takes walk tiles only against room, counted here
+      .o_push_ready(),
+      // verilator lint_on PINCONNECTEMPTY
       .i_push_data (walk_tile),
       .o_pop_valid (tile_valid),
       .i_pop_ready (tile_pop),
       .o_pop_data  (tile),
-      // verilator lint_off PINCONNECTEMPTY
-      // Ready alone paces this queue
-      .o_count     ()
-      // verilator lint_on PINCONNECTEMPTY
+      .o_count     (tile_count)
   );
 
   // -------------------------------------------------------------------------
@@ -522,6 +629,15 @@ module bkn_tile_sched
       o_reader_domain_valid && !i_reader_domain_ready |=> o_reader_domain_valid && $stable(
       o_reader_domain
   ));
+
+  // A segment's walk keeps exactly the tiles that its scan counted
+  a_kept_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      f2_valid_r && f2_last_r && scan_r && scan_kept != '0 |-> kept_r + (TILE_INDEX_WIDTH + 1)'(filter_keep) == scan_kept);
+
+  // The filter never pushes into a full tile queue
+  a_tile_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) f2_valid_r |-> 32'(tile_count) < TILE_QUEUE);
 
   // A strip domain lies inside the grid
   a_strip_rows :

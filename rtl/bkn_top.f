@@ -80,6 +80,7 @@ rtl/bkn_tile_overlap.sv
 rtl/bkn_tile_sched_hold.sv
 rtl/bkn_tile_sched.sv
 rtl/bkn_tile_sched_walk.sv
+rtl/bkn_tile_sched_scan.sv
 rtl/bkn_tri_setup.sv
 rtl/bkn_tri_setup_cross.sv
 rtl/bkn_tri_setup_delay.sv

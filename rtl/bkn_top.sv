@@ -220,6 +220,11 @@ module bkn_top
   logic reader_domain_ready;
   domain_t reader_domain;
   logic job_valid;
+  logic scan_req_valid;
+  logic scan_req_ready;
+  mem_req_t scan_req;
+  logic scan_data_valid;
+  logic [bkn_tile_sched_pkg::HEADER_LANES-1:0] scan_entries;
   logic job_ready;
   tile_job_t job;
   bkn_tile_sched_pkg::job_mark_t job_mark;
@@ -650,6 +655,11 @@ module bkn_top
       .o_reader_domain_valid(reader_domain_valid),
       .i_reader_domain_ready(reader_domain_ready),
       .o_reader_domain    (reader_domain),
+      .o_scan_req_valid   (scan_req_valid),
+      .i_scan_req_ready   (scan_req_ready),
+      .o_scan_req         (scan_req),
+      .i_scan_data_valid  (scan_data_valid),
+      .i_scan_entries     (scan_entries),
       .o_job_valid        (job_valid),
       .i_job_ready        (job_ready),
       .o_job              (job),
@@ -682,6 +692,11 @@ module bkn_top
       .o_job_ready        (job_ready),
       .i_job              (job),
       .i_job_mark         (job_mark),
+      .i_scan_req_valid   (scan_req_valid),
+      .o_scan_req_ready   (scan_req_ready),
+      .i_scan_req         (scan_req),
+      .o_scan_data_valid  (scan_data_valid),
+      .o_scan_entries     (scan_entries),
       .o_list_rd_req_valid(list_rd_req_valid),
       .i_list_rd_req_ready(list_rd_req_ready),
       .o_list_rd_req      (list_rd_req),

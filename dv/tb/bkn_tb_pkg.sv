@@ -44,6 +44,8 @@ package bkn_tb_pkg;
 
   function automatic void note(string source, string message);
     $display("%0t [%s] %s", $time, source, message);
+    // Flush each line so that a run stopped by its time limit still shows how far it got
+    $fflush();
   endfunction
 
   // Seed names

@@ -103,6 +103,14 @@ module tb_list_reader;
       .o_job_ready          (job_ready),
       .i_job                (job),
       .i_job_mark           (job_mark),
+      // The scheduler's header scan is exercised at the top level
+      .i_scan_req_valid     (1'b0),
+      .i_scan_req           ('0),
+      // verilator lint_off PINCONNECTEMPTY
+      .o_scan_req_ready     (),
+      .o_scan_data_valid    (),
+      .o_scan_entries       (),
+      // verilator lint_on PINCONNECTEMPTY
       .o_list_rd_req_valid  (req_valid),
       .i_list_rd_req_ready  (req_ready),
       .o_list_rd_req        (req),

@@ -456,6 +456,26 @@ module tb_tile_overlap;
       fail($sformatf("%s: beat without hits that does not close the triangle", item.note));
     beats_of_item++;
     if (!item.walked && !bin_hits.last) fail($sformatf("%s: more than one beat", item.note));
+
+    // A large primitive carries its tile box for the segment's union
+    if (!item.walked && item.beat.kind == BIN_TRIANGLE &&
+        (int'(bin_hits.hit_tile[0]) != int'(item.beat.tile_x0) ||
+         int'(bin_hits.hit_tile[1]) != int'(item.beat.tile_y0) ||
+         int'(bin_hits.hit_tile[2]) != int'(item.beat.tile_x1) ||
+         int'(bin_hits.hit_tile[3]) != int'(item.beat.tile_y1)))
+      fail($sformatf(
+           "%s %08x: tile box %0d,%0d to %0d,%0d, expected %0d,%0d to %0d,%0d",
+           item.note,
+           item.beat.prim_id,
+           bin_hits.hit_tile[0],
+           bin_hits.hit_tile[1],
+           bin_hits.hit_tile[2],
+           bin_hits.hit_tile[3],
+           item.beat.tile_x0,
+           item.beat.tile_y0,
+           item.beat.tile_x1,
+           item.beat.tile_y1
+           ));
     if (bin_hits.last) begin
       if (item.walked && seen_tile.num() != item.expected_tile.num())
         fail($sformatf(

@@ -65,6 +65,13 @@ module tb_tile_sched;
     int frees_done;
     bit end_seen;
     string name;
+    // Segments: tiles with entries, large box, and tiles rendered so far
+    bit entries[$][int];
+    int box[$][4];
+    bit rendered[int];
+    int scanning;
+    int strip_of[$];
+    bit segment_of[$];
   endclass
 
   // ---------------------------------------------------------------------------
@@ -85,6 +92,7 @@ module tb_tile_sched;
   int cfg_resets = 0;
   int cfg_min_layout_changes = 0;
   int cfg_reset_gap = 20000;
+  int cfg_segments_max = 3;
   string cfg_order = "any";
   string cfg_binning = "any";
   longint unsigned cfg_max_cycles = 3000000;
@@ -115,6 +123,10 @@ module tb_tile_sched;
   copy_t store_end;
   logic free_valid;
   tile_slot_t free_slot;
+  logic scan_req_valid, scan_req_ready;
+  mem_req_t scan_req;
+  logic scan_data_valid;
+  logic [HEADER_LANES-1:0] scan_entries;
 
   initial begin
     clk = 1'b0;
@@ -134,6 +146,11 @@ module tb_tile_sched;
       .o_reader_domain_valid(reader_valid),
       .i_reader_domain_ready(reader_ready),
       .o_reader_domain      (reader_domain),
+      .o_scan_req_valid     (scan_req_valid),
+      .i_scan_req_ready     (scan_req_ready),
+      .o_scan_req           (scan_req),
+      .i_scan_data_valid    (scan_data_valid),
+      .i_scan_entries       (scan_entries),
       .o_job_valid          (job_valid),
       .i_job_ready          (job_ready),
       .o_job                (job),
@@ -215,6 +232,7 @@ module tb_tile_sched;
         order,
         rows;
     p = new();
+    p.scanning = -1;
     p.number = number;
     p.copy = copy_t'(number % 2);
 
@@ -265,6 +283,7 @@ module tb_tile_sched;
     rows = rnd.between(p.pass.desc.strip_mode ? 1 : 0, (p.tiles_y > 2) ? p.tiles_y / 2 : 2);
     if (cfg_rate) rows = 4;
     p.pass.desc.strip_rows = 8'(rows);
+    p.pass.desc.header_base = addr_t'(number + 1) << 28;
     p.pass.desc.width = 13'(width);
     p.pass.desc.height = 13'(height);
     p.pass.derived.tile_width = 6'(tw);
@@ -275,12 +294,13 @@ module tb_tile_sched;
     p.pass.derived.tiles_y = 8'(p.tiles_y);
     p.pass.derived.tiles = 15'(p.tiles_x * p.tiles_y);
     p.pass.derived.strips = p.pass.desc.strip_mode ? 8'((p.tiles_y + rows - 1) / rows) : 8'd1;
+    p.pass.derived.strip_header_stride = 32'((32 + 8 * p.tiles_x * rows + 255) / 256 * 256);
     p.pass.derived.color_footprint = 17'(color);
     p.pass.derived.ds_footprint = 15'(ds);
     p.pass.derived.slots_per_bank = 5'(slots);
     p.pass.derived.tile_slot_stride = 17'(65536 / slots);
     p.domains = p.pass.desc.strip_mode ?
-        int'(p.pass.derived.strips) : (cfg_rate ? 1 : rnd.between(1, 3));
+        int'(p.pass.derived.strips) : (cfg_rate ? 1 : rnd.between(1, cfg_segments_max));
     p.name = $sformatf(
         "%0dx%0d tiles of %0dx%0d, %0s order, %0s binning%0s, %0d slots a bank",
         p.tiles_x,
@@ -298,8 +318,8 @@ module tb_tile_sched;
   endfunction
 
   // Visit order of a domain's rows, as the specification lists the orders
-  function automatic void expect_domain(ts_pass p, int index, bit final_segment, bit loaded);
-    int first, last, tiles[$], strip_rows;
+  function automatic void expect_domain(ts_pass p, int index, int number, bit final_segment, bit segment);
+    int first, last, tiles[$], strip_rows, kept[$];
     first = p.pass.desc.strip_mode ? index * int'(p.pass.desc.strip_rows) : 0;
     last  = p.pass.desc.strip_mode ? first + int'(p.pass.desc.strip_rows) : p.tiles_y;
     if (last > p.tiles_y) last = p.tiles_y;
@@ -322,6 +342,18 @@ module tb_tile_sched;
         tiles.sort() with (morton_code(item % p.tiles_x, item / p.tiles_x));
       end
     endcase
+    // A segment renders its tiles with entries and those in its large box, and the
+    // walk's last tile when that leaves none
+    foreach (tiles[k]) begin
+      int x, y;
+      x = tiles[k] % p.tiles_x;
+      y = tiles[k] / p.tiles_x;
+      if (!segment || p.entries[number].exists(tiles[k]) ||
+          (x >= p.box[number][0] && x <= p.box[number][2] && y >= p.box[number][1] && y <= p.box[number][3]))
+        kept.push_back(tiles[k]);
+    end
+    if (kept.size() == 0) kept.push_back(tiles[tiles.size()-1]);
+    tiles = kept;
     foreach (tiles[k]) begin
       expect_t e;
       e.job               = '0;
@@ -330,8 +362,8 @@ module tb_tile_sched;
       e.job.tile_x        = 7'(tiles[k] % p.tiles_x);
       e.job.tile_y        = 7'(tiles[k] / p.tiles_x);
       e.job.domain        = 8'(p.pass.desc.strip_mode ? index : 0);
-      e.job.segment_final = p.pass.desc.strip_mode || final_segment;
-      e.job.loaded        = loaded;
+      e.job.segment_final = p.pass.desc.strip_mode ? !segment : final_segment;
+      e.job.loaded        = p.rendered.exists(tiles[k]);
       e.mark.domain_last  = k == tiles.size() - 1;
       e.mark.pass_last    = e.mark.domain_last && final_segment;
       e.pass_number       = p.number;
@@ -340,6 +372,7 @@ module tb_tile_sched;
       expect_tiles.push_back(e);
       p.jobs++;
     end
+    foreach (tiles[k]) p.rendered[tiles[k]] = 1;
   endfunction
 
   // Start the next pass once its copy is free and queue its domains
@@ -354,20 +387,63 @@ module tb_tile_sched;
     passes.push_back(p);
     rnd_valid[copy] = 1'b1;
     rnd_pass[copy]  = p.pass;
+    // Frame passes end segments, and some strips do too before their last domain
+    if (p.pass.desc.strip_mode) begin
+      for (int strip = 0; strip < int'(p.pass.derived.strips); strip++) begin
+        int segments;
+        segments = rnd.percent(30) ? rnd.between(1, 2) : 0;
+        for (int k = 0; k <= segments; k++) begin
+          p.strip_of.push_back(strip);
+          p.segment_of.push_back(k < segments);
+        end
+      end
+    end else begin
+      for (int d = 0; d < p.domains; d++) begin
+        p.strip_of.push_back(0);
+        p.segment_of.push_back(d < p.domains - 1);
+      end
+    end
+    p.domains = p.strip_of.size();
     for (int d = 0; d < p.domains; d++) begin
       domain_t token;
-      bit final_segment;
-      final_segment       = d == p.domains - 1;
+      bit final_segment, segment;
+      bit entries[int];
+      int box[4], row_first, row_end;
+      final_segment = d == p.domains - 1;
+      segment       = p.segment_of[d];
+      row_first     = p.pass.desc.strip_mode ? p.strip_of[d] * int'(p.pass.desc.strip_rows) : 0;
+      row_end       = p.pass.desc.strip_mode ? row_first + int'(p.pass.desc.strip_rows) : p.tiles_y;
+      if (row_end > p.tiles_y) row_end = p.tiles_y;
+      // Entries of a segment: none, sparse or dense, and a large box in half of them
+      if (segment) begin
+        int density;
+        density = rnd.percent(10) ? 0 : (rnd.percent(50) ? 5 : 60);
+        for (int t = row_first * p.tiles_x; t < row_end * p.tiles_x; t++) if (rnd.percent(density)) entries[t] = 1;
+      end
+      box = '{127, 127, 0, 0};
+      if (segment && rnd.percent(50)) begin
+        box[0] = rnd.below(p.tiles_x);
+        box[1] = rnd.between(row_first, row_end - 1);
+        box[2] = rnd.between(box[0], p.tiles_x - 1);
+        box[3] = rnd.between(box[1], row_end - 1);
+      end
+      p.entries.push_back(entries);
+      p.box.push_back(box);
       token               = '0;
+      token.segment       = segment;
+      token.large_x0      = 7'(box[0]);
+      token.large_y0      = 7'(box[1]);
+      token.large_x1      = 7'(box[2]);
+      token.large_y1      = 7'(box[3]);
       token.copy          = p.copy;
-      token.index         = 8'(p.pass.desc.strip_mode ? d : 0);
+      token.index         = 8'(p.strip_of[d]);
       token.strip         = p.pass.desc.strip_mode;
       token.final_segment = final_segment;
       token.pool_start    = 32'(rnd.next());
       token.pool_end      = 32'(rnd.next());
       domain_queue.push_back(token);
       reader_expect.push_back(token);
-      expect_domain(p, d, final_segment, !p.pass.desc.strip_mode && d > 0);
+      expect_domain(p, p.strip_of[d], d, final_segment, segment);
       domains_queued++;
     end
   endfunction
@@ -477,6 +553,14 @@ module tb_tile_sched;
     longint unsigned due;
   } free_t;
   free_t frees[$];
+
+  // Header beats owed to the scan, in request order
+  typedef struct {
+    logic [HEADER_LANES-1:0] entries;
+    longint unsigned due;
+  } scan_beat_t;
+  scan_beat_t scan_beats[$];
+  int scan_bursts;
   int stats_tiles;
   longint unsigned first_job_cycle, last_job_cycle, last_progress;
 
@@ -492,7 +576,53 @@ module tb_tile_sched;
       if (first_after_reset && domain_valid && !domain_ready)
         fail("domain not taken in the first clock after reset");
       first_after_reset = 1'b0;
-      if (domain_valid && domain_ready) domain_taken = 1'b1;
+      if (domain_valid && domain_ready) begin
+        ts_pass p;
+        domain_taken = 1'b1;
+        foreach (passes[i]) if (passes[i].copy == domain.copy) p = passes[i];
+        if (p == null) fail("domain of a copy without a live pass");
+        p.scanning++;
+      end
+
+      // Answer each header burst with the entry flags of the scanned segment
+      if (scan_req_valid && scan_req_ready) begin
+        ts_pass p;
+        int first, tiles, first_tile, row_first, row_end;
+        addr_t area;
+        longint unsigned due;
+        p = pass_of(int'(scan_req.addr >> 28) - 1);
+        if (p == null) fail("header read outside every live pass's area");
+        if (!p.segment_of[p.scanning]) fail("header scan of a domain that is not a segment");
+        area = p.pass.desc.header_base;
+        row_first = 0;
+        row_end = p.tiles_y;
+        if (p.pass.desc.strip_mode) begin
+          area += addr_t'(p.strip_of[p.scanning]) * addr_t'(p.pass.derived.strip_header_stride);
+          row_first = p.strip_of[p.scanning] * int'(p.pass.desc.strip_rows);
+          row_end = row_first + int'(p.pass.desc.strip_rows);
+          if (row_end > p.tiles_y) row_end = p.tiles_y;
+        end
+        first = int'(scan_req.addr - area) / 32;
+        tiles = (row_end - row_first) * p.tiles_x;
+        first_tile = row_first * p.tiles_x;
+        if (scan_req.addr < area || first + int'(scan_req.beats_m1) > (tiles + 3) / 4)
+          fail($sformatf("header scan reads beat %0d outside the area of %0d tiles", first + int'(scan_req.beats_m1),
+                         tiles));
+        due = cycle + longint'(rnd.between(4, 80));
+        if (scan_beats.size() > 0 && scan_beats[$].due > due) due = scan_beats[$].due;
+        for (int b = first; b <= first + int'(scan_req.beats_m1); b++) begin
+          scan_beat_t beat;
+          beat.due = due;
+          beat.entries = 4'(rnd.next());
+          for (int k = 0; k < HEADER_LANES; k++) begin
+            int t;
+            t = 4 * (b - 1) + k;
+            if (b > 0 && t < tiles) beat.entries[k] = p.entries[p.scanning].exists(first_tile + t);
+          end
+          scan_beats.push_back(beat);
+        end
+        scan_bursts++;
+      end
 
       if (reader_valid && reader_ready) begin
         domain_t e;
@@ -557,7 +687,8 @@ module tb_tile_sched;
         finish_pass_if_done(p);
       end
     end else if (in_reset) begin
-      if (domain_ready || reader_valid || job_valid || prep_valid || store_valid || store_end_valid)
+      if (domain_ready || reader_valid || job_valid || prep_valid || store_valid || store_end_valid ||
+          scan_req_valid)
         fail("a valid or ready output is high during reset");
     end
   end
@@ -589,6 +720,14 @@ module tb_tile_sched;
         free_slot  = tile_slot_t'(f.slot);
       end
 
+      scan_data_valid = 1'b0;
+      if (scan_beats.size() > 0 && scan_beats[0].due <= cycle) begin
+        scan_data_valid = 1'b1;
+        scan_entries    = scan_beats[0].entries;
+        void'(scan_beats.pop_front());
+      end
+      scan_req_ready = !rnd.percent(cfg_reader_bp);
+
       job_ready    = !rnd.percent(cfg_job_bp);
       prep_ready   = !rnd.percent(cfg_prep_bp);
       store_ready  = !rnd.percent(cfg_store_bp);
@@ -602,6 +741,9 @@ module tb_tile_sched;
     in_reset     = 1'b0;
     domain_valid = 1'b0;
     free_valid   = 1'b0;
+    scan_data_valid = 1'b0;
+    scan_req_ready  = 1'b0;
+    scan_beats.delete();
     job_ready    = 1'b0;
     prep_ready   = 1'b0;
     store_ready  = 1'b0;
@@ -633,6 +775,7 @@ module tb_tile_sched;
       domain       = domain_queue.pop_front();
     end
     job_ready         = 1'b1;
+    scan_req_ready    = 1'b1;
     prep_ready        = 1'b1;
     store_ready       = 1'b1;
     reader_ready      = 1'b1;
@@ -665,6 +808,7 @@ module tb_tile_sched;
     void'($value$plusargs("resets=%d", cfg_resets));
     void'($value$plusargs("min_layout_changes=%d", cfg_min_layout_changes));
     void'($value$plusargs("reset_gap=%d", cfg_reset_gap));
+    void'($value$plusargs("segments_max=%d", cfg_segments_max));
     void'($value$plusargs("order=%s", cfg_order));
     void'($value$plusargs("binning=%s", cfg_binning));
     void'($value$plusargs("max_cycles=%d", cfg_max_cycles));
@@ -708,8 +852,8 @@ module tb_tile_sched;
       fail("work left after the last pass");
 
     rate = real'(stats_tiles) / real'(last_job_cycle - first_job_cycle + 1);
-    $display("%0d tiles scheduled, %0d resets in traffic, %0.3f tiles per clock", stats_tiles,
-             resets_done, rate);
+    $display("%0d tiles scheduled, %0d header bursts scanned, %0d resets in traffic, %0.3f tiles per clock",
+             stats_tiles, scan_bursts, resets_done, rate);
     $display(
         "%0d bank layout changes, %0d slots taken in a bank that still held another pass's tiles",
         layout_changes, shared_banks);

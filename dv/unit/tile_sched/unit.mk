@@ -1,7 +1,7 @@
 # Tile scheduler
 
 TILE_SCHED_FILES := rtl/bkn_pkg.sv rtl/bkn_tile_sched_pkg.sv rtl/common/bkn_fifo.sv rtl/common/bkn_ram_1r1w.sv \
-  rtl/bkn_tile_sched_walk.sv rtl/bkn_tile_sched_hold.sv rtl/bkn_tile_sched.sv dv/unit/tile_sched/tb_tile_sched.sv
+  rtl/bkn_tile_sched_walk.sv rtl/bkn_tile_sched_scan.sv rtl/bkn_tile_sched_hold.sv rtl/bkn_tile_sched.sv dv/unit/tile_sched/tb_tile_sched.sv
 
 UNIT_TESTS += tile_sched_random
 tile_sched_random_TOP   := tb_tile_sched
@@ -18,6 +18,12 @@ UNIT_TESTS += tile_sched_reset
 tile_sched_reset_TOP   := tb_tile_sched
 tile_sched_reset_FILES := $(TILE_SCHED_FILES)
 tile_sched_reset_ARGS  := +seed_name=reset_in_traffic +passes=16 +resets=6 +reset_gap=3000
+
+UNIT_TESTS += tile_sched_segments
+tile_sched_segments_TOP   := tb_tile_sched
+tile_sched_segments_FILES := $(TILE_SCHED_FILES)
+tile_sched_segments_ARGS  := +seed_name=segment_scans +passes=12 +binning=frame +segments_max=8 \
+  +width_max=1024 +height_max=768
 
 UNIT_TESTS += tile_sched_small
 tile_sched_small_TOP   := tb_tile_sched
