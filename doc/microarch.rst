@@ -83,9 +83,9 @@ Payload conventions
 Memory clients
 ^^^^^^^^^^^^^^
 
-Read clients (``cmd``, ``list``, ``load``) have ``o_<client>_rd_req_valid``, ``i_<client>_rd_req_ready``, ``o_<client>_rd_req`` (``mem_req_t``) and the data channel ``i_<client>_rd_data_valid``, ``o_<client>_rd_data_ready``, ``i_<client>_rd_data`` (``mem_rdata_t``). Data returns in request order, one beat per clock at most, with ``last`` on each burst's final beat. Write clients (``bin``, ``store``) have the request channel (``mem_wreq_t``), the data channel ``o_<client>_wr_data_*`` (``mem_wdata_t``) in request order, and the pulse ``i_<client>_wr_ack_valid`` with ``i_<client>_wr_ack_tag``, one per acknowledged burst, in any order. A request must not cross a 256-byte boundary or exceed eight beats. The ``bin`` client has two request and data channels, element ``m`` carrying only bursts whose address bit 8 is ``m`` (the bursts of manager ``m``), each in request order, so that binning can write two beats per clock. Its acknowledgements stay one channel. The ``urgent`` flag of a waiting ``bin`` request can rise when the strip of the write ends, and the port takes the stream (binning or flush) from the flag at the handshake. The other request fields are held until the handshake. The port pulses ``o_bin_wr_issued[m]`` at the AW handshake of every ``bin`` burst on manager ``m``. The list writer holds the first header burst of a domain until every record and chunk burst of that domain has passed this handshake, because the two managers issue independently and a header must follow its entries.
+Read clients (``cmd``, ``list``, ``load``) have ``o_<client>_rd_req_valid``, ``i_<client>_rd_req_ready``, ``o_<client>_rd_req`` (``mem_req_t``) and the data channel ``i_<client>_rd_data_valid``, ``o_<client>_rd_data_ready``, ``i_<client>_rd_data`` (``mem_rdata_t``). Data returns in request order, one beat per clock at most, with ``last`` on each burst's final beat. Write clients (``bin``, ``store``) have the request channel (``mem_wreq_t``), the data channel ``o_<client>_wr_data_*`` (``mem_wdata_t``) in request order, and the pulse ``i_<client>_wr_ack_valid`` with ``i_<client>_wr_ack_tag``, one per acknowledged burst, in any order. A request must not cross a 256-byte boundary or exceed eight beats. The ``bin`` client has two request and data channels, element ``m`` carrying only bursts whose address bit 8 is ``m`` (the bursts of manager ``m``), each in request order, so that binning can write two beats per clock. Its acknowledgements stay one channel. The ``store`` client also has two request and data channels, one per store engine, each carrying bursts for either manager in its own request order. Its acknowledgements are one channel too. The ``urgent`` flag of a waiting ``bin`` request can rise when the strip of the write ends, and the port takes the stream (binning or flush) from the flag at the handshake. The other request fields are held until the handshake. The port pulses ``o_bin_wr_issued[m]`` at the AW handshake of every ``bin`` burst on manager ``m``. The list writer holds the first header burst of a domain until every record and chunk burst of that domain has passed this handshake, because the two managers issue independently and a header must follow its entries.
 
-A write place of a manager is taken at the grant, one clock before AWVALID, and is free again in the clock of the burst's B handshake, so the next grant can use it at once. The first W beat of a burst moves in the clock of its AW handshake when no earlier burst of that manager is still sending data. These are the earliest times that the specification's Binning rate allows. While a flush write waits at a manager or has not yet been answered there, that manager grants no tile store, because a store holds its place for a whole memory round trip and would take the places that free between the flush's chunk launches.
+A write place of a manager is taken at the grant, one clock before AWVALID, and is free again in the clock of the burst's B handshake, so the next grant can use it at once. The first W beat of a burst moves in the clock of its AW handshake when no earlier burst of that manager is still sending data. These are the earliest times that the specification's Binning rate allows. While a flush write waits at a manager or has not yet been answered there, that manager grants no tile store, because a store holds its place for a whole memory round trip and would take the places that free between the flush's chunk launches. A manager also grants a tile store only while at most one burst granted there still waits for its last W beat (``STORE_AHEAD``). Without that rule the store addresses would run ahead of their data by as many bursts as there are write places, and the first burst of a newly finished tile would wait behind all of them.
 
 List reader and rasterizer
 --------------------------
@@ -217,7 +217,7 @@ The path takes a whole word per clock, although a blended R32F beat holds the la
 Resolve and store
 -----------------
 
-A finished slot waits six clocks after ``slot_done`` so that its last blend writes have landed, and then joins the store. Two engines write it out, engine 0 on lanes 0 and 1 and engine 1 on lanes 2 and 3, so each takes the tile rows whose quads lie on its lanes (rows 4k to 4k+1 and 4k+2 to 4k+3). An engine works one row burst at a time. It reads the row's words from its two lanes, one word per lane and clock, assembles each 32-byte beat, and requests the burst once all its beats are queued. A newly finished slot is taken ahead of the rows of older slots, so two slots that finish in one clock start at once, one on each engine.
+A finished slot waits six clocks after ``slot_done`` so that its last blend writes have landed, and then joins the store. Two engines write it out, engine 0 on lanes 0 and 1 and engine 1 on lanes 2 and 3, so each takes the tile rows whose quads lie on its lanes (rows 4k to 4k+1 and 4k+2 to 4k+3). An engine works one row burst at a time. It reads the row's words from its two lanes, one word per lane and clock, assembles each 32-byte beat, and requests the burst once all its beats are queued. Each engine has its own request and data channel into the memory port. A newly finished slot is taken ahead of the rows of older slots, so two slots that finish in one clock start at once, one on each engine.
 
 Every captured colour word passes through ``bkn_resolve_store_average``, which adds sample pairs and then pairs of pairs with the shared FP16 and FP32 adders, scales by 0.5 or 0.25 with the shared multipliers and makes NaN canonical. It places each pixel's average where that pixel's sample 0 was, so the beat assembly takes the same bytes for every format. UNORM channels are summed and rounded in the assembly itself. Every word, floating-point or not, spends ``RESOLVE_LATENCY`` (6) clocks in this pipeline, so captures of different shapes never overtake each other.
 
@@ -233,7 +233,9 @@ The store starts a finished slot only once its clear or load has completed (``sl
 Store start
 ^^^^^^^^^^^
 
-Because store reads are never refused (see Tile buffer), the time from a slot's last retire beat to its first burst request depends only on the shapes involved. It is 2 clocks to ``slot_done``, 6 to settle, up to one burst of an older slot still being read by the engine, the first burst's own reads, 1 clock of capture, 6 of averaging and 2 to queue the request. A burst reads for beats x steps clocks, which is 4 for a 32-pixel RGBA8 row at 1x. A row of more than four beats is cut into two bursts, so no burst reads for more than 8 clocks (4 beats of two words per lane, as for RGBA16F at 4x). The unit figures are in the README.
+Because colour store reads are never refused (see Tile buffer), the time from a slot's last retire beat to its first burst request depends only on the shapes involved. It is 2 clocks to ``slot_done``, 6 to settle, up to one burst of an older slot still being read by the engine, the first burst's own reads, 1 clock of capture, 6 of averaging and 2 to queue the request. Engines start no burst of an older slot while a finished slot settles, so the older burst overlaps the settling clocks.
+
+The first burst of a slot is the one that an engine takes from the queue of fresh slots. Its beats and address go into the engine's urgent queues (room for two bursts), and the engine presents an urgent request ahead of its queued requests of older slots. A request already presented stays until the memory port takes it, and the beats leave in the order in which the requests were taken, which a one-bit queue per engine records. The urgent path is what keeps the start bound when stores fall behind rendering: the engine reads up to 16 beats ahead of the memory port, and without it the first burst of a new tile would queue behind them. A burst reads for beats x steps clocks, which is 4 for a 32-pixel RGBA8 row at 1x. A row of more than four beats is cut into two bursts, so no burst reads for more than 8 clocks (4 beats of two words per lane, as for RGBA16F at 4x). The unit figures are in the README.
 
 Performance counters
 --------------------

@@ -150,11 +150,11 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - Raster throughput with the shader at 64 to 256 clocks, out of order
      - fails, listed (1.27 px/clock, parking not built)
    * - top_retire_store
-     - Store start of every tile of 400 random triangles on 16x16 tiles against the specification's Tile store timing. The first store burst (target or depth) must follow the later of the last return plus 10 and the tile end at the order unit by at most 40 clocks. The old figure, last return to first burst against 50, is printed beside it
-     - passes (worst 24 cycles, 169 tiles measured and 80 left out as parked)
+     - Store start of every tile of 400 random triangles on 16x16 tiles against the specification's Tile store timing. The first store burst (target or depth) must follow the later of the last retire and the tile end at the order unit by at most 40 clocks, and the last return by at most 50 clocks where that quad was not parked and retired last
+     - passes (worst 23 cycles over 256 tiles, last return to first burst worst 29)
    * - top_retire_store_busy
      - The store start of top_retire_store under the conditions of review case R2-6: full 16x16 tiles drawn with blending on every quad, so that all four lanes are busy and many tiles of one bank render together, and then two tiles whose only quads return on one clock (shader held, then oldest first at one clock) while the tiles below them render
-     - fails, listed (worst 123 cycles in the blending step)
+     - passes (worst 20 cycles in the blending step, 19 in the step with two tiles on one clock)
    * - top_strip_bin
      - Strip binning at 16x16 (1 row per strip), 32x16 (2 rows, strip tile order, an empty strip sent as a marker), 32x32 (1 row, Morton order, TLAST on the third of five strips) and 16x16 (4 rows, a large list per strip, an end of strip, a culled triangle and a marker after the last strip). Each strip's headers, lists and records against the model, the image bit for bit, and at least one STRIP_DONE
      - passes
@@ -262,16 +262,16 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - fail, listed (1.73 and 1.16 px/clock)
    * - top_resolve_rate
      - Store rate per format on a 128 x 128 area, 16x16 tiles, at 4x and 2x, with the area drawn by two triangles and then cleared only
-     - fails, listed (7.52 px/clock cleared, 4.62 at 4x and 5.68 at 2x drawn, FP resolve not built)
+     - fails, listed (7.07 to 7.49 px/clock for the 32-bit formats, 5.06 for RGBA16F at 2x and 3.89 at 4x)
    * - top_store_together
      - One quad in each of two 32x32 tiles, held in the shader model and returned on one clock, at 1x, at 4x with D24S8 and with RGBA16F
-     - passes (worst 31 cycles)
+     - passes (worst 37 cycles)
    * - top_discard_d32f
      - 2x D32F_S8X24 with a discarding shader, stencil increment on pass and invert on depth fail, and a tile whose every fragment is discarded
      - passes
    * - top_pass_change
      - A 4x pass followed by a 1x RGBA8 pass (interval 1) submitted while the first has quads in flight, in three rounds: a one-tile 4x RGBA8 pass (interval 2), a 128 x 96 one, and a one-tile 4x RGBA16F pass (interval 4). Both images are checked
-     - fails, listed. The 128 x 96 round reaches the case with 56 quads in flight, the one-tile rounds do not, and every image matches
+     - fails, listed. The 128 x 96 round reaches the case with 79 quads in flight. In the one-tile rounds the 1x pass takes tile jobs while the 4x pass stores, but its first quad leaves after the last quad of the 4x pass has retired. Every image matches
 
 Measured figures
 ^^^^^^^^^^^^^^^^
@@ -328,7 +328,7 @@ The tests print these, each with its conditions. The README lists the figures me
      - Two 32x32 tiles whose only quads return on one clock, 20-clock memory
      - 50 clocks for each tile
 
-Retire latency and store start cannot be told apart at the ports. top_retire_store therefore takes the store start of the specification's Tile store timing: the first store burst of a tile (AWVALID of ID 10 to any target or the depth buffer) minus the later of its last return plus 10 and the clock in which its tile end reaches the order unit. The tile end is seen on the ``issue`` channel of the microarchitecture document, through ``dut.issue_valid`` and ``dut.issue`` (kind ``PAIR_TILE_END``, tile coordinates of its job), and the last of the tile's four lanes counts. A tile whose last returned quad found an earlier quad of its position in flight at dispatch is parked, so the bound does not apply to it and it is left out and counted.
+Retire latency and store start cannot be told apart at the ports. top_retire_store therefore takes the store start of the specification's Tile store timing: the first store burst of a tile (AWVALID of ID 10 to any target or the depth buffer) minus the later of the tile's last retire and the clock in which its tile end reaches the order unit. The tile end is seen on the ``issue`` channel of the microarchitecture document, through ``dut.issue_valid`` and ``dut.issue`` (kind ``PAIR_TILE_END``, tile coordinates of its job), and the last of the tile's four lanes counts. A quad's retire is taken as 7 clocks after the order unit's retire notice (``dut.retire_valid``, ``dut.retire``), which is the specification's 10 clocks from the return for a quad that was not parked, because its last beat enters the retire stage 3 clocks after the return. Parked quads count the same way, so every stored tile is measured, also one whose last quad to retire returned before an unparked quad that returned last. The 50 clocks from the last return are checked on the tiles whose last retire is that of their last returned quad, which was not parked.
 
 The resolve rate is taken from the write data on both AXI ports. Each write burst of ID 10 into a colour target is attributed to its tile, and each tile's window runs from its first to its last write beat. The store writes many tiles interleaved, so the windows are merged, and the rate is the number of stored pixels (strobed bytes divided by the bytes per pixel) over the cycles inside at least one window. The mean number of tiles storing at once is printed beside it. The target pitch is an odd multiple of 256 bytes, so consecutive rows alternate between the managers. No internal channel is observed.
 

@@ -48,15 +48,15 @@ module bkn_mem_port
     output logic             o_bin_wr_ack_valid,
     output logic       [7:0] o_bin_wr_ack_tag,
 
-    // Write client store
-    input  logic             i_store_wr_req_valid,
-    output logic             o_store_wr_req_ready,
-    input  mem_wreq_t        i_store_wr_req,
-    input  logic             i_store_wr_data_valid,
-    output logic             o_store_wr_data_ready,
-    input  mem_wdata_t       i_store_wr_data,
-    output logic             o_store_wr_ack_valid,
-    output logic       [7:0] o_store_wr_ack_tag,
+    // Write client store, with a request and data channel per store engine
+    input  logic       [STORE_CHANNELS-1:0] i_store_wr_req_valid,
+    output logic       [STORE_CHANNELS-1:0] o_store_wr_req_ready,
+    input  mem_wreq_t  [STORE_CHANNELS-1:0] i_store_wr_req,
+    input  logic       [STORE_CHANNELS-1:0] i_store_wr_data_valid,
+    output logic       [STORE_CHANNELS-1:0] o_store_wr_data_ready,
+    input  mem_wdata_t [STORE_CHANNELS-1:0] i_store_wr_data,
+    output logic                            o_store_wr_ack_valid,
+    output logic       [               7:0] o_store_wr_ack_tag,
 
     // QoS registers and error report
     input  logic [23:0] i_qos,
@@ -237,17 +237,19 @@ module bkn_mem_port
       .o_error_resp  (rd_error_resp)
   );
 
-  // Write side, with the bin client's two manager lanes ahead of store
-  logic       [  WRITE_STREAMS:0]      wr_req_valid;
-  logic       [  WRITE_STREAMS:0]      wr_req_ready;
-  mem_wreq_t  [  WRITE_STREAMS:0]      wr_req;
-  logic       [  WRITE_STREAMS:0]      wr_data_valid;
-  logic       [  WRITE_STREAMS:0]      wr_data_ready;
-  mem_wdata_t [  WRITE_STREAMS:0]      wr_data;
+  // Write side, with the bin client's two manager lanes ahead of the store channels
+  localparam int unsigned WRITE_LANES = WRITE_STREAMS + STORE_CHANNELS;
+
+  logic       [  WRITE_LANES-1:0]      wr_req_valid;
+  logic       [  WRITE_LANES-1:0]      wr_req_ready;
+  mem_wreq_t  [  WRITE_LANES-1:0]      wr_req;
+  logic       [  WRITE_LANES-1:0]      wr_data_valid;
+  logic       [  WRITE_LANES-1:0]      wr_data_ready;
+  mem_wdata_t [  WRITE_LANES-1:0]      wr_data;
   logic       [WRITE_STREAMS-1:0]      wr_ack_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   // The store client counts its writes by acknowledgement alone
-  logic       [  WRITE_STREAMS:0]      wr_issued;
+  logic       [  WRITE_LANES-1:0]      wr_issued;
   /* verilator lint_on UNUSEDSIGNAL */
   logic       [WRITE_STREAMS-1:0][7:0] wr_ack_tag;
 
@@ -275,9 +277,9 @@ module bkn_mem_port
   assign wr_data_valid = {i_store_wr_data_valid, i_bin_wr_data_valid};
   assign wr_data = {i_store_wr_data, i_bin_wr_data};
   assign o_bin_wr_req_ready = wr_req_ready[1:0];
-  assign o_store_wr_req_ready = wr_req_ready[2];
+  assign o_store_wr_req_ready = wr_req_ready[WRITE_LANES-1:WRITE_STREAMS];
   assign o_bin_wr_data_ready = wr_data_ready[1:0];
-  assign o_store_wr_data_ready = wr_data_ready[2];
+  assign o_store_wr_data_ready = wr_data_ready[WRITE_LANES-1:WRITE_STREAMS];
   assign o_bin_wr_issued = wr_issued[1:0];
   assign o_bin_wr_ack_valid = wr_ack_valid[0];
   assign o_store_wr_ack_valid = wr_ack_valid[1];

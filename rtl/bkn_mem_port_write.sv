@@ -5,12 +5,13 @@ module bkn_mem_port_write
 #(
     parameter int unsigned WRITE_OUTSTANDING = AXI_WRITES_OUTSTANDING,
     parameter int unsigned AGE_LIMIT = 8,
-    localparam int unsigned WRITE_LANES = WRITE_STREAMS + 1
+    parameter int unsigned STORE_AHEAD = 1,
+    localparam int unsigned WRITE_LANES = WRITE_STREAMS + STORE_CHANNELS
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
-    // Request and data lanes: bin to manager 0, bin to manager 1, store
+    // Request and data lanes: bin to manager 0, bin to manager 1, then the store channels
     input  logic       [  WRITE_LANES-1:0]      i_req_valid,
     output logic       [  WRITE_LANES-1:0]      o_req_ready,
     input  mem_wreq_t  [  WRITE_LANES-1:0]      i_req,
@@ -64,7 +65,7 @@ module bkn_mem_port_write
   typedef logic [TOTAL_WIDTH-1:0] total_t;
   typedef logic [1:0] kind_t;
 
-  localparam int unsigned STORE_LANE = WRITE_LANES - 1;
+  localparam int unsigned FIRST_STORE_LANE = WRITE_STREAMS;
 
   typedef logic [1:0] lane_t;
 
@@ -74,7 +75,7 @@ module bkn_mem_port_write
   } burst_t;
 
   function automatic kind_t kind_of(int unsigned lane, logic urgent);
-    if (lane == STORE_LANE) return kind_t'(2);
+    if (lane >= FIRST_STORE_LANE) return kind_t'(2);
     return urgent ? kind_t'(1) : kind_t'(0);
   endfunction
 
@@ -203,6 +204,7 @@ module bkn_mem_port_write
   logic [1:0] wlast_r;
   logic [1:0][2:0] wbeat_r;
   logic [1:0] w_last_beat;
+  outstanding_t [1:0] w_bursts_r;
 
   for (genvar m = 0; m < 2; m++) begin : g_manager
     logic [WRITE_LANES-1:0] request;
@@ -213,15 +215,21 @@ module bkn_mem_port_write
     // place for a whole memory round trip and would take the places that free
     // between the flush's serial chunk launches.
     logic flush_active;
+    logic store_room;
 
     assign flush_active = pending_valid[m][1] || (i_req_valid[m] && i_req[m].urgent);
+
+    // Grant a store only while few bursts of this manager still wait for their data, so that
+    // the first burst of a newly finished tile never queues behind a long run of older bursts.
+    // The rule holds the grant, like the place limit, so a waiting store keeps its age.
+    assign store_room   = (w_bursts_r[m] <= outstanding_t'(STORE_AHEAD));
 
     // Arbitrate the address channel
     always_comb begin
       for (int unsigned c = 0; c < WRITE_LANES; c++) begin
         request[c] = i_req_valid[c] && (i_req[c].addr[8] == 1'(m)) && !i_cancel
             && order_push_ready[c] && pending_push_ready[m][req_kind[c]]
-            && (c != STORE_LANE || !flush_active);
+            && (c < FIRST_STORE_LANE || !flush_active);
       end
     end
 
@@ -229,7 +237,8 @@ module bkn_mem_port_write
     // A response frees its place in its own clock, so the next AW can follow it at once.
     assign stage_free[m] = !awvalid_r[m] || i_awready[m];
     assign place_free[m] = (outstanding_r[m] < outstanding_t'(WRITE_OUTSTANDING)) || i_bvalid[m];
-    assign accept[m] = stage_free[m] && place_free[m] && (total_r[m] < total_t'(DONE_DEPTH)) && (|request);
+    assign accept[m] = stage_free[m] && place_free[m] && (total_r[m] < total_t'(DONE_DEPTH)) && (|request)
+        && (32'(grant_index) < FIRST_STORE_LANE || store_room);
 
     bkn_arb_age #(
         .N         (WRITE_LANES),
@@ -314,6 +323,16 @@ module bkn_mem_port_write
         if (w_move[m]) begin
           wbeat_r[m] <= w_last_beat[m] ? 3'd0 : wbeat_r[m] + 3'd1;
         end
+      end
+    end
+
+    // Count bursts from address grant to their last data beat
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        w_bursts_r[m] <= '0;
+      end else begin
+        w_bursts_r[m] <= w_bursts_r[m] + outstanding_t'(accept[m])
+            - outstanding_t'(w_move[m] && w_last_beat[m]);
       end
     end
 
@@ -489,6 +508,9 @@ module bkn_mem_port_write
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         outstanding_r[m] <= outstanding_t'(WRITE_OUTSTANDING));
 
+    // A burst waiting for data holds a place
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) w_bursts_r[m] <= outstanding_r[m]);
+
     // Bounded by the outstanding limit, so these never fill
     assert property (@(posedge i_clk) disable iff (!i_rst_n) burst_push[m] |-> burst_push_ready[m]);
 
@@ -497,7 +519,7 @@ module bkn_mem_port_write
   end
 
   // Each bin lane carries bursts of its own manager only
-  for (genvar c = 0; c < STORE_LANE; c++) begin : g_assert_bin_lane
+  for (genvar c = 0; c < FIRST_STORE_LANE; c++) begin : g_assert_bin_lane
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid[c] |-> i_req[c].addr[8] == 1'(c));
   end
 

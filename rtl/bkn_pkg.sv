@@ -109,6 +109,7 @@ package bkn_pkg;
   } stream_e;
   localparam int unsigned READ_STREAMS = 3;
   localparam int unsigned WRITE_STREAMS = 2;
+  localparam int unsigned STORE_CHANNELS = 2;
   localparam int unsigned STREAMS = 5;
 
   localparam axi_id_t AXI_ID_CMD = 4'd0;

@@ -10,53 +10,53 @@ module bkn_resolve_store
     parameter int unsigned BEAT_DEPTH = 16,
     parameter int unsigned OUTSTANDING = 64
 ) (
-    input  logic                            i_clk,
-    input  logic                            i_rst_n,
-    input  logic          [PASS_COPIES-1:0] i_rnd_valid,
-    input  pass_t         [PASS_COPIES-1:0] i_rnd_pass,
-    input  logic                            i_store_job_valid,
-    output logic                            o_store_job_ready,
-    input  tile_job_t                       i_store_job,
-    input  logic                            i_store_end_valid,
-    input  copy_t                           i_store_end,
-    input  logic                            i_slot_done_valid,
-    input  tile_slot_t                      i_slot_done,
-    input  logic      [TILE_SLOT_COUNT-1:0] i_slot_ready,
-    output logic                            o_slot_free_valid,
-    output tile_slot_t                      o_slot_free,
-    output logic                            o_pass_stored_valid,
-    output copy_t                           o_pass_stored,
-    output logic                            o_store_wr_req_valid,
-    input  logic                            i_store_wr_req_ready,
-    output mem_wreq_t                       o_store_wr_req,
-    output logic                            o_store_wr_data_valid,
-    input  logic                            i_store_wr_data_ready,
-    output mem_wdata_t                      o_store_wr_data,
-    input  logic                            i_store_wr_ack_valid,
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    input  logic          [    PASS_COPIES-1:0] i_rnd_valid,
+    input  pass_t         [    PASS_COPIES-1:0] i_rnd_pass,
+    input  logic                                i_store_job_valid,
+    output logic                                o_store_job_ready,
+    input  tile_job_t                           i_store_job,
+    input  logic                                i_store_end_valid,
+    input  copy_t                               i_store_end,
+    input  logic                                i_slot_done_valid,
+    input  tile_slot_t                          i_slot_done,
+    input  logic          [TILE_SLOT_COUNT-1:0] i_slot_ready,
+    output logic                                o_slot_free_valid,
+    output tile_slot_t                          o_slot_free,
+    output logic                                o_pass_stored_valid,
+    output copy_t                               o_pass_stored,
+    output logic          [ STORE_CHANNELS-1:0] o_store_wr_req_valid,
+    input  logic          [ STORE_CHANNELS-1:0] i_store_wr_req_ready,
+    output mem_wreq_t     [ STORE_CHANNELS-1:0] o_store_wr_req,
+    output logic          [ STORE_CHANNELS-1:0] o_store_wr_data_valid,
+    input  logic          [ STORE_CHANNELS-1:0] i_store_wr_data_ready,
+    output mem_wdata_t    [ STORE_CHANNELS-1:0] o_store_wr_data,
+    input  logic                                i_store_wr_ack_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // Bursts are tagged with their pass copy and the scratch flag
-    input  logic          [            7:0] i_store_wr_ack_tag,
+    input  logic          [                7:0] i_store_wr_ack_tag,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic          [      LANES-1:0] o_store_color_rd_en,
-    input  logic          [      LANES-1:0] i_store_color_rd_grant,
-    output color_addr_t   [      LANES-1:0] o_store_color_rd_addr,
-    input  ram_word_t     [      LANES-1:0] i_store_color_rd_data,
-    output logic          [      LANES-1:0] o_store_depth_rd_en,
-    input  logic          [      LANES-1:0] i_store_depth_rd_grant,
-    output depth_addr_t   [      LANES-1:0] o_store_depth_rd_addr,
-    input  ram_word_t     [      LANES-1:0] i_store_depth_rd_data,
+    output logic          [          LANES-1:0] o_store_color_rd_en,
+    input  logic          [          LANES-1:0] i_store_color_rd_grant,
+    output color_addr_t   [          LANES-1:0] o_store_color_rd_addr,
+    input  ram_word_t     [          LANES-1:0] i_store_color_rd_data,
+    output logic          [          LANES-1:0] o_store_depth_rd_en,
+    input  logic          [          LANES-1:0] i_store_depth_rd_grant,
+    output depth_addr_t   [          LANES-1:0] o_store_depth_rd_addr,
+    input  ram_word_t     [          LANES-1:0] i_store_depth_rd_data,
     /* verilator lint_off UNUSEDSIGNAL */
     // A query names a tile by its copy, index and slot
-    input  tile_job_t                       i_scratch_query,
+    input  tile_job_t                           i_scratch_query,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                            o_scratch_wait,
-    output logic          [      LANES-1:0] o_store_stencil_rd_en,
-    input  logic          [      LANES-1:0] i_store_stencil_rd_grant,
-    output stencil_addr_t [      LANES-1:0] o_store_stencil_rd_addr,
-    input  ram_word_t     [      LANES-1:0] i_store_stencil_rd_data
+    output logic                                o_scratch_wait,
+    output logic          [          LANES-1:0] o_store_stencil_rd_en,
+    input  logic          [          LANES-1:0] i_store_stencil_rd_grant,
+    output stencil_addr_t [          LANES-1:0] o_store_stencil_rd_addr,
+    input  ram_word_t     [          LANES-1:0] i_store_stencil_rd_data
 );
 
-  localparam int unsigned ENGINES = 2;
+  localparam int unsigned ENGINES = STORE_CHANNELS;
   localparam int unsigned SLOT_WIDTH = $clog2(TILE_SLOT_COUNT);
   localparam int unsigned PENDING_WIDTH = $clog2(OUTSTANDING + 1);
   localparam int unsigned SCRATCH_WIDTH = $clog2(PASS_COPIES * OUTSTANDING + 1);
@@ -279,6 +279,7 @@ module bkn_resolve_store
 
   // Pick the next burst of each engine: a fresh slot first, then the engine's oldest slot
   logic        [        ENGINES-1:0]               engine_free;
+  logic        [        ENGINES-1:0]               engine_free_first;
   logic        [        ENGINES-1:0]               start;
   slot_index_t [        ENGINES-1:0]               pick_slot;
   logic        [        ENGINES-1:0]               pick_fresh;
@@ -307,7 +308,8 @@ module bkn_resolve_store
       pick_valid[engine] = pick_fresh[engine]
           || (!settling && order_valid[engine] && !position_r[order_slot][engine].done);
       pick_position[engine] = position_r[pick_slot[engine]][engine];
-      start[engine] = engine_free[engine] && pick_valid[engine];
+      start[engine] = pick_valid[engine]
+          && (pick_fresh[engine] ? engine_free_first[engine] : engine_free[engine]);
       if (start[engine] && pick_fresh[engine]) fresh_taken = fresh_taken + 2'd1;
       order_pop[engine] = order_valid[engine] && position_r[order_slot][engine].done;
     end
@@ -425,14 +427,7 @@ module bkn_resolve_store
     end
   end
 
-  // Engines, each on one pair of lanes
-  logic       [ENGINES-1:0] engine_req_valid;
-  logic       [ENGINES-1:0] engine_req_ready;
-  mem_wreq_t  [ENGINES-1:0] engine_req;
-  logic       [ENGINES-1:0] engine_beat_valid;
-  logic       [ENGINES-1:0] engine_beat_ready;
-  mem_wdata_t [ENGINES-1:0] engine_beat;
-
+  // Engines, each on one pair of lanes and one channel of the memory port
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
     bkn_resolve_store_engine #(
         .BEAT_DEPTH(BEAT_DEPTH)
@@ -440,8 +435,10 @@ module bkn_resolve_store
         .i_clk             (i_clk),
         .i_rst_n           (i_rst_n),
         .o_free            (engine_free[engine]),
+        .o_free_first      (engine_free_first[engine]),
         .i_start           (start[engine]),
         .i_burst           (pick_burst[engine]),
+        .i_first           (pick_fresh[engine]),
         .o_busy            (engine_busy[engine]),
         .o_slot            (engine_slot[engine]),
         .i_start_slot      (tile_slot_t'(pick_slot[engine])),
@@ -457,12 +454,12 @@ module bkn_resolve_store
         .i_stencil_rd_grant(i_store_stencil_rd_grant[2*engine+:2]),
         .o_stencil_rd_addr (o_store_stencil_rd_addr[2*engine+:2]),
         .i_stencil_rd_data (i_store_stencil_rd_data[2*engine+:2]),
-        .o_req_valid       (engine_req_valid[engine]),
-        .i_req_ready       (engine_req_ready[engine]),
-        .o_req             (engine_req[engine]),
-        .o_beat_valid      (engine_beat_valid[engine]),
-        .i_beat_ready      (engine_beat_ready[engine]),
-        .o_beat            (engine_beat[engine])
+        .o_req_valid       (o_store_wr_req_valid[engine]),
+        .i_req_ready       (i_store_wr_req_ready[engine]),
+        .o_req             (o_store_wr_req[engine]),
+        .o_beat_valid      (o_store_wr_data_valid[engine]),
+        .i_beat_ready      (i_store_wr_data_ready[engine]),
+        .o_beat            (o_store_wr_data[engine])
     );
   end
 
@@ -540,78 +537,6 @@ module bkn_resolve_store
 
   assign o_slot_free_valid = (free_r != '0);
   assign o_slot_free = tile_slot_t'(free_index);
-
-  // Requests of both engines share the store client, and data follows in request order
-  logic request_engine;
-  logic hold_r;
-  logic hold_engine_r;
-  logic prefer_r;
-  logic order_ready;
-  logic data_order_valid;
-  logic data_engine;
-  logic data_pop;
-  logic request_accept;
-
-  // Keep a waiting request on its engine, otherwise alternate
-  always_comb begin
-    if (hold_r) begin
-      request_engine = hold_engine_r;
-    end else if (engine_req_valid[0] && engine_req_valid[1]) begin
-      request_engine = prefer_r;
-    end else begin
-      request_engine = engine_req_valid[1];
-    end
-  end
-
-  assign o_store_wr_req_valid = order_ready && engine_req_valid[request_engine];
-  assign o_store_wr_req = engine_req[request_engine];
-  assign request_accept = o_store_wr_req_valid && i_store_wr_req_ready;
-
-  always_comb begin
-    engine_req_ready = '0;
-    engine_req_ready[request_engine] = order_ready && i_store_wr_req_ready;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      hold_r   <= 1'b0;
-      prefer_r <= 1'b0;
-    end else begin
-      hold_r <= o_store_wr_req_valid && !i_store_wr_req_ready;
-      if (request_accept) prefer_r <= !request_engine;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    hold_engine_r <= request_engine;
-  end
-
-  bkn_fifo #(
-      .WIDTH(1),
-      .DEPTH(2 * BEAT_DEPTH)
-  ) u_data_order (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push_valid(request_accept),
-      .o_push_ready(order_ready),
-      .i_push_data (request_engine),
-      .o_pop_valid (data_order_valid),
-      .i_pop_ready (data_pop),
-      .o_pop_data  (data_engine),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // The ready output limits the requests in flight
-      .o_count     ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  assign o_store_wr_data_valid = data_order_valid && engine_beat_valid[data_engine];
-  assign o_store_wr_data = engine_beat[data_engine];
-  assign data_pop = o_store_wr_data_valid && i_store_wr_data_ready && o_store_wr_data.last;
-
-  always_comb begin
-    engine_beat_ready = '0;
-    engine_beat_ready[data_engine] = data_order_valid && i_store_wr_data_ready;
-  end
 
   // Bursts of each copy from burst start to acknowledgement, and the end of each copy's jobs
   logic [PASS_COPIES-1:0][PENDING_WIDTH-1:0] pending_r;
@@ -708,14 +633,12 @@ module bkn_resolve_store
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r[0] <= PENDING_WIDTH'(OUTSTANDING)
                    && pending_r[1] <= PENDING_WIDTH'(OUTSTANDING));
 
-  a_data_after_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_store_wr_data_valid |-> data_order_valid);
-
-  a_request_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_store_wr_req_valid && !i_store_wr_req_ready |=> o_store_wr_req_valid && $stable(
-      o_store_wr_req
-  ));
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_check
+    a_request_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_store_wr_req_valid[engine] && !i_store_wr_req_ready[engine]
+        |=> o_store_wr_req_valid[engine] && $stable(o_store_wr_req[engine]));
+  end
 `endif
 
 endmodule

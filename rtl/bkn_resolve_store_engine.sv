@@ -7,14 +7,18 @@ module bkn_resolve_store_engine
 #(
     parameter  int unsigned BEAT_DEPTH   = 16,
     parameter  int unsigned ADDR_DEPTH   = 8,
+    parameter  int unsigned FIRST_DEPTH  = 4,
     localparam int unsigned PAIR         = 2,
-    localparam int unsigned CREDIT_WIDTH = $clog2(BEAT_DEPTH + 1)
+    localparam int unsigned CREDIT_WIDTH = $clog2(BEAT_DEPTH + 1),
+    localparam int unsigned FIRST_BEATS  = FIRST_DEPTH * STORE_BURST_BEATS
 ) (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
     output logic                     o_free,
+    output logic                     o_free_first,
     input  logic                     i_start,
     input  burst_t                   i_burst,
+    input  logic                     i_first,
     output logic                     o_busy,
     output tile_slot_t               o_slot,
     input  tile_slot_t               i_start_slot,
@@ -40,6 +44,7 @@ module bkn_resolve_store_engine
 
   typedef struct packed {
     shape_t     shape;
+    logic       first;
     logic [2:0] beat;
     logic [1:0] step;
   } capture_t;
@@ -51,6 +56,7 @@ module bkn_resolve_store_engine
   burst_t                     burst_r;
   /* verilator lint_on UNUSEDSIGNAL */
   tile_slot_t                 slot_r;
+  logic                       first_r;
   logic       [     2:0]      beat_r;
   logic       [PAIR-1:0][1:0] step_r;
   logic       [PAIR-1:0]      main_done_r;
@@ -78,12 +84,21 @@ module bkn_resolve_store_engine
   assign beat_issued = busy_r && (step_next[0] == steps) && (step_next[1] == steps);
   assign finishing   = beat_issued && (beat_r == burst_r.shape.beats_m1);
 
-  // Room for a whole burst of beats and for its address
-  logic [CREDIT_WIDTH-1:0] credit_r;
-  logic                    address_room;
-  logic                    beat_pop;
+  // Room for a whole burst of beats and for its address, in the queue of its kind
+  localparam int unsigned FIRST_CREDIT_WIDTH = $clog2(FIRST_BEATS + 1);
 
-  assign o_free = i_rst_n && (!busy_r || finishing) && (credit_r >= CREDIT_WIDTH'(AXI_MAX_BEATS)) && address_room;
+  logic [      CREDIT_WIDTH-1:0] credit_r;
+  logic [FIRST_CREDIT_WIDTH-1:0] first_credit_r;
+  logic                          address_room;
+  logic                          first_address_room;
+  logic                          beat_pop;
+  logic                          first_beat_pop;
+  logic                          idle;
+
+  assign idle = i_rst_n && (!busy_r || finishing);
+  assign o_free = idle && (credit_r >= CREDIT_WIDTH'(AXI_MAX_BEATS)) && address_room;
+  assign o_free_first = idle && (first_credit_r >= FIRST_CREDIT_WIDTH'(STORE_BURST_BEATS))
+      && first_address_room;
   assign o_busy = busy_r;
   assign o_slot = slot_r;
 
@@ -120,6 +135,7 @@ module bkn_resolve_store_engine
     if (i_start) begin
       burst_r <= i_burst;
       slot_r  <= i_start_slot;
+      first_r <= i_first;
     end
   end
 
@@ -192,8 +208,18 @@ module bkn_resolve_store_engine
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < PAIR; lane++) begin
-      main_info_r[lane] <= '{shape: burst_r.shape, beat: column_beat, step: step_r[lane]};
-      stencil_info_r[lane] <= '{shape: burst_r.shape, beat: column_beat, step: step_r[lane]};
+      main_info_r[lane] <= '{
+          shape: burst_r.shape,
+          first: first_r,
+          beat: column_beat,
+          step: step_r[lane]
+      };
+      stencil_info_r[lane] <= '{
+          shape: burst_r.shape,
+          first: first_r,
+          beat: column_beat,
+          step: step_r[lane]
+      };
     end
   end
 
@@ -291,7 +317,10 @@ module bkn_resolve_store_engine
     part_data = '0;
     part_mask = '0;
     for (int lane = 0; lane < PAIR; lane++) begin
+      /* verilator lint_off UNUSEDSIGNAL */
+      // The queue kind of a capture is read from the whole beat
       capture_t    info;
+      /* verilator lint_on UNUSEDSIGNAL */
       ram_word_t   word;
       int unsigned offset;
       info = main_info_late[lane];
@@ -371,6 +400,7 @@ module bkn_resolve_store_engine
   /* verilator lint_on UNUSEDSIGNAL */
   logic             beat_complete;
   logic             push_ready;
+  logic             first_push_ready;
   mem_wdata_t       push_data;
 
   always_comb begin
@@ -418,50 +448,110 @@ module bkn_resolve_store_engine
     end
   end
 
+  // Queue beats by kind, and send them in the order in which their requests were taken
+  logic       beat_valid;
+  logic       first_beat_valid;
+  mem_wdata_t beat_head;
+  mem_wdata_t first_beat_head;
+  logic       sent_valid;
+  logic       sent_first;
+  logic       request_first;
+  logic       request_pop;
+  logic       sent_push_ready;
+
   bkn_fifo #(
       .WIDTH($bits(mem_wdata_t)),
       .DEPTH(BEAT_DEPTH)
   ) u_beats (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_push_valid(beat_complete),
+      .i_push_valid(beat_complete && !current.first),
       .o_push_ready(push_ready),
       .i_push_data (push_data),
-      .o_pop_valid (o_beat_valid),
-      .i_pop_ready (i_beat_ready),
-      .o_pop_data  (o_beat),
+      .o_pop_valid (beat_valid),
+      .i_pop_ready (beat_pop),
+      .o_pop_data  (beat_head),
       /* verilator lint_off PINCONNECTEMPTY */
       // Credits taken at burst start bound the queue
       .o_count     ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign beat_pop = o_beat_valid && i_beat_ready;
+  bkn_fifo #(
+      .WIDTH($bits(mem_wdata_t)),
+      .DEPTH(FIRST_BEATS)
+  ) u_first_beats (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(beat_complete && current.first),
+      .o_push_ready(first_push_ready),
+      .i_push_data (push_data),
+      .o_pop_valid (first_beat_valid),
+      .i_pop_ready (first_beat_pop),
+      .o_pop_data  (first_beat_head),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // Credits taken at burst start bound the queue
+      .o_count     ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  bkn_fifo #(
+      .WIDTH(1),
+      .DEPTH(BEAT_DEPTH + FIRST_BEATS)
+  ) u_sent (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(request_pop),
+      .o_push_ready(sent_push_ready),
+      .i_push_data (request_first),
+      .o_pop_valid (sent_valid),
+      .i_pop_ready (o_beat_valid && i_beat_ready && o_beat.last),
+      .o_pop_data  (sent_first),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // A request is taken only once its beats are queued, so the beat queues bound this one
+      .o_count     ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign o_beat_valid = sent_valid && (sent_first ? first_beat_valid : beat_valid);
+  assign o_beat = sent_first ? first_beat_head : beat_head;
+  assign beat_pop = sent_valid && !sent_first && beat_valid && i_beat_ready;
+  assign first_beat_pop = sent_valid && sent_first && first_beat_valid && i_beat_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       credit_r <= CREDIT_WIDTH'(BEAT_DEPTH);
+      first_credit_r <= FIRST_CREDIT_WIDTH'(FIRST_BEATS);
     end else begin
       credit_r <= credit_r + CREDIT_WIDTH'(beat_pop)
-          - (i_start ? CREDIT_WIDTH'(i_burst.shape.beats_m1) + CREDIT_WIDTH'(1) : '0);
+          - ((i_start && !i_first) ? CREDIT_WIDTH'(i_burst.shape.beats_m1) + CREDIT_WIDTH'(1) : '0);
+      first_credit_r <= first_credit_r + FIRST_CREDIT_WIDTH'(first_beat_pop)
+          - ((i_start && i_first) ? FIRST_CREDIT_WIDTH'(i_burst.shape.beats_m1) + FIRST_CREDIT_WIDTH'(1) : '0);
     end
   end
 
   // Row address: base + row * pitch, with the pitch multiply split over two stages
-  logic                                 address_in_r;
-  burst_t                               address_burst_r;
-  logic                                 product_valid_r;
-  logic      [                    35:0] product_low_r;
-  logic      [                    35:0] product_high_r;
-  addr_t                                product_offset_r;
-  mem_wreq_t                            product_request_r;
-  logic                                 request_push;
-  logic                                 request_push_ready;
-  mem_wreq_t                            request_push_data;
-  logic                                 request_head_valid;
-  logic                                 request_pop;
-  logic      [                     3:0] completed_r;
-  logic      [$clog2(ADDR_DEPTH+1)-1:0] address_count;
+  logic                                  address_in_r;
+  burst_t                                address_burst_r;
+  logic                                  product_valid_r;
+  logic      [                     35:0] product_low_r;
+  logic      [                     35:0] product_high_r;
+  addr_t                                 product_offset_r;
+  mem_wreq_t                             product_request_r;
+  logic                                  address_first_r;
+  logic                                  product_first_r;
+  logic                                  request_push;
+  logic                                  request_push_ready;
+  logic                                  first_push_request_ready;
+  mem_wreq_t                             request_push_data;
+  logic                                  request_head_valid;
+  logic                                  first_head_valid;
+  mem_wreq_t                             request_head;
+  mem_wreq_t                             first_head;
+  logic      [                      3:0] completed_r;
+  logic      [                      3:0] first_completed_r;
+  logic      [ $clog2(ADDR_DEPTH+1)-1:0] address_count;
+  logic      [$clog2(FIRST_DEPTH+1)-1:0] first_count;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -474,7 +564,10 @@ module bkn_resolve_store_engine
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_start) address_burst_r <= i_burst;
+    if (i_start) begin
+      address_burst_r <= i_burst;
+      address_first_r <= i_first;
+    end
     product_low_r <= 36'(address_burst_r.row_abs) * 36'(address_burst_r.pitch[11:0]);
     product_high_r <= 36'(address_burst_r.row_abs) * 36'(address_burst_r.pitch[23:12]);
     product_offset_r <= address_burst_r.offset + (addr_t'(address_burst_r.shape.first_beat) << 5);
@@ -482,6 +575,7 @@ module bkn_resolve_store_engine
     product_request_r.urgent <= 1'b0;
     product_request_r.tag <= 8'({address_burst_r.shape.unresolved, address_burst_r.copy});
     product_request_r.addr <= '0;
+    product_first_r <= address_first_r;
   end
 
   assign request_push = product_valid_r;
@@ -496,39 +590,87 @@ module bkn_resolve_store_engine
   ) u_requests (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_push_valid(request_push),
+      .i_push_valid(request_push && !product_first_r),
       .o_push_ready(request_push_ready),
       .i_push_data (request_push_data),
       .o_pop_valid (request_head_valid),
-      .i_pop_ready (request_pop),
-      .o_pop_data  (o_req),
+      .i_pop_ready (request_pop && !request_first),
+      .o_pop_data  (request_head),
       .o_count     (address_count)
   );
 
-  // Bursts in the address pipeline count against the queue
-  assign address_room = (32'(address_count) + 32'(address_in_r) + 32'(product_valid_r)) < ADDR_DEPTH;
+  bkn_fifo #(
+      .WIDTH($bits(mem_wreq_t)),
+      .DEPTH(FIRST_DEPTH)
+  ) u_first_requests (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(request_push && product_first_r),
+      .o_push_ready(first_push_request_ready),
+      .i_push_data (request_push_data),
+      .o_pop_valid (first_head_valid),
+      .i_pop_ready (request_pop && request_first),
+      .o_pop_data  (first_head),
+      .o_count     (first_count)
+  );
 
-  // A burst is requested once every beat of it is queued
-  assign o_req_valid = request_head_valid && (completed_r != '0);
+  // Bursts in the address pipeline count against both queues
+  assign address_room = (32'(address_count) + 32'(address_in_r) + 32'(product_valid_r)) < ADDR_DEPTH;
+  assign first_address_room =
+      (32'(first_count) + 32'(address_in_r) + 32'(product_valid_r)) < FIRST_DEPTH;
+
+  // A burst is requested once every beat of it is queued. A first burst goes ahead of the others,
+  // but a request already shown stays until it is taken.
+  logic request_ready;
+  logic first_request_ready;
+  logic shown_r;
+  logic shown_first_r;
+
+  assign request_ready = request_head_valid && (completed_r != '0);
+  assign first_request_ready = first_head_valid && (first_completed_r != '0);
+  assign request_first = shown_r ? shown_first_r : first_request_ready;
+  assign o_req_valid = request_first ? first_request_ready : request_ready;
+  assign o_req = request_first ? first_head : request_head;
   assign request_pop = o_req_valid && i_req_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       completed_r <= '0;
+      first_completed_r <= '0;
+      shown_r <= 1'b0;
+      shown_first_r <= 1'b0;
     end else begin
-      completed_r <= completed_r + 4'(beat_complete && push_data.last) - 4'(request_pop);
+      completed_r <= completed_r + 4'(beat_complete && push_data.last && !current.first)
+          - 4'(request_pop && !request_first);
+      first_completed_r <= first_completed_r + 4'(beat_complete && push_data.last && current.first)
+          - 4'(request_pop && request_first);
+      shown_r <= o_req_valid && !i_req_ready;
+      shown_first_r <= request_first;
     end
   end
 
 `ifdef BKN_ASSERT
   a_start_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> o_free);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (i_first ? o_free_first : o_free));
 
   a_beat_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_complete |-> push_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      beat_complete |-> (current.first ? first_push_ready : push_ready));
 
   a_address_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) request_push |-> request_push_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      request_push |-> (product_first_r ? first_push_request_ready : request_push_ready));
+
+  a_sent_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) request_pop |-> sent_push_ready);
+
+  // Beats leave in request order, with the last flag closing each burst
+  a_beat_after_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_beat_valid |-> sent_valid);
+
+  a_request_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_req_valid && !i_req_ready |=> o_req_valid && $stable(o_req));
 
   a_request_handshake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_valid && !i_req_ready |=> o_req_valid);

@@ -8,6 +8,9 @@ package bkn_resolve_store_pkg;
   // Clocks from a captured word to its floating-point average
   localparam int unsigned RESOLVE_LATENCY = 6;
 
+  // Beats of the longest store burst: longer rows are split
+  localparam int unsigned STORE_BURST_BEATS = 4;
+
   // How the words of a surface become memory pixels
   typedef enum logic [1:0] {
     STORE_NARROW = 2'd0,

@@ -183,12 +183,12 @@ module bkn_top
   logic [1:0] bin_wr_issued;
   logic bin_wr_ack_valid;
   logic [7:0] bin_wr_ack_tag;
-  logic store_wr_req_valid;
-  logic store_wr_req_ready;
-  mem_wreq_t store_wr_req;
-  logic store_wr_data_valid;
-  logic store_wr_data_ready;
-  mem_wdata_t store_wr_data;
+  logic [STORE_CHANNELS-1:0] store_wr_req_valid;
+  logic [STORE_CHANNELS-1:0] store_wr_req_ready;
+  mem_wreq_t [STORE_CHANNELS-1:0] store_wr_req;
+  logic [STORE_CHANNELS-1:0] store_wr_data_valid;
+  logic [STORE_CHANNELS-1:0] store_wr_data_ready;
+  mem_wdata_t [STORE_CHANNELS-1:0] store_wr_data;
   logic store_wr_ack_valid;
   logic [7:0] store_wr_ack_tag;
 

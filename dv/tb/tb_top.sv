@@ -1612,50 +1612,65 @@ module tb_top;
         longint unsigned worst_old = 0;
         longint signed total = 0;
         int unsigned tiles = 0;
-        int unsigned behind = 0;
+        int unsigned without_quads = 0;
+        int unsigned return_tiles = 0;
         int unsigned no_end = 0;
         foreach (spec_first_store[key]) begin
-          if (shader.tile_last_return.exists(key)) begin
+          longint unsigned start;
+          longint signed delay;
+          if (!spec_tile_end.exists(key)) begin
+            no_end++;
+            continue;
+          end
+
+          // Count from the later of the tile's last retire and its tile end at the order unit
+          start = spec_tile_end[key];
+          if (!spec_tile_retire.exists(key)) without_quads++;
+          else if (spec_tile_retire[key] > start) start = spec_tile_retire[key];
+          delay = longint'(spec_first_store[key]) - longint'(start);
+          if (delay > worst) begin
+            worst = delay;
+            worst_key = key;
+          end
+          total += delay;
+          tiles++;
+
+          // The 50 clocks from the last return apply where that quad was not parked and retired last
+          if (shader.tile_last_return.exists(key) && spec_tile_retire.exists(key) &&
+              !(shader.tile_last_behind.exists(key) && shader.tile_last_behind[key]) &&
+              spec_tile_retire[key] <= shader.tile_last_return[key] + 10) begin
             longint unsigned last = shader.tile_last_return[key];
-            longint unsigned start = last + 10;
-            longint signed delay;
             if (spec_first_store[key] - last > worst_old) worst_old = spec_first_store[key] - last;
-            if (shader.tile_last_behind.exists(key) && shader.tile_last_behind[key]) begin
-              behind++;
-              continue;
-            end
-            if (!spec_tile_end.exists(key)) no_end++;
-            else if (spec_tile_end[key] > start) start = spec_tile_end[key];
-            delay = longint'(spec_first_store[key]) - longint'(start);
-            if (delay > worst) begin
-              worst = delay;
-              worst_key = key;
-            end
-            total += delay;
-            tiles++;
+            return_tiles++;
           end
         end
         note("retire_store", $sformatf(
-             "%0d tiles measured, %0d left out because the quad of their last return was parked",
-             tiles, behind));
+             "%0d tiles measured, %0d of them without quads; %0d whose last retire was an unparked last return",
+             tiles, without_quads, return_tiles));
         if (tiles == 0) begin
-          fail("retire_store", "no tile with an unparked last return and a store");
+          fail("retire_store", "no stored tile to measure");
         end else begin
           note("retire_store", $sformatf(
-               "first store burst after the later of last return + 10 and the tile end at the order unit: worst %0d, mean %0.1f cycles, against 40",
+               "first store burst after the later of the last retire and the tile end at the order unit: worst %0d, mean %0.1f cycles, against 40",
                worst, $itor(total) / $itor(tiles)));
           note("retire_store", $sformatf(
                "last return to first store burst: worst %0d cycles, against 50 (%0dx%0d tiles, %0s, memory 20 cycles)",
                worst_old, tile_width_of(plan_pass), tile_height_of(plan_pass),
                plan_states[0].blend_enable[0] ? "blending on every quad" : "no blending"));
           note("retire_store", $sformatf(
-               "worst tile (%0d, %0d): last return at %0d, tile end at the order unit at %0d, first store burst at %0d",
-               worst_key % 1024, worst_key / 1024, shader.tile_last_return[worst_key],
+               "worst tile (%0d, %0d): last retire at %0d, tile end at the order unit at %0d, first store burst at %0d",
+               worst_key % 1024, worst_key / 1024,
+               spec_tile_retire.exists(worst_key) ? spec_tile_retire[worst_key] : 0,
                spec_tile_end.exists(worst_key) ? spec_tile_end[worst_key] : 0,
                spec_first_store[worst_key]));
           if (worst > 40)
             fail("retire_store", $sformatf("a tile's store started %0d cycles after its last retire or tile end, above 40",
                  worst));
+          if (return_tiles == 0)
+            fail("retire_store", "no tile whose last retire was an unparked last return");
+          else if (worst_old > 50)
+            fail("retire_store", $sformatf("a tile's store started %0d cycles after its last return, above 50",
+                 worst_old));
         end
         if (no_end != 0)
           fail("retire_store", $sformatf("%0d stored tiles had no tile end at the order unit", no_end));
@@ -1897,6 +1912,7 @@ module tb_top;
   // update of the same edge can race with it
   longint unsigned spec_cycle = 0;
   longint unsigned spec_tile_end[int unsigned];
+  longint unsigned spec_tile_retire[int unsigned];
   longint unsigned spec_first_store[int unsigned];
   longint unsigned spec_store_presented[$];
   logic [1:0] spec_aw_valid_before = 2'b00;
@@ -1917,6 +1933,7 @@ module tb_top;
 
   function automatic void spec_store_clear();
     spec_tile_end.delete();
+    spec_tile_retire.delete();
     spec_first_store.delete();
   endfunction
 
@@ -1931,6 +1948,16 @@ module tb_top;
         if (dut.issue_valid[lane] && dut.issue[lane].kind == PAIR_TILE_END)
           spec_tile_end[int'(dut.issue[lane].job.tile_y) * 1024 + int'(dut.issue[lane].job.tile_x)]
               = spec_cycle;
+      end
+
+      // Retire of each tile's quads. A quad's last beat enters the retire stage 3 clocks after
+      // its return when it was not parked, so 7 clocks after the order unit's retire notice stands
+      // for the specification's 10 clocks from the return to the tile buffer, parked or not
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (dut.retire_valid[lane])
+          spec_tile_retire[(2 * int'(dut.retire[lane].qy) / tile_height_of(current_pass)) * 1024
+                           + 2 * int'(dut.retire[lane].qx) / tile_width_of(current_pass)]
+              = spec_cycle + 7;
       end
 
       for (int m = 0; m < 2; m++) begin

@@ -9,8 +9,8 @@ module tb_mem_port;
   localparam longint WATCHDOG_CYCLES = 2_000_000;
   localparam int unsigned DRAIN_CYCLES = 20_000;
 
-  // Write lanes: bin to manager 0, bin to manager 1, store
-  localparam int unsigned WRITE_LANES = WRITE_STREAMS + 1;
+  // Write lanes: bin to manager 0, bin to manager 1, then the store channels
+  localparam int unsigned WRITE_LANES = WRITE_STREAMS + STORE_CHANNELS;
 
   // Expected traffic
   typedef struct {
@@ -125,12 +125,12 @@ module tb_mem_port;
       .o_bin_wr_issued      (bin_issued),
       .o_bin_wr_ack_valid   (wr_ack_valid[0]),
       .o_bin_wr_ack_tag     (wr_ack_tag[0]),
-      .i_store_wr_req_valid (wr_req_valid[2]),
-      .o_store_wr_req_ready (wr_req_ready[2]),
-      .i_store_wr_req       (wr_req[2]),
-      .i_store_wr_data_valid(wr_data_valid[2]),
-      .o_store_wr_data_ready(wr_data_ready[2]),
-      .i_store_wr_data      (wr_data[2]),
+      .i_store_wr_req_valid (wr_req_valid[WRITE_LANES-1:WRITE_STREAMS]),
+      .o_store_wr_req_ready (wr_req_ready[WRITE_LANES-1:WRITE_STREAMS]),
+      .i_store_wr_req       (wr_req[WRITE_LANES-1:WRITE_STREAMS]),
+      .i_store_wr_data_valid(wr_data_valid[WRITE_LANES-1:WRITE_STREAMS]),
+      .o_store_wr_data_ready(wr_data_ready[WRITE_LANES-1:WRITE_STREAMS]),
+      .i_store_wr_data      (wr_data[WRITE_LANES-1:WRITE_STREAMS]),
       .o_store_wr_ack_valid (wr_ack_valid[1]),
       .o_store_wr_ack_tag   (wr_ack_tag[1]),
       .i_qos                (qos),
@@ -326,6 +326,8 @@ module tb_mem_port;
   longint read_bursts[READ_STREAMS];
   longint read_beats[READ_STREAMS];
   longint write_bursts[WRITE_LANES];
+  int unsigned data_waiting[2];
+  int unsigned store_ahead_max;
   longint latency_sum[READ_STREAMS];
   longint latency_max_seen[READ_STREAMS];
   longint wait_cycles[STREAMS];
@@ -394,9 +396,9 @@ module tb_mem_port;
     return 40'h10_0000_0000 + (addr_t'(client) << 24);
   endfunction
 
-  // Client of a write lane: bin for the first two, store for the last
+  // Client of a write lane: bin for the first two, store for the others
   function automatic int unsigned lane_client(int unsigned lane);
-    return (lane == WRITE_LANES - 1) ? 1 : 0;
+    return (lane >= WRITE_STREAMS) ? 1 : 0;
   endfunction
 
   // Create a write whose words and tag are not in flight
@@ -513,6 +515,7 @@ module tb_mem_port;
 
     if (!i_rst_n) begin
       clear_expectations();
+      data_waiting  = '{default: 0};
       rd_req_valid  <= '0;
       rd_data_ready <= '0;
       wr_req_valid  <= '0;
@@ -701,6 +704,16 @@ module tb_mem_port;
           end
           check_address("AR", m, present, expect_request, arid[m], araddr[m], arlen[m], arqos[m]);
         end
+        // A tile store is presented only while at most two earlier bursts of its manager wait
+        // for their data, counted from the AW handshake to the WLAST handshake
+        if (awvalid[m] && awready[m] && awid[m] == AXI_ID_STORE) begin
+          if (data_waiting[m] > store_ahead_max) store_ahead_max = data_waiting[m];
+          if (data_waiting[m] > 2)
+            fail($sformatf("manager %0d: store burst presented with %0d bursts waiting for data",
+                           m, data_waiting[m]));
+        end
+        data_waiting[m] = data_waiting[m] + 32'(awvalid[m] && awready[m])
+            - 32'(wvalid[m] && wready[m] && wlast[m]);
         if (awvalid[m] && awready[m]) begin
           exp_request_t expect_request;
           bit present;
@@ -794,6 +807,8 @@ module tb_mem_port;
       $display("  write lane %0d (%s): %0d bursts, max wait %0d cycles", l, (lane_client(l
                ) == 1) ? "store" : "bin", write_bursts[l], wait_max[3+lane_client(l)]);
     end
+    $display("  store bursts presented with up to %0d earlier bursts of their manager waiting for data",
+             store_ahead_max);
     $display(
         "  acknowledgements %0d, error pulses %0d, memory reorders %0d/%0d, max outstanding reads %0d/%0d writes %0d/%0d",
         acks, error_pulses, u_mem0.reorders, u_mem1.reorders, u_mem0.max_read_outstanding,
@@ -909,7 +924,7 @@ module tb_mem_port;
         shuffle_qos();
         $display("cycle %0d: %0d bursts read, %0d written, %0d acknowledged, %0d failures", cycle,
                  read_bursts[0] + read_bursts[1] + read_bursts[2],
-                 write_bursts[0] + write_bursts[1] + write_bursts[2], acks, failures);
+                 write_bursts[0] + write_bursts[1] + write_bursts[2] + write_bursts[3], acks, failures);
         if (i == 3) begin
           mid_reset = 1'b1;
           $display("cycle %0d: reset in the middle of traffic", cycle);
@@ -952,8 +967,9 @@ module tb_mem_port;
     if (mode == "errors" && error_pulses == 0) fail("no error was injected");
     if (read_bursts[0] == 0 || read_bursts[1] == 0 || read_bursts[2] == 0)
       fail("a read stream moved no data");
-    if (mode != "qos" && (write_bursts[0] == 0 || write_bursts[1] == 0 || write_bursts[2] == 0))
-      fail("a write lane moved no data");
+    for (int l = 0; l < WRITE_LANES; l++) begin
+      if (mode != "qos" && write_bursts[l] == 0) fail($sformatf("write lane %0d moved no data", l));
+    end
 
     if (failures == 0) begin
       $display("TEST PASSED");

@@ -77,12 +77,12 @@ module tb_resolve_store;
   tile_slot_t                            clear_slot;
   copy_t                                 clear_copy;
 
-  logic                                  store_req_valid;
-  logic                                  store_req_ready = 1'b0;
-  mem_wreq_t                             store_req;
-  logic                                  store_data_valid;
-  logic                                  store_data_ready = 1'b0;
-  mem_wdata_t                            store_data;
+  logic          [STORE_CHANNELS-1:0]       store_req_valid;
+  logic          [STORE_CHANNELS-1:0]       store_req_ready = '0;
+  mem_wreq_t     [STORE_CHANNELS-1:0]       store_req;
+  logic          [STORE_CHANNELS-1:0]       store_data_valid;
+  logic          [STORE_CHANNELS-1:0]       store_data_ready = '0;
+  mem_wdata_t    [STORE_CHANNELS-1:0]       store_data;
   logic                                  store_ack_valid = 1'b0;
   logic          [            7:0]       store_ack_tag = '0;
   logic                                  load_req_valid;
@@ -349,15 +349,15 @@ module tb_resolve_store;
   int ack_delay_max = 30;
   int load_delay_max = 40;
 
-  // Store client: requests, then data in request order, acknowledgements later
+  // Store channels: requests, then data in request order per channel, acknowledgements later
   typedef struct {
     longint addr;
     int     beats;
     int     tag;
   } write_burst_t;
 
-  write_burst_t write_queue           [          $];
-  int           write_beat = 0;
+  write_burst_t write_queue           [STORE_CHANNELS][$];
+  int           write_beat            [STORE_CHANNELS];
   longint       ack_times             [          $];
   int           ack_tags              [          $];
   write_burst_t ack_bursts            [          $];
@@ -377,6 +377,13 @@ module tb_resolve_store;
   read_burst_t read_queue             [$];
   int          read_beat = 0;
 
+  function automatic int writes_queued();
+    int count;
+    count = 0;
+    for (int channel = 0; channel < STORE_CHANNELS; channel++) count += write_queue[channel].size();
+    return count;
+  endfunction
+
   function automatic bit overlaps(longint a, int a_beats, longint b, int b_beats);
     return (a < b + 32 * b_beats) && (b < a + 32 * a_beats);
   endfunction
@@ -392,8 +399,10 @@ module tb_resolve_store;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      write_queue = {};
-      write_beat = 0;
+      for (int channel = 0; channel < STORE_CHANNELS; channel++) begin
+        write_queue[channel] = {};
+        write_beat[channel] = 0;
+      end
       ack_times = {};
       ack_tags = {};
       ack_bursts = {};
@@ -402,68 +411,70 @@ module tb_resolve_store;
       for (int copy = 0; copy < PASS_COPIES; copy++) outstanding[copy] = 0;
     end else begin
       // Clocks in which some finished slot still has data to store
-      if (u_store.storing_r != '0 || store_data_valid || (write_queue.size() > 0)) busy_cycles++;
-      // Store requests
-      if (store_req_valid && store_req_ready) begin
-        write_burst_t burst;
-        burst.addr  = longint'(store_req.addr);
-        burst.beats = int'(store_req.beats_m1) + 1;
-        burst.tag   = int'(store_req.tag);
-        if ((burst.addr % 256) + 32 * burst.beats > 256)
-          report_error("store burst crosses 256 bytes");
-        write_queue.push_back(burst);
-        outstanding[burst.tag%PASS_COPIES]++;
-        requests_accepted++;
-        // A row of more than four beats is written as two bursts, the second from beat 4
-        if (!tile_of_row.exists(burst.addr) && tile_of_row.exists(burst.addr - 128))
-          burst.addr = burst.addr - 128;
-        if (tile_of_row.exists(burst.addr)) begin
-          int tile;
-          tile = tile_of_row[burst.addr];
-          if (!tile_started.exists(tile)) begin
-            tile_started[tile] = 1;
-            if (debug && tile_done_cycle.exists(tile)) begin
-              $display("DBG tile %0d last beat %0d done %0d first request %0d", tile,
-                       tile_last_beat[tile], tile_done_cycle[tile], cycle);
+      if (u_store.storing_r != '0 || store_data_valid != '0 || (writes_queued() > 0)) busy_cycles++;
+      for (int channel = 0; channel < STORE_CHANNELS; channel++) begin
+        // Store requests
+        if (store_req_valid[channel] && store_req_ready[channel]) begin
+          write_burst_t burst;
+          burst.addr  = longint'(store_req[channel].addr);
+          burst.beats = int'(store_req[channel].beats_m1) + 1;
+          burst.tag   = int'(store_req[channel].tag);
+          if ((burst.addr % 256) + 32 * burst.beats > 256)
+            report_error("store burst crosses 256 bytes");
+          write_queue[channel].push_back(burst);
+          outstanding[burst.tag%PASS_COPIES]++;
+          requests_accepted++;
+          // A row of more than four beats is written as two bursts, the second from beat 4
+          if (!tile_of_row.exists(burst.addr) && tile_of_row.exists(burst.addr - 128))
+            burst.addr = burst.addr - 128;
+          if (tile_of_row.exists(burst.addr)) begin
+            int tile;
+            tile = tile_of_row[burst.addr];
+            if (!tile_started.exists(tile)) begin
+              tile_started[tile] = 1;
+              if (debug && tile_done_cycle.exists(tile)) begin
+                $display("DBG tile %0d last beat %0d done %0d first request %0d", tile,
+                         tile_last_beat[tile], tile_done_cycle[tile], cycle);
+              end
+              if (tile_done_cycle.exists(tile)) begin
+                if (cycle - tile_done_cycle[tile] > start_worst_done)
+                  start_worst_done = cycle - tile_done_cycle[tile];
+                if (cycle - tile_last_beat[tile] > start_worst_retire)
+                  start_worst_retire = cycle - tile_last_beat[tile];
+                tiles_measured++;
+              end
             end
-            if (tile_done_cycle.exists(tile)) begin
-              if (cycle - tile_done_cycle[tile] > start_worst_done)
-                start_worst_done = cycle - tile_done_cycle[tile];
-              if (cycle - tile_last_beat[tile] > start_worst_retire)
-                start_worst_retire = cycle - tile_last_beat[tile];
-              tiles_measured++;
-            end
+          end else begin
+            report_error($sformatf("store burst at %h starts no row of a stored tile", burst.addr));
           end
-        end else begin
-          report_error($sformatf("store burst at %h starts no row of a stored tile", burst.addr));
         end
-      end
-      // Store data
-      if (store_data_valid && store_data_ready) begin
-        if (write_queue.size() == 0) begin
-          report_error("store data without a request");
-        end else begin
-          longint base;
-          base = write_queue[0].addr + 32 * write_beat;
-          for (int index = 0; index < 32; index++) begin
-            if (store_data.strb[index]) begin
-              memory[base+index] = store_data.data[8*index+:8];
-              if (written.exists(base + index))
-                report_error($sformatf("byte %h stored twice", base + index));
-              written[base+index] = 1;
+        // Store data
+        if (store_data_valid[channel] && store_data_ready[channel]) begin
+          if (write_queue[channel].size() == 0) begin
+            report_error("store data without a request");
+          end else begin
+            longint base;
+            base = write_queue[channel][0].addr + 32 * write_beat[channel];
+            for (int index = 0; index < 32; index++) begin
+              if (store_data[channel].strb[index]) begin
+                memory[base+index] = store_data[channel].data[8*index+:8];
+                if (written.exists(base + index))
+                  report_error($sformatf("byte %h stored twice", base + index));
+                written[base+index] = 1;
+              end
             end
-          end
-          store_beats++;
-          store_pixels += $countones(store_data.strb);
-          write_beat++;
-          if (store_data.last != (write_beat == write_queue[0].beats))
-            report_error("store last flag misplaced");
-          if (write_beat == write_queue[0].beats) begin
-            ack_times.push_back(cycle + 1 + longint'(random.below(ack_delay_max)));
-            ack_tags.push_back(write_queue[0].tag);
-            ack_bursts.push_back(write_queue[0]);
-            void'(write_queue.pop_front());
-            write_beat = 0;
+            store_beats++;
+            store_pixels += $countones(store_data[channel].strb);
+            write_beat[channel]++;
+            if (store_data[channel].last != (write_beat[channel] == write_queue[channel][0].beats))
+              report_error("store last flag misplaced");
+            if (write_beat[channel] == write_queue[channel][0].beats) begin
+              ack_times.push_back(cycle + 1 + longint'(random.below(ack_delay_max)));
+              ack_tags.push_back(write_queue[channel][0].tag);
+              ack_bursts.push_back(write_queue[channel][0]);
+              void'(write_queue[channel].pop_front());
+              write_beat[channel] = 0;
+            end
           end
         end
       end
@@ -478,10 +489,11 @@ module tb_resolve_store;
                        "load burst at %h of %0d beats crosses 256 bytes", burst.addr, burst.beats));
         read_queue.push_back(burst);
         // A load never overlaps a store that is not yet acknowledged
-        foreach (write_queue[index]) begin
-          if (overlaps(burst.addr, burst.beats, write_queue[index].addr, write_queue[index].beats))
+        foreach (write_queue[channel, index]) begin
+          if (overlaps(burst.addr, burst.beats, write_queue[channel][index].addr,
+                       write_queue[channel][index].beats))
             report_error($sformatf("load at %h issued before the store at %h was written",
-                                   burst.addr, write_queue[index].addr));
+                                   burst.addr, write_queue[channel][index].addr));
         end
         foreach (ack_bursts[index]) begin
           if (overlaps(burst.addr, burst.beats, ack_bursts[index].addr, ack_bursts[index].beats))
@@ -505,6 +517,7 @@ module tb_resolve_store;
   // store beat are granted in different clocks
   int       zs_read_percent;
   tb_random zs_random;
+  tb_random channel_random;
 
   always @(negedge clk) begin
     if (zs_read_percent > 0) begin
@@ -517,8 +530,13 @@ module tb_resolve_store;
 
   // Drive the memory side at the falling edge
   always @(negedge clk) begin
-    store_req_ready  <= rst_n && random.chance(ready_percent);
-    store_data_ready <= rst_n && random.chance(ready_percent);
+    // The second channel draws from its own generator, so the scenes stay those of one channel
+    store_req_ready[0]  <= rst_n && random.chance(ready_percent);
+    store_data_ready[0] <= rst_n && random.chance(ready_percent);
+    for (int channel = 1; channel < STORE_CHANNELS; channel++) begin
+      store_req_ready[channel]  <= rst_n && channel_random.chance(ready_percent);
+      store_data_ready[channel] <= rst_n && channel_random.chance(ready_percent);
+    end
     store_ack_valid  <= 1'b0;
     if (rst_n && (ack_times.size() > 0)) begin
       // Acknowledge any due burst, oldest first
@@ -1270,7 +1288,7 @@ module tb_resolve_store;
         if (tiles.size() != 0) report_error("pass stored with tiles left");
         if (outstanding[copy] != 0)
           report_error($sformatf("pass stored with %0d bursts unacknowledged", outstanding[copy]));
-        if (write_queue.size() != 0) report_error("pass stored with bursts unwritten");
+        if (writes_queued() != 0) report_error("pass stored with bursts unwritten");
         stored_seen = 1;
       end
       @(negedge clk);
@@ -1319,6 +1337,7 @@ module tb_resolve_store;
     random = new(seed_name);
     if (!$value$plusargs("zs_read_percent=%d", zs_read_percent)) zs_read_percent = 0;
     zs_random = new({seed_name, "_early_depth"});
+    channel_random = new({seed_name, "_second_channel"});
     debug  = $test$plusargs("debug");
     $display("[resolve_store] seed %s, mode %s, %0d passes", seed_name, mode, passes_to_run);
     for (int lane = 0; lane < LANES; lane++) lane_free[lane] = 0;

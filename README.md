@@ -86,10 +86,10 @@ The software register header is `sw/include/bkn_regs.h`.
 | Return to retire beat, unparked quad, order unit | 3 of the 10 cycles | 3 cycles | 28,513 beats | `make test-quad_order_random` |
 | Return to tile buffer write, blend and late test alone | 10 cycles with the order unit's 3 | 5 cycles in blend, also for blended R32F; 5 in the late test beside blend | every format; 6,764 late quads of one to four beats, D24S8 and D32F_S8X24 | `make test-blend_r32f`, `make test-zs_late_random` |
 | Parked quad, ready to retire pipeline | 64 x (p + 1) + 6 clocks | worst 23 clocks (one beat ahead), least slack 48 clocks | 1,775 parked beats in two steps | `make test-top_order_parked_bound` |
-| Store start | 40 cycles from the later of last return + 10 and the tile end at the order unit | worst 24, mean 15.0 cycles (last return to first burst: worst 34 against 50) | random triangles, 16x16 tiles, memory 20 cycles, tiles whose last quad was not parked | `make test-top_retire_store` |
+| Store start | 40 cycles from the later of the last retire and the tile end at the order unit | worst 23, mean 16.2 cycles over 256 tiles (last return to first burst: worst 29 against 50) | random triangles, 16x16 tiles, memory 20 cycles | `make test-top_retire_store` |
 | Store start, two tiles on one clock | 50 cycles from the last return | worst 37 cycles | two 32x32 tiles, 1x and 4x RGBA8, 1x RGBA16F, memory 20 cycles | `make test-top_store_together` |
-| Store start, review case R2-6 | 40 cycles | worst 154 cycles | full 16x16 tiles blended, four lanes busy, tiles of one bank rendering | `make test-top_retire_store_busy` |
-| Resolve and store rate | 8 px/clock | 3.90 px/clock for RGBA16F at 4x, 7.12 to 7.52 for the 32-bit formats | every format at 2x and 4x, 16x16 tiles, memory 20 cycles | `make test-top_resolve_rate` |
+| Store start, review case R2-6 | 40 cycles | worst 20 cycles, mean 15.2 over 64 tiles; two tiles on one clock while others render: worst 19 | full 16x16 tiles blended, four lanes busy, tiles of one bank rendering, memory 20 cycles | `make test-top_retire_store_busy` |
+| Resolve and store rate | 8 px/clock | 3.89 px/clock for RGBA16F at 4x, 5.06 at 2x, 7.07 to 7.49 for the 32-bit formats | every format at 2x and 4x, 16x16 tiles, memory 20 cycles | `make test-top_resolve_rate` |
 | Layout of `bkn_depth_sum` on ASAP7 | 320 MHz | routed, 0 DRC, setup slack +48.8 ps, hold slack +50.8 ps, 15,881 cells | slow and fast corners | `make pnr PNR_TOP=bkn_depth_sum PNR_LIST=rtl/common.f` |
 | Layout of `bkn_tile_overlap` on ASAP7, up to global route | 320 MHz | setup slack +955.7 ps (fmax 461 MHz) after global route, no hold violation after repair, 82,460 cells; detailed routing was stopped at 17 GB | slow corner | `make pnr PNR_TOP=bkn_tile_overlap PNR_LIST=rtl/bkn_top.f` |
 | Timing of seven units before placement | 320 MHz | no failing endpoint: `bkn_regs` +1133 ps, `bkn_tile_sched` +1083, `bkn_tile_load` +810, `bkn_cmdq` +624, `bkn_bin_setup` +1524, `bkn_tile_overlap` +1534, `bkn_tile_buffer` +255 (573,286 cells, 848 register file macros) | slow corner, full size, RAMs on macros, each unit alone (`doc/implementation.rst`) | `make synth` |
@@ -104,9 +104,9 @@ Every failing test is listed in `dv/known_failures.txt` with its reason; CI repo
 - Hierarchical Z is not built (`top_hiz`), so no block is ever rejected and PERF_HIZ_REJECTS stays 0. The specification requires a rejection whenever its conditions hold. The rasterizer's reject hook exists and is tied off.
 - Incremental render: the scheduler renders every tile of the pass in each segment, not only the tiles with entries and the large primitives' tile box, so each segment stores and loads the whole render area to and from scratch. `top_incremental` runs past its 600 s limit (before the final merge its first step, 1x D24S8 with 10 segments, matched the unbroken pass), `top_incremental_split` gets a wrong colour at pixel (0, 0) of target 0 in its third step (1x D32F_S8X24, 32x32 tiles) and ends segments on a scene that fits the pool, `top_regs_counters` stops making progress at pool exhaustion in a 16x16 4x pass, and `top_incremental_hits` does not finish within its 600 s limit. In strip binning a strip that alone exhausts the pool waits for ever. This is data corruption and a hang, and incremental render is not claimed as working beyond the cases under Features.
 - A return beat that breaks the interval or reserved-clock rule starts an abort, but the order unit drops the beat, so the abort waits without end (`top_abort_bus`, round 4). Aborts by CTRL.ABORT, by bus errors and by a return whose tag is not in flight complete (`top_abort`, rounds 0 to 3 of `top_abort_bus`).
-- After a one-tile 4x pass, the next 1x pass dispatches its first quad only once every quad of the 4x pass has retired (`top_pass_change`). After a 128 x 96 pass the next pass does start while it stores.
-- Store start: under the review case R2-6 conditions (full 16x16 tiles blended, four lanes busy), the worst tile starts its store 154 cycles after the later of its last return + 10 and its tile end, against 40 (`top_retire_store_busy`). Depth and stencil store reads share their RAM with the depth tests of the bank: with early tests running a first burst can follow the last retire by up to 42 clocks (50 when every target is discarded), and late tests delay them without a bound.
-- Resolve rate: 3.90 px/clock for RGBA16F at 4x, 4.00 at 2x and 7.12 to 7.52 for the 32-bit formats against 8 (`top_resolve_rate`). The store client has one 32-byte data channel into the memory port, and at 4x one read per lane and clock also caps RGBA16F at 4 px/clock.
+- After a one-tile 4x pass, the next 1x pass dispatches its first quad only after every quad of the 4x pass has retired (`top_pass_change`, rounds 0 and 2). The 1x pass takes its first tile jobs, in the other bank, while the 4x pass still stores, and its first quad follows about 400 cycles later behind the list reader's header, chunk and record reads at memory 100 cycles. After a 128 x 96 pass the next pass dispatches while quads of the first are in flight.
+- Store start: depth and stencil store reads share their RAM with the depth tests of the bank. A first burst that reads depth (every target discarded) can take 8 clocks longer while early tests run, and late tests delay it without a bound.
+- Resolve rate: 3.89 px/clock for RGBA16F at 4x, 5.06 at 2x and 7.07 to 7.49 for the 32-bit formats against 8 (`top_resolve_rate`). The store has one data channel per engine into the memory port, but it reads one word per lane and clock, which caps the 32-bit formats at 2x and 4x and RGBA16F at 2x at exactly 8 px/clock and RGBA16F at 4x at 4 px/clock.
 - Strip binning runs at 0.923 triangles/clock (`top_strip_rate_mesh`): write-backs under the strip dirty-line cap wait on the chunk-image RAM's one read port, and each strip's header walk holds the tail table. A strip's lists complete up to 469 cycles after its end against 320 while tiles load and store (`top_strip_latency`); the first strip, with no store running, already takes about 330.
 - The ordering proofs on the parking RTL are bounded and stopped at their time limit, and the cover task did not reach a parked quad retiring, so the parked-quad bound is shown only in simulation (`doc/formal.rst`).
 - `make synth` has not completed for every unit. Seven units have timing reports and none fails. `bkn_raster` ran out of its 25 minutes in ABC with about a million gates (its 32 depth interpolators), `bkn_quad_dispatch` has not been rerun since an array was declared packed, `bkn_blend` was stopped from outside, and `bkn_tri_setup`, `bkn_quad_order`, `bkn_mem_port`, `bkn_zs`, `bkn_resolve_store`, `bkn_list_reader` and `bkn_list_writer` have no result. A flat `bkn_top` does not fit the machine's memory, so the target runs unit by unit. The layout of `bkn_tile_overlap` was stopped in detailed routing for lack of memory; only `bkn_depth_sum` has been laid out to the end. The RAM macros' collision rule (a read of the word being written returns the old word) is assumed, because their LIB states none.
