@@ -44,12 +44,12 @@ First review
      - At pool exhaustion, triangles behind the interrupted one already had records in the old segment's block, which is released.
      - data corruption
      - Records are written at a triangle's first hit, so only the interrupted triangle's record is written again.
-     - ``list_writer_exhaust`` (unit), ``top_incremental``, ``top_incremental_split``, ``top_incremental_hits``
+     - ``list_writer_exhaust`` (unit), ``top_incremental``, ``top_incremental_split``, ``top_incremental_hits``, ``top_incremental_strip``
    * - DR-07
      - A full-screen triangle in the large list is lost from the tiles that a non-final segment does not visit.
      - data corruption
      - The incremental render also visits the union of the large primitives' tile boxes. The scheduler as built renders every tile of the pass in each segment, which includes that box.
-     - ``top_incremental``, ``top_incremental_split``, ``top_incremental_hits``
+     - ``top_incremental``, ``top_incremental_split``, ``top_incremental_hits``, ``top_incremental_strip``
    * - DR-08
      - A one-tile pass stores to scratch and the next segment loads the same addresses while the store is still in flight.
      - data corruption
@@ -74,7 +74,7 @@ First review
      - A one-tile list prefetch is a chain of 100-cycle reads.
      - throughput
      - The list reader follows up to 16 tiles' chains at once and buffers records.
-     - ``list_reader_rate`` (unit)
+     - ``list_reader_rate`` (unit), ``top_raster_rate_16x16``
    * - DR-13
      - 576-byte record blocks and 64-byte chunks needed 0.32 write bursts per triangle against 0.31 available.
      - throughput
@@ -84,7 +84,7 @@ First review
      - FP32 depth in eight stages and a late-Z retire in 16 cycles.
      - timing, latency
      - One fused sum of products with one rounding in three stages, shared by early and late tests.
-     - ``quad_order_random``, ``blend_landing``, ``zs_late_random`` (unit), ``top_order_late_retire``
+     - ``quad_order_random``, ``blend_landing``, ``zs_late_random`` (unit), ``top_retire_latency``, ``top_order_late_retire``
    * - DR-15
      - Strict priority lets tile stores hold off a strip's low-priority writes past 320 cycles.
      - latency
@@ -112,7 +112,7 @@ Second review
      - Hierarchical Z rejects B (LESS, z = 0.5) against a block maximum of 0.2 while A (ALWAYS, z = 0.9, depth write) waits in the lane queues to raise it.
      - data corruption
      - A block reject is allowed only when no quad that can still move the block's range is between block acceptance and its range update.
-     - ``top_hiz`` (steps 2 and 3)
+     - ``top_hiz`` (steps 2 and 3), ``top_hiz_bounds`` (steps 16 to 19)
    * - R2-3
      - Pass N+1 clears and stores a tile of the same target before pass N's slow tile is stored, and pass N's store lands last.
      - data corruption

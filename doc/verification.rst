@@ -20,6 +20,8 @@ The testbench is plain SystemVerilog run in Verilator. Each component is a modul
      - Shader array: four lanes, programmable latency (64 to 256 clocks by default), return in random, oldest-first or newest-first order, a hold switch, a hold until dispatch has been quiet for a set number of clocks (once, or again after every dispatch), a scripted beat order with set gaps, colour, depth and discard from the test shader, the primitive side channel, each quad's interval and the 64-clock frame rule with its last 4 clocks reserved, and on request one beat that breaks the interval or the frame rule
    * - ``bkn_tb_order_monitor.sv``
      - Parking credits seen at the ports, and per-position retire order, parked-quad wake times and retire latency seen on the ``retire`` and ``retire_beat`` channels (below)
+   * - ``bkn_tb_retire_monitor.sv``
+     - Last return to colour write of every quad that found no earlier quad pending at its position, seen on the ``retire_beat`` channel and the tile buffer's colour write port (below)
    * - ``bkn_tb_axi_mem.sv``
      - AXI4 subordinate, one per manager, on one shared sparse memory: random latency, random READY on AW, W and AR, random gaps on B and R, reordering across IDs, and error responses on request, for a stream ID or an address range
    * - ``bkn_tb_apb.sv``
@@ -247,16 +249,25 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - passes
    * - top_regs_counters
      - An APB read in the first clock after reset, reset value and read-only access of every performance counter, 0x0B4 undefined, a RING_SIZE write of 0 refused. Then each interrupt source in turn (idle abort, frame pass, strip pass, rejected descriptor, pool exhaustion, SLVERR on a store, a return in the reserved clocks): its IRQ_STATUS bit set, ``o_irq`` low with every enable clear and high with that bit enabled, W1C clearing it, and PASS_DONE_COUNT, DESC_ERROR_COUNT, ABORT_COUNT, SEGMENT_COUNT, RING_HEAD, LAST_PASS_ID and ERROR_INFO. Over each event the increments of PERF_TRIANGLES, PERF_QUADS, PERF_SHADER_STALLS, PERF_STREAM_STALLS, PERF_READ_BEATS and PERF_WRITE_BEATS must equal what the testbench counts at the ports, PERF_CULLED and PERF_HITS what the model counts for a completed pass, PERF_TILES the tiles of a completed pass plus its scratch stores, and PERF_BUSY_CLOCKS must lie between the span of the pass's writes and the clocks of the event. PERF_PARKED is at most PERF_QUADS, and PERF_CREDIT_STALLS is 0 when no quad parked
-     - fails, listed (performance counters past PERF_TILES not in the register block)
+     - fails, listed (the pass with pool exhaustion makes no progress)
    * - top_hiz
      - Three scenes, each with ``hiz_off`` 0 and then 1, every image bit for bit: a full-area occluder at 0.2 (ALWAYS) and 400 LESS triangles behind it, at least one block rejected with hierarchical Z on; review case R2-2 on every 8x8 block of a 64 x 64 area (block at 0.2, an ALWAYS quad at 0.9 with depth write, early on even blocks and late with shader depth on odd ones, then a LESS quad at 0.5); the occluder with LESS triangles behind it whose stencil operations write, where no block may be rejected. PERF_HIZ_REJECTS is printed per pass and must not rise with ``hiz_off`` set
      - fails, listed (hierarchical Z not built; every image matches)
+   * - top_hiz_bounds
+     - Rejections per pass against what the specification makes certain, on a 64 x 64 area with 16x16 tiles, every pass with ``hiz_off`` 0 and then 1 and every image bit for bit. Steps 0 to 15: the depth clear value is the occluder (0.25 for LESS and LEQUAL, 0.75 for GREATER and GEQUAL), at 1x and 4x with D24S8 and D32F_S8X24. 48 triangles of constant depth fail against it (LESS and GREATER also at exactly the clear value, the second function with stencil on and every stencil operation KEEP), then 8 ALWAYS triangles draw. PERF_HIZ_REJECTS must rise by at least the (triangle, 8x8 block) pairs in which a triangle covers a sample, computed in the testbench from the edge functions of the specification, and by at most the blocks of the tiles of each triangle's tile box, once per triangle. Steps 16 to 19: an ALWAYS quad at 0.9 with depth write and then a LESS quad at 0.5 on the same samples over every block (review case R2-2), then NEVER, EQUAL, NOTEQUAL, ALWAYS and a LESS state whose depth-fail operation writes stencil, where no block may be rejected. Steps 20 to 23: a full-area occluder drawn first and 150 triangles behind it, at least one block rejected
+     - fails, listed (hierarchical Z not built; every image matches and the steps that must reject nothing pass)
+   * - top_retire_latency
+     - Retire latency of the specification's Return timing and parking: 300 random triangles on a 128 x 128 area with one early state (depth ALWAYS with write) and one late state (shader depth), shader at 16 to 256 clocks, then 1 to 40 clocks, at 1x, then 16 to 256 clocks at 2x, returns in random order. Every quad that found no earlier quad pending at its position at dispatch must have its last beat written to the tile buffer within 10 clocks of its last return. The worst and mean figures are printed for early and late quads
+     - passes (worst 8 cycles for early and late quads, 7,816 quads measured)
+   * - top_incremental_strip
+     - Pool exhaustion in strip binning: 256 x 128 pixels, 16x16 tiles, strips of 4 tile rows (64 tiles), a pool of 8,192 bytes. Two squares over 60 tiles of every strip need a chunk per tile and a record block, more than the pool, between small triangles, and a triangle over the whole area goes to every strip's large list. 1x D24S8, then 4x D32F_S8X24, LEQUAL with stencil increments. The image bit for bit against the unbroken pass, and SEGMENT_COUNT at least the sum over the strips of the strip's pool units divided by the pool units, minus one
+     - fails, listed (the first step makes no progress once the pool runs out)
    * - top_abort_bus
      - Error responses chosen by address range: SLVERR on a tile store write of m0, DECERR on a list read of m0, SLVERR on a binning write of m1, DECERR on a depth load of m1. Then a return beat one clock after a beat of interval 2 (4x), and a return beat in the reserved clocks of a frame. Each round checks BUS_ERROR or PROTOCOL_ERROR, ABORT_DONE, ERROR_INFO built from the first error response seen at the ports, ABORT_COUNT, no tile store burst presented later than 8 clocks after the trigger, nothing outstanding at ABORT_DONE, ERROR_INFO cleared with BUS_ERROR, STATUS idle, then a following pass bit for bit
-     - fails, listed (abort of a started pass not built)
+     - fails, listed (round 4, a beat inside another's interval, never completes its abort)
    * - top_incremental_hits
      - Pool of 8,192 bytes. Chunks run out inside the hits of one triangle over about 130 tiles (1x D32F_S8X24, then 4x D24S8), and record blocks run out among 400 triangles on the corner of four tiles (1x D24S8, then 4x D32F_S8X24). A large primitive over the whole area opens every pass and another one closes it. Each image bit for bit against the model's unbroken pass, SEGMENT_COUNT between the pool units needed divided by the pool units, minus one, and the pool units needed, and at least one and at most SEGMENT_COUNT SEGMENT_DONE interrupts
-     - fails, listed (incremental render not built)
+     - fails, listed (does not finish within 600 s)
    * - top_raster_rate_2x, top_raster_rate_4x
      - The scene and conditions of top_raster_rate at 2x and 4x
      - fail, listed (1.73 and 1.16 px/clock)
@@ -312,6 +323,9 @@ The tests print these, each with its conditions. The README lists the figures me
    * - Parked beat ready to retire
      - From the clock in which the beat became ready to its entry into retire, with p ready parked beats ahead in its lane
      - 64 x (p + 1) + 6 clocks
+   * - Unparked quad return to tile buffer
+     - Last returned beat to the colour write of the quad's last beat, for quads that found no earlier quad pending at dispatch, early and late apart (top_retire_latency)
+     - 10 clocks
    * - Unparked quad return to retire
      - Last returned beat to the retire notice, early and late quads apart
      - 10 clocks (top_order_late_retire), printed by every ordering test
@@ -402,7 +416,7 @@ Corner cases of the requirements
    * - Slivers and fans sharing edges on tile boundaries, with no sample hit twice or missed
      - top_bin_edges (lists), top_pass_directed (image of an additive mesh), top_msaa_edges (images at 2x and 4x)
    * - Pool exhaustion in the middle of a triangle's tile hits
-     - top_incremental, top_incremental_split
+     - top_incremental, top_incremental_split, top_incremental_hits, top_incremental_strip (strip binning)
    * - 64 quads at one position, returned in reverse order
      - top_order_reverse
    * - A pass changing modes while the previous one stores
@@ -430,32 +444,29 @@ Design review findings
    * - DR-05
      - top_order_wake_run. The shader model keeps the reserved clocks (tb_shader).
    * - DR-06
-     - top_incremental (record blocks run out among small triangles), top_incremental_hits (chunks run out inside one triangle's hits)
+     - top_incremental (record blocks run out among small triangles), top_incremental_split and top_incremental_hits (chunks run out inside one triangle's hits), top_incremental_strip (in strip binning)
    * - DR-07
-     - top_incremental (a large primitive over the whole area in the first segment), top_incremental_hits
-     - top_incremental (record blocks run out among small triangles), top_incremental_split (chunks run out inside one triangle's hits)
-   * - DR-07
-     - top_incremental (a large primitive over the whole area in the first segment), top_incremental_split step 1
+     - top_incremental (a large primitive over the whole area in the first segment), top_incremental_split step 1, top_incremental_hits, top_incremental_strip (a large primitive in every strip)
    * - DR-08
      - top_incremental. The memory model reports a read that overlaps a write in flight.
    * - DR-09
      - top_abort, round 3 (one pass rendering, the next binning), top_abort_bus (errors on each manager)
    * - DR-10
-     - top_raster_rate
+     - top_raster_rate_16x16 and top_raster_rate_32x32 (16-pixel triangles in their first step)
    * - DR-11
      - top_raster_rate
    * - DR-12
-     - top_raster_rate
+     - top_raster_rate_16x16 (16- and 64-pixel triangles on 16x16 tiles, where the list chains of many tiles must be followed at once)
    * - DR-13
      - top_bin_rate (write bursts per triangle)
    * - DR-14
-     - top_retire_store (retire and store start together), top_order_late_retire (late quads, return to retire notice)
+     - top_retire_latency (early and late quads, last return to the colour write), top_order_late_retire (return to retire notice), top_retire_store (retire and store start together)
    * - DR-15
      - top_strip_latency (stores and loads running)
    * - R2-1
      - top_order_beat_parked
    * - R2-2
-     - top_hiz, steps 2 and 3 (a block at 0.2, an ALWAYS quad at 0.9 with depth write, early or late, then a LESS quad at 0.5 over the same block).
+     - top_hiz, steps 2 and 3 (a block at 0.2, an ALWAYS quad at 0.9 with depth write, early or late, then a LESS quad at 0.5 over the same block), and top_hiz_bounds, steps 16 to 19 (the same with early ALWAYS quads behind the clear value, where no block may be rejected at all).
    * - R2-3
      - top_pass_overlap
    * - R2-4
@@ -482,7 +493,9 @@ The testbench takes these readings where the specification leaves room:
 - The testbench learns which pass copy a pass uses from the planes of its first primitive (``o_prim.copy``) and does not check the copy rule of the specification.
 - A tile store burst counts as presented in the clock in which its AW is valid after a clock without AW valid or with an AW handshake. Every store (ID 10) counts, whether to a target, depth or scratch.
 - PERF_TRIANGLES counts every accepted beat without ``marker``, including the beats of a cancelled pass. PERF_TILES must equal the tiles of a completed pass plus its unresolved scratch stores, each counted by the AW handshake at the first byte of a tile's scratch area. PERF_BUSY_CLOCKS must cover at least the span from the first AW handshake of a pass to its last response, and at most the clocks of the event.
-- Hierarchical Z must reject at least one block in the simplest case, a full-area occluder at 0.2 drawn first and LESS triangles behind it, where the specification requires rejection. The count is not predicted exactly.
+- Hierarchical Z must reject at least one block in the simplest case, a full-area occluder at 0.2 drawn first and LESS triangles behind it, where the specification requires rejection. The count of such a scene is not predicted exactly, because the occluder's quads may still be in flight.
+- Where no quad has been sent into a block since its clear, a triangle of constant depth that fails against the clear value must be rejected in every block in which it covers a sample, and may be rejected in any block of the tiles of its tile box. PERF_HIZ_REJECTS counts a block once per triangle. Predictions use triangles of constant depth only, so that the triangle's depth over a block is the same however it is bounded.
+- A quad reaches the tile buffer in the clock of its last colour write on the lane's colour write port (``dut.color_wr_en``, the ``color_wr_en`` net of the microarchitecture document). Each colour write of a lane belongs to the oldest retire beat of that lane (``dut.retire_beat``) not yet written, which holds in top_retire_latency because every beat there writes exactly one word (interval 1, no discard, depth ALWAYS). A quad is pending at its position from its dispatch handshake until that write, and a write in the clock of a dispatch handshake ends the pending state first.
 - ERROR_INFO names the manager and response of the first SLVERR or DECERR handshake seen at the ports, and the stream code of its ID.
 - STRIP_DONE is raised at least once in a strip-binning pass. Segment and strip interrupts that arrive before PASS_DONE are counted and cleared.
 

@@ -260,6 +260,22 @@ module tb_top;
       .i_retire_beat(dut.retire_beat)
   );
 
+  bkn_tb_retire_monitor retire_monitor (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_quad_valid(quad_valid),
+      .i_quad_ready(quad_ready),
+      .i_quad(quad),
+      .i_prim_valid(prim_valid),
+      .i_prim_ready(prim_ready),
+      .i_prim(prim),
+      .i_ret_valid(ret_valid),
+      .i_ret(ret),
+      .i_retire_beat_valid(dut.retire_beat_valid),
+      .i_retire_beat(dut.retire_beat),
+      .i_color_wr_en(dut.color_wr_en)
+  );
+
   bkn_tb_apb apb (
       .i_clk(clk),
       .i_rst_n(rst_n),
@@ -1018,6 +1034,83 @@ module tb_top;
           default: ;
         endcase
       end
+      "hiz_bounds": begin
+        // Pairs of steps, hierarchical Z on and then off: the clear value as occluder for LESS and
+        // LEQUAL or GREATER and GEQUAL at 1x and 4x in both depth formats, then the functions and
+        // stencil states that must never reject, then occluders drawn first
+        int unsigned setup = step / 2;
+        bit far = (setup < 8 || setup >= 10) && setup % 2;
+        if (step > 23) return 0;
+        plan_defaults(64, 64, 0, (setup < 8) ? ((setup / 2) % 2 + 1) : (setup % 2 + 1));
+        plan_pass.samples = ((setup < 8 && setup >= 4) || setup == 9 || setup == 10) ? 2 : 0;
+        mode_builder::finish_layout(plan_pass);
+        plan_pass.hiz_off = step % 2;
+        plan_pass.depth_clear = far ? SPEC_FAR : SPEC_CLEAR_NEAR;
+        spec_predicted_blocks = 0;
+        spec_touched_blocks = 0;
+        spec_hiz_states(far);
+        shader.latency_min = 64;
+        shader.latency_max = 256;
+        if (setup < 8) begin
+          spec_flat_triangles(48, far, 1);
+          spec_flat_triangles(8, far, 0);
+        end else if (setup < 10) begin
+          spec_zero_scene();
+        end else begin
+          plan_pass.depth_clear = far ? 32'h0 : 32'h3f80_0000;
+          spec_square(0, 0, 64, far ? SPEC_FAR : SPEC_CLEAR_NEAR, 2, 0);
+          spec_flat_triangles(150, far, 1);
+          spec_predicted_blocks = 0;
+        end
+        plan_beats[$].tlast = 1;
+      end
+      "retire_latency": begin
+        // Early and late quads, every beat one colour word: slow and fast shader returns at 1x,
+        // then 2x
+        if (step > 2) return 0;
+        plan_defaults(128, 128, 0, 1);
+        plan_pass.samples = (step == 2) ? 1 : 0;
+        mode_builder::finish_layout(plan_pass);
+        plan_states[0].depth_enable = 1;
+        plan_states[0].depth_func = 7;
+        plan_states[0].depth_write = 1;
+        plan_states[1] = plan_states[0];
+        plan_states[1].writes_depth = 1;
+        plan_pass.state_count = 2;
+        random_scene(random, 300, 128, 128, 16, 400, 2, plan_beats);
+        shader.return_order = RETURN_RANDOM;
+        shader.latency_min = (step == 1) ? 1 : 16;
+        shader.latency_max = (step == 1) ? 40 : 256;
+        shader.ready_percent = 100;
+        shader.gap_percent = 0;
+        retire_monitor.clear_figures();
+        retire_monitor.active = 1;
+      end
+      "incremental_strip": begin
+        // Strip binning, 64 tiles per strip: a square over 60 tiles of each strip needs a chunk
+        // per tile and a record block, more than the pool, and a triangle over the whole area
+        // goes to each strip's large list
+        stream_beat_t frame[$];
+        if (step > 1) return 0;
+        plan_defaults(256, 128, 0, step ? 2 : 1);
+        plan_pass.samples = step ? 2 : 0;
+        plan_pass.pool_bytes = 8192;
+        plan_pass.large_threshold = 62;
+        plan_pass.strip_mode = 1;
+        plan_pass.strip_rows = 4;
+        mode_builder::finish_layout(plan_pass);
+        counting_state(3);
+        plan_lists = 0;
+        spec_corner(0, 0, 512, 32'h3f40_0000, 0, 0);
+        random_scene(random, 60, 256, 128, 16, 600, 1, plan_beats);
+        spec_square(0, 0, 240, 32'h3f00_0000, 0, 0);
+        random_scene(random, 60, 256, 128, 16, 600, 1, plan_beats);
+        spec_square(0, 0, 240, 32'h3e80_0000, 0, 0);
+        foreach (plan_beats[i]) plan_beats[i].tlast = 0;
+        frame = plan_beats;
+        plan_beats.delete();
+        strip_scene(frame, 4 * 16, 2, 64'h0, plan_beats);
+      end
 
       "incremental_split": begin
         triangle_t spanning;
@@ -1672,6 +1765,27 @@ module tb_top;
                  spec_first_store.exists(0) ? longint'(spec_first_store[0] - shader.tile_last_return[0]) : -1,
                  spec_first_store.exists(1) ? longint'(spec_first_store[1] - shader.tile_last_return[1]) : -1));
         end
+      end
+
+      "retire_latency": begin
+        retire_monitor.active = 0;
+        for (int late = 0; late < 2; late++) begin
+          note("retire", $sformatf(
+               "%0s quads with no earlier quad pending at dispatch: %0d measured, last return to colour write worst %0d, mean %0.1f cycles, against 10 (%0dx, RGBA8, D24S8, shader %0d to %0d cycles, random order)",
+               late ? "late" : "early", retire_monitor.measured[late], retire_monitor.worst[late],
+               retire_monitor.measured[late] == 0 ? 0.0 :
+               $itor(retire_monitor.total[late]) / $itor(retire_monitor.measured[late]),
+               sample_count_of(plan_pass), shader.latency_min, shader.latency_max));
+          if (retire_monitor.measured[late] == 0)
+            fail("retire", $sformatf("no %0s quad measured", late ? "late" : "early"));
+        end
+        note("retire", $sformatf(
+             "%0d quads left out behind an earlier quad; retire beat to colour write %0d to %0d cycles",
+             retire_monitor.left_out, retire_monitor.entry_to_write_min,
+             retire_monitor.entry_to_write_max));
+        if (retire_monitor.unwritten() != 0)
+          fail("retire", $sformatf("%0d retire beats never reached a colour write",
+               retire_monitor.unwritten()));
       end
 
       "raster_rate", "raster_rate_16x16", "raster_rate_32x32": begin
@@ -2384,17 +2498,20 @@ module tb_top;
   // the register that each step is about read before and after it
   task automatic test_spec_steps(string name);
     int unsigned step = 0;
-    logic [11:0] address = (name == "hiz") ? SPEC_PERF_BASE + 12'(4 * PERF_HIZ_REJECTS) :
-        REG_SEGMENT_COUNT;
+    logic [11:0] address = (name == "hiz" || name == "hiz_bounds") ?
+        SPEC_PERF_BASE + 12'(4 * PERF_HIZ_REJECTS) : REG_SEGMENT_COUNT;
     setup_ring();
     while (prepare(name, step)) begin
       logic [31:0] earlier;
       logic [31:0] later;
       register_read(address, earlier);
       segment_interrupts = 0;
+      strip_interrupts = 0;
       execute_plan();
       register_read(address, later);
       if (name == "hiz") spec_hiz_check(step, later - earlier);
+      else if (name == "hiz_bounds") spec_hiz_bounds_check(step, later - earlier);
+      else if (name == "incremental_strip") spec_strip_segment_check(step, later - earlier);
       else spec_segment_check(step, later - earlier);
       step++;
     end
@@ -2411,6 +2528,285 @@ module tb_top;
     if (step >= 4 && rejects != 0)
       fail("hiz", "blocks rejected for a state whose stencil operations write");
     if (step == 0 && rejects == 0) fail("hiz", "no block rejected behind a full-area occluder");
+  endfunction
+
+  // Hierarchical Z: the occluder depths, the states of every step and flat triangles
+  localparam logic [31:0] SPEC_CLEAR_NEAR = 32'h3e80_0000;
+  localparam logic [31:0] SPEC_FAR = 32'h3f40_0000;
+  localparam logic [31:0] SPEC_HALF = 32'h3f00_0000;
+  localparam logic [31:0] SPEC_BACK = 32'h3f66_6666;
+  localparam logic [31:0] SPEC_FRONT = 32'h3dcc_cccd;
+  int unsigned spec_predicted_blocks = 0;
+  int unsigned spec_touched_blocks = 0;
+
+  // States 0 and 1 can be rejected (the second with stencil on and every operation KEEP),
+  // 2 draws, and 3 to 7 must never be rejected
+  function automatic void spec_hiz_states(bit far);
+    foreach (plan_states[s]) plan_states[s] = default_state();
+    plan_states[0].depth_enable = 1;
+    plan_states[0].depth_write = 1;
+    plan_states[0].depth_func = far ? 4 : 1;
+    plan_states[1] = plan_states[0];
+    plan_states[1].depth_func = far ? 6 : 3;
+    plan_states[1].stencil_enable = 1;
+    plan_states[1].stencil_func = '{7, 7};
+    plan_states[1].write_mask = '{8'hff, 8'hff};
+    plan_states[2] = plan_states[0];
+    plan_states[2].depth_func = 7;
+    plan_states[3] = plan_states[0];
+    plan_states[3].depth_func = 0;
+    plan_states[4] = plan_states[0];
+    plan_states[4].depth_func = 2;
+    plan_states[5] = plan_states[0];
+    plan_states[5].depth_func = 5;
+    plan_states[6] = plan_states[0];
+    plan_states[6].depth_func = 1;
+    plan_states[6].stencil_enable = 1;
+    plan_states[6].stencil_func = '{7, 7};
+    plan_states[6].depth_fail_op = '{6, 6};
+    plan_states[6].write_mask = '{8'hff, 8'hff};
+    plan_states[7] = plan_states[2];
+    plan_states[7].depth_write = 0;
+    plan_pass.state_count = 8;
+    plan_pass.stencil_clear = 8'h40;
+  endfunction
+
+  // Blocks of a triangle: those with a covered sample, and those of the tiles its box meets
+  function automatic void spec_block_counts(triangle_t triangle, output int unsigned covered,
+                                            output int unsigned touched);
+    longint x[3];
+    longint y[3];
+    longint area;
+    longint edge_dx[3];
+    longint edge_dy[3];
+    bit top_left[3];
+    longint min_x;
+    longint max_x;
+    longint min_y;
+    longint max_y;
+    int signed box[4];
+    int signed offset_x[4];
+    int signed offset_y[4];
+    int unsigned samples = sample_count_of(plan_pass);
+    covered = 0;
+    touched = 0;
+    for (int v = 0; v < 3; v++) begin
+      x[v] = triangle.x[v];
+      y[v] = triangle.y[v];
+    end
+
+    // Take the area, and swap to positive area
+    area = (x[1] - x[0]) * (y[2] - y[0]) - (x[2] - x[0]) * (y[1] - y[0]);
+    if (area == 0) return;
+    if (area < 0) begin
+      longint swap = x[1];
+      x[1] = x[2];
+      x[2] = swap;
+      swap = y[1];
+      y[1] = y[2];
+      y[2] = swap;
+    end
+    for (int e = 0; e < 3; e++) begin
+      edge_dx[e] = x[(e+1)%3] - x[e];
+      edge_dy[e] = y[(e+1)%3] - y[e];
+      top_left[e] = edge_dy[e] < 0 || (edge_dy[e] == 0 && edge_dx[e] > 0);
+    end
+
+    // Clip the pixel box to the render area
+    min_x = x[0];
+    max_x = x[0];
+    min_y = y[0];
+    max_y = y[0];
+    for (int v = 1; v < 3; v++) begin
+      if (x[v] < min_x) min_x = x[v];
+      if (x[v] > max_x) max_x = x[v];
+      if (y[v] < min_y) min_y = y[v];
+      if (y[v] > max_y) max_y = y[v];
+    end
+    if (max_x < 0 || max_y < 0 || (min_x >>> 8) >= longint'(plan_pass.width) ||
+        (min_y >>> 8) >= longint'(plan_pass.height))
+      return;
+    box[0] = (min_x < 0) ? 0 : int'(min_x >>> 8);
+    box[1] = (min_y < 0) ? 0 : int'(min_y >>> 8);
+    box[2] = ((max_x >>> 8) >= longint'(plan_pass.width)) ? int'(plan_pass.width) - 1 :
+        int'(max_x >>> 8);
+    box[3] = ((max_y >>> 8) >= longint'(plan_pass.height)) ? int'(plan_pass.height) - 1 :
+        int'(max_y >>> 8);
+
+    // Every block of the tiles of the tile box may be tested
+    for (int tile_y = box[1] / int'(tile_height_of(plan_pass));
+         tile_y <= box[3] / int'(tile_height_of(plan_pass)); tile_y++) begin
+      for (int tile_x = box[0] / int'(tile_width_of(plan_pass));
+           tile_x <= box[2] / int'(tile_width_of(plan_pass)); tile_x++) begin
+        int right = (tile_x + 1) * int'(tile_width_of(plan_pass));
+        int bottom = (tile_y + 1) * int'(tile_height_of(plan_pass));
+        if (right > int'(plan_pass.width)) right = int'(plan_pass.width);
+        if (bottom > int'(plan_pass.height)) bottom = int'(plan_pass.height);
+        touched += ((right - tile_x * int'(tile_width_of(plan_pass)) + 7) / 8) *
+            ((bottom - tile_y * int'(tile_height_of(plan_pass)) + 7) / 8);
+      end
+    end
+
+    // Sample offsets in 1/256 pixel
+    case (samples)
+      1: begin
+        offset_x = '{0, 0, 0, 0};
+        offset_y = '{0, 0, 0, 0};
+      end
+      2: begin
+        offset_x = '{64, -64, 0, 0};
+        offset_y = '{64, -64, 0, 0};
+      end
+      default: begin
+        offset_x = '{-32, 96, -96, 32};
+        offset_y = '{-96, -32, 32, 96};
+      end
+    endcase
+
+    // Test every sample of every block of the box
+    for (int block_y = box[1] / 8; block_y <= box[3] / 8; block_y++) begin
+      for (int block_x = box[0] / 8; block_x <= box[2] / 8; block_x++) begin
+        bit hit = 0;
+        for (int py = 8 * block_y; py < 8 * block_y + 8 && !hit; py++) begin
+          for (int px = 8 * block_x; px < 8 * block_x + 8 && !hit; px++) begin
+            if (px < box[0] || px > box[2] || py < box[1] || py > box[3]) continue;
+            for (int i = 0; i < samples && !hit; i++) begin
+              longint sample_x = 256 * px + 128 + offset_x[i];
+              longint sample_y = 256 * py + 128 + offset_y[i];
+              bit in_triangle = 1;
+              for (int e = 0; e < 3; e++) begin
+                longint value = edge_dx[e] * (sample_y - y[e]) - edge_dy[e] * (sample_x - x[e]);
+                if (!(value > 0 || (value == 0 && top_left[e]))) in_triangle = 0;
+              end
+              hit = in_triangle;
+            end
+          end
+        end
+        if (hit) covered++;
+      end
+    end
+  endfunction
+
+  // Flat triangles: behind the occluder (states 0 and 1, counted), or drawn (state 2)
+  function automatic void spec_flat_triangles(int unsigned count, bit far, bit behind);
+    for (int i = 0; i < count; i++) begin
+      triangle_t triangle;
+      int unsigned size = random.range(4, 40);
+      int signed origin_x = random.signed_range(-8, int'(plan_pass.width) - 4) * PIXEL;
+      int signed origin_y = random.signed_range(-8, int'(plan_pass.height) - 4) * PIXEL;
+      logic [31:0] z;
+      int unsigned covered;
+      int unsigned touched;
+      for (int v = 0; v < 3; v++) begin
+        triangle.x[v] = origin_x + random.signed_range(0, int'(size) * PIXEL);
+        triangle.y[v] = origin_y + random.signed_range(0, int'(size) * PIXEL);
+      end
+      triangle.state_id = behind ? random.range(0, 1) : 2;
+      if (!behind) begin
+        z = 32'h3e99_999a + random.range(0, 32'h0099_9999);
+      end else begin
+        // The first function of the pair also fails on the occluder's own depth
+        case (random.range((triangle.state_id == 0) ? 0 : 1, 2))
+          0: z = far ? SPEC_FAR : SPEC_CLEAR_NEAR;
+          1: z = SPEC_HALF;
+          default: z = far ? SPEC_FRONT : SPEC_BACK;
+        endcase
+      end
+      triangle.z = '{z, z, z};
+      triangle.prim_id = plan_beats.size();
+      plan_beats.push_back(triangle_beat(triangle, 0, 0));
+      if (behind) begin
+        spec_block_counts(triangle, covered, touched);
+        spec_predicted_blocks += covered;
+        spec_touched_blocks += touched;
+      end
+    end
+  endfunction
+
+  // Over every block an ALWAYS quad at 0.9 with depth write and then a LESS one at 0.5 on the
+  // same samples, then functions and stencil states that never reject
+  function automatic void spec_zero_scene();
+    for (int block = 0; block < 64; block++) begin
+      spec_corner(8 * (block % 8), 8 * (block / 8), 16, SPEC_BACK, 2, 0);
+      spec_corner(8 * (block % 8), 8 * (block / 8), 16, SPEC_HALF, 0, 0);
+    end
+    for (int i = 0; i < 40; i++) begin
+      triangle_t triangle;
+      int unsigned state = random.range(3, 7);
+      int signed origin_x = random.signed_range(-8, 56) * PIXEL;
+      int signed origin_y = random.signed_range(-8, 56) * PIXEL;
+      logic [31:0] z = (state == 5) ? SPEC_CLEAR_NEAR : ((state == 7) ? SPEC_BACK : SPEC_HALF);
+      for (int v = 0; v < 3; v++) begin
+        triangle.x[v] = origin_x + random.signed_range(0, 24 * PIXEL);
+        triangle.y[v] = origin_y + random.signed_range(0, 24 * PIXEL);
+      end
+      triangle.state_id = state;
+      triangle.z = '{z, z, z};
+      triangle.prim_id = plan_beats.size();
+      plan_beats.push_back(triangle_beat(triangle, 0, 0));
+    end
+  endfunction
+
+  // Rejections that the specification makes certain, against the blocks the triangles meet
+  function automatic void spec_hiz_bounds_check(int unsigned step, logic [31:0] rejects);
+    int unsigned setup = step / 2;
+    int unsigned least = plan_pass.hiz_off ? 0 : spec_predicted_blocks;
+    int unsigned most = plan_pass.hiz_off ? 0 : spec_touched_blocks;
+    string scene = (setup < 8) ? "clear value as occluder, flat triangles behind it" :
+        (setup < 10) ? "ALWAYS quads then LESS ones over every block, NEVER, EQUAL, NOTEQUAL, stencil writes" :
+        "occluder drawn first, flat triangles behind it";
+    if (setup >= 8 && setup < 10) most = 0;
+    if (setup >= 10 && !plan_pass.hiz_off) least = 1;
+    note("hiz", $sformatf(
+         "step %0d (%0s, %0s, %0dx, %0s, hierarchical Z %0s): PERF_HIZ_REJECTS rose by %0d, expected %0d to %0d",
+         step, scene, plan_states[0].depth_func == 1 ? "LESS and LEQUAL" : "GREATER and GEQUAL",
+         sample_count_of(plan_pass), plan_pass.depth_format == 1 ? "D24S8" : "D32F_S8X24",
+         plan_pass.hiz_off ? "off" : "on", rejects, least, most));
+    if (rejects < least || rejects > most)
+      fail("hiz", $sformatf("step %0d: %0d blocks rejected, expected %0d to %0d", step, rejects,
+           least, most));
+  endfunction
+
+  // In strip binning each strip's units alone force segments
+  function automatic int unsigned spec_strip_least_segments(pass_config_t pass);
+    int unsigned least = 0;
+    int unsigned pool_units = pass.pool_bytes / 512;
+    for (int strip = 0; strip < bkn_dpi_domains(); strip++) begin
+      bit records[int unsigned];
+      int unsigned chunks = 0;
+      int unsigned units;
+      int count = bkn_dpi_large_count(strip);
+      for (int y = strip * pass.strip_rows; y < (strip + 1) * pass.strip_rows && y < tiles_y_of(pass);
+           y++) begin
+        for (int x = 0; x < tiles_x_of(pass); x++) begin
+          int tile_count = bkn_dpi_tile_count(x, y);
+          chunks += (tile_count + ENTRIES_PER_CHUNK - 1) / ENTRIES_PER_CHUNK;
+          for (int i = 0; i < tile_count; i++) records[bkn_dpi_tile_prim(x, y, i)] = 1;
+        end
+      end
+      chunks += (count + ENTRIES_PER_CHUNK - 1) / ENTRIES_PER_CHUNK;
+      for (int i = 0; i < count; i++) records[bkn_dpi_large_prim(strip, i)] = 1;
+      units = (chunks + 3) / 4 + (records.size() + RECORDS_PER_BLOCK - 1) / RECORDS_PER_BLOCK;
+      note("incremental", $sformatf("strip %0d: %0d pool units needed against %0d", strip, units,
+           pool_units));
+      least += (units + pool_units - 1) / pool_units - 1;
+    end
+    return least;
+  endfunction
+
+  function automatic void spec_strip_segment_check(int unsigned step, logic [31:0] segments);
+    int unsigned least = spec_strip_least_segments(plan_pass);
+    note("incremental", $sformatf(
+         "step %0d (%0dx, %0s, strip binning): %0d segments ended, %0d SEGMENT_DONE interrupts, %0d STRIP_DONE interrupts, at least %0d segments needed",
+         step, sample_count_of(plan_pass), plan_pass.depth_format == 1 ? "D24S8" : "D32F_S8X24",
+         segments, segment_interrupts, strip_interrupts, least));
+    if (least == 0) fail("incremental", "no strip needs more than the pool, so no segment is forced");
+    if (segments < least)
+      fail("incremental", $sformatf("SEGMENT_COUNT rose by %0d, at least %0d expected", segments,
+           least));
+    if (segment_interrupts == 0 || segment_interrupts > segments)
+      fail("incremental", $sformatf("%0d SEGMENT_DONE interrupts for %0d segments",
+           segment_interrupts, segments));
   endfunction
 
   function automatic void spec_segment_check(int unsigned step, logic [31:0] segments);
@@ -3465,7 +3861,8 @@ module tb_top;
       test_pass_change();
     end else if (test_name == "regs_counters") begin
       test_spec_regs();
-    end else if (test_name == "hiz" || test_name == "incremental_hits") begin
+    end else if (test_name == "hiz" || test_name == "incremental_hits" ||
+                 test_name == "hiz_bounds" || test_name == "incremental_strip") begin
       test_spec_steps(test_name);
     end else if (test_name == "abort_bus") begin
       test_spec_abort();

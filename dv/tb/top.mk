@@ -10,6 +10,7 @@ TB_TOP_FILES := -f rtl/bkn_top.f $(TB_COMPONENTS) $(TB_DIR)/bkn_tb_model_pkg.sv 
   $(TB_DIR)/bkn_tb_scene_pkg.sv $(TB_DIR)/bkn_tb_scoreboard_pkg.sv $(TB_DIR)/bkn_tb_pass_pkg.sv \
   $(TB_DIR)/bkn_tb_axi_mem.sv \
   $(TB_DIR)/bkn_tb_vertex.sv $(TB_DIR)/bkn_tb_shader.sv $(TB_DIR)/bkn_tb_order_monitor.sv \
+  $(TB_DIR)/bkn_tb_retire_monitor.sv \
   $(TB_DIR)/bkn_tb_apb.sv \
   $(TB_DIR)/bkn_tb_reset_check.sv $(TB_DIR)/tb_top.sv
 

@@ -1,5 +1,6 @@
 # Top-level tests written from the specification: registers and counters, hierarchical Z,
-# error aborts by address range and return rule, incremental render variants, store start.
+# error aborts by address range and return rule, incremental render variants, store start and
+# retire latency.
 # The test macro comes from bin.mk, which is read first.
 
 # Reset values, access types, every interrupt source and the counters against the ports
@@ -16,3 +17,12 @@ $(eval $(call bin_top_test,top_incremental_hits,incremental_hits,exhaustion_vari
 
 # Store start with blending on full tiles of one bank, and two tiles finishing on one clock
 $(eval $(call bin_top_test,top_retire_store_busy,retire_store_busy,busy_bank_stores))
+
+# Hierarchical Z rejections bounded per pass: each depth function, both depth formats, 1x and 4x
+$(eval $(call bin_top_test,top_hiz_bounds,hiz_bounds,hiz_functions))
+
+# Last return to colour write of every quad with no earlier quad pending, early and late
+$(eval $(call bin_top_test,top_retire_latency,retire_latency,return_to_tile_buffer))
+
+# Pool exhaustion inside one strip's hits in strip binning, 1x D24S8 and 4x D32F_S8X24
+$(eval $(call bin_top_test,top_incremental_strip,incremental_strip,strip_exhaustion))
