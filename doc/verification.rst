@@ -254,11 +254,14 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - Three scenes, each with ``hiz_off`` 0 and then 1, every image bit for bit: a full-area occluder at 0.2 (ALWAYS) and 400 LESS triangles behind it, at least one block rejected with hierarchical Z on; review case R2-2 on every 8x8 block of a 64 x 64 area (block at 0.2, an ALWAYS quad at 0.9 with depth write, early on even blocks and late with shader depth on odd ones, then a LESS quad at 0.5); the occluder with LESS triangles behind it whose stencil operations write, where no block may be rejected. PERF_HIZ_REJECTS is printed per pass and must not rise with ``hiz_off`` set
      - fails, listed (hierarchical Z not built; every image matches)
    * - top_hiz_bounds
-     - Rejections per pass against what the specification makes certain, on a 64 x 64 area with 16x16 tiles, every pass with ``hiz_off`` 0 and then 1 and every image bit for bit. Steps 0 to 15: the depth clear value is the occluder (0.25 for LESS and LEQUAL, 0.75 for GREATER and GEQUAL), at 1x and 4x with D24S8 and D32F_S8X24. 48 triangles of constant depth fail against it (LESS and GREATER also at exactly the clear value, the second function with stencil on and every stencil operation KEEP), then 8 ALWAYS triangles draw. PERF_HIZ_REJECTS must rise by at least the (triangle, 8x8 block) pairs in which a triangle covers a sample, computed in the testbench from the edge functions of the specification, and by at most the blocks of the tiles of each triangle's tile box, once per triangle. Steps 16 to 19: an ALWAYS quad at 0.9 with depth write and then a LESS quad at 0.5 on the same samples over every block (review case R2-2), then NEVER, EQUAL, NOTEQUAL, ALWAYS and a LESS state whose depth-fail operation writes stencil, where no block may be rejected. Steps 20 to 23: a full-area occluder drawn first and 150 triangles behind it, at least one block rejected
+     - Rejections per pass against what the specification makes certain, on a 64 x 64 area with 16x16 tiles, every pass with ``hiz_off`` 0 and then 1 and every image bit for bit. Steps 0 to 15: the depth clear value is the occluder (0.25 for LESS and LEQUAL, 0.75 for GREATER and GEQUAL), at 1x and 4x with D24S8 and D32F_S8X24. 48 triangles of constant depth fail against it (LESS and GREATER also at exactly the clear value, the second function with stencil on and every stencil operation KEEP), then 8 ALWAYS triangles draw. PERF_HIZ_REJECTS must rise by exactly the (triangle, 8x8 block) pairs in which a triangle covers a sample, computed in the testbench from the edge functions of the specification. Steps 16 to 19: an ALWAYS quad at 0.9 with depth write (late with a discarding shader on every other block at 1x) and then a LESS quad at 0.5 on the same samples over every block (review case R2-2), then NEVER, EQUAL, NOTEQUAL, ALWAYS and a LESS state whose depth-fail operation writes stencil, where no block may be rejected. Steps 20 to 23: a full-area occluder drawn first and 150 triangles behind it, at least one block rejected and at most the pairs in which those triangles cover a sample
      - fails, listed (hierarchical Z not built; every image matches and the steps that must reject nothing pass)
    * - top_retire_latency
-     - Retire latency of the specification's Return timing and parking: 300 random triangles on a 128 x 128 area with one early state (depth ALWAYS with write) and one late state (shader depth), shader at 16 to 256 clocks, then 1 to 40 clocks, at 1x, then 16 to 256 clocks at 2x, returns in random order. Every quad that found no earlier quad pending at its position at dispatch must have its last beat written to the tile buffer within 10 clocks of its last return. The worst and mean figures are printed for early and late quads
-     - passes (worst 8 cycles for early and late quads, 7,816 quads measured)
+     - Retire latency of the specification's Return timing and parking: 300 random triangles on a 128 x 128 area with one early state (depth ALWAYS with write) and one late state (shader depth), shader at 16 to 256 clocks, then 1 to 40 clocks, at 1x, then 16 to 256 clocks at 2x, then with four RGBA8 targets at 1x, then the early state alone at 4x (two colour words per beat), returns in random order. Every quad that found no earlier quad pending at its position at dispatch must have its last beat written to the tile buffer within 10 clocks of its last return. The worst and mean figures are printed for early and late quads
+     - passes (worst 8 cycles for early and late quads at 1x and 2x, 9 at 4x, 12,972 quads measured)
+   * - top_late_msaa
+     - Late depth and stencil tests at 4x on a 64 x 64 area, D24S8 and then D32F_S8X24: 300 random triangles with one early state and three late ones (discarding shader, depth-writing shader, both), LEQUAL or ALWAYS, random stencil, blending. The image bit for bit
+     - fails, listed (the first late 4x quad stops the simulation on an assertion of the depth unit)
    * - top_incremental_strip
      - Pool exhaustion in strip binning: 256 x 128 pixels, 16x16 tiles, strips of 4 tile rows (64 tiles), a pool of 8,192 bytes. Two squares over 60 tiles of every strip need a chunk per tile and a record block, more than the pool, between small triangles, and a triangle over the whole area goes to every strip's large list. 1x D24S8, then 4x D32F_S8X24, LEQUAL with stencil increments. The image bit for bit against the unbroken pass, and SEGMENT_COUNT at least the sum over the strips of the strip's pool units divided by the pool units, minus one
      - fails, listed (the first step makes no progress once the pool runs out)
@@ -494,8 +497,8 @@ The testbench takes these readings where the specification leaves room:
 - A tile store burst counts as presented in the clock in which its AW is valid after a clock without AW valid or with an AW handshake. Every store (ID 10) counts, whether to a target, depth or scratch.
 - PERF_TRIANGLES counts every accepted beat without ``marker``, including the beats of a cancelled pass. PERF_TILES must equal the tiles of a completed pass plus its unresolved scratch stores, each counted by the AW handshake at the first byte of a tile's scratch area. PERF_BUSY_CLOCKS must cover at least the span from the first AW handshake of a pass to its last response, and at most the clocks of the event.
 - Hierarchical Z must reject at least one block in the simplest case, a full-area occluder at 0.2 drawn first and LESS triangles behind it, where the specification requires rejection. The count of such a scene is not predicted exactly, because the occluder's quads may still be in flight.
-- Where no quad has been sent into a block since its clear, a triangle of constant depth that fails against the clear value must be rejected in every block in which it covers a sample, and may be rejected in any block of the tiles of its tile box. PERF_HIZ_REJECTS counts a block once per triangle. Predictions use triangles of constant depth only, so that the triangle's depth over a block is the same however it is bounded.
-- A quad reaches the tile buffer in the clock of its last colour write on the lane's colour write port (``dut.color_wr_en``, the ``color_wr_en`` net of the microarchitecture document). Each colour write of a lane belongs to the oldest retire beat of that lane (``dut.retire_beat``) not yet written, which holds in top_retire_latency because every beat there writes exactly one word (interval 1, no discard, depth ALWAYS). A quad is pending at its position from its dispatch handshake until that write, and a write in the clock of a dispatch handshake ends the pending state first.
+- Where no quad has been sent into a block since its clear, a triangle of constant depth that fails against the clear value must be rejected in every block in which it covers a sample. PERF_HIZ_REJECTS counts a rejected block once per triangle and tile, and only where the triangle covers a sample, so the count of such a pass is exact. Predictions use triangles of constant depth only, so that the triangle's depth over a block does not depend on the block's sample box.
+- A quad reaches the tile buffer in the clock of its last colour write on the lane's colour write port (``dut.color_wr_en``, the ``color_wr_en`` net of the microarchitecture document). Each colour write of a lane belongs to the oldest retire beat of that lane (``dut.retire_beat``) not yet written, which holds in top_retire_latency because every beat there has the same interval and no late test removes samples (no discard, depth ALWAYS). A beat writes the words of its interval that hold a sample of its mask, which at 4x are the first word for pixels 0 and 1 and the second for pixels 2 and 3 (the tile buffer layout of the microarchitecture document). The quad is written with its last beat's last word. A quad is pending at its position from its dispatch handshake until that write, and a write in the clock of a dispatch handshake ends the pending state first.
 - ERROR_INFO names the manager and response of the first SLVERR or DECERR handshake seen at the ports, and the stream code of its ID.
 - STRIP_DONE is raised at least once in a strip-binning pass. Segment and strip interrupts that arrive before PASS_DONE are counted and cleared.
 

@@ -36,8 +36,11 @@ module bkn_tb_retire_monitor
     longint unsigned entry;
   } beat_entry_t;
 
-  // Set by a test whose passes write exactly one colour word per retire beat
+  // Set by a test whose passes give every retire beat the same interval, in colour words. Only
+  // words that hold a sample of the beat's mask are written, sample i of a quad in word
+  // i * words / 16.
   bit active = 0;
+  int unsigned words_per_beat = 1;
 
   copy_t slot_copy[PRIM_SLOTS];
   quad_record_t records[longint unsigned];
@@ -87,9 +90,9 @@ module bkn_tb_retire_monitor
     record.last_return = 0;
     if (!pending.exists(record.position)) pending[record.position] = 0;
     pending[record.position]++;
-    if (quad.interval != 1) begin
-      fail("retire", $sformatf("lane %0d tag %0d has interval %0d; the latency monitor needs 1",
-                               lane, quad.tag, quad.interval));
+    if (quad.interval != words_per_beat) begin
+      fail("retire", $sformatf("lane %0d tag %0d has interval %0d; the latency monitor needs %0d",
+                               lane, quad.tag, quad.interval, words_per_beat));
       active = 0;
     end
     records[id] = record;
@@ -105,12 +108,19 @@ module bkn_tb_retire_monitor
   endfunction
 
   function automatic void entered(int unsigned lane, retire_beat_t beat);
+    int unsigned written_words = 0;
+    int unsigned samples_per_word = 16 / words_per_beat;
     if (!lane_tag[lane].exists(beat.tag)) begin
       fail("retire", $sformatf("lane %0d retire beat of tag %0d, which is not in flight", lane,
                                beat.tag));
       return;
     end
-    waiting[lane].push_back('{id: lane_tag[lane][beat.tag], last: beat.last, entry: edge_count});
+    for (int unsigned word = 0; word < words_per_beat; word++)
+    if (((beat.mask >> (word * samples_per_word)) & ((1 << samples_per_word) - 1)) != 0)
+      written_words++;
+    for (int unsigned word = 0; word < written_words; word++)
+    waiting[lane].push_back('{id: lane_tag[lane][beat.tag], last: beat.last && word + 1 == written_words,
+                              entry: edge_count});
   endfunction
 
   // Each colour write of a lane belongs to the oldest retire beat of that lane not yet written
@@ -140,10 +150,11 @@ module bkn_tb_retire_monitor
     if (delay > worst[record.late]) worst[record.late] = delay;
     if (delay > 10)
       fail("retire", $sformatf(
-           "lane %0d %0s quad at (%0d, %0d) reached the tile buffer %0d cycles after its last return, above 10",
+           "lane %0d %0s quad at (%0d, %0d) reached the tile buffer %0d cycles after its last return, above 10 (last beat entered retire %0d cycles after the return, %0d words of the lane still waiting)",
            lane, record.late ? "late" : "early",
            record.position[2*QUAD_COORD_WIDTH-1:QUAD_COORD_WIDTH],
-           record.position[QUAD_COORD_WIDTH-1:0], delay));
+           record.position[QUAD_COORD_WIDTH-1:0], delay, longint'(beat.entry) - longint'(record.last_return),
+           waiting[lane].size()));
   endfunction
 
   // Beats that never reached a colour write at the end of a step

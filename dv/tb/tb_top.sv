@@ -1060,16 +1060,16 @@ module tb_top;
           plan_pass.depth_clear = far ? 32'h0 : 32'h3f80_0000;
           spec_square(0, 0, 64, far ? SPEC_FAR : SPEC_CLEAR_NEAR, 2, 0);
           spec_flat_triangles(150, far, 1);
-          spec_predicted_blocks = 0;
         end
         plan_beats[$].tlast = 1;
       end
       "retire_latency": begin
-        // Early and late quads, every beat one colour word: slow and fast shader returns at 1x,
-        // then 2x
-        if (step > 2) return 0;
+        // Early and late quads: slow and fast shader returns at 1x, then 2x, then four targets at
+        // 1x, then early quads alone at 4x, where every beat writes two colour words
+        if (step > 4) return 0;
         plan_defaults(128, 128, 0, 1);
-        plan_pass.samples = (step == 2) ? 1 : 0;
+        plan_pass.samples = (step == 2) ? 1 : ((step == 4) ? 2 : 0);
+        plan_pass.targets = (step == 3) ? 4 : 1;
         mode_builder::finish_layout(plan_pass);
         plan_states[0].depth_enable = 1;
         plan_states[0].depth_func = 7;
@@ -1077,14 +1077,30 @@ module tb_top;
         plan_states[1] = plan_states[0];
         plan_states[1].writes_depth = 1;
         plan_pass.state_count = 2;
-        random_scene(random, 300, 128, 128, 16, 400, 2, plan_beats);
+        random_scene(random, 300, 128, 128, 16, 400, (step == 4) ? 1 : 2, plan_beats);
         shader.return_order = RETURN_RANDOM;
         shader.latency_min = (step == 1) ? 1 : 16;
         shader.latency_max = (step == 1) ? 40 : 256;
         shader.ready_percent = 100;
         shader.gap_percent = 0;
         retire_monitor.clear_figures();
+        retire_monitor.words_per_beat = (step == 4) ? 2 : 1;
         retire_monitor.active = 1;
+      end
+      "late_msaa": begin
+        // Late depth tests at 4x: discarding and depth-writing shaders beside early states
+        if (step > 1) return 0;
+        plan_defaults(64, 64, 0, step + 1);
+        plan_pass.samples = 2;
+        mode_builder::finish_layout(plan_pass);
+        for (int s = 0; s < 4; s++) begin
+          plan_states[s] = random_stencil(order_state(s != 0, 1));
+          plan_states[s].depth_func = (s == 3) ? 7 : 3;
+          plan_states[s].may_discard = (s == 1 || s == 3);
+          plan_states[s].writes_depth = (s >= 2);
+        end
+        plan_pass.state_count = 4;
+        random_scene(random, 300, 64, 64, 16, 400, 4, plan_beats);
       end
       "incremental_strip": begin
         // Strip binning, 64 tiles per strip: a square over 60 tiles of each strip needs a chunk
@@ -1771,12 +1787,13 @@ module tb_top;
         retire_monitor.active = 0;
         for (int late = 0; late < 2; late++) begin
           note("retire", $sformatf(
-               "%0s quads with no earlier quad pending at dispatch: %0d measured, last return to colour write worst %0d, mean %0.1f cycles, against 10 (%0dx, RGBA8, D24S8, shader %0d to %0d cycles, random order)",
+               "%0s quads with no earlier quad pending at dispatch: %0d measured, last return to colour write worst %0d, mean %0.1f cycles, against 10 (%0dx, %0d RGBA8 target(s), D24S8, shader %0d to %0d cycles, random order)",
                late ? "late" : "early", retire_monitor.measured[late], retire_monitor.worst[late],
                retire_monitor.measured[late] == 0 ? 0.0 :
                $itor(retire_monitor.total[late]) / $itor(retire_monitor.measured[late]),
-               sample_count_of(plan_pass), shader.latency_min, shader.latency_max));
-          if (retire_monitor.measured[late] == 0)
+               sample_count_of(plan_pass), plan_pass.targets, shader.latency_min,
+               shader.latency_max));
+          if (retire_monitor.measured[late] == 0 && (late == 0 || plan_pass.samples != 2))
             fail("retire", $sformatf("no %0s quad measured", late ? "late" : "early"));
         end
         note("retire", $sformatf(
@@ -2540,7 +2557,7 @@ module tb_top;
   int unsigned spec_touched_blocks = 0;
 
   // States 0 and 1 can be rejected (the second with stencil on and every operation KEEP),
-  // 2 draws, and 3 to 7 must never be rejected
+  // 2 draws, 3 to 7 must never be rejected, and 8 draws late
   function automatic void spec_hiz_states(bit far);
     foreach (plan_states[s]) plan_states[s] = default_state();
     plan_states[0].depth_enable = 1;
@@ -2567,7 +2584,9 @@ module tb_top;
     plan_states[6].write_mask = '{8'hff, 8'hff};
     plan_states[7] = plan_states[2];
     plan_states[7].depth_write = 0;
-    plan_pass.state_count = 8;
+    plan_states[8] = plan_states[2];
+    plan_states[8].may_discard = 1;
+    plan_pass.state_count = 9;
     plan_pass.stencil_clear = 8'h40;
   endfunction
 
@@ -2723,11 +2742,14 @@ module tb_top;
     end
   endfunction
 
-  // Over every block an ALWAYS quad at 0.9 with depth write and then a LESS one at 0.5 on the
-  // same samples, then functions and stencil states that never reject
+  // Over every block an ALWAYS quad at 0.9 with depth write, early or late, and then a LESS one
+  // at 0.5 on the same samples, then functions and stencil states that never reject. The late
+  // quad (1x only) discards about one pixel in eight, so some of its samples in each block
+  // survive.
   function automatic void spec_zero_scene();
     for (int block = 0; block < 64; block++) begin
-      spec_corner(8 * (block % 8), 8 * (block / 8), 16, SPEC_BACK, 2, 0);
+      spec_corner(8 * (block % 8), 8 * (block / 8), 16, SPEC_BACK,
+                  (block % 2 && plan_pass.samples != 2) ? 8 : 2, 0);
       spec_corner(8 * (block % 8), 8 * (block / 8), 16, SPEC_HALF, 0, 0);
     end
     for (int i = 0; i < 40; i++) begin
@@ -2747,21 +2769,26 @@ module tb_top;
     end
   endfunction
 
-  // Rejections that the specification makes certain, against the blocks the triangles meet
+  // Rejections that the specification makes certain. A pair of a triangle and a block counts
+  // once, and only where the triangle covers a sample, so behind the clear value the count is
+  // exact. Behind a drawn occluder the occluder's quads may still be in flight.
   function automatic void spec_hiz_bounds_check(int unsigned step, logic [31:0] rejects);
     int unsigned setup = step / 2;
-    int unsigned least = plan_pass.hiz_off ? 0 : spec_predicted_blocks;
-    int unsigned most = plan_pass.hiz_off ? 0 : spec_touched_blocks;
+    int unsigned least = spec_predicted_blocks;
+    int unsigned most = spec_predicted_blocks;
     string scene = (setup < 8) ? "clear value as occluder, flat triangles behind it" :
         (setup < 10) ? "ALWAYS quads then LESS ones over every block, NEVER, EQUAL, NOTEQUAL, stencil writes" :
         "occluder drawn first, flat triangles behind it";
-    if (setup >= 8 && setup < 10) most = 0;
-    if (setup >= 10 && !plan_pass.hiz_off) least = 1;
+    if (setup >= 10) least = 1;
+    if (plan_pass.hiz_off) begin
+      least = 0;
+      most = 0;
+    end
     note("hiz", $sformatf(
-         "step %0d (%0s, %0s, %0dx, %0s, hierarchical Z %0s): PERF_HIZ_REJECTS rose by %0d, expected %0d to %0d",
+         "step %0d (%0s, %0s, %0dx, %0s, hierarchical Z %0s): PERF_HIZ_REJECTS rose by %0d, expected %0d to %0d (blocks of the tiles that the triangles' boxes meet: %0d)",
          step, scene, plan_states[0].depth_func == 1 ? "LESS and LEQUAL" : "GREATER and GEQUAL",
          sample_count_of(plan_pass), plan_pass.depth_format == 1 ? "D24S8" : "D32F_S8X24",
-         plan_pass.hiz_off ? "off" : "on", rejects, least, most));
+         plan_pass.hiz_off ? "off" : "on", rejects, least, most, spec_touched_blocks));
     if (rejects < least || rejects > most)
       fail("hiz", $sformatf("step %0d: %0d blocks rejected, expected %0d to %0d", step, rejects,
            least, most));
