@@ -166,7 +166,7 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - fails, listed (0.025 triangles per clock)
    * - top_incremental
      - Pool of 8,192 bytes (16 units): chunks run out inside triangles of 2,000 to 12,000 pixels (steps 0 and 2) and record blocks among 700 small triangles (steps 1 and 3), at 1x D24S8, 1x D32F_S8X24, 4x D32F_S8X24 and 4x D24S8, with stencil increments and two large primitives over the whole area, one of them in the first segment. The image bit for bit against the unbroken pass, SEGMENT_DONE, and SEGMENT_COUNT at least the pool units that the model's lists need divided by the pool units, minus one
-     - fails, listed (step 0 matches with 10 segments; step 1 has 154 stencil words low at D32F_S8X24 16x16; the four steps take longer than 600 s)
+     - fails, listed (every step matches, with 10, 21, 11 and 22 segments, but the run takes 1,205 s against 600 s)
    * - top_incremental_split
      - Pool of 8,192 bytes at 256 x 192 pixels. Three listed triangles each span more tiles than one segment's chunks can hold (the whole area at 16x16 and 32x32 tiles, a 6 x 12 tile box at 32x16 tiles), among 160 small ones, so the pool runs out inside their hits. Step 0 is 1x D24S8 at 16x16, step 1 4x D32F_S8X24 at 32x16 with one more triangle over the whole area in the large list, step 2 1x D32F_S8X24 at 32x32. Additive blending and stencil increments show a sample hit twice or missed. Checks as top_incremental
      - fails, listed (not yet run to the end, expected past 600 s)
@@ -247,7 +247,7 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - passes
    * - top_regs_counters
      - An APB read in the first clock after reset, reset value and read-only access of every performance counter, 0x0B4 undefined, a RING_SIZE write of 0 refused. Then each interrupt source in turn (idle abort, frame pass, strip pass, rejected descriptor, pool exhaustion, SLVERR on a store, a return in the reserved clocks): its IRQ_STATUS bit set, ``o_irq`` low with every enable clear and high with that bit enabled, W1C clearing it, and PASS_DONE_COUNT, DESC_ERROR_COUNT, ABORT_COUNT, SEGMENT_COUNT, RING_HEAD, LAST_PASS_ID and ERROR_INFO. Over each event the increments of PERF_TRIANGLES, PERF_QUADS, PERF_SHADER_STALLS, PERF_STREAM_STALLS, PERF_READ_BEATS and PERF_WRITE_BEATS must equal what the testbench counts at the ports, PERF_CULLED and PERF_HITS what the model counts for a completed pass, PERF_TILES the tiles of a completed pass plus its scratch stores, and PERF_BUSY_CLOCKS must lie between the span of the pass's writes and the clocks of the event. PERF_PARKED is at most PERF_QUADS, and PERF_CREDIT_STALLS is 0 when no quad parked
-     - fails, listed (performance counters past PERF_TILES not in the register block)
+     - fails, listed (every pass up to the bus error matches, pool exhaustion included, then the abort on a return inside the interval of the one before waits without end)
    * - top_hiz
      - Three scenes, each with ``hiz_off`` 0 and then 1, every image bit for bit: a full-area occluder at 0.2 (ALWAYS) and 400 LESS triangles behind it, at least one block rejected with hierarchical Z on; review case R2-2 on every 8x8 block of a 64 x 64 area (block at 0.2, an ALWAYS quad at 0.9 with depth write, early on even blocks and late with shader depth on odd ones, then a LESS quad at 0.5); the occluder with LESS triangles behind it whose stencil operations write, where no block may be rejected. PERF_HIZ_REJECTS is printed per pass and must not rise with ``hiz_off`` set
      - fails, listed (hierarchical Z not built; every image matches)
@@ -256,7 +256,7 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - fails, listed (abort of a started pass not built)
    * - top_incremental_hits
      - Pool of 8,192 bytes. Chunks run out inside the hits of one triangle over about 130 tiles (1x D32F_S8X24, then 4x D24S8), and record blocks run out among 400 triangles on the corner of four tiles (1x D24S8, then 4x D32F_S8X24). A large primitive over the whole area opens every pass and another one closes it. Each image bit for bit against the model's unbroken pass, SEGMENT_COUNT between the pool units needed divided by the pool units, minus one, and the pool units needed, and at least one and at most SEGMENT_COUNT SEGMENT_DONE interrupts
-     - fails, listed (incremental render not built)
+     - passes (6, 7, 3 and 3 segments, 386 s)
    * - top_raster_rate_2x, top_raster_rate_4x
      - The scene and conditions of top_raster_rate at 2x and 4x
      - fail, listed (1.73 and 1.16 px/clock)
