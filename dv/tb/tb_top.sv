@@ -1023,11 +1023,11 @@ module tb_top;
         triangle_t spanning;
         int unsigned columns;
         if (step > 2) return 0;
-        // 1x D24S8 at 16x16, 4x D32F_S8X24 at 32x16, 1x D32F_S8X24 at 32x32
-        plan_defaults(256, 192, step, (step == 0) ? 1 : 2);
+        // 1x D24S8 at 16x16, 4x D32F_S8X24 at 32x16, 1x D32F_S8X24 at 32x32, all of 48 tiles or more
+        plan_defaults((step == 1) ? 192 : 256, (step == 2) ? 256 : 128, step, (step == 0) ? 1 : 2);
         plan_pass.samples = (step == 1) ? 2 : 0;
         plan_pass.pool_bytes = 8192;
-        plan_pass.large_threshold = (step == 1) ? 80 : 0;
+        plan_pass.large_threshold = (step == 1) ? 40 : 0;
         plan_pass.scratch_bytes = scratch_area_bytes(plan_pass);
         counting_state(3);
         plan_states[0].blend_enable[0] = 1;
@@ -1037,25 +1037,25 @@ module tb_top;
         plan_states[0].dst_alpha[0] = 1;
         plan_lists = 0;
 
-        // Listed triangles over far more tiles than one segment's chunks can hold, so the pool
-        // runs out inside their hits; step 1 also puts one over the whole area in the large list
-        columns = 6;
-        for (int round = 0; round < 3; round++) begin
-          random_scene(random, 40, plan_pass.width, plan_pass.height, 16, 1024, 1, plan_beats);
-          spanning.x = '{0, (step == 1) ? int'(columns * tile_width_of(plan_pass)) * PIXEL - 1 :
-                      2 * int'(plan_pass.width) * PIXEL, 0};
-          spanning.y = '{0, 0, 2 * int'(plan_pass.height) * PIXEL};
-          spanning.z = '{32'h3f00_0000 - 32'(round) * 32'h0010_0000, 32'h3f40_0000, 32'h3f20_0000};
+        // A listed triangle over more tiles than a segment's chunks can hold once the random
+        // triangles before it have taken their share, so the pool runs out inside its hits;
+        // step 1 also puts one over the whole area in the large list
+        columns = 4;
+        random_scene(random, 60, plan_pass.width, plan_pass.height, 16, 1024, 1, plan_beats);
+        plan_beats[$].tlast = 0;
+        spanning.x = '{0, (step == 1) ? int'(columns * tile_width_of(plan_pass)) * PIXEL - 1 :
+                    2 * int'(plan_pass.width) * PIXEL, 0};
+        spanning.y = '{0, 0, 2 * int'(plan_pass.height) * PIXEL};
+        spanning.z = '{32'h3f00_0000, 32'h3f40_0000, 32'h3f20_0000};
+        spanning.prim_id = plan_beats.size();
+        spanning.state_id = 0;
+        plan_beats.push_back(triangle_beat(spanning, 0, 0));
+        if (step == 1) begin
+          spanning.x = '{0, 2 * int'(plan_pass.width) * PIXEL, 0};
           spanning.prim_id = plan_beats.size();
-          spanning.state_id = 0;
           plan_beats.push_back(triangle_beat(spanning, 0, 0));
-          if (step == 1 && round == 1) begin
-            spanning.x = '{0, 2 * int'(plan_pass.width) * PIXEL, 0};
-            spanning.prim_id = plan_beats.size();
-            plan_beats.push_back(triangle_beat(spanning, 0, 0));
-          end
         end
-        random_scene(random, 40, plan_pass.width, plan_pass.height, 16, 1024, 1, plan_beats);
+        random_scene(random, 60, plan_pass.width, plan_pass.height, 16, 1024, 1, plan_beats);
       end
 
       "pass_directed": begin
@@ -2959,10 +2959,22 @@ module tb_top;
   endfunction
 
   // Incremental render: each step must end at least as many segments as its pool forces
+  // Count segment ends that fall inside a triangle's hits, seen at the list writer
+  int unsigned split_segments = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_list_writer.segment_end
+        && (!dut.u_list_writer.head.first || dut.u_list_writer.s0_part_r))
+      split_segments++;
+  end
+
   task automatic test_incremental(string name);
     int unsigned step = 0;
+    int unsigned split_total = 0;
     logic [31:0] segments_before;
     logic [31:0] segments_after;
+    // Start at a later step to reproduce one step alone
+    void'($value$plusargs("first_step=%d", step));
     setup_ring();
     while (prepare(
         name, step
@@ -2971,13 +2983,17 @@ module tb_top;
       int unsigned least;
       register_read(REG_SEGMENT_COUNT, segments_before);
       segment_interrupts = 0;
+      split_segments = 0;
       execute_plan();
       register_read(REG_SEGMENT_COUNT, segments_after);
+      split_total += split_segments;
       units = pool_units_needed(plan_pass);
       least = (units + plan_pass.pool_bytes / 512 - 1) / (plan_pass.pool_bytes / 512) - 1;
       note("incremental", $sformatf(
            "step %0d: %0d segments ended (SEGMENT_COUNT), %0d SEGMENT_DONE interrupts, at least %0d needed for %0d pool units against %0d",
            step, segments_after - segments_before, segment_interrupts, least, units, plan_pass.pool_bytes / 512));
+      note("incremental", $sformatf("step %0d: %0d segments ended inside a triangle's hits", step,
+           split_segments));
       if (least == 0) fail("incremental", "the scene fits the pool, so it forces no segment");
       if (segments_after - segments_before < least)
         fail("incremental", $sformatf("SEGMENT_COUNT rose by %0d, at least %0d expected",
@@ -2985,6 +3001,8 @@ module tb_top;
       if (segment_interrupts == 0) fail("incremental", "no SEGMENT_DONE interrupt");
       step++;
     end
+    if (name == "incremental_split" && split_total == 0)
+      fail("incremental", "no segment ended inside a triangle's hits");
   endtask
 
   // Move pass k of a group to regions of its own and mark its primitive IDs with k
