@@ -44,7 +44,7 @@ First review
      - At pool exhaustion, triangles behind the interrupted one already had records in the old segment's block, which is released.
      - data corruption
      - Records are written at a triangle's first hit, so only the interrupted triangle's record is written again.
-     - ``list_writer_exhaust`` (unit), ``top_incremental``, ``top_incremental_split``, ``top_incremental_hits``
+     - ``list_writer_exhaust``, ``list_writer_exhaust_strip`` (unit), ``top_incremental``, ``top_incremental_split``, ``top_incremental_hits``
    * - DR-07
      - A full-screen triangle in the large list is lost from the tiles that a non-final segment does not visit.
      - data corruption

@@ -462,6 +462,8 @@ Incremental render
 
 The list writer takes the hits of a triangle up to two at a time. For each such step it counts one pool unit per hit, and one more when the step writes the triangle's record, because each can need a new chunk or record block. One unit of the pool is always kept free. When the next step's count does not fit beside the units that the steps ahead of it may still take, the step waits until they are done. If it still does not fit and no domain is waiting to be released, the list writer ends the segment. The segment's tiles (every tile with entries, and every tile inside the union of the tile boxes of the segment's large primitives) are rendered and every sample of their targets and depth-stencil is stored unresolved to scratch. A tile rendered in an earlier segment is loaded from scratch before rendering, and a tile not rendered before starts from its clear or load value. Binning then resumes with the interrupted hit, and the interrupted triangle's record is written again in the new segment. The final segment renders and stores every tile. The final image equals that of an unbroken pass bit for bit. IRQ_STATUS.SEGMENT_DONE is set and SEGMENT_COUNT incremented at each segment end.
 
+In strip binning the same rule ends a segment of the current strip. The segment's tiles are the strip's tiles with entries and those inside its large primitives' tile boxes, and they are stored unresolved to scratch as above. Binning resumes in a new segment of the same strip, which writes its headers to the strip's own header area. The strip's last segment renders and stores its tiles like any strip. The strip latency figure does not hold for a strip that ends a segment.
+
 Abort
 -----
 

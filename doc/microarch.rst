@@ -101,7 +101,7 @@ The list writer admits a slice (up to two hits of one triangle, or one large pri
 
 The tile scheduler renders every tile of the pass in each segment, with ``segment_final`` low, and sets ``loaded`` on every tile of a later segment of the pass. That is more than the specification's set of tiles (tiles with entries and the large primitives' tile box). The image is the same, but each segment stores the whole render area to scratch and loads it back, and ``domain_t.large_x0`` to ``large_y1`` stay empty.
 
-Incremental render is built for frame binning only. In strip binning a strip that alone exhausts the pool waits for ever.
+In strip binning the list writer ends a segment of the current strip by the same rule, and the new segment keeps the strip's index, tiles and header area. It waits while a strip end token is still between the slicer and the update stage, because that token moves the domain slot, and while the next domain slot is still taken by an empty strip that holds no units. The tile scheduler still treats every strip domain as final, so a strip that ends a segment stores its tiles to the targets, and its next segment starts them from the clear or load value instead of from scratch.
 
 Depth and stencil unit
 ----------------------

@@ -751,9 +751,13 @@ module bkn_list_writer
   end
 
   // End the segment when the pipeline has drained, the next slice finds no
-  // room and no earlier domain will give units back
-  assign segment_end = slice_offered && slice_needs_room && !strip_mode_r && cur_live_r &&
-      dom_state_r[cur_slot_r] == DOMAIN_BINNING && reserve_r == '0 && !pool_room && !pool_waiting;
+  // room and no earlier domain will give units back. A strip end token still
+  // on its way to the update stage holds no units, so the slicer's slot must
+  // match the update stage's. An empty strip holds no units but can still
+  // hold the next slot, so that slot is checked as well.
+  assign segment_end = slice_offered && slice_needs_room && cur_live_r && s0_slot_r == cur_slot_r &&
+      dom_state_r[cur_slot_r] == DOMAIN_BINNING && dom_state_r[next_slot] == DOMAIN_IDLE &&
+      reserve_r == '0 && !pool_room && !pool_waiting;
 
   // Pulse at each segment that pool exhaustion ends
   logic exhausted_r;

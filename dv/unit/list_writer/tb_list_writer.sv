@@ -785,7 +785,7 @@ module tb_list_writer;
     if (int'(dom.index) != d.index)
       fail($sformatf("domain index %0d, expected %0d", dom.index, d.index));
     if (dom.strip != cur.strip) fail("domain strip flag");
-    if (dom.segment && (cur.strip || dom.final_segment)) fail("segment flag on a strip or final domain");
+    if (dom.segment && dom.final_segment) fail("segment flag on a final domain");
     if (!dom.segment && dom.final_segment != d.final_domain) fail("domain final flag");
     if (dom.pool_start >= cur.pool_units || dom.pool_end >= cur.pool_units)
       fail("domain pool range");
@@ -875,6 +875,11 @@ module tb_list_writer;
                        pool_end: dom.pool_end, uid: 32'(uid)});
     domains_checked++;
     if (dom.segment) begin
+      // A segment ends only when a step's record and two hits could not fit beside one free unit
+      int unsigned used;
+      used = (dom.pool_end + cur.pool_units - dom.pool_start) % cur.pool_units;
+      if (used + 3 < cur.pool_units)
+        fail($sformatf("segment ended with %0d of %0d pool units in use", used, cur.pool_units));
       segments_checked++;
       pass_segments++;
     end else begin

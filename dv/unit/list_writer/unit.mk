@@ -39,6 +39,12 @@ list_writer_exhaust_FILES := $(LIST_WRITER_FILES)
 list_writer_exhaust_ARGS  := +seed_name=pool_runs_out +mode=exhaust +strip=0 +passes=3 +tris=600 \
   +pool_units=16 +large_pct=5
 
+UNIT_TESTS += list_writer_exhaust_strip
+list_writer_exhaust_strip_TOP   := tb_list_writer
+list_writer_exhaust_strip_FILES := $(LIST_WRITER_FILES)
+list_writer_exhaust_strip_ARGS  := +seed_name=strip_pool_runs_out +mode=exhaust +strip=1 +passes=3 +tris=600 +tiles_x=8 \
+  +tiles_y=8 +strip_rows=4 +pool_units=16 +large_pct=5 +max_hits=12 +hot=20
+
 UNIT_TESTS += list_writer_rate
 list_writer_rate_TOP   := tb_list_writer
 list_writer_rate_FILES := $(LIST_WRITER_FILES)

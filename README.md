@@ -39,7 +39,7 @@ Working and tested at the top level, bit for bit against the C reference model:
 - Every colour format (RGBA8, RGB10A2, RGBA16F, R32F blended in FP32), up to four targets, FP16 and FP32 resolve, and D32F_S8X24 (`top_formats_color`, `top_targets_four`, `top_depth_d32f`).
 - Passes with new modes back to back, one starting while the previous one stores (`top_pass_modes`), and loads and stores of a pass held behind the previous pass's stores when their target or depth regions overlap (`top_pass_overlap`).
 - Abort of every started pass by CTRL.ABORT in mid-binning, mid-render and mid-store and with two passes in flight, and by SLVERR or DECERR on each stream kind of either manager, each followed by a pass bit for bit (`top_abort`).
-- Incremental render in the list writer: a segment ends when the pool runs out and binning resumes with the interrupted triangle's record written again (`list_writer_exhaust`, 75 segments), and tiles are stored unresolved to scratch and loaded back (`resolve_store_segments`). At the top level, frame binning with 20 segments over 1x D24S8, 4x D32F_S8X24 and 1x D32F_S8X24, three of them ending inside a triangle's hits, matches the unbroken pass bit for bit (`top_incremental_split`). The other top-level incremental tests still fail (Known issues).
+- Incremental render in the list writer: a segment ends when the pool runs out and binning resumes with the interrupted triangle's record written again, in frame and strip binning (`list_writer_exhaust`, 44 segments, `list_writer_exhaust_strip`, 85 segments), and tiles are stored unresolved to scratch and loaded back (`resolve_store_segments`). At the top level, frame binning with 20 segments over 1x D24S8, 4x D32F_S8X24 and 1x D32F_S8X24, three of them ending inside a triangle's hits, matches the unbroken pass bit for bit (`top_incremental_split`). The other top-level incremental tests still fail (Known issues).
 - Reset in mid-traffic in every mode, with an access in the first clock after reset (`top_reset_modes`, `top_reset_traffic`).
 
 Not built yet: hierarchical Z (the rasterizer has its reject hook, tied off), a second store data channel into the memory port.
@@ -102,7 +102,7 @@ Every failing test is listed in `dv/known_failures.txt` with its reason; CI repo
 
 - Raster rate at the top level is far below its target in every test (`top_raster_rate`, `top_raster_rate_2x`, `top_raster_rate_4x`, `top_raster_rate_16x16`, `top_raster_rate_32x32`). The scenes store colour and depth at 100-cycle memory, and the stores bound them: a 32x32 tile writes 64 bursts, each holding one of the 32 write places for about 106 cycles. With stores left out (a local run, not a test), the parking credits bind next at about 6.8 px/clock: a tile's quads leave in 30 to 50 clocks at the target rate, so a later quad at a position nearly always finds its predecessor in the shader and holds a credit far longer than 128 credits allow. Returning a quad's credits once its predecessor has been written, before any of its beats has parked, is agreed but not built. Small scattered triangles are also bound by the list reader (a record burst and an ID burst per pair against 64 reads outstanding).
 - Hierarchical Z is not built (`top_hiz`), so no block is ever rejected and PERF_HIZ_REJECTS stays 0. The specification requires a rejection whenever its conditions hold. The rasterizer's reject hook exists and is tied off.
-- Incremental render: the scheduler renders every tile of the pass in each segment, not only the tiles with entries and the large primitives' tile box, so each segment stores and loads the whole render area to and from scratch. `top_incremental` runs past its 600 s limit (before the final merge its first step, 1x D24S8 with 10 segments, matched the unbroken pass), `top_regs_counters` stops making progress at pool exhaustion in a 16x16 4x pass, and `top_incremental_hits` does not finish within its 600 s limit. In strip binning a strip that alone exhausts the pool waits for ever. This is data corruption and a hang, and incremental render is not claimed as working beyond the cases under Features.
+- Incremental render: the scheduler renders every tile of the pass in each segment, not only the tiles with entries and the large primitives' tile box, so each segment stores and loads the whole render area to and from scratch. `top_incremental` runs past its 600 s limit (before the final merge its first step, 1x D24S8 with 10 segments, matched the unbroken pass), `top_regs_counters` stops making progress at pool exhaustion in a 16x16 4x pass, and `top_incremental_hits` does not finish within its 600 s limit. In strip binning the list writer ends a segment of a strip that alone exhausts the pool (`list_writer_exhaust_strip`), but the tile scheduler still treats every strip domain as final, so such a strip's earlier segments are stored to the targets instead of to scratch and the image is wrong. No top-level test of it has run. This is data corruption and a hang, and incremental render is not claimed as working beyond the cases under Features.
 - A return beat that breaks the interval or reserved-clock rule starts an abort, but the order unit drops the beat, so the abort waits without end (`top_abort_bus`, round 4). Aborts by CTRL.ABORT, by bus errors and by a return whose tag is not in flight complete (`top_abort`, rounds 0 to 3 of `top_abort_bus`).
 - After a one-tile 4x pass, the next 1x pass dispatches its first quad only once every quad of the 4x pass has retired (`top_pass_change`). After a 128 x 96 pass the next pass does start while it stores.
 - Store start: under the review case R2-6 conditions (full 16x16 tiles blended, four lanes busy), the worst tile starts its store 154 cycles after the later of its last return + 10 and its tile end, against 40 (`top_retire_store_busy`). Depth and stencil store reads share their RAM with the depth tests of the bank: with early tests running a first burst can follow the last retire by up to 42 clocks (50 when every target is discarded), and late tests delay them without a bound.
