@@ -44,7 +44,7 @@ First review
      - At pool exhaustion, triangles behind the interrupted one already had records in the old segment's block, which is released.
      - data corruption
      - Records are written at a triangle's first hit, so only the interrupted triangle's record is written again.
-     - ``list_writer_exhaust`` (unit), ``top_incremental``, ``top_incremental_split``, ``top_incremental_hits``
+     - ``list_writer_exhaust``, ``list_writer_exhaust_strip`` (unit), ``top_incremental``, ``top_incremental_split``, ``top_incremental_hits``
    * - DR-07
      - A full-screen triangle in the large list is lost from the tiles that a non-final segment does not visit.
      - data corruption
@@ -54,7 +54,7 @@ First review
      - A one-tile pass stores to scratch and the next segment loads the same addresses while the store is still in flight.
      - data corruption
      - A load from scratch waits while any scratch store is unacknowledged and while the store of its tile from an earlier segment is open.
-     - ``resolve_store_segments`` (unit), ``top_incremental``
+     - ``resolve_store_segments`` (unit), ``top_incremental``, ``top_incremental_split``
    * - DR-09
      - Abort with two passes in flight drops the stream to the wrong TLAST or frees lists and tags still in use.
      - data corruption, hang

@@ -104,7 +104,7 @@ The tile scheduler finds a segment's tiles before it walks them. ``bkn_tile_sche
 
 The walk then looks every tile up in the map in visit order, one per clock, and passes on only the tiles that the segment renders, with ``loaded`` set for those rendered before. The scan also counts the tiles it keeps, so the last of them carries ``domain_last`` and the domain is released after it. A segment whose scan keeps no tile renders the walk's last tile, because a domain without a job would never be released. The domain that follows the segments (the final segment of a frame pass, or a strip's last domain) renders every tile of its area and sets ``loaded`` on each tile that one of those segments kept. A domain that follows no segment skips the scan and the map. In strip binning the segments of one strip come in a row with the same strip index and header area, so the map region of the copy serves them as it serves a frame pass.
 
-Incremental render is built for frame binning only. In strip binning a strip that alone exhausts the pool waits for ever.
+In strip binning the list writer ends a segment of the current strip by the same rule, and the new segment keeps the strip's index, tiles and header area. It waits while a strip end token is still between the slicer and the update stage, because that token moves the domain slot, and while the next domain slot is still taken by an empty strip that holds no units. The tile scheduler scans such a segment like a frame segment, and the strip's last domain loads the tiles that its segments rendered.
 
 Depth and stencil unit
 ----------------------

@@ -354,7 +354,7 @@ module bkn_top
     events.bus_error = bus_error;
     events.protocol_error = protocol_error;
     events.strip_done = domain_valid && domain_ready && domain.strip;
-    events.segment_done = domain_valid && domain_ready && !domain.strip && !domain.final_segment;
+    events.segment_done = domain_valid && domain_ready && domain.segment;
   end
 
   // Count performance events
