@@ -254,7 +254,7 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - fails, listed (hierarchical Z not built; every image matches)
    * - top_abort_bus
      - Error responses chosen by address range: SLVERR on a tile store write of m0, DECERR on a list read of m0, SLVERR on a binning write of m1, DECERR on a depth load of m1. Then a return beat one clock after a beat of interval 2 (4x), and a return beat in the reserved clocks of a frame. Each round checks BUS_ERROR or PROTOCOL_ERROR, ABORT_DONE, ERROR_INFO built from the first error response seen at the ports, ABORT_COUNT, no tile store burst presented later than 8 clocks after the trigger, nothing outstanding at ABORT_DONE, ERROR_INFO cleared with BUS_ERROR, STATUS idle, then a following pass bit for bit
-     - fails, listed (abort of a started pass not built)
+     - passes
    * - top_incremental_hits
      - Pool of 8,192 bytes. Chunks run out inside the hits of one triangle over about 130 tiles (1x D32F_S8X24, then 4x D24S8), and record blocks run out among 400 triangles on the corner of four tiles (1x D24S8, then 4x D32F_S8X24). A large primitive over the whole area opens every pass and another one closes it. Each image bit for bit against the model's unbroken pass, SEGMENT_COUNT between the pool units needed divided by the pool units, minus one, and the pool units needed, and at least one and at most SEGMENT_COUNT SEGMENT_DONE interrupts
      - fails, listed (incremental render not built)

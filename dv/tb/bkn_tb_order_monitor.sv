@@ -5,6 +5,7 @@ module bkn_tb_order_monitor
 (
     input logic                       i_clk,
     input logic                       i_rst_n,
+    input logic                       i_clear,
     input logic           [LANES-1:0] i_quad_valid,
     input logic           [LANES-1:0] i_quad_ready,
     input quad_dispatch_t [LANES-1:0] i_quad,
@@ -463,6 +464,9 @@ module bkn_tb_order_monitor
       end
       if (i_prim_valid && i_prim_ready) slot_copy[i_prim.slot] = i_prim.copy;
       check_give_back();
+
+      // An abort's clear drops the quads that have not retired, parked beats included
+      if (i_clear) reset_state();
 
       // Credits never exceed the pool, and the first quiet dispatch side shows the pool short
       if (credits_lower > max_credits_lower) max_credits_lower = credits_lower;

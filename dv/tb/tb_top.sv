@@ -246,6 +246,7 @@ module tb_top;
   bkn_tb_order_monitor order_monitor (
       .i_clk(clk),
       .i_rst_n(rst_n),
+      .i_clear(dut.abort_seq.clear),
       .i_quad_valid(quad_valid),
       .i_quad_ready(quad_ready),
       .i_quad(quad),

@@ -33,12 +33,12 @@ Working and tested at the top level, bit for bit against the C reference model:
 - Frame binning: culls (zero area, facing, scissor and render area, no sample in the box), tile box, conservative tile test, large-primitive list, record blocks, list chunks and tile headers in memory.
 - Strip binning at every tile size with 1 to 4 tile rows per strip, empty strips, an early TLAST, a large list per strip and beats after the last strip (`top_strip_bin`). A strip's headers are written only after every entry write of the strip has been issued.
 - Rendering with exact edge functions and the top-left rule, the fused FP32 depth interpolation, early depth and stencil with every function and operation, quads to the shader array with the primitive side channel, in-order retire, blending with every factor and equation, write masks, fast clear and tile store.
-- Quad parking: a quad that finds an earlier quad pending at its position takes parking credits and is parked in its lane until its predecessor has retired, dispatch stalls only when the credits run out, and woken quads retire within the specification's bound (`top_order_reverse` with 64 quads at one position returned newest first, `top_order_credits`, `top_order_wake_run`, `top_order_wake_interval`, `top_order_beat_parked`, `top_order_parked_bound`).
+- Quad parking: a quad that finds an earlier quad pending at its position takes parking credits and is parked in its lane until its predecessor has retired, dispatch stalls only when the credits run out, a quad gives its credits back early once its predecessor has retired before any of its beats has returned, and woken quads retire within the specification's bound (`top_order_reverse` with 64 quads at one position returned newest first, `top_order_credits`, `top_order_wake_run`, `top_order_wake_interval`, `top_order_beat_parked`, `top_order_parked_bound`).
 - The late depth and stencil test for states that discard or write depth, on the first beat of a quad, with the kept mask for its other beats, the late-Z pending count and the demotion of early quads behind a late one (`top_pass_discard`, `top_discard_d32f`, `top_order_discard`, `top_order_random`, `top_order_late_retire`, `top_order_two_target_stencil`). A tile whose every fragment is discarded is among them.
 - 2x and 4x MSAA, every tile size and tile order, a triangle at the coordinate limits at every tile size and sample count, and slivers and fans on tile boundaries at 2x and 4x (`top_msaa_2x`, `top_msaa_4x`, `top_tile_sizes`, `top_tile_orders`, `top_limits_images`, `top_msaa_edges`).
 - Every colour format (RGBA8, RGB10A2, RGBA16F, R32F blended in FP32), up to four targets, FP16 and FP32 resolve, and D32F_S8X24 (`top_formats_color`, `top_targets_four`, `top_depth_d32f`).
 - Passes with new modes back to back, one starting while the previous one stores (`top_pass_modes`), and loads and stores of a pass held behind the previous pass's stores when their target or depth regions overlap (`top_pass_overlap`).
-- Abort of every started pass by CTRL.ABORT in mid-binning, mid-render and mid-store and with two passes in flight, and by SLVERR or DECERR on each stream kind of either manager, each followed by a pass bit for bit (`top_abort`).
+- Abort of every started pass by CTRL.ABORT in mid-binning, mid-render and mid-store and with two passes in flight, by SLVERR or DECERR on each stream kind of either manager, and by a return beat that breaks the interval or reserved-clock rule, each followed by a pass bit for bit (`top_abort`, `top_abort_bus`).
 - Incremental render in the list writer: a segment ends when the pool runs out and binning resumes with the interrupted triangle's record written again (`list_writer_exhaust`, 75 segments), and tiles are stored unresolved to scratch and loaded back (`resolve_store_segments`). At the top level it does not work yet (Known issues).
 - Reset in mid-traffic in every mode, with an access in the first clock after reset (`top_reset_modes`, `top_reset_traffic`).
 
@@ -83,7 +83,8 @@ The software register header is `sw/include/bkn_regs.h`.
 | Raster rate per triangle size, 32x32 tiles | 13.6 px/clock | 4.62 / 3.74 / 3.42 / 3.77 px/clock | right triangles of 16 / 64 / 256 / 1,024 pixels on 256 x 256 pixels | `make test-top_raster_rate_32x32` |
 | Raster rate per triangle size, 16x16 tiles | 13.6 px/clock | 2.55 / 2.06 / 1.90 / 2.12 px/clock | as above at 16x16 tiles | `make test-top_raster_rate_16x16` |
 | List reader | (feeds the rasterizer) | 0.632 triangle-tile pairs/clock, 0.99 read beats/clock | 16x16 tiles, mean list 138, memory 100 cycles | `make test-list_reader_rate` |
-| Return to retire beat, unparked quad, order unit | 3 of the 10 cycles | 3 cycles | 28,513 beats | `make test-quad_order_random` |
+| Return to retire beat, unparked quad, order unit | 3 of the 10 cycles | 3 cycles | 27,701 beats | `make test-quad_order_random` |
+| Return to tile buffer, unparked quad, top level | 10 cycles | worst 8 cycles for early quads (487) and for late quads (507), last return to last colour write | 256 x 256, 1x RGBA8, early and late states, random return order | `make test-top_order_late_retire` |
 | Return to tile buffer write, blend and late test alone | 10 cycles with the order unit's 3 | 5 cycles in blend, also for blended R32F; 5 in the late test beside blend | every format; 6,764 late quads of one to four beats, D24S8 and D32F_S8X24 | `make test-blend_r32f`, `make test-zs_late_random` |
 | Parked quad, ready to retire pipeline | 64 x (p + 1) + 6 clocks | worst 23 clocks (one beat ahead), least slack 48 clocks | 1,775 parked beats in two steps | `make test-top_order_parked_bound` |
 | Store start | 40 cycles from the later of last return + 10 and the tile end at the order unit | worst 24, mean 15.0 cycles (last return to first burst: worst 34 against 50) | random triangles, 16x16 tiles, memory 20 cycles, tiles whose last quad was not parked | `make test-top_retire_store` |
@@ -103,7 +104,6 @@ Every failing test is listed in `dv/known_failures.txt` with its reason; CI repo
 - Raster rate at the top level is far below its target in every test (`top_raster_rate`, `top_raster_rate_2x`, `top_raster_rate_4x`, `top_raster_rate_16x16`, `top_raster_rate_32x32`). The scenes store colour and depth at 100-cycle memory, and the stores bound them: a 32x32 tile writes 64 bursts, each holding one of the 32 write places for about 106 cycles. With stores left out (a local run, not a test), the parking credits bind next at about 6.8 px/clock: a tile's quads leave in 30 to 50 clocks at the target rate, so a later quad at a position nearly always finds its predecessor in the shader and holds a credit far longer than 128 credits allow. Returning a quad's credits once its predecessor has been written, before any of its beats has parked, is agreed but not built. Small scattered triangles are also bound by the list reader (a record burst and an ID burst per pair against 64 reads outstanding).
 - Hierarchical Z is not built (`top_hiz`), so no block is ever rejected and PERF_HIZ_REJECTS stays 0. The specification requires a rejection whenever its conditions hold. The rasterizer's reject hook exists and is tied off.
 - Incremental render: the scheduler renders every tile of the pass in each segment, not only the tiles with entries and the large primitives' tile box, so each segment stores and loads the whole render area to and from scratch. `top_incremental` runs past its 600 s limit (before the final merge its first step, 1x D24S8 with 10 segments, matched the unbroken pass), `top_incremental_split` gets a wrong colour at pixel (0, 0) of target 0 in its third step (1x D32F_S8X24, 32x32 tiles) and ends segments on a scene that fits the pool, `top_regs_counters` stops making progress at pool exhaustion in a 16x16 4x pass, and `top_incremental_hits` does not finish within its 600 s limit. In strip binning a strip that alone exhausts the pool waits for ever. This is data corruption and a hang, and incremental render is not claimed as working beyond the cases under Features.
-- A return beat that breaks the interval or reserved-clock rule starts an abort, but the order unit drops the beat, so the abort waits without end (`top_abort_bus`, round 4). Aborts by CTRL.ABORT, by bus errors and by a return whose tag is not in flight complete (`top_abort`, rounds 0 to 3 of `top_abort_bus`).
 - After a one-tile 4x pass, the next 1x pass dispatches its first quad only once every quad of the 4x pass has retired (`top_pass_change`). After a 128 x 96 pass the next pass does start while it stores.
 - Store start: under the review case R2-6 conditions (full 16x16 tiles blended, four lanes busy), the worst tile starts its store 154 cycles after the later of its last return + 10 and its tile end, against 40 (`top_retire_store_busy`). Depth and stencil store reads share their RAM with the depth tests of the bank: with early tests running a first burst can follow the last retire by up to 42 clocks (50 when every target is discarded), and late tests delay them without a bound.
 - Resolve rate: 3.90 px/clock for RGBA16F at 4x, 4.00 at 2x and 7.12 to 7.52 for the 32-bit formats against 8 (`top_resolve_rate`). The store client has one 32-byte data channel into the memory port, and at 4x one read per lane and clock also caps RGBA16F at 4 px/clock.
