@@ -79,7 +79,8 @@ run_unit() {
   else
     rm -rf "$dir/results" "$dir/logs" "$dir/reports" "$dir/objects"
     echo "synth: $unit started"
-    if ! "${flow[@]}" synth >"$dir/synth.log" 2>&1; then
+    # Stop at the netlist, because the flow's database step finds no LEF for a kept module
+    if ! "${flow[@]}" "$netlist" >"$dir/synth.log" 2>&1; then
       echo "synth: $unit synthesis failed (log $dir/synth.log)"
       return 1
     fi
