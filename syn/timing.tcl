@@ -97,6 +97,18 @@ if { [llength $registers] > 0 } {
   }
 }
 
+# Write the two worst paths out in full
+set path_report $::env(REPORTS_DIR)/bkn_worst_paths.txt
+if { [catch {
+  report_checks -path_delay max -corner WC -fields {slew cap input net fanout} > $path_report
+  if { [llength $registers] > 0 } {
+    report_checks -from $registers -to $registers -path_delay max -corner WC \
+      -fields {slew cap input net fanout} >> $path_report
+  }
+} message] } {
+  puts "bkn_timing: no path report: $message"
+}
+
 # Count failing endpoints only after the paths are described, because a new search frees the
 # path objects of the previous one
 set failing [sta::endpoint_violation_count max]
