@@ -49,7 +49,7 @@ First review
      - A full-screen triangle in the large list is lost from the tiles that a non-final segment does not visit.
      - data corruption
      - The incremental render also visits the union of the large primitives' tile boxes. The list writer widens the box of the domain as each large primitive enters its list, and the scheduler's header scan keeps every tile inside it besides the tiles with entries.
-     - ``tile_sched_random`` (unit, random boxes and entries), ``tile_overlap_random`` (unit, box on the large beat), ``top_incremental``, ``top_incremental_split``, ``top_incremental_hits``
+     - ``tile_sched_segments`` and ``tile_sched_random`` (unit, random boxes and entries), ``tile_overlap_random`` (unit, box on the large beat), ``top_incremental``, ``top_incremental_split``, ``top_incremental_hits``
    * - DR-08
      - A one-tile pass stores to scratch and the next segment loads the same addresses while the store is still in flight.
      - data corruption
