@@ -168,8 +168,8 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - Pool of 8,192 bytes (16 units): chunks run out inside triangles of 2,000 to 12,000 pixels (steps 0 and 2) and record blocks among 700 small triangles (steps 1 and 3), at 1x D24S8, 1x D32F_S8X24, 4x D32F_S8X24 and 4x D24S8, with stencil increments and two large primitives over the whole area, one of them in the first segment. The image bit for bit against the unbroken pass, SEGMENT_DONE, and SEGMENT_COUNT at least the pool units that the model's lists need divided by the pool units, minus one
      - fails, listed (step 0 matches with 10 segments; step 1 has 154 stencil words low at D32F_S8X24 16x16; the four steps take longer than 600 s)
    * - top_incremental_split
-     - Pool of 8,192 bytes. In each step 40 random triangles are followed by one listed triangle over many tiles and 40 more random triangles, so the pool runs out inside the listed triangle's hits. Step 0 is 1x D24S8 at 16x16 over 128 x 128 pixels (the listed triangle covers the area), step 1 is 4x D32F_S8X24 at 32x16 over 128 x 128 (a 3 x 8 tile box, and one more triangle over the whole area in the large list), and step 2 is 1x D32F_S8X24 at 32x32 over 256 x 128 (the whole area). Additive blending and stencil increments show a sample hit twice or missed. Checks as top_incremental, and at least one segment over the test must end inside a triangle's hits (seen at the list writer)
-     - passes (20 segments over the three steps, 3 of them inside a triangle's hits; 538 s)
+     - Pool of 8,192 bytes. In each step 60 random triangles are followed by one listed triangle over many tiles and 60 more random triangles, so the pool runs out inside the listed triangle's hits. Step 0 is 1x D24S8 at 16x16 over 256 x 128 pixels (the listed triangle covers the area), step 1 is 4x D32F_S8X24 at 32x16 over 128 x 128 (a 3 x 8 tile box, and one more triangle over the whole area in the large list), and step 2 is 1x D32F_S8X24 at 32x32 over 256 x 192 (the whole area). Additive blending and stencil increments show a sample hit twice or missed. Checks as top_incremental, and at least one segment over the test must end inside a triangle's hits (seen at the list writer)
+     - passes (17 segments over the three steps, 2 of them inside a triangle's hits; 391 s)
    * - top_pass_modes
      - Passes submitted back to back and running together: 1x D24S8 raster frame, then 2x with two targets and D32F_S8X24 in Morton order with strip binning, then 4x without depth in strip order. Then 4x RGBA16F in Morton order with strip binning, then four targets of every format with D32F_S8X24. Every image bit for bit
      - passes

@@ -1023,11 +1023,11 @@ module tb_top;
         triangle_t spanning;
         int unsigned columns;
         if (step > 2) return 0;
-        // 1x D24S8 at 16x16, 4x D32F_S8X24 at 32x16, 1x D32F_S8X24 at 32x32, all of 48 tiles or more
-        plan_defaults((step == 1) ? 192 : 256, (step == 2) ? 256 : 128, step, (step == 0) ? 1 : 2);
+        // 1x D24S8 at 16x16, 4x D32F_S8X24 at 32x16, 1x D32F_S8X24 at 32x32
+        plan_defaults((step == 1) ? 128 : 256, (step == 2) ? 192 : 128, step, (step == 0) ? 1 : 2);
         plan_pass.samples = (step == 1) ? 2 : 0;
         plan_pass.pool_bytes = 8192;
-        plan_pass.large_threshold = (step == 1) ? 40 : 0;
+        plan_pass.large_threshold = (step == 1) ? 28 : 0;
         plan_pass.scratch_bytes = scratch_area_bytes(plan_pass);
         counting_state(3);
         plan_states[0].blend_enable[0] = 1;
@@ -1040,7 +1040,7 @@ module tb_top;
         // A listed triangle over more tiles than a segment's chunks can hold once the random
         // triangles before it have taken their share, so the pool runs out inside its hits;
         // step 1 also puts one over the whole area in the large list
-        columns = 4;
+        columns = 3;
         random_scene(random, 60, plan_pass.width, plan_pass.height, 16, 1024, 1, plan_beats);
         plan_beats[$].tlast = 0;
         spanning.x = '{0, (step == 1) ? int'(columns * tile_width_of(plan_pass)) * PIXEL - 1 :

@@ -39,7 +39,7 @@ Working and tested at the top level, bit for bit against the C reference model:
 - Every colour format (RGBA8, RGB10A2, RGBA16F, R32F blended in FP32), up to four targets, FP16 and FP32 resolve, and D32F_S8X24 (`top_formats_color`, `top_targets_four`, `top_depth_d32f`).
 - Passes with new modes back to back, one starting while the previous one stores (`top_pass_modes`), and loads and stores of a pass held behind the previous pass's stores when their target or depth regions overlap (`top_pass_overlap`).
 - Abort of every started pass by CTRL.ABORT in mid-binning, mid-render and mid-store and with two passes in flight, and by SLVERR or DECERR on each stream kind of either manager, each followed by a pass bit for bit (`top_abort`).
-- Incremental render in the list writer: a segment ends when the pool runs out and binning resumes with the interrupted triangle's record written again, in frame and strip binning (`list_writer_exhaust`, 44 segments, `list_writer_exhaust_strip`, 85 segments), and tiles are stored unresolved to scratch and loaded back (`resolve_store_segments`). At the top level, frame binning with 20 segments over 1x D24S8, 4x D32F_S8X24 and 1x D32F_S8X24, three of them ending inside a triangle's hits, matches the unbroken pass bit for bit (`top_incremental_split`). The other top-level incremental tests still fail (Known issues).
+- Incremental render in the list writer: a segment ends when the pool runs out and binning resumes with the interrupted triangle's record written again, in frame and strip binning (`list_writer_exhaust`, 44 segments, `list_writer_exhaust_strip`, 85 segments), and tiles are stored unresolved to scratch and loaded back (`resolve_store_segments`). At the top level, frame binning with 17 segments over 1x D24S8, 4x D32F_S8X24 and 1x D32F_S8X24, two of them ending inside a triangle's hits, matches the unbroken pass bit for bit (`top_incremental_split`). The other top-level incremental tests still fail (Known issues).
 - Reset in mid-traffic in every mode, with an access in the first clock after reset (`top_reset_modes`, `top_reset_traffic`).
 
 Not built yet: hierarchical Z (the rasterizer has its reject hook, tied off), a second store data channel into the memory port.
