@@ -63,6 +63,12 @@ module bkn_list_writer_tail
     tail_addr_t wr_addr;
     tail_t      wr_data;
     logic [HIT_LANES-1:0] rd_lane, wr_lane;
+    logic       stage_en_r;
+    tail_addr_t stage_addr_r;
+    tail_t      stage_data_r;
+    logic       forward_r;
+    tail_t      forward_data_r;
+    tail_t      ram_data;
 
     always_comb begin
       for (int k = 0; k < HIT_LANES; k++) begin
@@ -78,9 +84,7 @@ module bkn_list_writer_tail
 
       wr_en   = 1'b1;
       wr_data = '0;
-      if (init_r) begin
-        wr_addr = init_addr_r;
-      end else if (i_clear_valid[b]) begin
+      if (i_clear_valid[b]) begin
         wr_addr = address(i_clear_tile[b]);
       end else if (wr_lane[1]) begin
         wr_addr = address(i_write_tile[1]);
@@ -92,6 +96,27 @@ module bkn_list_writer_tail
       end
     end
 
+    // Write one clock late, so that the update stage's decision does not run on into the
+    // RAM's write pins in the same clock. A read of the staged entry takes the staged data,
+    // which keeps the table's read-before-write behaviour as seen from the ports.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || init_r) begin
+        stage_en_r <= 1'b0;
+        forward_r  <= 1'b0;
+      end else begin
+        stage_en_r <= wr_en;
+        forward_r  <= rd_en && stage_en_r && rd_addr == stage_addr_r;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (wr_en) begin
+        stage_addr_r <= wr_addr;
+        stage_data_r <= wr_data;
+      end
+      forward_data_r <= stage_data_r;
+    end
+
     bkn_ram_1r1w #(
         .WIDTH($bits(tail_t)),
         .DEPTH(DEPTH)
@@ -99,11 +124,13 @@ module bkn_list_writer_tail
         .i_clk    (i_clk),
         .i_rd_en  (rd_en),
         .i_rd_addr(rd_addr),
-        .o_rd_data(bank_data[b]),
-        .i_wr_en  (wr_en),
-        .i_wr_addr(wr_addr),
-        .i_wr_data(wr_data)
+        .o_rd_data(ram_data),
+        .i_wr_en  (init_r || stage_en_r),
+        .i_wr_addr(init_r ? init_addr_r : stage_addr_r),
+        .i_wr_data(init_r ? '0 : stage_data_r)
     );
+
+    assign bank_data[b] = forward_r ? forward_data_r : ram_data;
   end
 
   always_ff @(posedge i_clk) begin
