@@ -54,7 +54,7 @@ First review
      - A one-tile pass stores to scratch and the next segment loads the same addresses while the store is still in flight.
      - data corruption
      - A load from scratch waits while any scratch store is unacknowledged and while the store of its tile from an earlier segment is open.
-     - ``resolve_store_segments`` (unit), ``top_incremental``, ``top_incremental_split``
+     - ``resolve_store_segments``, ``tile_load_scratch`` (unit), ``top_incremental``, ``top_incremental_split``
    * - DR-09
      - Abort with two passes in flight drops the stream to the wrong TLAST or frees lists and tags still in use.
      - data corruption, hang

@@ -11,7 +11,7 @@ RESOLVE_STORE_FILES := rtl/bkn_pkg.sv $(shell cat rtl/common.f) rtl/bkn_tile_buf
 RESOLVE_STORE_EXTRA = -Idv/model $(BUILD)/model/libbkn_model.a
 RESOLVE_STORE_TESTS := resolve_store_landing resolve_store_together resolve_store_reset tile_load_mixed \
   resolve_store_together_4x tile_load_landing resolve_store_fp resolve_store_together_fp resolve_store_segments \
-  resolve_store_d32f_contended
+  resolve_store_d32f_contended tile_load_scratch
 
 UNIT_TESTS += resolve_store_landing
 resolve_store_landing_TOP   := tb_resolve_store
@@ -63,6 +63,14 @@ UNIT_TESTS += resolve_store_d32f_contended
 resolve_store_d32f_contended_TOP   := tb_resolve_store
 resolve_store_d32f_contended_FILES := $(RESOLVE_STORE_FILES)
 resolve_store_d32f_contended_ARGS  := +seed_name=store_depth_stencil_split_grants +mode=mixed +passes=10 \
+  +zs_read_percent=50
+
+# Scratch store and load over many slot layouts, with depth tests contending for the depth and
+# stencil RAMs
+UNIT_TESTS += tile_load_scratch
+tile_load_scratch_TOP   := tb_resolve_store
+tile_load_scratch_FILES := $(RESOLVE_STORE_FILES)
+tile_load_scratch_ARGS  := +seed_name=scratch_every_layout +mode=mixed +passes=24 +segments +fp_samples \
   +zs_read_percent=50
 
 $(foreach test,$(RESOLVE_STORE_TESTS),$(eval $(test)_EXTRA = $$(RESOLVE_STORE_EXTRA)))
