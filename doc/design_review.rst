@@ -131,5 +131,5 @@ Second review
    * - R2-6
      - Two tiles finishing on one clock share one store path of 128 clocks per 32x32 tile, so the second starts late.
      - latency
-     - A store position per slot, and each newly finished tile's first burst goes ahead of other stores through urgent queues in its engine. Colour RAMs are split per smallest slot, so store reads never wait for retire, and rows of more than four beats go as two bursts. Each engine has its own channel into the memory port, and a manager grants a tile store only while at most one burst there waits for its data, so no long run of older store bursts sits ahead of a new tile's first burst.
+     - A store position per slot, and each newly finished tile's first burst goes ahead of other stores through urgent queues in its engine. Colour RAMs are split per smallest slot, so store reads never wait for retire, and rows of more than four beats go as two bursts. Each engine has its own channel into the memory port, and a manager grants a tile store only while at most one store burst there waits for its data, so no long run of older store bursts sits ahead of a new tile's first burst.
      - ``resolve_store_together``, ``resolve_store_together_fp`` (unit), ``top_store_together``, ``top_retire_store``, ``top_retire_store_busy``

@@ -204,7 +204,7 @@ module bkn_mem_port_write
   logic [1:0] wlast_r;
   logic [1:0][2:0] wbeat_r;
   logic [1:0] w_last_beat;
-  outstanding_t [1:0] w_bursts_r;
+  outstanding_t [1:0] store_bursts_r;
 
   for (genvar m = 0; m < 2; m++) begin : g_manager
     logic [WRITE_LANES-1:0] request;
@@ -219,17 +219,16 @@ module bkn_mem_port_write
 
     assign flush_active = pending_valid[m][1] || (i_req_valid[m] && i_req[m].urgent);
 
-    // Grant a store only while few bursts of this manager still wait for their data, so that
-    // the first burst of a newly finished tile never queues behind a long run of older bursts.
-    // The rule holds the grant, like the place limit, so a waiting store keeps its age.
-    assign store_room   = (w_bursts_r[m] <= outstanding_t'(STORE_AHEAD));
+    // Grant a store only while few store bursts of this manager still wait for their data, so
+    // that the first burst of a newly finished tile never queues behind a long run of older ones
+    assign store_room   = (store_bursts_r[m] <= outstanding_t'(STORE_AHEAD));
 
     // Arbitrate the address channel
     always_comb begin
       for (int unsigned c = 0; c < WRITE_LANES; c++) begin
         request[c] = i_req_valid[c] && (i_req[c].addr[8] == 1'(m)) && !i_cancel
             && order_push_ready[c] && pending_push_ready[m][req_kind[c]]
-            && (c < FIRST_STORE_LANE || !flush_active);
+            && (c < FIRST_STORE_LANE || (!flush_active && store_room));
       end
     end
 
@@ -237,8 +236,7 @@ module bkn_mem_port_write
     // A response frees its place in its own clock, so the next AW can follow it at once.
     assign stage_free[m] = !awvalid_r[m] || i_awready[m];
     assign place_free[m] = (outstanding_r[m] < outstanding_t'(WRITE_OUTSTANDING)) || i_bvalid[m];
-    assign accept[m] = stage_free[m] && place_free[m] && (total_r[m] < total_t'(DONE_DEPTH)) && (|request)
-        && (32'(grant_index) < FIRST_STORE_LANE || store_room);
+    assign accept[m] = stage_free[m] && place_free[m] && (total_r[m] < total_t'(DONE_DEPTH)) && (|request);
 
     bkn_arb_age #(
         .N         (WRITE_LANES),
@@ -326,13 +324,14 @@ module bkn_mem_port_write
       end
     end
 
-    // Count bursts from address grant to their last data beat
+    // Count store bursts from address grant to their last data beat
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        w_bursts_r[m] <= '0;
+        store_bursts_r[m] <= '0;
       end else begin
-        w_bursts_r[m] <= w_bursts_r[m] + outstanding_t'(accept[m])
-            - outstanding_t'(w_move[m] && w_last_beat[m]);
+        store_bursts_r[m] <= store_bursts_r[m]
+            + outstanding_t'(accept[m] && (32'(grant_index) >= FIRST_STORE_LANE))
+            - outstanding_t'(w_move[m] && w_last_beat[m] && (32'(w_head[m].lane) >= FIRST_STORE_LANE));
       end
     end
 
@@ -508,8 +507,8 @@ module bkn_mem_port_write
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         outstanding_r[m] <= outstanding_t'(WRITE_OUTSTANDING));
 
-    // A burst waiting for data holds a place
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) w_bursts_r[m] <= outstanding_r[m]);
+    // A store burst waiting for data holds a place
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) store_bursts_r[m] <= outstanding_r[m]);
 
     // Bounded by the outstanding limit, so these never fill
     assert property (@(posedge i_clk) disable iff (!i_rst_n) burst_push[m] |-> burst_push_ready[m]);

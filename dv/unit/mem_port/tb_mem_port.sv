@@ -327,6 +327,7 @@ module tb_mem_port;
   longint read_beats[READ_STREAMS];
   longint write_bursts[WRITE_LANES];
   int unsigned data_waiting[2];
+  bit aw_store_order[2][$];
   int unsigned store_ahead_max;
   longint latency_sum[READ_STREAMS];
   longint latency_max_seen[READ_STREAMS];
@@ -516,6 +517,7 @@ module tb_mem_port;
     if (!i_rst_n) begin
       clear_expectations();
       data_waiting  = '{default: 0};
+      for (int m = 0; m < 2; m++) aw_store_order[m].delete();
       rd_req_valid  <= '0;
       rd_data_ready <= '0;
       wr_req_valid  <= '0;
@@ -704,16 +706,21 @@ module tb_mem_port;
           end
           check_address("AR", m, present, expect_request, arid[m], araddr[m], arlen[m], arqos[m]);
         end
-        // A tile store is presented only while at most two earlier bursts of its manager wait
-        // for their data, counted from the AW handshake to the WLAST handshake
+        // A tile store is presented only while at most two earlier store bursts of its manager
+        // wait for their data, counted from the AW handshake to the WLAST handshake
         if (awvalid[m] && awready[m] && awid[m] == AXI_ID_STORE) begin
           if (data_waiting[m] > store_ahead_max) store_ahead_max = data_waiting[m];
           if (data_waiting[m] > 2)
-            fail($sformatf("manager %0d: store burst presented with %0d bursts waiting for data",
+            fail($sformatf("manager %0d: store burst presented with %0d store bursts waiting for data",
                            m, data_waiting[m]));
         end
-        data_waiting[m] = data_waiting[m] + 32'(awvalid[m] && awready[m])
-            - 32'(wvalid[m] && wready[m] && wlast[m]);
+        if (wvalid[m] && wready[m] && wlast[m] && aw_store_order[m].size() != 0) begin
+          if (aw_store_order[m].pop_front()) data_waiting[m]--;
+        end
+        if (awvalid[m] && awready[m]) begin
+          aw_store_order[m].push_back(awid[m] == AXI_ID_STORE);
+          if (awid[m] == AXI_ID_STORE) data_waiting[m]++;
+        end
         if (awvalid[m] && awready[m]) begin
           exp_request_t expect_request;
           bit present;
@@ -807,7 +814,7 @@ module tb_mem_port;
       $display("  write lane %0d (%s): %0d bursts, max wait %0d cycles", l, (lane_client(l
                ) == 1) ? "store" : "bin", write_bursts[l], wait_max[3+lane_client(l)]);
     end
-    $display("  store bursts presented with up to %0d earlier bursts of their manager waiting for data",
+    $display("  store bursts presented with up to %0d earlier store bursts of their manager waiting for data",
              store_ahead_max);
     $display(
         "  acknowledgements %0d, error pulses %0d, memory reorders %0d/%0d, max outstanding reads %0d/%0d writes %0d/%0d",
