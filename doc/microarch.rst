@@ -235,7 +235,7 @@ Store start
 
 Because colour store reads are never refused (see Tile buffer), the time from a slot's last retire beat to its first burst request depends only on the shapes involved. It is 2 clocks to ``slot_done``, 6 to settle, up to one burst of an older slot still being read by the engine, the first burst's own reads, 1 clock of capture, 6 of averaging and 2 to queue the request. Engines start no burst of an older slot while a finished slot settles, so the older burst overlaps the settling clocks.
 
-The first burst of a slot is the one that an engine takes from the queue of fresh slots. Its beats and address go into the engine's urgent queues (room for two bursts), and the engine presents an urgent request ahead of its queued requests of older slots. A request already presented stays until the memory port takes it, and the beats leave in the order in which the requests were taken, which a one-bit queue per engine records. The urgent path is what keeps the start bound when stores fall behind rendering: the engine reads up to 16 beats ahead of the memory port, and without it the first burst of a new tile would queue behind them. A burst reads for beats x steps clocks, which is 4 for a 32-pixel RGBA8 row at 1x. A row of more than four beats is cut into two bursts, so no burst reads for more than 8 clocks (4 beats of two words per lane, as for RGBA16F at 4x). The unit figures are in the README.
+The first burst of a slot is the one that an engine takes from the queue of fresh slots. Its beats and address go into the engine's urgent queues (room for four bursts), and the engine presents an urgent request ahead of its queued requests of older slots. A request already presented stays until the memory port takes it, and the beats leave in the order in which the requests were taken, which a one-bit queue per engine records. The urgent path is what keeps the start bound when stores fall behind rendering: the engine reads up to 16 beats ahead of the memory port, and without it the first burst of a new tile would queue behind them. A burst reads for beats x steps clocks, which is 4 for a 32-pixel RGBA8 row at 1x. A row of more than four beats is cut into two bursts, so no burst reads for more than 8 clocks (4 beats of two words per lane, as for RGBA16F at 4x). The unit figures are in the README.
 
 Performance counters
 --------------------

@@ -77,7 +77,7 @@ The software register header is `sw/include/bkn_regs.h`.
 | Rasterizer alone, 1x | 13.6 px/clock | 14.23 / 15.09 / 15.32 / 15.33 px/clock (4 per quad) | 16 / 64 / 256 / 1,024-pixel triangles, 16x16 tiles, ready always | `make test-raster_perf_1x` |
 | Rasterizer alone, 2x | 13.6 px/clock | 14.48 / 14.99 / 15.20 / 15.25 px/clock | as above | `make test-raster_perf_2x` |
 | Rasterizer alone, 4x | 6.8 px/clock | 9.22 / 8.70 / 8.30 / 8.05 px/clock | as above | `make test-raster_perf_4x` |
-| Raster rate at the top level, 1x | 13.6 px/clock | 1.64 px/clock (1.22 covered samples/clock) | 32x32 tiles, 16- to 1,024-pixel triangles, shader 64 to 256 cycles out of order, colour and depth stored, memory 100 cycles | `make test-top_raster_rate` |
+| Raster rate at the top level, 1x | 13.6 px/clock | 2.22 px/clock (1.65 covered samples/clock) | 32x32 tiles, 16- to 1,024-pixel triangles, shader 64 to 256 cycles out of order, colour and depth stored, memory 100 cycles | `make test-top_raster_rate` |
 | Raster rate at the top level, 2x | 13.6 px/clock | 1.73 px/clock | as above at 2x | `make test-top_raster_rate_2x` |
 | Raster rate at the top level, 4x | 6.8 px/clock | 1.16 px/clock | as above at 4x | `make test-top_raster_rate_4x` |
 | Raster rate per triangle size, 32x32 tiles | 13.6 px/clock | 4.62 / 3.74 / 3.42 / 3.77 px/clock | right triangles of 16 / 64 / 256 / 1,024 pixels on 256 x 256 pixels | `make test-top_raster_rate_32x32` |
