@@ -107,7 +107,7 @@ Every failing test is listed in `dv/known_failures.txt` with its reason; CI repo
 - After a one-tile 4x pass, the next 1x pass dispatches its first quad only after every quad of the 4x pass has retired (`top_pass_change`, rounds 0 and 2). The 1x pass takes its first tile jobs, in the other bank, while the 4x pass still stores, and its first quad follows about 400 cycles later behind the list reader's header, chunk and record reads at memory 100 cycles. After a 128 x 96 pass the next pass dispatches while quads of the first are in flight.
 - Store start: depth and stencil store reads share their RAM with the depth tests of the bank. A first burst that reads depth (every target discarded) can take 8 clocks longer while early tests run, and late tests delay it without a bound.
 - Resolve rate: 3.89 px/clock for RGBA16F at 4x, 5.06 at 2x and 7.07 to 7.49 for the 32-bit formats against 8 (`top_resolve_rate`). The store has one data channel per engine into the memory port, but it reads one word per lane and clock, which caps the 32-bit formats at 2x and 4x and RGBA16F at 2x at exactly 8 px/clock and RGBA16F at 4x at 4 px/clock.
-- Strip binning runs at 0.923 triangles/clock (`top_strip_rate_mesh`): write-backs under the strip dirty-line cap wait on the chunk-image RAM's one read port, and each strip's header walk holds the tail table. A strip's lists complete up to 542 cycles after its end against 320 while tiles load and store (`top_strip_latency`), and up to 469 before the store had two channels into the memory port. The first strip, with no store running, already takes about 330.
+- Strip binning runs at 0.923 triangles/clock (`top_strip_rate_mesh`): write-backs under the strip dirty-line cap wait on the chunk-image RAM's one read port, and each strip's header walk holds the tail table. A strip's lists complete up to 542 cycles after its end against 320 while tiles load and store (`top_strip_latency`), and up to 469 before the store's two memory port channels and urgent first bursts. The first strip, with no store running, already takes about 330.
 - The ordering proofs on the parking RTL are bounded and stopped at their time limit, and the cover task did not reach a parked quad retiring, so the parked-quad bound is shown only in simulation (`doc/formal.rst`).
 - `make synth` has not completed for every unit. Seven units have timing reports and none fails. `bkn_raster` ran out of its 25 minutes in ABC with about a million gates (its 32 depth interpolators), `bkn_quad_dispatch` has not been rerun since an array was declared packed, `bkn_blend` was stopped from outside, and `bkn_tri_setup`, `bkn_quad_order`, `bkn_mem_port`, `bkn_zs`, `bkn_resolve_store`, `bkn_list_reader` and `bkn_list_writer` have no result. A flat `bkn_top` does not fit the machine's memory, so the target runs unit by unit. The layout of `bkn_tile_overlap` was stopped in detailed routing for lack of memory; only `bkn_depth_sum` has been laid out to the end. The RAM macros' collision rule (a read of the word being written returns the old word) is assumed, because their LIB states none.
 - The list writer's mutant rows M09, M13 and M15 survive: M09 weakens an elaboration check that no legal size trips, and M13 and M15 run a loop one step past a two-element array whose extra writes are dropped. They need an equivalence proof, so the list writer stays out of the CI mutant run.
