@@ -137,7 +137,9 @@ module bkn_quad_dispatch
   logic                                               prim_valid_r;
   prim_token_t                                        prim_r;
 
-  assign unsent_valid = prim_valid_r && !i_prim_ready;
+  // Hold a quad while its planes sit in the output register, even in the clock of their handshake.
+  // This costs a clock at most and keeps i_prim_ready out of the dispatch decision, for timing.
+  assign unsent_valid = prim_valid_r;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     assign state_flags[lane] = flags_r[state_index[lane]];

@@ -83,7 +83,7 @@ The software register header is `sw/include/bkn_regs.h`.
 | Raster rate per triangle size, 32x32 tiles | 13.6 px/clock | 4.62 / 3.74 / 3.42 / 3.77 px/clock | right triangles of 16 / 64 / 256 / 1,024 pixels on 256 x 256 pixels | `make test-top_raster_rate_32x32` |
 | Raster rate per triangle size, 16x16 tiles | 13.6 px/clock | 2.55 / 2.06 / 1.90 / 2.12 px/clock | as above at 16x16 tiles | `make test-top_raster_rate_16x16` |
 | List reader | (feeds the rasterizer) | 0.632 triangle-tile pairs/clock, 0.99 read beats/clock | 16x16 tiles, mean list 138, memory 100 cycles | `make test-list_reader_rate` |
-| Return to retire beat, unparked quad, order unit | 3 of the 10 cycles | 3 cycles | 27,701 beats | `make test-quad_order_random` |
+| Return to retire beat, unparked quad, order unit | 3 of the 10 cycles | 3 cycles | 24,947 beats | `make test-quad_order_random` |
 | Return to tile buffer, unparked quad, top level | 10 cycles | worst 8 cycles for early quads (487) and for late quads (507), last return to last colour write | 256 x 256, 1x RGBA8, early and late states, random return order | `make test-top_order_late_retire` |
 | Return to tile buffer write, blend and late test alone | 10 cycles with the order unit's 3 | 5 cycles in blend, also for blended R32F; 5 in the late test beside blend | every format; 6,764 late quads of one to four beats, D24S8 and D32F_S8X24 | `make test-blend_r32f`, `make test-zs_late_random` |
 | Parked quad, ready to retire pipeline | 64 x (p + 1) + 6 clocks | worst 23 clocks (one beat ahead), least slack 48 clocks | 1,775 parked beats in two steps | `make test-top_order_parked_bound` |
@@ -101,7 +101,7 @@ The quad ordering protocol is model-checked in Murphi (`make model`); `doc/order
 
 Every failing test is listed in `dv/known_failures.txt` with its reason; CI reports them as known failures and does not fail on them.
 
-- Raster rate at the top level is far below its target in every test (`top_raster_rate`, `top_raster_rate_2x`, `top_raster_rate_4x`, `top_raster_rate_16x16`, `top_raster_rate_32x32`). The scenes store colour and depth at 100-cycle memory, and the stores bound them: a 32x32 tile writes 64 bursts, each holding one of the 32 write places for about 106 cycles. With stores left out (a local run, not a test), the parking credits bind next at about 6.8 px/clock: a tile's quads leave in 30 to 50 clocks at the target rate, so a later quad at a position nearly always finds its predecessor in the shader and holds a credit far longer than 128 credits allow. Returning a quad's credits once its predecessor has been written, before any of its beats has parked, is agreed but not built. Small scattered triangles are also bound by the list reader (a record burst and an ID burst per pair against 64 reads outstanding).
+- Raster rate at the top level is far below its target in every test (`top_raster_rate`, `top_raster_rate_2x`, `top_raster_rate_4x`, `top_raster_rate_16x16`, `top_raster_rate_32x32`). The scenes store colour and depth at 100-cycle memory, and the stores bound them: a 32x32 tile writes 64 bursts, each holding one of the 32 write places for about 106 cycles. With stores left out (a local run with colour and depth discarded, not a test), `top_raster_rate` reaches 7.12 px/clock and `top_raster_rate_16x16` 3.60 / 6.83 / 7.22 / 6.78 px/clock, and the parking credits still bound it: a tile's quads leave in 30 to 50 clocks at the target rate, so a later quad at a position nearly always finds its predecessor in the shader and holds its credits until that predecessor retires. Without the early return of credits the same local run gave 6.89 and 3.60 / 5.64 / 5.86 / 5.38 px/clock. Small scattered triangles are also bound by the list reader (a record burst and an ID burst per pair against 64 reads outstanding).
 - Hierarchical Z is not built (`top_hiz`), so no block is ever rejected and PERF_HIZ_REJECTS stays 0. The specification requires a rejection whenever its conditions hold. The rasterizer's reject hook exists and is tied off.
 - Incremental render: the scheduler renders every tile of the pass in each segment, not only the tiles with entries and the large primitives' tile box, so each segment stores and loads the whole render area to and from scratch. `top_incremental` runs past its 600 s limit (before the final merge its first step, 1x D24S8 with 10 segments, matched the unbroken pass), `top_incremental_split` gets a wrong colour at pixel (0, 0) of target 0 in its third step (1x D32F_S8X24, 32x32 tiles) and ends segments on a scene that fits the pool, `top_regs_counters` stops making progress at pool exhaustion in a 16x16 4x pass, and `top_incremental_hits` does not finish within its 600 s limit. In strip binning a strip that alone exhausts the pool waits for ever. This is data corruption and a hang, and incremental render is not claimed as working beyond the cases under Features.
 - After a one-tile 4x pass, the next 1x pass dispatches its first quad only once every quad of the 4x pass has retired (`top_pass_change`). After a 128 x 96 pass the next pass does start while it stores.
