@@ -33,6 +33,13 @@ back for each retired quad, carrying the tag, the position and the credits. The
 notice reaches dispatch after any delay and then frees the tag and credits and
 advances dispatch's copy of the retire ticket.
 
+Both models keep a quad's credits until its retire notice. The block gives them
+back earlier when the quad can no longer park (specification, "Return timing
+and parking"), and the models leave that out. The early return is checked by
+the quad order unit tests, which follow each quad's credits, and by the credit
+conservation assertion of the dispatch and order proof wrapper, run in
+simulation (``formal_sva_quad_order``).
+
 The shader array returns the beats of each quad in target order, interleaved
 with the beats of other quads in any order. A beat goes straight to retire
 when its quad holds the retire ticket and none of its earlier beats is parked.
