@@ -80,8 +80,8 @@ The software register header is `sw/include/bkn_regs.h`.
 | Raster rate at the top level, 1x | 13.6 px/clock | 1.64 px/clock (1.22 covered samples/clock) | 32x32 tiles, 16- to 1,024-pixel triangles, shader 64 to 256 cycles out of order, colour and depth stored, memory 100 cycles | `make test-top_raster_rate` |
 | Raster rate at the top level, 2x | 13.6 px/clock | 1.73 px/clock | as above at 2x | `make test-top_raster_rate_2x` |
 | Raster rate at the top level, 4x | 6.8 px/clock | 1.16 px/clock | as above at 4x | `make test-top_raster_rate_4x` |
-| Raster rate per triangle size, 32x32 tiles | 13.6 px/clock | 4.62 / 3.74 / 3.42 / 3.77 px/clock | right triangles of 16 / 64 / 256 / 1,024 pixels on 256 x 256 pixels | `make test-top_raster_rate_32x32` |
-| Raster rate per triangle size, 16x16 tiles | 13.6 px/clock | 2.55 / 2.06 / 1.90 / 2.12 px/clock | as above at 16x16 tiles | `make test-top_raster_rate_16x16` |
+| Raster rate per triangle size, 32x32 tiles | 13.6 px/clock | 4.63 / 3.74 / 3.42 / 3.77 px/clock | right triangles of 16 / 64 / 256 / 1,024 pixels on 256 x 256 pixels | `make test-top_raster_rate_32x32` |
+| Raster rate per triangle size, 16x16 tiles | 13.6 px/clock | 2.56 / 2.06 / 1.90 / 2.11 px/clock | as above at 16x16 tiles | `make test-top_raster_rate_16x16` |
 | List reader | (feeds the rasterizer) | 0.632 triangle-tile pairs/clock, 0.99 read beats/clock | 16x16 tiles, mean list 138, memory 100 cycles | `make test-list_reader_rate` |
 | Return to retire beat, unparked quad, order unit | 3 of the 10 cycles | 3 cycles | 24,947 beats | `make test-quad_order_random` |
 | Return to tile buffer, unparked quad, top level | 10 cycles | worst 8 cycles for early quads (487) and for late quads (507), last return to last colour write | 256 x 256, 1x RGBA8, early and late states, random return order | `make test-top_order_late_retire` |
