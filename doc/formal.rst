@@ -8,7 +8,7 @@ Running the proofs
 
 ``make formal`` runs every proof task below, two at a time, and ``make formal-<name>`` runs one. Each task writes ``build/results/formal_<name>.result`` (``PASS`` or ``FAIL``) and a log that says what kind of result it is: proved, bounded to a depth, or every cover point reached. A bounded task that passes means only that no counterexample exists within its depth. A time-out, an undecided induction, a failed cover point or a missing tool is a ``FAIL``. The time limit of a task is 900 seconds (``FORMAL_TIMEOUT`` changes it). The runs go to ``build/formal/<name>``.
 
-You need Yosys with its ``read_slang`` front end, SymbiYosys and the Yices and Bitwuzla SMT solvers. Every task uses the ``smtbmc`` engine. The order lane tasks and the list contents tasks use Bitwuzla, which decides the lane's induction steps in minutes where Yices did not finish and runs the list writer's deeper clocks faster. The others use Yices.
+You need Yosys with its ``read_slang`` front end, SymbiYosys and the Yices and Bitwuzla SMT solvers. Every task uses the ``smtbmc`` engine. The pool allocator tasks and the dispatch and order cover task use Yices, and every other task Bitwuzla, which decides the lane's induction steps in minutes where Yices did not finish and runs the deeper bounded tasks several times faster. The cover tasks of the dispatch and order model and of the full list writer write no VCD file, only the Yosys witness of each trace, because dumping every signal of those models took minutes per trace.
 
 .. list-table::
    :header-rows: 1
@@ -36,33 +36,33 @@ You need Yosys with its ``read_slang`` front end, SymbiYosys and the Yices and B
    * - ``quad_order``
      - ``dv/formal/quad_order/quad_order.sby``, ``bmc``
      - dispatch and order, 16 tags, 4 credits
-     - bounded only, no counterexample in 18 clocks
-     - 67 s
+     - bounded only, no counterexample in 24 clocks
+     - 180 s
    * - ``quad_order_cover``
      - ``quad_order.sby``, ``cover``
      - the same, lane 0 only, 2 tile slots
      - every cover point reached within 17 clocks
-     - 644 s
+     - 325 s
    * - ``list_writer_pool``
      - ``dv/formal/list_writer/list_writer.sby``, ``pool``
      - pool allocator, 8 units
      - proved, k-induction at depth 2
-     - 18 s
+     - 43 s
    * - ``list_writer_pool_cover``
      - ``list_writer.sby``, ``pool_cover``
      - the same
      - every cover point reached within 24 clocks
-     - 1 s
+     - 2 s
    * - ``list_writer_lists_bmc``
      - ``list_writer.sby``, ``bmc``
      - list writer, 2 x 2 tiles, 8 pool units
      - bounded only, no counterexample in 13 clocks
-     - 259 s
+     - 137 s
    * - ``list_writer_lists_cover``
      - ``list_writer.sby``, ``cover``
      - the same, memory and renderer always ready
-     - every cover point reached within 13 clocks
-     - 40 s
+     - every cover point reached within 17 clocks
+     - 170 s
 
 The times were measured on the 8-core development machine while other builds ran, and ``make formal`` takes about 20 minutes. The depth of a bounded task is chosen to stay below ten minutes, because each further clock roughly doubles its run time.
 
@@ -169,9 +169,9 @@ The environment follows the specification. The rasterizer hands out primitive to
    * - The lane properties on all four lanes together
      - the assertions of the lane proof with the same names, and ``a_retire_bound`` with both bounds
 
-These are bounded only: the ``bmc`` task finds no counterexample in 18 clocks. They also run as concurrent assertions in ``formal_sva_quad_order`` and ``formal_sva_quad_order_busy``. The dispatch unit is not proved for every reachable state, so the lane proof holds for every issue sequence that meets its assumptions, and dispatch is shown to meet them only to that depth and in simulation.
+These are bounded only: the ``bmc`` task finds no counterexample in 24 clocks. They also run as concurrent assertions in ``formal_sva_quad_order`` and ``formal_sva_quad_order_busy``. The dispatch unit is not proved for every reachable state, so the lane proof holds for every issue sequence that meets its assumptions, and dispatch is shown to meet them only to that depth and in simulation.
 
-The cover task keeps lanes 1 to 3 idle and runs two tile slots. It reaches a quad accepted while an earlier quad waits at its position (``c_wait_behind``), all four tags of a lane in flight (``c_all_tags``) and back-to-back beats (``c_back_to_back``) within 20 clocks. The parked cases are reached by the lane's cover task, which is far smaller.
+The cover task keeps lanes 1 to 3 idle and runs two tile slots. It reaches a quad accepted while an earlier quad waits at its position (``c_wait_behind``), all four tags of a lane in flight (``c_all_tags``) and back-to-back beats (``c_back_to_back``) within 17 clocks. The parked cases are reached by the lane's cover task, which is far smaller.
 
 Tile list writer
 ----------------
@@ -215,13 +215,13 @@ The list property uses one symbolic tile and one symbolic list position in the f
      - bounded, 13 clocks
    * - Every accepted triangle-tile hit appears exactly once, in order, in its tile's list
      - ``a_header_written``, ``a_header_count``, ``a_header_head``, ``a_pointer_written``, ``a_entry_written``, ``a_next_entry_written``, ``a_entry_record``, ``a_next_entry_record``, ``a_entry_slot``
-     - not proved. The bounded run does not reach a completed domain: the earliest pool write is in the last of its 13 clocks, and a domain completes only after its record blocks, its chunks and its headers are written and acknowledged. The property is checked in simulation only.
+     - not proved. The bounded run does not reach a completed domain: the earliest pool write is in the last of its 13 clocks, and a domain completes only after its record blocks, its chunks and its headers are written and acknowledged. With memory and renderer always ready the first domain completes and is checked at clock 17 (``c_domain_checked``), and a bounded run to that depth did not finish within the time limit. The property is checked in simulation only.
 
 The full model assumes that no segment ends on an exhausted pool (``as_no_segment``), because the wrapper counts a tile's hits per pass. Segments are checked in simulation by ``list_writer_exhaust``, which follows each tile's list across the segments of a pass.
 
 The allocator proof needs invariants on the ring of units in use: the free count and the fresh units follow the bump and release pointers, a unit outside the ring is unused, the half units and spares of both classes belong to the open domain with their unused chunks unused, and domain ends wait for release in order.
 
-The cover tasks reach a unit given back and handed out again and a spare half taken by the other class (allocator, 24 clocks), and a record unit, a chunk and the first pool write (full model, 13 clocks, with memory and renderer always ready).
+The cover tasks reach a unit given back and handed out again and a spare half taken by the other class (allocator, 24 clocks), and a record unit, a chunk, the first pool write (12 clocks) and a completed domain whose list is checked (17 clocks) in the full model, with memory and renderer always ready.
 
 Simulation of the properties
 ----------------------------

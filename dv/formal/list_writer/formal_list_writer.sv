@@ -654,6 +654,7 @@ module formal_list_writer
   `FORMAL_COVER(c_record_handed_out, i_rst_n && record_out)
   `FORMAL_COVER(c_chunk_handed_out, i_rst_n && chunk_out != '0)
   `FORMAL_COVER(c_pool_written, i_rst_n && (data_take[0] || data_take[1]))
+  `FORMAL_COVER(c_domain_checked, check)
 
 endmodule
 

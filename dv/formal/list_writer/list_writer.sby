@@ -12,10 +12,14 @@ pool_cover: depth 24
 bmc: mode bmc
 bmc: depth 13
 cover: mode cover
-cover: depth 13
+cover: depth 18
+cover: vcd off
 
 [engines]
-smtbmc yices
+pool: smtbmc yices
+pool_cover: smtbmc yices
+bmc: smtbmc bitwuzla
+cover: smtbmc bitwuzla
 
 [script]
 pool: read_slang -D FORMAL bkn_pkg.sv bkn_list_writer_pkg.sv bkn_list_writer_alloc.sv formal_list_writer_alloc.sv --top formal_list_writer_alloc

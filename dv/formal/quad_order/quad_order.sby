@@ -4,12 +4,14 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 18
+bmc: depth 24
 cover: mode cover
 cover: depth 20
+cover: vcd off
 
 [engines]
-smtbmc yices
+bmc: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 bmc: read_slang -D FORMAL bkn_pkg.sv bkn_ram_1r1w.sv bkn_arb_rr.sv bkn_quad_dispatch_pkg.sv bkn_quad_dispatch_lane.sv bkn_quad_dispatch.sv bkn_quad_order_pkg.sv bkn_quad_order_park.sv bkn_quad_order_lane.sv bkn_quad_order.sv formal_ram_probe.sv formal_quad_order.sv --top formal_quad_order

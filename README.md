@@ -94,7 +94,7 @@ The software register header is `sw/include/bkn_regs.h`.
 | Layout of `bkn_tile_overlap` on ASAP7, up to global route | 320 MHz | setup slack +955.7 ps (fmax 461 MHz) after global route, no hold violation after repair, 82,460 cells; detailed routing was stopped at 17 GB | slow corner | `make pnr PNR_TOP=bkn_tile_overlap PNR_LIST=rtl/bkn_top.f` |
 | Timing of seven units before placement | 320 MHz | no failing endpoint: `bkn_regs` +1133 ps, `bkn_tile_sched` +1083, `bkn_tile_load` +810, `bkn_cmdq` +624, `bkn_bin_setup` +1524, `bkn_tile_overlap` +1534, `bkn_tile_buffer` +255 (573,286 cells, 848 register file macros) | slow corner, full size, RAMs on macros, each unit alone (`doc/implementation.rst`) | `make synth` |
 
-The quad ordering protocol is model-checked in Murphi (`make model`); `doc/ordering_model.rst` gives the models, their sizes and the bound on parked quads. `make formal` proves, at a 4x4-pixel tile with 16 tags and 4 parking credits, that one lane of the order unit with its parking never flags or drops a legal return beat, retires quads per position in issue order with none lost or duplicated, sends every beat once and in its quad's turn, retires a quad without credits within 10 clocks and a parked quad within 272 clocks of its turn (k-induction, `formal_order_lane` and `formal_order_lane_bound`), and a cover task reaches parked quads retiring. That dispatch issues only what the lane proof assumes is checked to 18 clocks and in simulation. The pool allocator never hands out a unit twice (k-induction; the proof assumes that no segment ends). That every hit appears exactly once and in order in its tile's list is checked to a depth of 13 clocks and in simulation (`doc/formal.rst`).
+The quad ordering protocol is model-checked in Murphi (`make model`); `doc/ordering_model.rst` gives the models, their sizes and the bound on parked quads. `make formal` proves, at a 4x4-pixel tile with 16 tags and 4 parking credits, that one lane of the order unit with its parking never flags or drops a legal return beat, retires quads per position in issue order with none lost or duplicated, sends every beat once and in its quad's turn, retires a quad without credits within 10 clocks and a parked quad within 272 clocks of its turn, and returns each quad's credits once, early by the give-back rule or with its retire (k-induction, `formal_order_lane` and `formal_order_lane_bound`). A cover task reaches parked quads retiring and an early give-back. That dispatch issues only what the lane proof assumes is checked to 24 clocks and in simulation. The pool allocator never hands out a unit twice (k-induction; the proof assumes that no segment ends). That every hit appears exactly once and in order in its tile's list is checked to a depth of 13 clocks and in simulation (`doc/formal.rst`).
 
 ## Known issues
 
@@ -108,7 +108,7 @@ Every failing test is listed in `dv/known_failures.txt` with its reason; CI repo
 - Store start: under the review case R2-6 conditions (full 16x16 tiles blended, four lanes busy), the worst tile starts its store 154 cycles after the later of its last return + 10 and its tile end, against 40 (`top_retire_store_busy`). Depth and stencil store reads share their RAM with the depth tests of the bank: with early tests running a first burst can follow the last retire by up to 42 clocks (50 when every target is discarded), and late tests delay them without a bound.
 - Resolve rate: 3.90 px/clock for RGBA16F at 4x, 4.00 at 2x and 7.12 to 7.52 for the 32-bit formats against 8 (`top_resolve_rate`). The store client has one 32-byte data channel into the memory port, and at 4x one read per lane and clock also caps RGBA16F at 4 px/clock.
 - Strip binning runs at 0.923 triangles/clock (`top_strip_rate_mesh`): write-backs under the strip dirty-line cap wait on the chunk-image RAM's one read port, and each strip's header walk holds the tail table. A strip's lists complete up to 469 cycles after its end against 320 while tiles load and store (`top_strip_latency`); the first strip, with no store running, already takes about 330.
-- The dispatch unit is not proved for every reachable state: that it issues only what the order lane proof assumes is bounded to 18 clocks and checked in simulation. The list contents of the list writer are bounded to 13 clocks, which reach no completed domain (`doc/formal.rst`).
+- The dispatch unit is not proved for every reachable state: that it issues only what the order lane proof assumes is bounded to 24 clocks and checked in simulation. The list contents of the list writer are bounded to 13 clocks, which reach no completed domain (`doc/formal.rst`).
 - `make synth` has not completed for every unit. Seven units have timing reports and none fails. `bkn_raster` ran out of its 25 minutes in ABC with about a million gates (its 32 depth interpolators), `bkn_quad_dispatch` has not been rerun since an array was declared packed, `bkn_blend` was stopped from outside, and `bkn_tri_setup`, `bkn_quad_order`, `bkn_mem_port`, `bkn_zs`, `bkn_resolve_store`, `bkn_list_reader` and `bkn_list_writer` have no result. A flat `bkn_top` does not fit the machine's memory, so the target runs unit by unit. The layout of `bkn_tile_overlap` was stopped in detailed routing for lack of memory; only `bkn_depth_sum` has been laid out to the end. The RAM macros' collision rule (a read of the word being written returns the old word) is assumed, because their LIB states none.
 - The list writer's mutant rows M09, M13 and M15 survive: M09 weakens an elaboration check that no legal size trips, and M13 and M15 run a loop one step past a two-element array whose extra writes are dropped. They need an equivalence proof, so the list writer stays out of the CI mutant run.
 - Coverage and the SymbiYosys proofs are not run in CI.
