@@ -37,7 +37,7 @@ You need Yosys with its ``read_slang`` front end, SymbiYosys and the Yices and B
      - ``dv/formal/quad_order/quad_order.sby``, ``bmc``
      - dispatch and order, 16 tags, 4 credits
      - bounded only, no counterexample in 24 clocks
-     - 180 s
+     - 127 s
    * - ``quad_order_cover``
      - ``quad_order.sby``, ``cover``
      - the same, lane 0 only, 2 tile slots
@@ -64,7 +64,7 @@ You need Yosys with its ``read_slang`` front end, SymbiYosys and the Yices and B
      - every cover point reached within 17 clocks
      - 170 s
 
-The times were measured on the 8-core development machine while other builds ran, and ``make formal`` takes about 20 minutes. The depth of a bounded task is chosen to stay below ten minutes, because each further clock roughly doubles its run time.
+The times were measured one task at a time on the 8-core development machine while other builds ran, and add up to 22 minutes. ``make formal`` as a whole was not timed. The depth of a bounded task is chosen to stay below ten minutes, because each further clock roughly doubles its run time.
 
 How a proof is built
 --------------------
@@ -83,7 +83,7 @@ A proof by k-induction passes only if the base case holds for the first k clocks
 Quad order lane
 ---------------
 
-The ordering properties are proved on one lane of the order unit, ``bkn_quad_order_lane`` with its parking storage ``bkn_quad_order_park``, at the specification's proof size. The lanes of the order unit share nothing but the frame count and the ticket walk, which the wrapper drives as the unit's top level does, so one lane stands for all four. The other half of the argument, that dispatch gives the lane only issues that meet the lane's assumptions, is checked in the dispatch and order model below.
+The ordering properties are proved on one lane of the order unit, ``bkn_quad_order_lane`` with its parking storage ``bkn_quad_order_park``, at the specification's proof size. The lanes of the order unit share only the frame count, the ticket walk and the discard flags of the states. The wrapper drives the first two as the unit's top level does and gives no discard, so one lane stands for all four. The other half of the argument, that dispatch gives the lane only issues that meet the lane's assumptions, is checked in the dispatch and order model below.
 
 .. list-table::
    :header-rows: 1
@@ -165,7 +165,7 @@ The environment follows the specification. The rasterizer hands out primitive to
    * - Dispatch forwards the accepted quads in order
      - ``a_dispatch_expected``, ``a_issue_with_quad``, ``a_issue_fields``
    * - Tags and credits are conserved
-     - ``a_tag_conserved``: per lane, free tags, tags in flight, the tag in dispatch's output register and the tags of retire notices not yet applied partition the tags. ``a_credits_conserved``: free credits plus the credits of quads in flight, in dispatch's output registers and in notices not yet applied equal the pool, so no lane holds more than the pool.
+     - ``a_tag_conserved``: per lane, free tags, tags in flight, the tag in dispatch's output register and the tags of retire notices not yet applied partition the tags. ``a_credits_conserved``: free credits plus the credits of quads in flight, in dispatch's output registers and in notices not yet applied equal the pool, so no lane holds more than the pool. The wrapper clears a quad's credits when the give-back rule returns them, and ``a_credit_return`` checks the order unit's early returns against that rule on every lane.
    * - The lane properties on all four lanes together
      - the assertions of the lane proof with the same names, and ``a_retire_bound`` with both bounds
 

@@ -604,6 +604,18 @@ module formal_quad_order
     end
   end
 
+  // Credits given back early in this clock by the rule
+  logic [LANES-1:0][HELD_WIDTH-1:0] credits_given;
+
+  always_comb begin
+    credits_given = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int tag = 0; tag < TAGS; tag++) begin
+        if (give_second_r[lane][tag]) credits_given[lane] = credits_given[lane] + HELD_WIDTH'(held_r[lane][tag]);
+      end
+    end
+  end
+
   logic [$clog2(CREDITS+1)-1:0] credits_free;
   logic order_walk;
 
@@ -679,6 +691,7 @@ module formal_quad_order
     `FORMAL_ASSERT(
         a_retire_credits,
         !i_rst_n || !retire_valid[lane] || retire[lane].credits == held_r[lane][retire_tag[lane]])
+    `FORMAL_ASSERT(a_credit_return, !i_rst_n || 32'(credit_return[lane]) == 32'(credits_given[lane]))
 
     // Every returned beat retires once, in target order, with the quad's mask
     `FORMAL_ASSERT(a_beat_in_order,

@@ -52,7 +52,9 @@ module formal_quad_order_sva
     input logic [HELD_WIDTH-1:0] i_credits_noticed,
     input logic [LANES-1:0][2:0] i_credits_staged,
     input logic [LANES-1:0][TILE_SLOT_COUNT-1:0][TAG_BITS-1:0] i_last_tag,
-    input logic i_order_walk
+    input logic i_order_walk,
+    input credit_count_t [LANES-1:0] i_credit_return,
+    input logic [LANES-1:0][HELD_WIDTH-1:0] i_credits_given
 );
 
   logic [LANES-1:0][TAG_BITS-1:0] quad_tag;
@@ -139,6 +141,9 @@ module formal_quad_order_sva
     p_retire_credits :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_retire_valid[lane] |-> i_retire[lane].credits == i_held[lane][retire_tag[lane]]);
+    p_credit_return :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        32'(i_credit_return[lane]) == 32'(i_credits_given[lane]));
 
     // Every returned beat retires once, in target order, with the quad's mask
     p_beat_in_order :
@@ -223,5 +228,7 @@ bind formal_quad_order formal_quad_order_sva #(
     .i_credits_noticed(credits_noticed),
     .i_credits_staged(credits_staged),
     .i_last_tag      (last_tag_r),
-    .i_order_walk    (order_walk)
+    .i_order_walk    (order_walk),
+    .i_credit_return (credit_return),
+    .i_credits_given (credits_given)
 );

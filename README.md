@@ -54,7 +54,7 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with `softfloat
 | `make elab` | Yosys `read_slang` of `bkn_top`: no latch, loop, undriven or multiply driven net |
 | `make test` | every unit test, top-level test and model check, then `N passed, N failed` |
 | `make test-<name>` | one test (names from `make list-tests`) |
-| `make formal` | SymbiYosys proofs, two at a time, about 20 minutes (see `doc/formal.rst`) |
+| `make formal` | SymbiYosys proofs, two at a time; the tasks take 22 minutes one after another (see `doc/formal.rst`) |
 | `make model`, `make model-neg` | Murphi models of the quad ordering protocol, and the variants that must fail |
 | `make mutants` | deliberate one-line test bugs from `dv/mutants/mutants.tsv` |
 | `make synth` | OpenROAD flow synthesis of every unit of `bkn_top` at full size on ASAP7, with RAMs on the register file macros, and timing before placement (`doc/implementation.rst`) |
@@ -108,7 +108,7 @@ Every failing test is listed in `dv/known_failures.txt` with its reason; CI repo
 - Store start: under the review case R2-6 conditions (full 16x16 tiles blended, four lanes busy), the worst tile starts its store 154 cycles after the later of its last return + 10 and its tile end, against 40 (`top_retire_store_busy`). Depth and stencil store reads share their RAM with the depth tests of the bank: with early tests running a first burst can follow the last retire by up to 42 clocks (50 when every target is discarded), and late tests delay them without a bound.
 - Resolve rate: 3.90 px/clock for RGBA16F at 4x, 4.00 at 2x and 7.12 to 7.52 for the 32-bit formats against 8 (`top_resolve_rate`). The store client has one 32-byte data channel into the memory port, and at 4x one read per lane and clock also caps RGBA16F at 4 px/clock.
 - Strip binning runs at 0.923 triangles/clock (`top_strip_rate_mesh`): write-backs under the strip dirty-line cap wait on the chunk-image RAM's one read port, and each strip's header walk holds the tail table. A strip's lists complete up to 469 cycles after its end against 320 while tiles load and store (`top_strip_latency`); the first strip, with no store running, already takes about 330.
-- The dispatch unit is not proved for every reachable state: that it issues only what the order lane proof assumes is bounded to 24 clocks and checked in simulation. The list contents of the list writer are bounded to 13 clocks, which reach no completed domain (`doc/formal.rst`).
+- The dispatch unit is not proved for every reachable state: that it issues only what the order lane proof assumes is bounded to 24 clocks and checked in simulation. The list contents of the list writer are bounded to 13 clocks, which reach no completed domain: with memory and renderer always ready the first domain completes at clock 17, and a bounded run to that depth did not finish in 900 s (`doc/formal.rst`).
 - `make synth` has not completed for every unit. Seven units have timing reports and none fails. `bkn_raster` ran out of its 25 minutes in ABC with about a million gates (its 32 depth interpolators), `bkn_quad_dispatch` has not been rerun since an array was declared packed, `bkn_blend` was stopped from outside, and `bkn_tri_setup`, `bkn_quad_order`, `bkn_mem_port`, `bkn_zs`, `bkn_resolve_store`, `bkn_list_reader` and `bkn_list_writer` have no result. A flat `bkn_top` does not fit the machine's memory, so the target runs unit by unit. The layout of `bkn_tile_overlap` was stopped in detailed routing for lack of memory; only `bkn_depth_sum` has been laid out to the end. The RAM macros' collision rule (a read of the word being written returns the old word) is assumed, because their LIB states none.
 - The list writer's mutant rows M09, M13 and M15 survive: M09 weakens an elaboration check that no legal size trips, and M13 and M15 run a loop one step past a two-element array whose extra writes are dropped. They need an equivalence proof, so the list writer stays out of the CI mutant run.
 - Coverage and the SymbiYosys proofs are not run in CI.
