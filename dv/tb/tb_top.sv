@@ -1037,12 +1037,13 @@ module tb_top;
       "hiz_bounds": begin
         // Pairs of steps, hierarchical Z on and then off: the clear value as occluder for LESS and
         // LEQUAL or GREATER and GEQUAL at 1x and 4x in both depth formats, then the functions and
-        // stencil states that must never reject, then occluders drawn first
+        // stencil states that must never reject, then occluders drawn first, then loaded depth
         int unsigned setup = step / 2;
         bit far = (setup < 8 || setup >= 10) && setup % 2;
-        if (step > 23) return 0;
+        if (step > 27) return 0;
         plan_defaults(64, 64, 0, (setup < 8) ? ((setup / 2) % 2 + 1) : (setup % 2 + 1));
-        plan_pass.samples = ((setup < 8 && setup >= 4) || setup == 9 || setup == 10) ? 2 : 0;
+        plan_pass.samples = ((setup < 8 && setup >= 4) || setup == 9 || setup == 10 || setup == 13) ?
+            2 : 0;
         mode_builder::finish_layout(plan_pass);
         plan_pass.hiz_off = step % 2;
         plan_pass.depth_clear = far ? SPEC_FAR : SPEC_CLEAR_NEAR;
@@ -1056,10 +1057,16 @@ module tb_top;
           spec_flat_triangles(8, far, 0);
         end else if (setup < 10) begin
           spec_zero_scene();
-        end else begin
+        end else if (setup < 12) begin
           plan_pass.depth_clear = far ? 32'h0 : 32'h3f80_0000;
           spec_square(0, 0, 64, far ? SPEC_FAR : SPEC_CLEAR_NEAR, 2, 0);
           spec_flat_triangles(150, far, 1);
+        end else begin
+          // A load gives the full range, so only the extreme depth fails against all of it, and
+          // triangles that write no depth follow
+          plan_pass.depth_load = 1;
+          for (int i = 0; i < 48; i++) spec_flat_triangle(0, far ? 32'h0 : 32'h3f80_0000, 1);
+          for (int i = 0; i < 16; i++) spec_flat_triangle(9, far ? SPEC_FRONT : 32'h3f7d_70a4, 0);
         end
         plan_beats[$].tlast = 1;
       end
@@ -2557,7 +2564,7 @@ module tb_top;
   int unsigned spec_touched_blocks = 0;
 
   // States 0 and 1 can be rejected (the second with stencil on and every operation KEEP),
-  // 2 draws, 3 to 7 must never be rejected, and 8 draws late
+  // 2 draws, 3 to 7 must never be rejected, 8 draws late, and 9 tests without writing
   function automatic void spec_hiz_states(bit far);
     foreach (plan_states[s]) plan_states[s] = default_state();
     plan_states[0].depth_enable = 1;
@@ -2586,7 +2593,9 @@ module tb_top;
     plan_states[7].depth_write = 0;
     plan_states[8] = plan_states[2];
     plan_states[8].may_discard = 1;
-    plan_pass.state_count = 9;
+    plan_states[9] = plan_states[0];
+    plan_states[9].depth_write = 0;
+    plan_pass.state_count = 10;
     plan_pass.stencil_clear = 8'h40;
   endfunction
 
@@ -2706,39 +2715,45 @@ module tb_top;
     end
   endfunction
 
+  // Flat triangle of random size and place, its covered blocks counted when it must be rejected
+  function automatic void spec_flat_triangle(int unsigned state, logic [31:0] z, bit counted);
+    triangle_t triangle;
+    int unsigned size = random.range(4, 40);
+    int signed origin_x = random.signed_range(-8, int'(plan_pass.width) - 4) * PIXEL;
+    int signed origin_y = random.signed_range(-8, int'(plan_pass.height) - 4) * PIXEL;
+    int unsigned covered;
+    int unsigned touched;
+    for (int v = 0; v < 3; v++) begin
+      triangle.x[v] = origin_x + random.signed_range(0, int'(size) * PIXEL);
+      triangle.y[v] = origin_y + random.signed_range(0, int'(size) * PIXEL);
+    end
+    triangle.state_id = state;
+    triangle.z = '{z, z, z};
+    triangle.prim_id = plan_beats.size();
+    plan_beats.push_back(triangle_beat(triangle, 0, 0));
+    if (counted) begin
+      spec_block_counts(triangle, covered, touched);
+      spec_predicted_blocks += covered;
+      spec_touched_blocks += touched;
+    end
+  endfunction
+
   // Flat triangles: behind the occluder (states 0 and 1, counted), or drawn (state 2)
   function automatic void spec_flat_triangles(int unsigned count, bit far, bit behind);
     for (int i = 0; i < count; i++) begin
-      triangle_t triangle;
-      int unsigned size = random.range(4, 40);
-      int signed origin_x = random.signed_range(-8, int'(plan_pass.width) - 4) * PIXEL;
-      int signed origin_y = random.signed_range(-8, int'(plan_pass.height) - 4) * PIXEL;
+      int unsigned state = behind ? random.range(0, 1) : 2;
       logic [31:0] z;
-      int unsigned covered;
-      int unsigned touched;
-      for (int v = 0; v < 3; v++) begin
-        triangle.x[v] = origin_x + random.signed_range(0, int'(size) * PIXEL);
-        triangle.y[v] = origin_y + random.signed_range(0, int'(size) * PIXEL);
-      end
-      triangle.state_id = behind ? random.range(0, 1) : 2;
       if (!behind) begin
         z = 32'h3e99_999a + random.range(0, 32'h0099_9999);
       end else begin
         // The first function of the pair also fails on the occluder's own depth
-        case (random.range((triangle.state_id == 0) ? 0 : 1, 2))
+        case (random.range((state == 0) ? 0 : 1, 2))
           0: z = far ? SPEC_FAR : SPEC_CLEAR_NEAR;
           1: z = SPEC_HALF;
           default: z = far ? SPEC_FRONT : SPEC_BACK;
         endcase
       end
-      triangle.z = '{z, z, z};
-      triangle.prim_id = plan_beats.size();
-      plan_beats.push_back(triangle_beat(triangle, 0, 0));
-      if (behind) begin
-        spec_block_counts(triangle, covered, touched);
-        spec_predicted_blocks += covered;
-        spec_touched_blocks += touched;
-      end
+      spec_flat_triangle(state, z, behind);
     end
   endfunction
 
@@ -2778,8 +2793,9 @@ module tb_top;
     int unsigned most = spec_predicted_blocks;
     string scene = (setup < 8) ? "clear value as occluder, flat triangles behind it" :
         (setup < 10) ? "ALWAYS quads then LESS ones over every block, NEVER, EQUAL, NOTEQUAL, stencil writes" :
-        "occluder drawn first, flat triangles behind it";
-    if (setup >= 10) least = 1;
+        (setup < 12) ? "occluder drawn first, flat triangles behind it" :
+        "depth loaded, flat triangles at the far end of the range, then ones that write nothing";
+    if (setup >= 10 && setup < 12) least = 1;
     if (plan_pass.hiz_off) begin
       least = 0;
       most = 0;
