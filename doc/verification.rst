@@ -403,7 +403,13 @@ Functional coverage is not collected yet. These are the conditions that the test
    * - Each interrupt source with its enable clear and set
      - top_regs_counters
    * - Hierarchical Z with ALWAYS quads in flight over a block, and with stencil writes
-     - top_hiz
+     - top_hiz, top_hiz_bounds (count must be 0)
+   * - Hierarchical Z rejections with each of LESS, LEQUAL, GREATER and GEQUAL, both depth formats, 1x and 4x, after a clear and after a load
+     - top_hiz_bounds (count must equal the covered pairs)
+   * - A late quad at 4x
+     - top_late_msaa
+   * - A strip that alone needs more than the pool
+     - top_incremental_strip
 
 Corner cases of the requirements
 --------------------------------
@@ -500,6 +506,7 @@ The testbench takes these readings where the specification leaves room:
 - Where no quad has been sent into a block since its clear, a triangle of constant depth that fails against the clear value must be rejected in every block in which it covers a sample. PERF_HIZ_REJECTS counts a rejected block once per triangle and tile, and only where the triangle covers a sample, so the count of such a pass is exact. Predictions use triangles of constant depth only, so that the triangle's depth over a block does not depend on the block's sample box.
 - A quad reaches the tile buffer in the clock of its last colour write on the lane's colour write port (``dut.color_wr_en``, the ``color_wr_en`` net of the microarchitecture document). Each colour write of a lane belongs to the oldest retire beat of that lane (``dut.retire_beat``) not yet written, which holds in top_retire_latency because every beat there has the same interval and no late test removes samples (no discard, depth ALWAYS). A beat writes the words of its interval that hold a sample of its mask, which at 4x are the first word for pixels 0 and 1 and the second for pixels 2 and 3 (the tile buffer layout of the microarchitecture document). The quad is written with its last beat's last word. A quad is pending at its position from its dispatch handshake until that write, and a write in the clock of a dispatch handshake ends the pending state first.
 - ERROR_INFO names the manager and response of the first SLVERR or DECERR handshake seen at the ports, and the stream code of its ID.
+- In strip binning a strip whose lists and records need U pool units ends at least ceil(U / P) - 1 segments, where P is the pool's units, because a segment of the strip holds fewer than P of them. U counts the chunks of the strip's tile lists and large list (four per unit) and the record blocks of its distinct primitives.
 - STRIP_DONE is raised at least once in a strip-binning pass. Segment and strip interrupts that arrive before PASS_DONE are counted and cleared.
 
 CI
