@@ -58,7 +58,9 @@ module bkn_hiz
     compare_e               func;
     hiz_blocks_t            covered;
     hiz_blocks_t            area;
-    logic [CLASSES-1:0]     in_tile;
+    logic [2:0]             slots_log2;
+    logic                   narrow;
+    logic [CLASSES-1:0]     tested;
     logic [CLASSES-1:0]     busy;
     block_t [CLASSES-1:0]   block;
     logic [CLASSES-1:0][3:0] tile_block_index;
@@ -216,8 +218,12 @@ module bkn_hiz
   bkn_tile_buffer_pkg::layout_t s1_layout;
   logic         s1_narrow;
   logic         s1_short;
-  logic [1:0]   s1_block_x0;
-  logic [1:0]   s1_block_y0;
+  logic [2:0]   s1_first_x;
+  logic [2:0]   s1_first_y;
+  logic [2:0]   s1_last_x;
+  logic [2:0]   s1_last_y;
+  logic [2:0]   s1_blocks_x;
+  logic [2:0]   s1_blocks_y;
   logic         s1_use_max;
   logic         s1_int_mode;
   logic         s1_func_ok;
@@ -250,8 +256,22 @@ module bkn_hiz
   assign s1_layout = layout_r[s1_r.job.copy];
   assign s1_narrow = (s1_layout.tile_width_log2 == 3'd4);
   assign s1_short = (s1_layout.tile_height_log2 == 3'd4);
-  assign s1_block_x0 = s1_r.window_x[4:3];
-  assign s1_block_y0 = s1_r.window_y[4:3];
+  assign s1_blocks_x = s1_narrow ? 3'd2 : 3'd4;
+  assign s1_blocks_y = s1_short ? 3'd2 : 3'd4;
+
+  // A window starts on any quad, so it touches up to three block columns and rows
+  always_comb begin
+    logic [5:0] last_row;
+    case (s1_r.samples)
+      SAMPLES_2: last_row = 6'(s1_r.window_y) + 6'd7;
+      SAMPLES_4: last_row = 6'(s1_r.window_y) + 6'd3;
+      default:   last_row = 6'(s1_r.window_y) + 6'd15;
+    endcase
+    s1_first_x = 3'(s1_r.window_x[4:3]);
+    s1_first_y = 3'(s1_r.window_y[4:3]);
+    s1_last_x = 3'((6'(s1_r.window_x) + 6'd15) >> 3);
+    s1_last_y = 3'(last_row >> 3);
+  end
   assign s1_use_max = (state.depth_func == FUNC_GREATER) || (state.depth_func == FUNC_GEQUAL);
   assign s1_int_mode = (s1_depth_format == DEPTH_D24S8);
   assign s1_func_ok = (state.depth_func == FUNC_LESS) || (state.depth_func == FUNC_LEQUAL)
@@ -286,31 +306,41 @@ module bkn_hiz
     s1_info.slot = s1_r.job.slot;
     s1_info.func = state.depth_func;
     s1_info.covered = s1_r.covered;
+    s1_info.slots_log2 = s1_layout.slots_log2;
+    s1_info.narrow = s1_narrow;
+
+    // Every block of the tile that the window touches
     s1_info.area = '0;
+    for (int by = 0; by < 4; by++) begin
+      for (int bx = 0; bx < 4; bx++) begin
+        if ((3'(bx) >= s1_first_x) && (3'(bx) <= s1_last_x) && (3'(bx) < s1_blocks_x)
+            && (3'(by) >= s1_first_y) && (3'(by) <= s1_last_y) && (3'(by) < s1_blocks_y)) begin
+          s1_info.area[4*by+bx] = 1'b1;
+        end
+      end
+    end
+
+    // Test the first two block columns and rows of the window, one block per parity class
     for (int c = 0; c < CLASSES; c++) begin
+      logic [2:0] wide_x;
+      logic [2:0] wide_y;
       logic [1:0] block_x;
       logic [1:0] block_y;
-      logic       overlap;
       logic       counted;
-      block_x = s1_block_x0 + 2'(c & 1);
-      block_y = (s1_r.samples == SAMPLES_1) ? s1_block_y0 + 2'(c >> 1) : s1_block_y0;
-      s1_info.in_tile[c] = ((s1_r.samples == SAMPLES_1) || (1'(c >> 1) == s1_block_y0[0]))
-          && (!s1_narrow || (block_x[1] == 1'b0)) && (!s1_short || (block_y[1] == 1'b0));
+      wide_x = s1_first_x + 3'(1'(c) ^ s1_first_x[0]);
+      wide_y = s1_first_y + 3'(1'(c >> 1) ^ s1_first_y[0]);
+      block_x = wide_x[1:0];
+      block_y = wide_y[1:0];
+      s1_info.tested[c] = (wide_x <= s1_last_x) && (wide_x < s1_blocks_x)
+          && (wide_y <= s1_last_y) && (wide_y < s1_blocks_y);
       s1_info.block[c] = tile_block(s1_layout, s1_r.job.slot, block_x, block_y);
       s1_info.tile_block_index[c] = {block_y, block_x};
-      if (s1_info.in_tile[c]) s1_info.area[{block_y, block_x}] = 1'b1;
-      overlap = 1'b0;
-      for (int stage = FIRST_SUM_STAGE; stage <= ANSWER_STAGE; stage++) begin
-        overlap = overlap || (stage_valid_r[stage] && stage_info_r[stage].writes
-            && (stage_info_r[stage].slot == s1_r.job.slot)
-            && stage_info_r[stage].area[{block_y, block_x}]);
-      end
       counted = 1'b0;
       for (int lane = 0; lane < LANES; lane++) begin
         counted = counted || (busy_r[lane][s1_info.block[c]] != '0);
         s1_fresh[c][lane] = fresh_r[lane][s1_info.block[c]];
       end
-      s1_info.busy[c] = overlap || counted;
+      s1_info.busy[c] = counted;
       query_addr[c] = class_addr(s1_narrow, s1_info.block[c]);
 
       // Pick the block corner of the sample box where the plane is lowest, or highest
@@ -406,12 +436,34 @@ module bkn_hiz
   // Each stage reads the fields it needs
   window_info_t                   test_info;
   window_info_t answer_info;
+  logic         answer_valid;
   /* verilator lint_on UNUSEDSIGNAL */
   range_t       [    CLASSES-1:0] test_range;
   hiz_blocks_t                    reject;
 
   assign test_info  = stage_info_r[ANSWER_STAGE-1];
   assign test_range = range_r[ANSWER_STAGE-1];
+
+  // Look at the busy counts again, because windows that were between stages 2 and 6 in clock 1
+  // have been dealt since, and the window ahead is being dealt now. Its quads are in the deal,
+  // and a window that was rejected there deals none.
+  logic [CLASSES-1:0] test_busy;
+
+  always_comb begin
+    for (int c = 0; c < CLASSES; c++) begin
+      logic counted;
+      logic dealt;
+      counted = test_info.busy[c];
+      dealt = 1'b0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        counted = counted || (busy_r[lane][test_info.block[c]] != '0);
+        dealt = dealt || (i_hiz_deal_valid[lane]
+            && (i_hiz_deal[lane].quads[test_info.tile_block_index[c]] != '0));
+      end
+      test_busy[c] = counted || (answer_valid && answer_info.writes
+          && (answer_info.slot == test_info.slot) && dealt);
+    end
+  end
 
   always_comb begin
     reject = '0;
@@ -425,15 +477,14 @@ module bkn_hiz
         FUNC_GREATER: fails = (bound <= test_range[c].low);
         default:      fails = (bound < test_range[c].low);
       endcase
-      if (stage_valid_r[ANSWER_STAGE-1] && test_info.enable && test_info.in_tile[c]
-          && !test_info.busy[c] && fails) begin
+      if (stage_valid_r[ANSWER_STAGE-1] && test_info.enable && test_info.tested[c]
+          && !test_busy[c] && fails) begin
         reject[test_info.tile_block_index[c]] = 1'b1;
       end
     end
   end
 
   // Stage 6: answer, and count the quads that the lanes take
-  logic         answer_valid;
   hiz_blocks_t  reject_r;
   hiz_blocks_t  counted_r;
   hiz_blocks_t  counted_before;
@@ -464,6 +515,25 @@ module bkn_hiz
     end
   end
 
+  // Find each block's place in the answered tile, for the quads dealt there
+  logic [BLOCK_COUNT-1:0]      answer_blocks;
+  logic [BLOCK_COUNT-1:0][3:0] answer_index;
+
+  always_comb begin
+    for (int block = 0; block < BLOCK_COUNT; block++) begin
+      logic [BANK_BLOCK_BITS-1:0] in_bank;
+      logic [BANK_BLOCK_BITS-1:0] in_slot;
+      logic [2:0]                 shift;
+      in_bank = BANK_BLOCK_BITS'(block);
+      shift = 3'(BANK_BLOCK_BITS) - answer_info.slots_log2;
+      in_slot = in_bank & ((BANK_BLOCK_BITS'(1) << shift) - BANK_BLOCK_BITS'(1));
+      answer_blocks[block] = (1'(block >> BANK_BLOCK_BITS) == answer_info.slot[TILE_SLOT_WIDTH-1])
+          && (4'(in_bank >> shift) == answer_info.slot[3:0])
+          && (in_slot < (answer_info.narrow ? BANK_BLOCK_BITS'(8) : BANK_BLOCK_BITS'(16)));
+      answer_index[block] = answer_info.narrow ? {in_slot[2:1], 1'b0, in_slot[0]} : in_slot[3:0];
+    end
+  end
+
   // Update the busy counts
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -474,11 +544,9 @@ module bkn_hiz
           busy_t step_up;
           busy_t step_down;
           step_up = '0;
-          for (int c = 0; c < CLASSES; c++) begin
-            if (answer_valid && i_hiz_deal_valid[lane] && answer_info.writes
-                && answer_info.in_tile[c] && (answer_info.block[c] == block_t'(block))) begin
-              step_up = step_up + busy_t'(i_hiz_deal[lane].quads[answer_info.tile_block_index[c]]);
-            end
+          if (answer_valid && i_hiz_deal_valid[lane] && answer_info.writes
+              && answer_blocks[block]) begin
+            step_up = step_up + busy_t'(i_hiz_deal[lane].quads[answer_index[block]]);
           end
           if (raise_valid_r[lane] && (raise_block_r[lane] == block_t'(block))) begin
             step_up = step_up + busy_t'(1);
@@ -532,6 +600,15 @@ module bkn_hiz
   a_reject_area :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (reject_r & ~(answer_valid ? answer_info.area : '0)) == '0);
+
+  // Quads are dealt only to blocks of the window
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_deal_area
+    for (genvar block = 0; block < 16; block++) begin : g_block
+      a_deal_area :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          i_hiz_deal_valid[lane] && (i_hiz_deal[lane].quads[block] != '0) |-> answer_info.area[block]);
+    end
+  end
 
 `endif
 

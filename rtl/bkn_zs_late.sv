@@ -36,7 +36,9 @@ module bkn_zs_late
     output logic                                                   o_stencil_wr_en,
     output stencil_addr_t                                          o_stencil_wr_addr,
     output ram_word_t                                              o_stencil_wr_data,
-    output byte_mask_t                                             o_stencil_wr_mask
+    output byte_mask_t                                             o_stencil_wr_mask,
+    output logic                                                   o_hiz_update_valid,
+    output bkn_hiz_pkg::update_t                                   o_hiz_update
 );
 
   localparam int unsigned SUM_LATENCY = 3;
@@ -59,6 +61,10 @@ module bkn_zs_late
     quad_mask_t                       mask;
     depth_addr_t                      depth_addr;
     stencil_addr_t                    stencil_addr;
+    tile_slot_t                       slot;
+    bkn_hiz_pkg::block_t              block;
+    logic [1:0]                       block_quad;
+    logic                             narrow;
   } carry_t;
 
   // Place the beat and read its words, state and planes
@@ -89,6 +95,12 @@ module bkn_zs_late
     beat_carry.stencil_addr = bkn_tile_buffer_pkg::stencil_word(
         beat_layout, i_retire_beat.slot, beat_carry.quad
     );
+    beat_carry.slot = i_retire_beat.slot;
+    beat_carry.block = bkn_hiz_pkg::quad_block(
+        beat_layout, i_retire_beat.slot, i_retire_beat.qx, i_retire_beat.qy
+    );
+    beat_carry.block_quad = bkn_hiz_pkg::quad_in_block(i_retire_beat.qx, i_retire_beat.qy);
+    beat_carry.narrow = (beat_layout.tile_width_log2 == 3'd4);
   end
 
   assign o_depth_rd_en = i_rst_n && beat_test;
@@ -320,6 +332,20 @@ module bkn_zs_late
   always_ff @(posedge i_clk) begin
     kept_last_tag_r  <= test.tag;
     kept_last_mask_r <= test_mask;
+  end
+
+  // Report the depth written to hierarchical Z
+  assign o_hiz_update_valid = test_valid && test.test && test_state.depth_enable
+      && test_state.depth_write && (test_mask != '0);
+
+  always_comb begin
+    o_hiz_update.slot = test.slot;
+    o_hiz_update.block = test.block;
+    o_hiz_update.quad = test.block_quad;
+    o_hiz_update.full = (test_mask == bkn_hiz_pkg::full_mask(test.samples));
+    o_hiz_update.narrow = test.narrow;
+    o_hiz_update.written = test_mask;
+    o_hiz_update.depth = incoming;
   end
 
   // Hand the surviving samples to blend's write stage, held until the next beat

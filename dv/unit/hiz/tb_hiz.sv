@@ -131,6 +131,7 @@ module tb_hiz;
     bit [15:0] covered;
     bit [15:0] area;
     bit [15:0] busy;
+    int        issued;
     int        window_x;
     int        window_y;
     int        state_id;
@@ -410,6 +411,18 @@ module tb_hiz;
       return;
     end
     state = states[p.state_id];
+
+    // Older windows answered since this one was made and that dealt quads of a depth-writing
+    // state into a block keep it busy
+    for (int block = 0; block < 16; block++) begin
+      if (last_window[block%4][block/4] > p.issued) begin
+        p.allowed[block] = 0;
+        p.expected[block] = 0;
+      end
+
+      // A late quad that left the early test since may be counted before the answer
+      if (last_event[block%4][block/4] > p.issued) p.expected[block] = 0;
+    end
     if ((reject & ~p.allowed) != '0) begin
       fail($sformatf("rejected blocks %04h where only %04h may be rejected, %04h busy (window %0d,%0d state %0d)",
                      reject, p.allowed, p.busy, p.window_x, p.window_y, p.state_id));
@@ -441,24 +454,29 @@ module tb_hiz;
         int block_x;
         int block_y;
         int rows;
-        int first_row;
+        bit dealt_here;
         block_x = block % 4;
         block_y = block / 4;
         if (!p.covered[block] || reject[block]) continue;
-        rows = (samples == 4) ? 2 : 4;
-        first_row = (samples == 4) ? p.window_y / 2 : 4 * block_y;
-        for (int qy = first_row; qy < first_row + rows; qy++) begin
+        dealt_here = 0;
+        rows = (samples == 4) ? 4 : (samples == 2) ? 8 : 16;
+        for (int qy = 4 * block_y; qy < 4 * block_y + 4; qy++) begin
           for (int qx = 4 * block_x; qx < 4 * block_x + 4; qx++) begin
+            if (2 * qx < p.window_x || 2 * qx >= p.window_x + 16 || 2 * qy < p.window_y
+                || 2 * qy >= p.window_y + rows) begin
+              continue;
+            end
             if (rng.chance(60)) begin
               int lane;
               lane = (qx % 2) + 2 * (qy % 2);
               dealt[lane].quads[block] = dealt[lane].quads[block] + 1;
               any[lane] = 1;
+              dealt_here = 1;
               schedule_quad(qx, qy, state);
             end
           end
         end
-        if (writes(state)) last_window[block_x][block_y] = int'(cycle);
+        if (writes(state) && dealt_here) last_window[block_x][block_y] = int'(cycle);
       end
       deal_valid <= any;
       deal <= dealt;
@@ -482,16 +500,6 @@ module tb_hiz;
     return {1'(rng.below(2)), 8'(127 + exponent), 23'(rng.next())};
   endfunction
 
-  function automatic bit window_busy(int bit_index);
-    for (int stage = 1; stage < LATENCY; stage++) begin
-      if (pending[stage].valid && writes(states[pending[stage].state_id])
-          && pending[stage].area[bit_index]) begin
-        return 1;
-      end
-    end
-    return 0;
-  endfunction
-
   // Make a query over one window and predict its answer from the model
   task automatic make_query();
     bkn_raster_pkg::hiz_query_t q;
@@ -501,8 +509,8 @@ module tb_hiz;
     q = '0;
     p = '0;
     rows = (samples == 4) ? 4 : (samples == 2) ? 8 : 16;
-    p.window_x = (width == 32) ? 16 * rng.range(0, 1) : 0;
-    p.window_y = rows * rng.range(0, int'(height) / rows - 1);
+    p.window_x = 2 * rng.range(0, int'(width) / 2 - 1);
+    p.window_y = 2 * rng.range(0, int'(height) / 2 - 1);
     p.state_id = rng.range(0, STATES_USED - 1);
     state = states[p.state_id];
     q.job.slot = tile_slot_t'(slot);
@@ -518,9 +526,11 @@ module tb_hiz;
       q.depth_b = gradient();
     end
 
-    // Blocks of the window inside the tile, some of them with covered samples
+    // Blocks of the window inside the tile, some of them with covered samples. A window starts
+    // on any quad, and rejection is required only in its first two block columns and rows.
     for (int block_y = p.window_y / 8; block_y <= (p.window_y + rows - 1) / 8; block_y++) begin
-      for (int block_x = p.window_x / 8; block_x < p.window_x / 8 + 2; block_x++) begin
+      for (int block_x = p.window_x / 8; block_x <= (p.window_x + 15) / 8; block_x++) begin
+        bit  outer;
         int  bit_index;
         bit  quiet;
         bit  fails;
@@ -529,13 +539,13 @@ module tb_hiz;
         longint unsigned bound;
         if (block_x * 8 >= int'(width) || block_y * 8 >= int'(height)) continue;
         bit_index = 4 * block_y + block_x;
+        outer = (block_x >= p.window_x / 8 + 2) || (block_y >= p.window_y / 8 + 2);
         p.area[bit_index] = 1;
         if (rng.chance(80)) p.covered[bit_index] = 1;
         if (!ready || !rejectable(state, q.front)) continue;
 
         // Quads that can still write, and older windows over the block still waiting for answers
-        if (inflight[block_x][block_y] != 0 || raised_counted[block_x][block_y] != 0
-            || window_busy(bit_index)) begin
+        if (inflight[block_x][block_y] != 0 || raised_counted[block_x][block_y] != 0) begin
           p.busy[bit_index] = 1;
           continue;
         end
@@ -566,10 +576,11 @@ module tb_hiz;
           fail($sformatf("model range [%0h, %0h] of block %0d,%0d misses a stored depth", low, high,
                          block_x, block_y));
         end
-        if (quiet && fails) p.expected[bit_index] = 1;
+        if (quiet && fails && !outer) p.expected[bit_index] = 1;
       end
     end
     q.covered = p.covered;
+    p.issued = int'(cycle);
     p.valid = 1;
     pending[0] = p;
     queries++;

@@ -42,7 +42,9 @@ Working and tested at the top level, bit for bit against the C reference model:
 - Incremental render in the list writer: a segment ends when the pool runs out and binning resumes with the interrupted triangle's record written again (`list_writer_exhaust`, 75 segments), and tiles are stored unresolved to scratch and loaded back (`resolve_store_segments`). At the top level it does not work yet (Known issues).
 - Reset in mid-traffic in every mode, with an access in the first clock after reset (`top_reset_modes`, `top_reset_traffic`).
 
-Not built yet: hierarchical Z (the rasterizer has its reject hook, tied off), a second store data channel into the memory port.
+- Hierarchical Z: a conservative minimum and maximum per 8x8 block, kept from per-quad ranges so that a block's range tightens as well as widens, set by clear and load, and updated from early and late depth writes. A block is rejected for LESS, LEQUAL, GREATER and GEQUAL only when no quad that can still move its range is in flight, and images match with `hiz_off` set and clear (`top_hiz`, `hiz_d24_1x`, `hiz_d32f_2x`, `hiz_d24_4x`, `hiz_off`, `hiz_reset`).
+
+Not built yet: a second store data channel into the memory port.
 
 ## Running
 
@@ -90,6 +92,7 @@ The software register header is `sw/include/bkn_regs.h`.
 | Store start, two tiles on one clock | 50 cycles from the last return | worst 37 cycles | two 32x32 tiles, 1x and 4x RGBA8, 1x RGBA16F, memory 20 cycles | `make test-top_store_together` |
 | Store start, review case R2-6 | 40 cycles | worst 154 cycles | full 16x16 tiles blended, four lanes busy, tiles of one bank rendering | `make test-top_retire_store_busy` |
 | Resolve and store rate | 8 px/clock | 3.90 px/clock for RGBA16F at 4x, 7.12 to 7.52 for the 32-bit formats | every format at 2x and 4x, 16x16 tiles, memory 20 cycles | `make test-top_resolve_rate` |
+| Hierarchical Z rejects | at least one block behind a full-area occluder, none with `hiz_off` set or with stencil writes | 68 blocks, and 0 in the other five passes, every image bit for bit | 128 x 128, 16x16 tiles, D24S8, an occluder at 0.2 and 400 LESS triangles behind it, shader 64 to 256 cycles | `make test-top_hiz` |
 | Layout of `bkn_depth_sum` on ASAP7 | 320 MHz | routed, 0 DRC, setup slack +48.8 ps, hold slack +50.8 ps, 15,881 cells | slow and fast corners | `make pnr PNR_TOP=bkn_depth_sum PNR_LIST=rtl/common.f` |
 | Layout of `bkn_tile_overlap` on ASAP7, up to global route | 320 MHz | setup slack +955.7 ps (fmax 461 MHz) after global route, no hold violation after repair, 82,460 cells; detailed routing was stopped at 17 GB | slow corner | `make pnr PNR_TOP=bkn_tile_overlap PNR_LIST=rtl/bkn_top.f` |
 | Timing of seven units before placement | 320 MHz | no failing endpoint: `bkn_regs` +1133 ps, `bkn_tile_sched` +1083, `bkn_tile_load` +810, `bkn_cmdq` +624, `bkn_bin_setup` +1524, `bkn_tile_overlap` +1534, `bkn_tile_buffer` +255 (573,286 cells, 848 register file macros) | slow corner, full size, RAMs on macros, each unit alone (`doc/implementation.rst`) | `make synth` |
@@ -101,7 +104,7 @@ The quad ordering protocol is model-checked in Murphi (`make model`); `doc/order
 Every failing test is listed in `dv/known_failures.txt` with its reason; CI reports them as known failures and does not fail on them.
 
 - Raster rate at the top level is far below its target in every test (`top_raster_rate`, `top_raster_rate_2x`, `top_raster_rate_4x`, `top_raster_rate_16x16`, `top_raster_rate_32x32`). The scenes store colour and depth at 100-cycle memory, and the stores bound them: a 32x32 tile writes 64 bursts, each holding one of the 32 write places for about 106 cycles. With stores left out (a local run, not a test), the parking credits bind next at about 6.8 px/clock: a tile's quads leave in 30 to 50 clocks at the target rate, so a later quad at a position nearly always finds its predecessor in the shader and holds a credit far longer than 128 credits allow. Returning a quad's credits once its predecessor has been written, before any of its beats has parked, is agreed but not built. Small scattered triangles are also bound by the list reader (a record burst and an ID burst per pair against 64 reads outstanding).
-- Hierarchical Z is not built (`top_hiz`), so no block is ever rejected and PERF_HIZ_REJECTS stays 0. The specification requires a rejection whenever its conditions hold. The rasterizer's reject hook exists and is tied off.
+- Hierarchical Z tests only the blocks in the first two block columns and rows of each rasterizer window. A window starts on any quad, so a block in its third column or row is not rejected from that window even where the specification requires it. The unit testbench requires rejection only in the first two columns and rows, and a top-level test that counts a reject for every block that a triangle covers can fail on triangles whose last window reaches a block only in its third column or row.
 - Incremental render: the scheduler renders every tile of the pass in each segment, not only the tiles with entries and the large primitives' tile box, so each segment stores and loads the whole render area to and from scratch. `top_incremental` runs past its 600 s limit (before the final merge its first step, 1x D24S8 with 10 segments, matched the unbroken pass), `top_incremental_split` gets a wrong colour at pixel (0, 0) of target 0 in its third step (1x D32F_S8X24, 32x32 tiles) and ends segments on a scene that fits the pool, `top_regs_counters` stops making progress at pool exhaustion in a 16x16 4x pass, and `top_incremental_hits` does not finish within its 600 s limit. In strip binning a strip that alone exhausts the pool waits for ever. This is data corruption and a hang, and incremental render is not claimed as working beyond the cases under Features.
 - A return beat that breaks the interval or reserved-clock rule starts an abort, but the order unit drops the beat, so the abort waits without end (`top_abort_bus`, round 4). Aborts by CTRL.ABORT, by bus errors and by a return whose tag is not in flight complete (`top_abort`, rounds 0 to 3 of `top_abort_bus`).
 - After a one-tile 4x pass, the next 1x pass dispatches its first quad only once every quad of the 4x pass has retired (`top_pass_change`). After a 128 x 96 pass the next pass does start while it stores.
