@@ -26,7 +26,7 @@ list-tests:
 
 # Run one simulation test
 test-%:
-	@scripts/vtest.sh $* "$($*_TOP)" "$($*_FILES)" "$($*_ARGS)" "$($*_EXTRA)"
+	@VTEST_TIMEOUT=$($*_TIMEOUT) scripts/vtest.sh $* "$($*_TOP)" "$($*_FILES)" "$($*_ARGS)" "$($*_EXTRA)"
 
 # Build one test's simulator without running it
 build-%: $(BUILD)/model/libbkn_model.a

@@ -403,8 +403,17 @@ module bkn_zs_late
     end
   end
 
+  // Keep the first half's depths, so that a 4x quad is reported once with all its samples
+  logic [QUAD_MASK_WIDTH/2-1:0][31:0] incoming_first_r;
+
+  always_ff @(posedge i_clk) begin
+    if (test_valid && test.test && !test.last_half) begin
+      incoming_first_r <= incoming[QUAD_MASK_WIDTH/2-1:0];
+    end
+  end
+
   // Report the depth written to hierarchical Z
-  assign o_hiz_update_valid = test_valid && test.test && test_state.depth_enable
+  assign o_hiz_update_valid = test_valid && test.test && test.last_half && test_state.depth_enable
       && test_state.depth_write && (test_mask != '0);
 
   always_comb begin
@@ -415,6 +424,9 @@ module bkn_zs_late
     o_hiz_update.narrow = test.narrow;
     o_hiz_update.written = test_mask;
     o_hiz_update.depth = incoming;
+    if (test.half) begin
+      o_hiz_update.depth[QUAD_MASK_WIDTH/2-1:0] = incoming_first_r;
+    end
   end
 
   // Hand the surviving samples to blend's write stage, held until the next beat

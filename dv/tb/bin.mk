@@ -20,8 +20,16 @@ $(eval $(call bin_top_test,top_strip_latency,strip_latency,strip_flush))
 # Binning rate in strip binning with triangles in mesh order
 $(eval $(call bin_top_test,top_strip_rate_mesh,strip_rate_mesh,strip_mesh_walk))
 
-# Incremental render on pool exhaustion, for chunks and records, at 1x and 4x
+# Incremental render on pool exhaustion, for chunks and records, at 1x (steps 0 and 1) and at
+# 4x (steps 2 and 3, one test each because each stores and loads the area many times)
 $(eval $(call bin_top_test,top_incremental,incremental,pool_exhaustion))
+top_incremental_ARGS += +last_step=1
+$(eval $(call bin_top_test,top_incremental_4x,incremental,pool_exhaustion_4x))
+top_incremental_4x_ARGS += +first_step=2 +last_step=2
+top_incremental_4x_TIMEOUT := 900
+$(eval $(call bin_top_test,top_incremental_4x_records,incremental,pool_exhaustion_4x_records))
+top_incremental_4x_records_ARGS += +first_step=3
+top_incremental_4x_records_TIMEOUT := 900
 
 # Incremental render with the pool running out inside the hits of listed triangles over many
 # tiles, at 1x D24S8, 4x D32F_S8X24 with a large primitive, and 1x D32F_S8X24

@@ -3457,10 +3457,12 @@ module tb_top;
     int unsigned split_total = 0;
     logic [31:0] segments_before;
     logic [31:0] segments_after;
-    // Start at a later step to reproduce one step alone
+    int unsigned last_step = '1;
+    // Run a range of steps, so that the long steps run as tests of their own
     void'($value$plusargs("first_step=%d", step));
+    void'($value$plusargs("last_step=%d", last_step));
     setup_ring();
-    while (prepare(
+    while (step <= last_step && prepare(
         name, step
     )) begin
       int unsigned units;
