@@ -119,18 +119,23 @@ again. You can name units on the command line, for example
 ``syn/synth.sh bkn_regs bkn_cmdq``.
 
 The timing is taken before placement. The clock is ideal and wires have no
-parasitics. The timing step first runs ``repair_design``, which buffers and
-sizes cells against the library's slew and capacitance limits from pin loads
-alone, as the flow does after placement. Without it the register that
-addresses the 192 macros of the list writer's tail table gave a slack of
--480 ns, because its slew lay far outside the library's tables and every gate
-behind it inherited the error. The reset input is not timed, because its net
-is not buffered until placement. The
-summary gives per unit the cell count, macros, area, worst slack with its
+parasitics. The timing step first runs ``repair_design -pre_placement``, which
+builds buffer trees by gain from pin loads alone and sizes cells against the
+library's slew and capacitance limits, as the flow does after placement.
+Without it the list writer's registered tail address, which reaches the
+192 macros of the tail table, gave a slack of -480 ns, because its slew lay far
+outside the library's tables and every gate behind it inherited the error.
+Sizing alone left -157 ns. The reset input is not timed, because its net is
+not buffered until placement.
+
+The summary gives per unit the cell count, macros, area, worst slack with its
 logic depth and end points, the number of failing endpoints and the seconds
-that the last run took. The report of each unit
+that the last run took. A second line gives the worst path between flops,
+which the port delays cannot hide. The report of each unit
 (``build/synth/<unit>/reports/asap7/<unit>/base/bkn_timing.txt``) adds the
-cells and area per block and the 20 worst endpoints.
+cells and area per block and the 20 worst endpoints, and
+``bkn_worst_paths.txt`` beside it lists both worst paths cell by cell with
+slew, load and fanout.
 
 Kept modules
 ^^^^^^^^^^^^
