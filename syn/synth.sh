@@ -27,13 +27,17 @@ else
 fi
 [ -n "$units" ] || fail "no unit found in rtl/bkn_top.sv"
 
-# Name the modules that a unit takes as separately synthesized netlists. Flattened, the 32
-# depth interpolators of bkn_raster gave ABC about a million gates and did not finish in the
-# time limit, and the eight pixel datapaths of bkn_blend took Yosys past the memory limit.
-# Every instance of a kept module has its default parameters, so one netlist serves them all.
+# Name the modules that a unit takes as separately synthesized netlists, each listed after the
+# modules that it keeps itself. Flattened, the 32 depth interpolators of bkn_raster gave ABC
+# about a million gates and did not finish in the time limit, bkn_zs with only its interpolators
+# kept did not finish either, and the eight pixel datapaths of bkn_blend took Yosys past the
+# memory limit. Every instance of a kept module has its default parameters, so one netlist
+# serves them all.
 kept_modules() {
   case $1 in
-    bkn_raster | bkn_zs) echo bkn_depth_sum ;;
+    bkn_raster) echo bkn_depth_sum bkn_raster_lane ;;
+    bkn_zs) echo bkn_depth_sum bkn_zs_lane ;;
+    bkn_raster_lane) echo bkn_depth_sum ;;
     bkn_blend) echo bkn_blend_pixel bkn_blend_f32 ;;
   esac
 }
