@@ -150,7 +150,9 @@ The timing step then links the unit's netlist with the module netlists, so
 the unit is timed flat, across the module boundaries, as one design. No
 logic is optimized across a kept module's ports. The module's own run is
 timed against the port delays like a unit, and its row is printed above the
-unit's in the summary.
+unit's in the summary. ``bkn_raster`` and ``bkn_zs`` also keep their four lanes
+(``bkn_raster_lane``, ``bkn_zs_lane``), and ``bkn_raster_lane`` keeps its own
+depth interpolators in turn.
 
 Every instance of a kept module must use the default parameters, because
 one netlist serves them all. ``bkn_tri_setup`` uses ``bkn_depth_sum`` with a
@@ -186,43 +188,81 @@ took ``bkn_quad_order`` past the memory limit.
 Results
 ^^^^^^^
 
-These figures come from ``make synth`` at the slow corner (3,125 ps, before
-placement). Slack is in ps, area in um2 and time in seconds of wall clock on a
-shared, heavily loaded machine.
+These figures come from ``make synth`` (``syn/synth.sh``) at the slow corner,
+3,125 ps, before placement and after the pre-placement buffering. Slack is in
+ps and area in um2. Each unit's row gives its worst path, and the column
+"Between flops" the slack of its worst path that neither starts nor ends at a
+port. Time is the wall clock in seconds of the unit's synthesis and first
+timing on a shared machine. A kept module's row times it alone against the
+port delays, and its instances are timed again inside the units.
 
-=====================  ============  ======  =======  =======  =====  =======================================================  ====================
-Unit                   Cells         Macros  Area     Slack    Depth  Worst path                                               Time
-=====================  ============  ======  =======  =======  =====  =======================================================  ====================
-``bkn_regs``           3,466         0       466      +1132.6  3      ``i_penable`` to ``o_prdata[10]``                        19
-``bkn_tile_sched``     5,812         0       746      +1083.1  5      ``i_domain[103]`` to ``o_domain_ready``                  705
-``bkn_tile_load``      24,340        0       2,648    +809.9   13     ``i_load_rd_data[72]`` to ``o_load_color_wr_data[966]``  436
-``bkn_cmdq``           27,119        0       3,453    +624.4   16     ``i_ring_base[8]`` to ``o_cmd_rd_req[42]``               104
-``bkn_bin_setup``      40,988        0       5,900    +1524.3  18     ``i_bin_pass[1197]`` to ``clip_x1_r[12]``                139
-``bkn_tile_overlap``   99,062        0       13,102   +1534.0  19     ``i_bin_pass[1185]`` to ``tiles_x3_r[9]``                240
-``bkn_tile_buffer``    573,286       848     154,290  +255.0   19     ``i_color_wr_addr[11]`` to ``colour macro wmask_in[0]``  744
-``bkn_quad_dispatch``  not finished                                                                                            timeout after 1500 s
-``bkn_blend``          not finished                                                                                            stopped after 18 s
-``bkn_raster``         not finished                                                                                            timeout after 1500 s
-=====================  ============  ======  =======  =======  =====  =======================================================  ====================
+=====================  =======  ======  =======  =======  =======  =============================================================  =======  ====
+Unit                   Cells    Macros  Area     Slack    Failing  Worst path                                                     Between  Time
+                                                                                                                                  flops
+=====================  =======  ======  =======  =======  =======  =============================================================  =======  ====
+``bkn_list_reader``    206,147  24      34,394   +1007.6  0        ``i_job[24]`` to ``ctx_header_r[118]``                         +1088.0  323
+``bkn_resolve_store``  280,862  14      36,134   +112.6   0        ``i_store_color_rd_data[812]`` to an averaging sum register    +769.4   511
+``bkn_quad_order``     432,464  60      79,129   +709.4   0        ``u_done.pointer_r[1]`` to ``o_slot_done[1]``                  +1138.5  1063
+``bkn_blend_pixel``    33,061   0       3,595    +13.3    0        ``i_color_equation[2]`` to ``encode_value_r[13]``              +963.7   81
+``bkn_blend_f32``      20,021   0       2,247    +349.0   0        ``u_destination_term.product_r[44]`` to ``u_sum.sum_r[26]``    +349.0   58
+``bkn_blend``          445,091  4       50,226   +234.4   0        ``i_retire_beat_valid`` to ``o_color_rd_addr[8]``              +270.9   281
+``bkn_quad_dispatch``  81,561   40      21,141   -376.6   2,478    ``i_quad_ready[2]`` to ``refs_r[2276]``                        -66.2    308
+``bkn_list_writer``    303,217  224     101,418  -391.4   32,248   ``u_cache.o_tail_read_tile[16]`` to a tail macro ``wmask_in``  -391.4   1107
+``bkn_depth_sum``      16,098   0       1,781    -201.5   23       ``i_dy[14]`` to ``sticky_any_r``                               +1067.3  50
+``bkn_raster_lane``    154,562  0       17,994   +474.6   0        ``i_entry[116]`` to ``o_entry_pop``                            +627.9   115
+``bkn_raster``         863,556  0       101,883  -2673.0  192      ``i_hiz_reject[0]`` to ``o_hiz_deal[100]``                     +630.8   1198
+=====================  =======  ======  =======  =======  =======  =============================================================  =======  ====
 
-No unit has a failing endpoint. The worst paths start at input ports, whose
-30% input delay dominates. ``bkn_tile_buffer`` holds 16 colour parts per
-bank, each on its own 32 x 46 macros. Of its 42,800 flops, 36,864 are the
-copies of the last read word that ``bkn_ram_regfile`` keeps per part, and
-these copies with their read selection make up most of its cells.
+``bkn_blend`` is one lane's blend, and ``bkn_top`` has four. It contains its
+eight ``bkn_blend_pixel`` and eight ``bkn_blend_f32`` instances, and its
+figures include them. ``bkn_depth_sum``
+fails alone only from its input ports, whose 30% input delay it would not see
+inside a unit.
 
-``bkn_blend`` was stopped from outside while the machine ran out of memory.
-``bkn_quad_dispatch`` spent its 25 minutes in the flop mapping of the
-primitive reference counts described above, before they were declared
-packed. ``bkn_raster`` spent 13 minutes in Yosys before the cell mapping, handed 1,086,452 gates to ABC and was stopped at 25
-minutes. Its 32 ``bkn_depth_sum`` instances (eight per lane) alone come to
-about 508,000 cells at the 15,881 cells of the ``bkn_depth_sum`` layout, and
-``bkn_zs`` has as many. Synthesizing ``bkn_depth_sum`` as a module of its own
-(the flow's ``SYNTH_HIERARCHICAL`` with ``SYNTH_MINIMUM_KEEP_SIZE``) would give
-ABC one adder tree at a time. It has not been tried. The units
-``bkn_tri_setup``, ``bkn_quad_order``, ``bkn_mem_port``, ``bkn_zs``,
-``bkn_resolve_store``, ``bkn_list_reader`` and ``bkn_list_writer`` have no
-result yet.
+The 20 worst paths of ``bkn_quad_dispatch`` start at the shader array's quad
+ready inputs (``i_quad_ready``) and end at the primitive reference counts or
+at the ready output to the depth unit. Between flops it fails on the path
+from the shadow ticket RAM through the parking decision to the reference
+counts (89 cells). ``bkn_list_writer`` fails between flops on the
+path from the cache's registered tail address to the write enables of the tail
+table macros (128 cells). Both units belong to other owners and have not been
+changed. The paths, with their full reports, are with the owners.
+
+The following units were timed in an earlier run, before the pre-placement
+buffering and without the path between flops, and their arrays were mapped to
+flops after memory inference. The first seven were also synthesized with the
+SAT share pass. They have not been run again with the present settings.
+
+====================  =======  ======  =======  =======  =========================================================  ====
+Unit                  Cells    Macros  Area     Slack    Worst path                                                 Time
+====================  =======  ======  =======  =======  =========================================================  ====
+``bkn_regs``          3,466    0       466      +1132.6  ``i_penable`` to ``o_prdata[10]``                          19
+``bkn_tile_sched``    5,812    0       746      +1083.1  ``i_domain[103]`` to ``o_domain_ready``                    705
+``bkn_tile_load``     24,340   0       2,648    +809.9   ``i_load_rd_data[72]`` to ``o_load_color_wr_data[966]``    436
+``bkn_cmdq``          27,119   0       3,453    +624.4   ``i_ring_base[8]`` to ``o_cmd_rd_req[42]``                 104
+``bkn_bin_setup``     40,988   0       5,900    +1524.3  ``i_bin_pass[1197]`` to ``clip_x1_r[12]``                  139
+``bkn_tile_overlap``  99,062   0       13,102   +1534.0  ``i_bin_pass[1185]`` to ``tiles_x3_r[9]``                  240
+``bkn_tile_buffer``   573,286  848     154,290  +255.0   ``i_color_wr_addr[11]`` to a colour macro ``wmask_in[0]``  744
+``bkn_tri_setup``     147,774  13      19,986   +143.2   ``i_pair[332]`` to ``u_plane_math.u_d2.u_add.sum_r[26]``   274
+``bkn_mem_port``      49,459   60      12,887   +101.4   ``i_cmd_rd_req[2]`` to ``o_cmd_rd_req_ready``              54
+====================  =======  ======  =======  =======  =========================================================  ====
+
+None of them had a failing endpoint. ``bkn_tile_buffer`` holds 16 colour
+parts per bank, each on its own 32 x 46 macros. Of its 42,800 flops, 36,864
+are the copies of the last read word that ``bkn_ram_regfile`` keeps per part,
+and these copies with their read selection make up most of its cells.
+
+``bkn_raster`` is timed with its four ``bkn_raster_lane`` instances and their
+32 ``bkn_depth_sum`` instances linked in. It passes between flops, and its
+failing paths run from the hierarchical Z reject input (``i_hiz_reject``)
+through the unit to the deal output (``o_hiz_deal``), 145 cells deep, against
+30% of the period at each port. That path is with the unit's owner.
+
+``bkn_zs`` has no result. With only its ``bkn_depth_sum`` instances kept, ABC
+ran for more than 19 minutes on the rest and the run was stopped, because it
+could not have been timed within the limit. A second run with
+``bkn_zs_lane`` kept as well was started and stopped unfinished at the end of
+the working time.
 
 Layout
 ------

@@ -93,7 +93,7 @@ The software register header is `sw/include/bkn_regs.h`.
 | Layout of `bkn_depth_sum` on ASAP7 | 320 MHz | routed, 0 DRC, setup slack +48.8 ps, hold slack +50.8 ps, 15,881 cells | slow and fast corners | `make pnr PNR_TOP=bkn_depth_sum PNR_LIST=rtl/common.f` |
 | Layout of `bkn_regs` on ASAP7 | 320 MHz | routed, 0 DRC, 0 antenna violations, setup slack +956.1 ps, hold slack +35.6 ps, 6,201 cells, 777.8 um2 | slow and fast corners | `make pnr PNR_TOP=bkn_regs PNR_LIST=rtl/bkn_top.f` |
 | Layout of `bkn_tile_overlap` on ASAP7, up to global route | 320 MHz | setup slack +955.7 ps (fmax 461 MHz) after global route, no hold violation after repair, 82,460 cells; detailed routing was stopped at 17 GB | slow corner | `make pnr PNR_TOP=bkn_tile_overlap PNR_LIST=rtl/bkn_top.f` |
-| Timing of seven units before placement | 320 MHz | no failing endpoint: `bkn_regs` +1133 ps, `bkn_tile_sched` +1083, `bkn_tile_load` +810, `bkn_cmdq` +624, `bkn_bin_setup` +1524, `bkn_tile_overlap` +1534, `bkn_tile_buffer` +255 (573,286 cells, 848 register file macros) | slow corner, full size, RAMs on macros, each unit alone (`doc/implementation.rst`) | `make synth` |
+| Timing of each unit before placement | 320 MHz | no failing endpoint: `bkn_list_reader` +1008 ps, `bkn_resolve_store` +113, `bkn_quad_order` +709, `bkn_blend` +234. Failing: `bkn_quad_dispatch` -377 ps (-66 between flops, 2,478 endpoints), `bkn_list_writer` -391 ps between flops (32,248 endpoints), `bkn_raster` -2,673 ps on the path from `i_hiz_reject` to `o_hiz_deal` (+631 between flops). No result for `bkn_zs`. Nine more units from an earlier run without pre-placement buffering, none failing (`bkn_tile_buffer` +255, `bkn_tri_setup` +143, `bkn_mem_port` +101 and six with more) | slow corner, full size, RAMs on macros, each unit alone, pre-placement buffering (`doc/implementation.rst`) | `make synth` |
 
 The quad ordering protocol is model-checked in Murphi (`make model`); `doc/ordering_model.rst` gives the models, their sizes and the bound on parked quads. `make formal` proves that the pool allocator never hands out a unit twice (k-induction; the proof assumes that no segment ends). The quad ordering properties at a 4x4-pixel tile with 16 tags and 4 credits (retire per position in issue order, none lost or duplicated, the return channel never blocks, tags and credits conserved) are checked only to a bounded depth on the parking RTL, and the bounded run of this round stopped at its time limit after step 21 with no failing assertion. The parked-quad bound is not shown there and is measured in simulation. That every hit appears exactly once and in order in its tile's list is checked to a depth of 13 clocks and in simulation (`doc/formal.rst`).
 
@@ -110,6 +110,6 @@ Every failing test is listed in `dv/known_failures.txt` with its reason; CI repo
 - Resolve rate: 3.90 px/clock for RGBA16F at 4x, 4.00 at 2x and 7.12 to 7.52 for the 32-bit formats against 8 (`top_resolve_rate`). The store client has one 32-byte data channel into the memory port, and at 4x one read per lane and clock also caps RGBA16F at 4 px/clock.
 - Strip binning runs at 0.923 triangles/clock (`top_strip_rate_mesh`): write-backs under the strip dirty-line cap wait on the chunk-image RAM's one read port, and each strip's header walk holds the tail table. A strip's lists complete up to 469 cycles after its end against 320 while tiles load and store (`top_strip_latency`); the first strip, with no store running, already takes about 330.
 - The ordering proofs on the parking RTL are bounded and stopped at their time limit, and the cover task did not reach a parked quad retiring, so the parked-quad bound is shown only in simulation (`doc/formal.rst`).
-- `make synth` has not completed for every unit. Seven units have timing reports and none fails. `bkn_raster` ran out of its 25 minutes in ABC with about a million gates (its 32 depth interpolators), `bkn_quad_dispatch` has not been rerun since an array was declared packed, `bkn_blend` was stopped from outside, and `bkn_tri_setup`, `bkn_quad_order`, `bkn_mem_port`, `bkn_zs`, `bkn_resolve_store`, `bkn_list_reader` and `bkn_list_writer` have no result. A flat `bkn_top` does not fit the machine's memory, so the target runs unit by unit. The layout of `bkn_tile_overlap` was stopped in detailed routing for lack of memory; only `bkn_depth_sum` has been laid out to the end. The RAM macros' collision rule (a read of the word being written returns the old word) is assumed, because their LIB states none.
+- Timing at 320 MHz before placement (`make synth`): `bkn_quad_dispatch` fails by 377 ps on paths from the shader array's ready inputs to the primitive reference counts, and by 66 ps between flops from the shadow ticket RAM to the reference counts. `bkn_list_writer` fails by 391 ps between flops, from the cache's registered tail address to the write enables of the tail table macros (128 cells deep). `bkn_raster` fails by 2,673 ps on the combinational path from `i_hiz_reject` to `o_hiz_deal` and passes between flops. `bkn_zs` has no timing result: flattened apart from its depth interpolators it did not get through ABC within the time limit, and a run with its lanes kept as separate netlists was not finished. Nine units were timed only in an earlier run, before pre-placement buffering was added. A flat `bkn_top` does not fit the machine's memory, so the target runs unit by unit. The layout of `bkn_tile_overlap` was stopped in detailed routing for lack of memory; only `bkn_depth_sum` and `bkn_regs` have been laid out to the end. The RAM macros' collision rule (a read of the word being written returns the old word) is assumed, because their LIB states none.
 - The list writer's mutant rows M09, M13 and M15 survive: M09 weakens an elaboration check that no legal size trips, and M13 and M15 run a loop one step past a two-element array whose extra writes are dropped. They need an equivalence proof, so the list writer stays out of the CI mutant run.
 - Coverage and the SymbiYosys proofs are not run in CI.
