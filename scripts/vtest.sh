@@ -58,6 +58,16 @@ if [ "$(cat "$out/failed" 2>/dev/null)" = "$digest" ]; then
 elif [ "$(cat "$out/digest" 2>/dev/null)" != "$digest" ] || [ ! -x "$out/Vsim" ]; then
   echo "[$name] building (top $top)"
   rm -f "$out/digest" "$out/failed"
+  # Hold one of a few build places, one per 5 GB of memory, because a top-level build
+  # takes about 2 GB to verilate and over 1 GB per compile job
+  places=${VTEST_BUILD_PLACES:-$(awk '/MemTotal/ { n = int($2 / 5242880); print (n < 1) ? 1 : n }' /proc/meminfo)}
+  while true; do
+    for place in $(seq 1 "$places"); do
+      exec 8>"$root/build/test/place.$place"
+      flock -n 8 && break 2
+    done
+    sleep 2
+  done
   # Verilate first and compile in a second step, so that Verilator's memory is
   # freed before the C++ jobs start
   # shellcheck disable=SC2086
@@ -70,6 +80,7 @@ elif [ "$(cat "$out/digest" 2>/dev/null)" != "$digest" ] || [ ! -x "$out/Vsim" ]
   else
     echo "$digest" >"$out/failed"
   fi
+  exec 8>&-
 else
   echo "[$name] sharing the build of top $top"
 fi
