@@ -286,7 +286,7 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - passes
    * - top_pass_change
      - A 4x pass followed by a 1x RGBA8 pass (interval 1) submitted while the first has quads in flight, in three rounds: a one-tile 4x RGBA8 pass (interval 2), a 128 x 96 one, and a one-tile 4x RGBA16F pass (interval 4). Both images are checked
-     - fails, listed. The 128 x 96 round reaches the case with 79 quads in flight. In the one-tile rounds the 1x pass takes tile jobs while the 4x pass stores, but its first quad leaves after the last quad of the 4x pass has retired. Every image matches
+     - fails, listed. The one-tile passes have 400 triangles, so that they still render while the 1x pass is binned and its lists are read. Rounds 0 and 1 reach the case with 51 and 135 quads in flight. In round 2 the one-tile RGBA16F pass takes about 207,000 cycles to accept its stream and the 1x pass after it stops making progress (watchdog)
 
 Measured figures
 ^^^^^^^^^^^^^^^^

@@ -3039,7 +3039,9 @@ module tb_top;
     shader.latency_max = 256;
     for (int round = 0; round < 3; round++) begin
       // A 4x pass of interval 2 (RGBA8) or 4 (RGBA16F), then a 1x RGBA8 pass of interval 1. A
-      // first pass of one tile leaves the other bank free for the second pass.
+      // first pass of one tile leaves the other bank free for the second pass. It gets enough
+      // triangles to keep rendering while the second pass is binned and its lists are read,
+      // which takes several memory round trips.
       for (int p = 0; p < 2; p++) begin
         bit wide = (p == 0);
         bit one_tile = wide && round != 1;
@@ -3057,7 +3059,7 @@ module tb_top;
         mode_builder::random_states(random, passes[p], states[p], 4);
         passes[p].state_count = 4;
         beats[p].delete();
-        scene_builder::random_scene(random, one_tile ? 40 : (wide ? 200 : 120), passes[p].width,
+        scene_builder::random_scene(random, one_tile ? 400 : (wide ? 200 : 120), passes[p].width,
                                     passes[p].height, 16, 800, 4, beats[p]);
       end
       register_read(REG_PASS_DONE_COUNT, data);

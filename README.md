@@ -109,7 +109,7 @@ Every failing test is listed in `dv/known_failures.txt` with its reason; CI repo
 - Raster rate at the top level is far below its target in every test (`top_raster_rate`, `top_raster_rate_2x`, `top_raster_rate_4x`, `top_raster_rate_16x16`, `top_raster_rate_32x32`). The scenes store colour and depth at 100-cycle memory, and the stores bound them: a 32x32 tile writes 64 bursts, each holding one of the 32 write places for about 106 cycles. With stores left out (a local run, not a test), the parking credits bind next at about 6.8 px/clock: a tile's quads leave in 30 to 50 clocks at the target rate, so a later quad at a position nearly always finds its predecessor in the shader and holds a credit far longer than 128 credits allow. Returning a quad's credits once its predecessor has been written, before any of its beats has parked, is agreed but not built. Small scattered triangles are also bound by the list reader (a record burst and an ID burst per pair against 64 reads outstanding).
 - Hierarchical Z tests only the blocks in the first two block columns and rows of each rasterizer window. A window starts on any quad, so a block in its third column or row is not rejected from that window even where the specification requires it. The unit testbench requires rejection only in the first two columns and rows, and a top-level test that counts a reject for every block that a triangle covers can fail on triangles whose last window reaches a block only in its third column or row.
 - Incremental render: `top_incremental` matches the unbroken pass in all four steps (10, 21, 11 and 22 segments at 1x and 4x, D24S8 and D32F_S8X24) but takes 1,205 s against its 600 s limit. In strip binning the list writer ends a segment of a strip that alone exhausts the pool (`list_writer_exhaust_strip`) and the scheduler renders such a segment's tiles to scratch (`tile_sched_random`), but no top-level test of it has run.
-- After a one-tile 4x pass, the next 1x pass dispatches its first quad only after every quad of the 4x pass has retired (`top_pass_change`, rounds 0 and 2). The 1x pass takes its first tile jobs, in the other bank, while the 4x pass still stores, and its first quad follows about 400 cycles later behind the list reader's header, chunk and record reads at memory 100 cycles. After a 128 x 96 pass the next pass dispatches while quads of the first are in flight.
+- A 1x pass submitted while a one-tile 4x RGBA16F pass of 400 triangles renders stops making progress (`top_pass_change`, round 2, watchdog), and the 4x pass takes about 207,000 cycles to accept its stream. Whether the block or the testbench stalls is not analysed. Rounds 0 and 1 of the same test pass, with 51 and 135 quads of the 4x pass in flight at the 1x pass's first dispatch.
 - Store start: depth and stencil store reads share their RAM with the depth tests of the bank. A first burst that reads depth (every target discarded) can take 8 clocks longer while early tests run, and late tests delay it without a bound.
 - Resolve rate: 3.89 px/clock for RGBA16F at 4x, 5.06 at 2x and 7.07 to 7.49 for the 32-bit formats against 8 (`top_resolve_rate`). The store has one data channel per engine into the memory port, but it reads one word per lane and clock, which caps the 32-bit formats at 2x and 4x and RGBA16F at 2x at exactly 8 px/clock and RGBA16F at 4x at 4 px/clock.
 - Strip binning runs at 0.923 triangles/clock (`top_strip_rate_mesh`): write-backs under the strip dirty-line cap wait on the chunk-image RAM's one read port, and each strip's header walk holds the tail table. A strip's lists complete up to 469 cycles after its end against 320 while tiles load and store (`top_strip_latency`); the first strip, with no store running, already takes about 330.
