@@ -39,12 +39,9 @@ Working and tested at the top level, bit for bit against the C reference model:
 - Every colour format (RGBA8, RGB10A2, RGBA16F, R32F blended in FP32), up to four targets, FP16 and FP32 resolve, and D32F_S8X24 (`top_formats_color`, `top_targets_four`, `top_depth_d32f`).
 - Passes with new modes back to back, one starting while the previous one stores (`top_pass_modes`), and loads and stores of a pass held behind the previous pass's stores when their target or depth regions overlap (`top_pass_overlap`).
 - Abort of every started pass by CTRL.ABORT in mid-binning, mid-render and mid-store and with two passes in flight, by SLVERR or DECERR on each stream kind of either manager, and by a return beat that breaks the interval or reserved-clock rule, each followed by a pass bit for bit (`top_abort`, `top_abort_bus`).
-- Incremental render: a segment ends when the pool runs out and binning resumes with the interrupted triangle's record written again, in frame and strip binning (`list_writer_exhaust`, 44 segments, `list_writer_exhaust_strip`, 85 segments), tiles are stored unresolved to scratch and loaded back (`resolve_store_segments`), and a segment renders only the tiles with entries in its headers and the tiles inside its large primitives' tile box (`tile_sched_segments`, `tile_sched_random`). At the top level, frame binning matches the unbroken pass bit for bit when the pool runs out inside a triangle's hits and among small triangles, at 1x and 4x with both depth formats and large primitives in the segments (`top_incremental_split`, `top_incremental_hits`). `top_incremental` matches too but runs past its time limit (Known issues).
+- Incremental render: a segment ends when the pool runs out and binning resumes with the interrupted triangle's record written again, in frame and strip binning (`list_writer_exhaust`, 44 segments, `list_writer_exhaust_strip`, 85 segments), tiles are stored unresolved to scratch and loaded back (`resolve_store_segments`), and a segment renders only the tiles with entries in its headers and the tiles inside its large primitives' tile box (`tile_sched_segments`, `tile_sched_random`). At the top level, frame binning matches the unbroken pass bit for bit when the pool runs out inside a triangle's hits and among small triangles, at 1x and 4x with both depth formats and large primitives in the segments (`top_incremental`, `top_incremental_4x`, `top_incremental_4x_records`, `top_incremental_split`, `top_incremental_hits`), and strip binning ends a segment of a strip that alone exhausts the pool (`top_incremental_strip`).
 - Reset in mid-traffic in every mode, with an access in the first clock after reset (`top_reset_modes`, `top_reset_traffic`).
-
 - Hierarchical Z: a conservative minimum and maximum per 8x8 block, kept from per-quad ranges so that a block's range tightens as well as widens, set by clear and load, and updated from early and late depth writes. A block is rejected for LESS, LEQUAL, GREATER and GEQUAL only when no quad that can still move its range is in flight, and images match with `hiz_off` set and clear (`top_hiz`, `hiz_d24_1x`, `hiz_d32f_2x`, `hiz_d24_4x`, `hiz_off`, `hiz_reset`).
-
-Not built yet: a second store data channel into the memory port.
 
 ## Running
 
@@ -108,12 +105,11 @@ Every failing test is listed in `dv/known_failures.txt` with its reason; CI repo
 
 - Raster rate at the top level is far below its target in every test (`top_raster_rate`, `top_raster_rate_2x`, `top_raster_rate_4x`, `top_raster_rate_16x16`, `top_raster_rate_32x32`). The scenes store colour and depth at 100-cycle memory, and the stores bound them: a 32x32 tile writes 64 bursts, each holding one of the 32 write places for about 106 cycles. With stores left out (a local run, not a test), the parking credits bind next at about 6.8 px/clock: a tile's quads leave in 30 to 50 clocks at the target rate, so a later quad at a position nearly always finds its predecessor in the shader and holds a credit far longer than 128 credits allow. Returning a quad's credits once its predecessor has been written, before any of its beats has parked, is agreed but not built. Small scattered triangles are also bound by the list reader (a record burst and an ID burst per pair against 64 reads outstanding).
 - Hierarchical Z tests only the blocks in the first two block columns and rows of each rasterizer window. A window starts on any quad, so a block in its third column or row is not rejected from that window even where the specification requires it. The unit testbench requires rejection only in the first two columns and rows, and a top-level test that counts a reject for every block that a triangle covers can fail on triangles whose last window reaches a block only in its third column or row.
-- Incremental render: `top_incremental` matches the unbroken pass in all four steps (10, 21, 11 and 22 segments at 1x and 4x, D24S8 and D32F_S8X24) but takes 1,205 s against its 600 s limit. In strip binning the list writer ends a segment of a strip that alone exhausts the pool (`list_writer_exhaust_strip`) and the scheduler renders such a segment's tiles to scratch (`tile_sched_random`), but no top-level test of it has run.
 - A 1x pass submitted while a one-tile 4x RGBA16F pass of 400 triangles renders stops making progress (`top_pass_change`, round 2, watchdog), and the 4x pass takes about 207,000 cycles to accept its stream. Whether the block or the testbench stalls is not analysed. Rounds 0 and 1 of the same test pass, with 51 and 135 quads of the 4x pass in flight at the 1x pass's first dispatch.
 - Store start: depth and stencil store reads share their RAM with the depth tests of the bank. A first burst that reads depth (every target discarded) can take 8 clocks longer while early tests run, and late tests delay it without a bound.
 - Resolve rate: 3.89 px/clock for RGBA16F at 4x, 5.06 at 2x and 7.07 to 7.49 for the 32-bit formats against 8 (`top_resolve_rate`). The store has one data channel per engine into the memory port, but it reads one word per lane and clock, which caps the 32-bit formats at 2x and 4x and RGBA16F at 2x at exactly 8 px/clock and RGBA16F at 4x at 4 px/clock.
-- Strip binning runs at 0.923 triangles/clock (`top_strip_rate_mesh`): write-backs under the strip dirty-line cap wait on the chunk-image RAM's one read port, and each strip's header walk holds the tail table. A strip's lists complete up to 469 cycles after its end against 320 while tiles load and store (`top_strip_latency`); the first strip, with no store running, already takes about 330.
+- Strip binning runs at 0.923 triangles/clock (`top_strip_rate_mesh`): write-backs under the strip dirty-line cap wait on the chunk-image RAM's one read port, and each strip's header walk holds the tail table. A strip's lists complete up to 542 cycles after its end against 320 while tiles load and store (`top_strip_latency`); the first strip, with no store running, already takes about 330. The figure was 469 before the store engines got a memory port channel each and urgent first bursts, and which of those changes costs the strip flush is not known.
 - The dispatch unit is not proved for every reachable state: that it issues only what the order lane proof assumes is bounded to 24 clocks and checked in simulation. The list contents of the list writer are bounded to 13 clocks, which reach no completed domain: with memory and renderer always ready the first domain completes at clock 17, and a bounded run to that depth did not finish in 900 s (`doc/formal.rst`).
-- Timing at 320 MHz before placement (`make synth`): `bkn_quad_dispatch` fails by 377 ps on paths from the shader array's ready inputs to the primitive reference counts, and by 66 ps between flops from the shadow ticket RAM to the reference counts. `bkn_list_writer` fails by 391 ps between flops, from the cache's registered tail address to the write enables of the tail table macros (128 cells deep). `bkn_raster` fails by 2,673 ps on the combinational path from `i_hiz_reject` to `o_hiz_deal` and passes between flops. `bkn_zs` has no timing result: flattened apart from its depth interpolators it did not get through ABC within the time limit, and a run with its lanes kept as separate netlists was not finished. Nine units were timed only in an earlier run, before pre-placement buffering was added. A flat `bkn_top` does not fit the machine's memory, so the target runs unit by unit. The layout of `bkn_tile_overlap` was stopped in detailed routing for lack of memory; only `bkn_depth_sum` and `bkn_regs` have been laid out to the end. The RAM macros' collision rule (a read of the word being written returns the old word) is assumed, because their LIB states none.
+- Timing at 320 MHz before placement (`make synth`): `bkn_quad_dispatch` failed by 377 ps on paths from the shader array's ready inputs to the primitive reference counts, and by 66 ps between flops from the shadow ticket RAM to the reference counts. `bkn_list_writer` failed by 391 ps between flops, from the cache's registered tail address to the write enables of the tail table macros (128 cells deep). Both units have since been changed for these paths (a quad waits out the clock in which its planes hand over, and tail table writes are staged one clock), and neither has been synthesized again. `bkn_raster` fails by 2,673 ps on the combinational path from `i_hiz_reject` to `o_hiz_deal` and passes between flops. `bkn_zs` has no timing result: flattened apart from its depth interpolators it did not get through ABC within the time limit, and a run with its lanes kept as separate netlists was not finished. Nine units were timed only in an earlier run, before pre-placement buffering was added. A flat `bkn_top` does not fit the machine's memory, so the target runs unit by unit. The layout of `bkn_tile_overlap` was stopped in detailed routing for lack of memory; only `bkn_depth_sum` and `bkn_regs` have been laid out to the end. The RAM macros' collision rule (a read of the word being written returns the old word) is assumed, because their LIB states none.
 - The list writer's mutant rows M09, M13 and M15 survive: M09 weakens an elaboration check that no legal size trips, and M13 and M15 run a loop one step past a two-element array whose extra writes are dropped. They need an equivalence proof, so the list writer stays out of the CI mutant run.
 - Coverage and the SymbiYosys proofs are not run in CI.
