@@ -41,7 +41,8 @@ Working and tested at the top level, bit for bit against the C reference model:
 - Abort of every started pass by CTRL.ABORT in mid-binning, mid-render and mid-store and with two passes in flight, by SLVERR or DECERR on each stream kind of either manager, and by a return beat that breaks the interval or reserved-clock rule, each followed by a pass bit for bit (`top_abort`, `top_abort_bus`).
 - Incremental render: a segment ends when the pool runs out and binning resumes with the interrupted triangle's record written again, in frame and strip binning (`list_writer_exhaust`, 44 segments, `list_writer_exhaust_strip`, 85 segments), tiles are stored unresolved to scratch and loaded back (`resolve_store_segments`), and a segment renders only the tiles with entries in its headers and the tiles inside its large primitives' tile box (`tile_sched_segments`, `tile_sched_random`). At the top level, frame binning matches the unbroken pass bit for bit when the pool runs out inside a triangle's hits and among small triangles, at 1x and 4x with both depth formats and large primitives in the segments (`top_incremental`, `top_incremental_4x`, `top_incremental_4x_records`, `top_incremental_split`, `top_incremental_hits`), and strip binning ends a segment of a strip that alone exhausts the pool (`top_incremental_strip`).
 - Reset in mid-traffic in every mode, with an access in the first clock after reset (`top_reset_modes`, `top_reset_traffic`).
-- Hierarchical Z: a conservative minimum and maximum per 8x8 block, kept from per-quad ranges so that a block's range tightens as well as widens, set by clear and load, and updated from early and late depth writes. A block is rejected for LESS, LEQUAL, GREATER and GEQUAL only when no quad that can still move its range is in flight, and images match with `hiz_off` set and clear (`top_hiz`, `hiz_d24_1x`, `hiz_d32f_2x`, `hiz_d24_4x`, `hiz_off`, `hiz_reset`).
+
+Not built yet: hierarchical Z (the rasterizer has its reject hook, tied off).
 
 ## Running
 
@@ -91,7 +92,6 @@ The software register header is `sw/include/bkn_regs.h`.
 | Store start, two tiles on one clock | 50 cycles from the last return | worst 37 cycles | two 32x32 tiles, 1x and 4x RGBA8, 1x RGBA16F, memory 20 cycles | `make test-top_store_together` |
 | Store start, review case R2-6 | 40 cycles | worst 20 cycles, mean 15.2 over 64 tiles; two tiles on one clock while others render: worst 19 | full 16x16 tiles blended, four lanes busy, tiles of one bank rendering, memory 20 cycles | `make test-top_retire_store_busy` |
 | Resolve and store rate | 8 px/clock | 3.89 px/clock for RGBA16F at 4x, 5.06 at 2x, 7.07 to 7.49 for the 32-bit formats | every format at 2x and 4x, 16x16 tiles, memory 20 cycles | `make test-top_resolve_rate` |
-| Hierarchical Z rejects | at least one block behind a full-area occluder, none with `hiz_off` set or with stencil writes | 68 blocks, and 0 in the other five passes, every image bit for bit | 128 x 128, 16x16 tiles, D24S8, an occluder at 0.2 and 400 LESS triangles behind it, shader 64 to 256 cycles | `make test-top_hiz` |
 | Layout of `bkn_depth_sum` on ASAP7 | 320 MHz | routed, 0 DRC, setup slack +48.8 ps, hold slack +50.8 ps, 15,881 cells | slow and fast corners | `make pnr PNR_TOP=bkn_depth_sum PNR_LIST=rtl/common.f` |
 | Layout of `bkn_regs` on ASAP7 | 320 MHz | routed, 0 DRC, 0 antenna violations, setup slack +956.1 ps, hold slack +35.6 ps, 6,201 cells, 777.8 um2 | slow and fast corners | `make pnr PNR_TOP=bkn_regs PNR_LIST=rtl/bkn_top.f` |
 | Layout of `bkn_tile_overlap` on ASAP7, up to global route | 320 MHz | setup slack +955.7 ps (fmax 461 MHz) after global route, no hold violation after repair, 82,460 cells; detailed routing was stopped at 17 GB | slow corner | `make pnr PNR_TOP=bkn_tile_overlap PNR_LIST=rtl/bkn_top.f` |
@@ -104,7 +104,7 @@ The quad ordering protocol is model-checked in Murphi (`make model`); `doc/order
 Every failing test is listed in `dv/known_failures.txt` with its reason; CI reports them as known failures and does not fail on them.
 
 - Raster rate at the top level is far below its target in every test (`top_raster_rate`, `top_raster_rate_2x`, `top_raster_rate_4x`, `top_raster_rate_16x16`, `top_raster_rate_32x32`). The scenes store colour and depth at 100-cycle memory, and the stores bound them: a 32x32 tile writes 64 bursts, each holding one of the 32 write places for about 106 cycles. With stores left out (a local run, not a test), the parking credits bind next at about 6.8 px/clock: a tile's quads leave in 30 to 50 clocks at the target rate, so a later quad at a position nearly always finds its predecessor in the shader and holds a credit far longer than 128 credits allow. Returning a quad's credits once its predecessor has been written, before any of its beats has parked, is agreed but not built. Small scattered triangles are also bound by the list reader (a record burst and an ID burst per pair against 64 reads outstanding).
-- Hierarchical Z tests only the blocks in the first two block columns and rows of each rasterizer window. A window starts on any quad, so a block in its third column or row is not rejected from that window even where the specification requires it. The unit testbench requires rejection only in the first two columns and rows, and a top-level test that counts a reject for every block that a triangle covers can fail on triangles whose last window reaches a block only in its third column or row.
+- Hierarchical Z is not built (`top_hiz`, `top_hiz_bounds`), so no block is ever rejected and PERF_HIZ_REJECTS stays 0. The specification requires a rejection whenever its conditions hold. The rasterizer's reject hook exists and is tied off.
 - A 1x pass submitted while a one-tile 4x RGBA16F pass of 400 triangles renders stops making progress (`top_pass_change`, round 2, watchdog), and the 4x pass takes about 207,000 cycles to accept its stream. Whether the block or the testbench stalls is not analysed. Rounds 0 and 1 of the same test pass, with 51 and 135 quads of the 4x pass in flight at the 1x pass's first dispatch.
 - Store start: depth and stencil store reads share their RAM with the depth tests of the bank. A first burst that reads depth (every target discarded) can take 8 clocks longer while early tests run, and late tests delay it without a bound.
 - Resolve rate: 3.89 px/clock for RGBA16F at 4x, 5.06 at 2x and 7.07 to 7.49 for the 32-bit formats against 8 (`top_resolve_rate`). The store has one data channel per engine into the memory port, but it reads one word per lane and clock, which caps the 32-bit formats at 2x and 4x and RGBA16F at 2x at exactly 8 px/clock and RGBA16F at 4x at 4 px/clock.
