@@ -169,7 +169,7 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - fails, listed (0.025 triangles per clock)
    * - top_incremental, top_incremental_4x, top_incremental_4x_records
      - Pool of 8,192 bytes (16 units): chunks run out inside triangles of 2,000 to 12,000 pixels (steps 0 and 2) and record blocks among 700 small triangles (steps 1 and 3), at 1x D24S8, 1x D32F_S8X24, 4x D32F_S8X24 and 4x D24S8, with stencil increments and two large primitives over the whole area, one of them in the first segment. The image bit for bit against the unbroken pass, SEGMENT_DONE, and SEGMENT_COUNT at least the pool units that the model's lists need divided by the pool units, minus one
-     - top_incremental runs steps 0 and 1, the other two tests step 2 and step 3 alone with their own seeds, each with a 900 s limit. Before the split every step matched, with 10, 21, 11 and 22 segments, in 1,205 s.
+     - pass. top_incremental runs steps 0 and 1 (10 and 21 segments), top_incremental_4x step 2 (11 segments) and top_incremental_4x_records step 3 (22 segments), each 4x step alone with its own seed and a 900 s limit
    * - top_incremental_split
      - Pool of 8,192 bytes. In each step 60 random triangles are followed by one listed triangle over many tiles and 60 more random triangles, so the pool runs out inside the listed triangle's hits. Step 0 is 1x D24S8 at 16x16 over 256 x 128 pixels (the listed triangle covers the area), step 1 is 4x D32F_S8X24 at 32x16 over 128 x 128 (a 3 x 8 tile box, and one more triangle over the whole area in the large list), and step 2 is 1x D32F_S8X24 at 32x32 over 256 x 192 (the whole area). Additive blending and stencil increments show a sample hit twice or missed. Checks as top_incremental, and at least one segment over the test must end inside a triangle's hits (seen at the list writer)
      - passes (17 segments over the three steps, 2 of them inside a triangle's hits; 391 s)

@@ -85,7 +85,7 @@ The software register header is `sw/include/bkn_regs.h`.
 | List reader | (feeds the rasterizer) | 0.632 triangle-tile pairs/clock, 0.99 read beats/clock | 16x16 tiles, mean list 138, memory 100 cycles | `make test-list_reader_rate` |
 | Return to retire beat, unparked quad, order unit | 3 of the 10 cycles | 3 cycles | 24,947 beats | `make test-quad_order_random` |
 | Return to tile buffer, unparked quad, top level | 10 cycles | worst 8 cycles for early quads (487) and for late quads (507), last return to last colour write | 256 x 256, 1x RGBA8, early and late states, random return order | `make test-top_order_late_retire` |
-| Return to tile buffer write, blend and late test alone | 10 cycles with the order unit's 3 | 5 cycles in blend, also for blended R32F; 5 in the late test beside blend | every format; 6,764 late quads of one to four beats, D24S8 and D32F_S8X24 | `make test-blend_r32f`, `make test-zs_late_random` |
+| Return to tile buffer write, blend and late test alone | 10 cycles with the order unit's 3 | 5 cycles in blend, also for blended R32F; the late test's last depth write 6 cycles after the beat (the second depth word of a 4x quad), so 9 with the order unit | every format; late quads of one to four beats at 1x, 2x and 4x, D24S8 and D32F_S8X24, 2,000 quads per phase | `make test-blend_r32f`, `make test-zs_late_random` |
 | Retire latency at the top level, unparked quad | 10 cycles from the last return to the tile buffer | worst 8 cycles at 1x and 2x, early and late alike, and 9 at 4x (early only); 12,972 quads | one and four RGBA8 targets, D24S8, shader 1 to 256 cycles in random order, last return to the colour write of the quad's last beat | `make test-top_retire_latency` |
 | Parked quad, ready to retire pipeline | 64 x (p + 1) + 6 clocks | worst 23 clocks (one beat ahead), least slack 48 clocks | 1,775 parked beats in two steps | `make test-top_order_parked_bound` |
 | Store start | 40 cycles from the later of the last retire and the tile end at the order unit | worst 23, mean 16.2 cycles over 256 tiles (last return to first burst: worst 29 against 50) | random triangles, 16x16 tiles, memory 20 cycles | `make test-top_retire_store` |
@@ -112,4 +112,6 @@ Every failing test is listed in `dv/known_failures.txt` with its reason; CI repo
 - The dispatch unit is not proved for every reachable state: that it issues only what the order lane proof assumes is bounded to 24 clocks and checked in simulation. The list contents of the list writer are bounded to 13 clocks, which reach no completed domain: with memory and renderer always ready the first domain completes at clock 17, and a bounded run to that depth did not finish in 900 s (`doc/formal.rst`).
 - Timing at 320 MHz before placement (`make synth`): `bkn_quad_dispatch` failed by 377 ps on paths from the shader array's ready inputs to the primitive reference counts, and by 66 ps between flops from the shadow ticket RAM to the reference counts. `bkn_list_writer` failed by 391 ps between flops, from the cache's registered tail address to the write enables of the tail table macros (128 cells deep). Both units have since been changed for these paths (a quad waits out the clock in which its planes hand over, and tail table writes are staged one clock), and neither has been synthesized again. `bkn_raster` fails by 2,673 ps on the combinational path from `i_hiz_reject` to `o_hiz_deal` and passes between flops. `bkn_zs` has no timing result: flattened apart from its depth interpolators it did not get through ABC within the time limit, and a run with its lanes kept as separate netlists was not finished. Nine units were timed only in an earlier run, before pre-placement buffering was added. A flat `bkn_top` does not fit the machine's memory, so the target runs unit by unit. The layout of `bkn_tile_overlap` was stopped in detailed routing for lack of memory; only `bkn_depth_sum` and `bkn_regs` have been laid out to the end. The RAM macros' collision rule (a read of the word being written returns the old word) is assumed, because their LIB states none.
 - The list writer's mutant rows M09, M13 and M15 survive: M09 weakens an elaboration check that no legal size trips, and M13 and M15 run a loop one step past a two-element array whose extra writes are dropped. They need an equivalence proof, so the list writer stays out of the CI mutant run.
+- `tile_load_scratch` (24 passes of scratch store and load across slot layouts) stops in its tenth pass on the store engine's assertion that at most 64 store bursts of one pass copy are between start and acknowledgement. The test was written against the store engine with one memory port channel and first run against the engine with two, and the cause is not analysed.
+- The early return of parking credits (a quad whose predecessor retired before any of its beats returned gives its credits back) is checked by the order unit's tests and by the lane proofs, but it is not in the Murphi models of the ordering protocol and has had no design review of its own.
 - Coverage and the SymbiYosys proofs are not run in CI.
