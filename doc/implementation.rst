@@ -206,8 +206,8 @@ Unit                   Cells    Macros  Area     Slack    Failing  Worst path   
 ``bkn_blend_pixel``    33,061   0       3,595    +13.3    0        ``i_color_equation[2]`` to ``encode_value_r[13]``              +963.7   81
 ``bkn_blend_f32``      20,021   0       2,247    +349.0   0        ``u_destination_term.product_r[44]`` to ``u_sum.sum_r[26]``    +349.0   58
 ``bkn_blend``          445,091  4       50,226   +234.4   0        ``i_retire_beat_valid`` to ``o_color_rd_addr[8]``              +270.9   281
-``bkn_quad_dispatch``  81,561   40      21,141   -376.6   2,478    ``i_quad_ready[2]`` to ``refs_r[2276]``                        -66.2    308
-``bkn_list_writer``    303,217  224     101,418  -391.4   32,248   ``u_cache.o_tail_read_tile[16]`` to a tail macro ``wmask_in``  -391.4   1107
+``bkn_quad_dispatch``  81,049   40      21,114   -356.0   2,476    ``i_quad_ready[2]`` to ``refs_r[934]``                         -7.2     265
+``bkn_list_writer``    311,134  224     102,440  -413.3   7,690    ``u_cache.u_retire.valid_r[1]`` to ``u_launch.tag_chunk_r``    -413.3   1010
 ``bkn_depth_sum``      16,098   0       1,781    -201.5   23       ``i_dy[14]`` to ``sticky_any_r``                               +1067.3  50
 ``bkn_raster_lane``    154,562  0       17,994   +474.6   0        ``i_entry[116]`` to ``o_entry_pop``                            +627.9   115
 ``bkn_raster``         863,556  0       101,883  -2673.0  192      ``i_hiz_reject[0]`` to ``o_hiz_deal[100]``                     +630.8   1198
@@ -219,14 +219,16 @@ figures include them. ``bkn_depth_sum``
 fails alone only from its input ports, whose 30% input delay it would not see
 inside a unit.
 
-The 20 worst paths of ``bkn_quad_dispatch`` start at the shader array's quad
-ready inputs (``i_quad_ready``) and end at the primitive reference counts or
-at the ready output to the depth unit. Between flops it fails on the path
-from the shadow ticket RAM through the parking decision to the reference
-counts (89 cells). ``bkn_list_writer`` fails between flops on the
-path from the cache's registered tail address to the write enables of the tail
-table macros (128 cells). Both units belong to other owners and have not been
-changed. The paths, with their full reports, are with the owners.
+The rows of ``bkn_quad_dispatch`` and ``bkn_list_writer`` are their second
+runs. Between the runs a dispatched quad was made to wait out the clock in
+which its planes hand over, and every tail table write was staged one clock.
+The worst paths of ``bkn_quad_dispatch`` still start at the shader array's
+quad ready inputs (``i_quad_ready``) and end at the primitive reference counts
+or at the ready output to the depth unit, and between flops it now fails by
+7.2 ps from the shadow ticket RAM to the reference counts (89 cells). The tail
+table paths of ``bkn_list_writer`` are gone, and it now fails between flops on
+the path from the retire stage's valid flags in the cache to the chunk tags of
+the write launcher (124 cells).
 
 The following units were timed in an earlier run, before the pre-placement
 buffering and without the path between flops, and their arrays were mapped to
@@ -256,7 +258,7 @@ and these copies with their read selection make up most of its cells.
 32 ``bkn_depth_sum`` instances linked in. It passes between flops, and its
 failing paths run from the hierarchical Z reject input (``i_hiz_reject``)
 through the unit to the deal output (``o_hiz_deal``), 145 cells deep, against
-30% of the period at each port. That path is with the unit's owner.
+30% of the period at each port. The path must be registered before hierarchical Z drives the input, which is tied off in ``bkn_top`` today.
 
 ``bkn_zs`` has no result. With only its ``bkn_depth_sum`` instances kept, ABC
 ran for more than 19 minutes on the rest and the run was stopped, because it

@@ -95,7 +95,7 @@ The software register header is `sw/include/bkn_regs.h`.
 | Layout of `bkn_depth_sum` on ASAP7 | 320 MHz | routed, 0 DRC, setup slack +48.8 ps, hold slack +50.8 ps, 15,881 cells | slow and fast corners | `make pnr PNR_TOP=bkn_depth_sum PNR_LIST=rtl/common.f` |
 | Layout of `bkn_regs` on ASAP7 | 320 MHz | routed, 0 DRC, 0 antenna violations, setup slack +956.1 ps, hold slack +35.6 ps, 6,201 cells, 777.8 um2 | slow and fast corners | `make pnr PNR_TOP=bkn_regs PNR_LIST=rtl/bkn_top.f` |
 | Layout of `bkn_tile_overlap` on ASAP7, up to global route | 320 MHz | setup slack +955.7 ps (fmax 461 MHz) after global route, no hold violation after repair, 82,460 cells; detailed routing was stopped at 17 GB | slow corner | `make pnr PNR_TOP=bkn_tile_overlap PNR_LIST=rtl/bkn_top.f` |
-| Timing of each unit before placement | 320 MHz | no failing endpoint: `bkn_list_reader` +1008 ps, `bkn_resolve_store` +113, `bkn_quad_order` +709, `bkn_blend` +234. Failing: `bkn_quad_dispatch` -377 ps (-66 between flops, 2,478 endpoints), `bkn_list_writer` -391 ps between flops (32,248 endpoints), `bkn_raster` -2,673 ps on the path from `i_hiz_reject` to `o_hiz_deal` (+631 between flops). No result for `bkn_zs`. Nine more units from an earlier run without pre-placement buffering, none failing (`bkn_tile_buffer` +255, `bkn_tri_setup` +143, `bkn_mem_port` +101 and six with more) | slow corner, full size, RAMs on macros, each unit alone, pre-placement buffering (`doc/implementation.rst`) | `make synth` |
+| Timing of each unit before placement | 320 MHz | no failing endpoint: `bkn_list_reader` +1008 ps, `bkn_resolve_store` +113, `bkn_quad_order` +709, `bkn_blend` +234. Failing after a second run: `bkn_quad_dispatch` -356 ps (-7.2 between flops, 2,476 endpoints), `bkn_list_writer` -413 ps between flops (7,690 endpoints), `bkn_raster` -2,673 ps on the path from `i_hiz_reject` to `o_hiz_deal` (+631 between flops). No result for `bkn_zs`. Nine more units from an earlier run without pre-placement buffering, none failing (`bkn_tile_buffer` +255, `bkn_tri_setup` +143, `bkn_mem_port` +101 and six with more) | slow corner, full size, RAMs on macros, each unit alone, pre-placement buffering (`doc/implementation.rst`) | `make synth` |
 
 The quad ordering protocol is model-checked in Murphi (`make model`); `doc/ordering_model.rst` gives the models, their sizes and the bound on parked quads. `make formal` proves, at a 4x4-pixel tile with 16 tags and 4 parking credits, that one lane of the order unit with its parking never flags or drops a legal return beat, retires quads per position in issue order with none lost or duplicated, sends every beat once and in its quad's turn, retires a quad without credits within 10 clocks and a parked quad within 272 clocks of its turn, and returns each quad's credits once, early by the give-back rule or with its retire (k-induction, `formal_order_lane` and `formal_order_lane_bound`). A cover task reaches parked quads retiring and an early give-back. That dispatch issues only what the lane proof assumes is checked to 24 clocks and in simulation. The pool allocator never hands out a unit twice (k-induction; the proof assumes that no segment ends). That every hit appears exactly once and in order in its tile's list is checked to a depth of 13 clocks and in simulation (`doc/formal.rst`).
 
@@ -110,7 +110,7 @@ Every failing test is listed in `dv/known_failures.txt` with its reason; CI repo
 - Resolve rate: 3.89 px/clock for RGBA16F at 4x, 5.06 at 2x and 7.07 to 7.49 for the 32-bit formats against 8 (`top_resolve_rate`). The store has one data channel per engine into the memory port, but it reads one word per lane and clock, which caps the 32-bit formats at 2x and 4x and RGBA16F at 2x at exactly 8 px/clock and RGBA16F at 4x at 4 px/clock.
 - Strip binning runs at 0.923 triangles/clock (`top_strip_rate_mesh`): write-backs under the strip dirty-line cap wait on the chunk-image RAM's one read port, and each strip's header walk holds the tail table. A strip's lists complete up to 542 cycles after its end against 320 while tiles load and store (`top_strip_latency`); the first strip, with no store running, already takes about 330. The figure was 469 before the store engines got a memory port channel each and urgent first bursts, and which of those changes costs the strip flush is not known.
 - The dispatch unit is not proved for every reachable state: that it issues only what the order lane proof assumes is bounded to 24 clocks and checked in simulation. The list contents of the list writer are bounded to 13 clocks, which reach no completed domain: with memory and renderer always ready the first domain completes at clock 17, and a bounded run to that depth did not finish in 900 s (`doc/formal.rst`).
-- Timing at 320 MHz before placement (`make synth`): `bkn_quad_dispatch` failed by 377 ps on paths from the shader array's ready inputs to the primitive reference counts, and by 66 ps between flops from the shadow ticket RAM to the reference counts. `bkn_list_writer` failed by 391 ps between flops, from the cache's registered tail address to the write enables of the tail table macros (128 cells deep). Both units have since been changed for these paths (a quad waits out the clock in which its planes hand over, and tail table writes are staged one clock), and neither has been synthesized again. `bkn_raster` fails by 2,673 ps on the combinational path from `i_hiz_reject` to `o_hiz_deal` and passes between flops. `bkn_zs` has no timing result: flattened apart from its depth interpolators it did not get through ABC within the time limit, and a run with its lanes kept as separate netlists was not finished. Nine units were timed only in an earlier run, before pre-placement buffering was added. A flat `bkn_top` does not fit the machine's memory, so the target runs unit by unit. The layout of `bkn_tile_overlap` was stopped in detailed routing for lack of memory; only `bkn_depth_sum` and `bkn_regs` have been laid out to the end. The RAM macros' collision rule (a read of the word being written returns the old word) is assumed, because their LIB states none.
+- Timing at 320 MHz before placement (`make synth`): `bkn_quad_dispatch` fails by 356 ps on paths from the shader array's ready inputs to the primitive reference counts, and by 7.2 ps between flops from the shadow ticket RAM to the reference counts (second run, after a quad was made to wait out the clock in which its planes hand over; the first run gave -377 and -66 ps). `bkn_list_writer` fails by 413 ps between flops, from the cache's retire valid flags to the write launcher's chunk tags (124 cells deep); its first run failed by 391 ps on the tail table writes, which are now staged one clock. `bkn_raster` fails by 2,673 ps on the combinational path from `i_hiz_reject` to `o_hiz_deal` and passes between flops. `bkn_zs` has no timing result: flattened apart from its depth interpolators it did not get through ABC within the time limit, and a run with its lanes kept as separate netlists was not finished. Nine units were timed only in an earlier run, before pre-placement buffering was added. A flat `bkn_top` does not fit the machine's memory, so the target runs unit by unit. The layout of `bkn_tile_overlap` was stopped in detailed routing for lack of memory; only `bkn_depth_sum` and `bkn_regs` have been laid out to the end. The RAM macros' collision rule (a read of the word being written returns the old word) is assumed, because their LIB states none.
 - The list writer's mutant rows M09, M13 and M15 survive: M09 weakens an elaboration check that no legal size trips, and M13 and M15 run a loop one step past a two-element array whose extra writes are dropped. They need an equivalence proof, so the list writer stays out of the CI mutant run.
 - `tile_load_scratch` (24 passes of scratch store and load across slot layouts) stops in its tenth pass on the store engine's assertion that at most 64 store bursts of one pass copy are between start and acknowledgement. The test was written against the store engine with one memory port channel and first run against the engine with two, and the cause is not analysed.
 - The early return of parking credits (a quad whose predecessor retired before any of its beats returned gives its credits back) is checked by the order unit's tests and by the lane proofs, but it is not in the Murphi models of the ordering protocol and has had no design review of its own.
