@@ -72,16 +72,16 @@ The software register header is `sw/include/bkn_regs.h`.
 | Binning rate, strip binning | 1 triangle/clock | 0.923 triangles/clock | strips of 4 tile rows in mesh order, memory 100 cycles | `make test-top_strip_rate_mesh` |
 | Bin setup and tile overlap | 1 triangle/clock | 1.000 triangles/clock | 1- to 2-tile triangles | `make test-tile_overlap_rate` |
 | List writer alone | 1 triangle/clock | 0.995 triangles/clock from the pass start | two-tile triangles on a random walk, memory 100 cycles | `make test-list_writer_rate` |
-| Strip latency | 320 cycles | worst 542, mean 435.4 cycles over 8 strips | 60-tile strips, memory 100 cycles, the renderer loading and storing | `make test-top_strip_latency` |
+| Strip latency | 320 cycles | worst 458, mean 412.6 cycles over 8 strips | 60-tile strips, memory 100 cycles, the renderer loading and storing | `make test-top_strip_latency` |
 | Strip flush latency, list writer alone | 320 cycles | max 269, mean 237.8 cycles | 60-tile strips, memory 100 cycles | `make test-list_writer_strip_latency` |
 | Rasterizer alone, 1x | 13.6 px/clock | 14.23 / 15.09 / 15.32 / 15.33 px/clock (4 per quad) | 16 / 64 / 256 / 1,024-pixel triangles, 16x16 tiles, ready always | `make test-raster_perf_1x` |
 | Rasterizer alone, 2x | 13.6 px/clock | 14.48 / 14.99 / 15.20 / 15.25 px/clock | as above | `make test-raster_perf_2x` |
 | Rasterizer alone, 4x | 6.8 px/clock | 9.22 / 8.70 / 8.30 / 8.05 px/clock | as above | `make test-raster_perf_4x` |
-| Raster rate at the top level, 1x | 13.6 px/clock | 2.22 px/clock (1.65 covered samples/clock) | 32x32 tiles, 16- to 1,024-pixel triangles, shader 64 to 256 cycles out of order, colour and depth stored, memory 100 cycles | `make test-top_raster_rate` |
-| Raster rate at the top level, 2x | 13.6 px/clock | 1.73 px/clock | as above at 2x | `make test-top_raster_rate_2x` |
-| Raster rate at the top level, 4x | 6.8 px/clock | 1.16 px/clock | as above at 4x | `make test-top_raster_rate_4x` |
-| Raster rate per triangle size, 32x32 tiles | 13.6 px/clock | 4.63 / 3.74 / 3.42 / 3.77 px/clock | right triangles of 16 / 64 / 256 / 1,024 pixels on 256 x 256 pixels | `make test-top_raster_rate_32x32` |
-| Raster rate per triangle size, 16x16 tiles | 13.6 px/clock | 2.56 / 2.06 / 1.90 / 2.11 px/clock | as above at 16x16 tiles | `make test-top_raster_rate_16x16` |
+| Raster rate at the top level, 1x | 13.6 px/clock | 2.12 px/clock (1.58 covered samples/clock) | 32x32 tiles, 16- to 1,024-pixel triangles, shader 64 to 256 cycles out of order, colour and depth stored, memory 100 cycles | `make test-top_raster_rate` |
+| Raster rate at the top level, 2x | 13.6 px/clock | 1.81 px/clock | as above at 2x | `make test-top_raster_rate_2x` |
+| Raster rate at the top level, 4x | 6.8 px/clock | 1.15 px/clock | as above at 4x | `make test-top_raster_rate_4x` |
+| Raster rate per triangle size, 32x32 tiles | 13.6 px/clock | 5.00 / 4.24 / 3.59 / 3.94 px/clock | right triangles of 16 / 64 / 256 / 1,024 pixels on 256 x 256 pixels | `make test-top_raster_rate_32x32` |
+| Raster rate per triangle size, 16x16 tiles | 13.6 px/clock | 3.17 / 2.85 / 2.53 / 2.44 px/clock | as above at 16x16 tiles | `make test-top_raster_rate_16x16` |
 | List reader | (feeds the rasterizer) | 0.632 triangle-tile pairs/clock, 0.99 read beats/clock | 16x16 tiles, mean list 138, memory 100 cycles | `make test-list_reader_rate` |
 | Return to retire beat, unparked quad, order unit | 3 of the 10 cycles | 3 cycles | 24,947 beats | `make test-quad_order_random` |
 | Return to tile buffer, unparked quad, top level | 10 cycles | worst 8 cycles for early quads (487) and for late quads (507), last return to last colour write | 256 x 256, 1x RGBA8, early and late states, random return order | `make test-top_order_late_retire` |
@@ -91,7 +91,7 @@ The software register header is `sw/include/bkn_regs.h`.
 | Store start | 40 cycles from the later of the last retire and the tile end at the order unit | worst 23, mean 16.2 cycles over 256 tiles (last return to first burst: worst 29 against 50) | random triangles, 16x16 tiles, memory 20 cycles | `make test-top_retire_store` |
 | Store start, two tiles on one clock | 50 cycles from the last return | worst 37 cycles | two 32x32 tiles, 1x and 4x RGBA8, 1x RGBA16F, memory 20 cycles | `make test-top_store_together` |
 | Store start, review case R2-6 | 40 cycles | worst 20 cycles, mean 15.2 over 64 tiles; two tiles on one clock while others render: worst 19 | full 16x16 tiles blended, four lanes busy, tiles of one bank rendering, memory 20 cycles | `make test-top_retire_store_busy` |
-| Resolve and store rate | 8 px/clock | 3.89 px/clock for RGBA16F at 4x, 5.06 at 2x, 7.07 to 7.49 for the 32-bit formats | every format at 2x and 4x, 16x16 tiles, memory 20 cycles | `make test-top_resolve_rate` |
+| Resolve and store rate | 8 px/clock | 3.88 px/clock for RGBA16F at 4x, 5.01 at 2x, 7.10 to 7.49 for the 32-bit formats | every format at 2x and 4x, 16x16 tiles, memory 20 cycles | `make test-top_resolve_rate` |
 | Layout of `bkn_depth_sum` on ASAP7 | 320 MHz | routed, 0 DRC, setup slack +48.8 ps, hold slack +50.8 ps, 15,881 cells | slow and fast corners | `make pnr PNR_TOP=bkn_depth_sum PNR_LIST=rtl/common.f` |
 | Layout of `bkn_regs` on ASAP7 | 320 MHz | routed, 0 DRC, 0 antenna violations, setup slack +956.1 ps, hold slack +35.6 ps, 6,201 cells, 777.8 um2 | slow and fast corners | `make pnr PNR_TOP=bkn_regs PNR_LIST=rtl/bkn_top.f` |
 | Layout of `bkn_tile_overlap` on ASAP7, up to global route | 320 MHz | setup slack +955.7 ps (fmax 461 MHz) after global route, no hold violation after repair, 82,460 cells; detailed routing was stopped at 17 GB | slow corner | `make pnr PNR_TOP=bkn_tile_overlap PNR_LIST=rtl/bkn_top.f` |
@@ -103,15 +103,16 @@ The quad ordering protocol is model-checked in Murphi (`make model`); `doc/order
 
 Every failing test is listed in `dv/known_failures.txt` with its reason; CI reports them as known failures and does not fail on them.
 
-- Raster rate at the top level is far below its target in every test (`top_raster_rate`, `top_raster_rate_2x`, `top_raster_rate_4x`, `top_raster_rate_16x16`, `top_raster_rate_32x32`). The scenes store colour and depth at 100-cycle memory, and the stores bound them: a 32x32 tile writes 64 bursts, each holding one of the 32 write places for about 106 cycles. With stores left out (a local run, not a test), the parking credits bind next at about 6.8 px/clock: a tile's quads leave in 30 to 50 clocks at the target rate, so a later quad at a position nearly always finds its predecessor in the shader and holds a credit far longer than 128 credits allow. Returning a quad's credits once its predecessor has been written, before any of its beats has parked, is agreed but not built. Small scattered triangles are also bound by the list reader (a record burst and an ID burst per pair against 64 reads outstanding).
+- Raster rate at the top level is far below its target in every test (`top_raster_rate`, `top_raster_rate_2x`, `top_raster_rate_4x`, `top_raster_rate_16x16`, `top_raster_rate_32x32`). The scenes store colour and depth at 100-cycle memory, and the stores bound them: a 32x32 tile writes 64 bursts, each holding one of the 32 write places for about 106 cycles. With stores left out (a local run, not a test), the parking credits bind next at about 6.8 px/clock: a tile's quads leave in 30 to 50 clocks at the target rate, so a later quad at a position nearly always finds its predecessor in the shader and holds a credit far longer than 128 credits allow. Returning a quad's credits once its predecessor has retired, before any of its beats has returned, is built and leaves these figures unchanged: with stores left out it moved the 1x scene from 6.89 to 7.12 px/clock. Interleaving several open tiles, so that one position's quads are spaced beyond the shader latency, would change the architecture and is not done. Small scattered triangles are also bound by the list reader (a record burst and an ID burst per pair against 64 reads outstanding).
 - Hierarchical Z is not built (`top_hiz`, `top_hiz_bounds`), so no block is ever rejected and PERF_HIZ_REJECTS stays 0. The specification requires a rejection whenever its conditions hold. The rasterizer's reject hook exists and is tied off.
 - A 1x pass submitted while a one-tile 4x RGBA16F pass of 400 triangles renders stops making progress (`top_pass_change`, round 2, watchdog), and the 4x pass takes about 207,000 cycles to accept its stream. Whether the block or the testbench stalls is not analysed. Rounds 0 and 1 of the same test pass, with 51 and 135 quads of the 4x pass in flight at the 1x pass's first dispatch.
 - Store start: depth and stencil store reads share their RAM with the depth tests of the bank. A first burst that reads depth (every target discarded) can take 8 clocks longer while early tests run, and late tests delay it without a bound.
-- Resolve rate: 3.89 px/clock for RGBA16F at 4x, 5.06 at 2x and 7.07 to 7.49 for the 32-bit formats against 8 (`top_resolve_rate`). The store has one data channel per engine into the memory port, but it reads one word per lane and clock, which caps the 32-bit formats at 2x and 4x and RGBA16F at 2x at exactly 8 px/clock and RGBA16F at 4x at 4 px/clock.
-- Strip binning runs at 0.923 triangles/clock (`top_strip_rate_mesh`): write-backs under the strip dirty-line cap wait on the chunk-image RAM's one read port, and each strip's header walk holds the tail table. A strip's lists complete up to 542 cycles after its end against 320 while tiles load and store (`top_strip_latency`); the first strip, with no store running, already takes about 330. The figure was 469 before the store engines got a memory port channel each and urgent first bursts, and which of those changes costs the strip flush is not known.
+- Resolve rate: 3.88 px/clock for RGBA16F at 4x, 5.01 at 2x and 7.10 to 7.49 for the 32-bit formats against 8 (`top_resolve_rate`). The store has one data channel per engine into the memory port, but it reads one word per lane and clock, which caps the 32-bit formats at 2x and 4x and RGBA16F at 2x at exactly 8 px/clock and RGBA16F at 4x at 4 px/clock.
+- Strip binning runs at 0.923 triangles/clock (`top_strip_rate_mesh`): write-backs under the strip dirty-line cap wait on the chunk-image RAM's one read port, and each strip's header walk holds the tail table. A strip's lists complete up to 458 cycles after its end against 320 while tiles load and store (`top_strip_latency`); the first strip, with no store running, already takes about 330.
 - The dispatch unit is not proved for every reachable state: that it issues only what the order lane proof assumes is bounded to 24 clocks and checked in simulation. The list contents of the list writer are bounded to 13 clocks, which reach no completed domain: with memory and renderer always ready the first domain completes at clock 17, and a bounded run to that depth did not finish in 900 s (`doc/formal.rst`).
 - Timing at 320 MHz before placement (`make synth`): `bkn_quad_dispatch` fails by 356 ps on paths from the shader array's ready inputs to the primitive reference counts, and by 7.2 ps between flops from the shadow ticket RAM to the reference counts (second run, after a quad was made to wait out the clock in which its planes hand over; the first run gave -377 and -66 ps). `bkn_list_writer` fails by 413 ps between flops, from the cache's retire valid flags to the write launcher's chunk tags (124 cells deep); its first run failed by 391 ps on the tail table writes, which are now staged one clock. `bkn_raster` fails by 2,673 ps on the combinational path from `i_hiz_reject` to `o_hiz_deal` and passes between flops. `bkn_zs` has no timing result: flattened apart from its depth interpolators it did not get through ABC within the time limit, and a run with its lanes kept as separate netlists was not finished. Nine units were timed only in an earlier run, before pre-placement buffering was added. A flat `bkn_top` does not fit the machine's memory, so the target runs unit by unit. The layout of `bkn_tile_overlap` was stopped in detailed routing for lack of memory; only `bkn_depth_sum` and `bkn_regs` have been laid out to the end. The RAM macros' collision rule (a read of the word being written returns the old word) is assumed, because their LIB states none.
 - The list writer's mutant rows M09, M13 and M15 survive: M09 weakens an elaboration check that no legal size trips, and M13 and M15 run a loop one step past a two-element array whose extra writes are dropped. They need an equivalence proof, so the list writer stays out of the CI mutant run.
 - `tile_load_scratch` (24 passes of scratch store and load across slot layouts) stops in its tenth pass on the store engine's assertion that at most 64 store bursts of one pass copy are between start and acknowledgement. The test was written against the store engine with one memory port channel and first run against the engine with two, and the cause is not analysed.
 - The early return of parking credits (a quad whose predecessor retired before any of its beats returned gives its credits back) is checked by the order unit's tests and by the lane proofs, but it is not in the Murphi models of the ordering protocol and has had no design review of its own.
+- Because `tile_load_scratch` fails, the mutant rows of `bkn_resolve_store` are left out of the CI mutant run, which runs a unit's rows only while all of its own tests pass.
 - Coverage and the SymbiYosys proofs are not run in CI.
