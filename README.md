@@ -34,7 +34,8 @@ Working and tested at the top level, bit for bit against the C reference model:
 - Strip binning at every tile size with 1 to 4 tile rows per strip, empty strips, an early TLAST, a large list per strip and beats after the last strip (`top_strip_bin`). A strip's headers are written only after every entry write of the strip has been issued.
 - Rendering with exact edge functions and the top-left rule, the fused FP32 depth interpolation, early depth and stencil with every function and operation, quads to the shader array with the primitive side channel, in-order retire, blending with every factor and equation, write masks, fast clear and tile store.
 - Quad parking: a quad that finds an earlier quad pending at its position takes parking credits and is parked in its lane until its predecessor has retired, dispatch stalls only when the credits run out, and woken quads retire within the specification's bound (`top_order_reverse` with 64 quads at one position returned newest first, `top_order_credits`, `top_order_wake_run`, `top_order_wake_interval`, `top_order_beat_parked`, `top_order_parked_bound`).
-- The late depth and stencil test for states that discard or write depth, on the first beat of a quad, with the kept mask for its other beats, the late-Z pending count and the demotion of early quads behind a late one (`top_pass_discard`, `top_discard_d32f`, `top_order_discard`, `top_order_random`, `top_order_late_retire`, `top_order_two_target_stencil`). A tile whose every fragment is discarded is among them.
+- The late depth and stencil test for states that discard or write depth, on the first beat of a quad, with the kept mask for its other beats, the late-Z pending count and the demotion of early quads behind a late one at 1x, 2x and 4x (`top_pass_discard`, `top_discard_d32f`, `top_order_discard`, `top_order_random`, `top_order_late_retire`, `top_order_two_target_stencil`, `top_late_msaa`). A tile whose every fragment is discarded is among them. Every quad with no earlier quad pending reaches the tile buffer within the specification's 10 cycles (`top_retire_latency`).
+- The register block with its performance counters checked pass by pass against counts made at the ports, through a frame, a strip, a rejected descriptor, pool exhaustion, a bus error and a return-rule abort (`top_regs_counters`). A tile's store starts within 40 cycles of its last retire under the review case R2-6 conditions (`top_retire_store_busy`).
 - 2x and 4x MSAA, every tile size and tile order, a triangle at the coordinate limits at every tile size and sample count, and slivers and fans on tile boundaries at 2x and 4x (`top_msaa_2x`, `top_msaa_4x`, `top_tile_sizes`, `top_tile_orders`, `top_limits_images`, `top_msaa_edges`).
 - Every colour format (RGBA8, RGB10A2, RGBA16F, R32F blended in FP32), up to four targets, FP16 and FP32 resolve, and D32F_S8X24 (`top_formats_color`, `top_targets_four`, `top_depth_d32f`).
 - Passes with new modes back to back, one starting while the previous one stores (`top_pass_modes`), and loads and stores of a pass held behind the previous pass's stores when their target or depth regions overlap (`top_pass_overlap`).
