@@ -25,7 +25,7 @@ formal-%:
 	@FORMAL_TIMEOUT=$${FORMAL_TIMEOUT:-900} $(FORMAL_DIR)/run_proof.sh $* $(formal_$*_SBY)
 
 # Concurrent assertions of the proofs, run in Verilator with random legal stimulus
-FORMAL_QUAD_ORDER_FILES := rtl/bkn_pkg.sv rtl/common/bkn_ram_1r1w.sv rtl/common/bkn_arb_rr.sv \
+FORMAL_QUAD_ORDER_FILES := -I$(FORMAL_DIR) rtl/bkn_pkg.sv rtl/common/bkn_ram_1r1w.sv rtl/common/bkn_arb_rr.sv \
   rtl/bkn_quad_dispatch_pkg.sv rtl/bkn_quad_dispatch_lane.sv rtl/bkn_quad_dispatch.sv rtl/bkn_quad_order_pkg.sv \
   rtl/bkn_quad_order_park.sv rtl/bkn_quad_order_lane.sv rtl/bkn_quad_order.sv $(FORMAL_DIR)/formal_ram_probe.sv $(FORMAL_DIR)/quad_order/formal_quad_order.sv \
   $(FORMAL_DIR)/quad_order/formal_quad_order_sva.sv $(FORMAL_DIR)/quad_order/tb_formal_quad_order.sv
@@ -40,7 +40,7 @@ formal_sva_quad_order_busy_TOP   := tb_formal_quad_order
 formal_sva_quad_order_busy_FILES := $(FORMAL_QUAD_ORDER_FILES)
 formal_sva_quad_order_busy_ARGS  := +seed_name=proof_size_full_rate +tiles=400 +return_percent=100 +ready_percent=100
 
-FORMAL_LIST_WRITER_FILES := rtl/bkn_pkg.sv rtl/bkn_list_writer_pkg.sv rtl/common/bkn_fifo.sv rtl/common/bkn_ram_1r1w.sv \
+FORMAL_LIST_WRITER_FILES := -I$(FORMAL_DIR) rtl/bkn_pkg.sv rtl/bkn_list_writer_pkg.sv rtl/common/bkn_fifo.sv rtl/common/bkn_ram_1r1w.sv \
   rtl/bkn_list_writer_alloc.sv rtl/bkn_list_writer_records.sv rtl/bkn_list_writer_image.sv rtl/bkn_list_writer_lines.sv \
   rtl/bkn_list_writer_retire.sv rtl/bkn_list_writer_tail.sv rtl/bkn_list_writer_launch.sv rtl/bkn_list_writer_cache.sv \
   rtl/bkn_list_writer.sv $(FORMAL_DIR)/list_writer/formal_list_writer.sv \

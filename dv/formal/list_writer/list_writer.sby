@@ -45,5 +45,6 @@ cover: prep -top formal_list_writer
 ../../../rtl/bkn_list_writer_launch.sv
 ../../../rtl/bkn_list_writer_cache.sv
 ../../../rtl/bkn_list_writer.sv
+../formal_defs.svh
 formal_list_writer.sv
 formal_list_writer_alloc.sv

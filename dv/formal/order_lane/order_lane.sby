@@ -29,4 +29,5 @@ prep -top formal_order_lane
 ../../../rtl/bkn_quad_order_park.sv
 ../../../rtl/bkn_quad_order_lane.sv
 ../formal_ram_probe.sv
+../formal_defs.svh
 formal_order_lane.sv

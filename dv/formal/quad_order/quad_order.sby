@@ -30,4 +30,5 @@ prep -top formal_quad_order
 ../../../rtl/bkn_quad_order_lane.sv
 ../../../rtl/bkn_quad_order.sv
 ../formal_ram_probe.sv
+../formal_defs.svh
 formal_quad_order.sv
