@@ -112,7 +112,7 @@ Second review
      - Hierarchical Z rejects B (LESS, z = 0.5) against a block maximum of 0.2 while A (ALWAYS, z = 0.9, depth write) waits in the lane queues to raise it.
      - data corruption
      - A block reject is allowed only when no quad that can still move the block's range is between block acceptance and its range update.
-     - ``top_hiz`` (steps 2 and 3), ``top_hiz_bounds`` (steps 16 to 19)
+     - ``top_hiz`` (steps 2 and 3), ``top_hiz_bounds`` (steps 16 to 19), ``hiz_d24_1x``, ``hiz_d32f_2x``, ``hiz_d24_4x`` (unit: no block rejected while a quad of a depth-writing state is in flight over it, including quads that an older window deals while the new one waits for its answer)
    * - R2-3
      - Pass N+1 clears and stores a tile of the same target before pass N's slow tile is stored, and pass N's store lands last.
      - data corruption

@@ -423,6 +423,8 @@ Hierarchical Z
 
 Hierarchical Z never changes the image. It keeps a conservative minimum and maximum depth per 8x8 pixel block of a tile slot and rejects a block for a triangle only when the depth function is LESS, LEQUAL, GREATER or GEQUAL, no stencil operation of the state can write, and no quad that could still move the block's range is in flight between the block's acceptance and its range update. The last condition covers quads in the lane queues, quads waiting for a late test, and quads of a state with ALWAYS or NOTEQUAL that write depth. A clear sets the range to the clear value and a load sets it to the full range. The range of a block is the union of the ranges of its 16 quads. A depth write that covers every sample of a quad sets that quad's range to the values written, and a partial one widens it to include them. Rejection is required as well as allowed: when the conditions above hold and the triangle's depth over the block fails the depth function against every value of the block's range, the block is rejected and counted in PERF_HIZ_REJECTS.
 
+The triangle's depth over a block is its depth interpolation (see Arithmetic) at the four corners of the block's sample box. The box spans the centres of the block's pixels, widened by 64 at 2x and by 96 at 4x in 1/256 pixel, and the plane counts there whether or not the triangle reaches it. After a load the range is 0 to 16777215 for D24S8, and every 32-bit value compared as unsigned for D32F_S8X24, because loaded depth is not clamped. A state whose shader returns depth (``writes_depth``) is never rejected. PERF_HIZ_REJECTS counts a triangle and block once per tile, in the first window of the triangle that rejects the block and covers one of its samples.
+
 Ordering between requests
 -------------------------
 

@@ -56,6 +56,10 @@ Channel             Producer                 Consumer                  Payload  
 ``prim_token``      raster                   quad_dispatch             ``prim_token_t``    One per triangle-tile pair that produced a quad, in order
 ``hiz_query``       raster                   hiz                       ``hiz_query_t``     Pulse per triangle window. ``hiz_reject`` (one bit per 8x8 block) answers it ``HIZ_LATENCY`` clocks later
 ``hiz_deal``        raster                   hiz                       ``hiz_deal_t``      Pulse per lane, in the clock of the answer: the quads per block that the lane queue takes from the window
+``hiz_update``      zs                       hiz                       ``update_t``        Pulse per lane. Depth that a quad's early or late test wrote: the samples, their values and the quad's block
+``hiz_release``     zs                       hiz                       ``block_t``         Pulse per lane. The early lane has passed a quad of a depth-writing state
+``hiz_raise``       zs                       hiz                       ``block_t``         Pulse per lane. A quad left the early lane late
+``hiz_lower``       zs                       hiz                       ``block_t``         Pulse per lane. A late quad's pending count fell
 ``zs_quad``         zs                       quad_dispatch             ``zs_quad_t``       Per lane, after the early test. Killed quads are not forwarded
 ``issue``           quad_dispatch            quad_order                ``issue_t``         Pulse per lane. Written into the tag table at dispatch
 ``retire``          quad_order               quad_dispatch, zs         ``retire_t``        Pulse per lane. Frees the tag, credits and primitive reference
@@ -66,8 +70,7 @@ Channel             Producer                 Consumer                  Payload  
 ``slot_free``       resolve_store            tile_sched                ``tile_slot_t``     Pulse. The slot's store has been issued and read out of the buffer
 ``pass_stored``     resolve_store            cmdq                      ``copy_t``          Pulse. Every store of the pass copy is acknowledged
 ``slot_ready``      tile_load                zs, resolve_store         32-bit mask         Level. Slot prepared (cleared or loaded)
-==================  =======================  ========================  ==================  ==========================================
-Pass state reaches the units as levels: ``o_bin_pass`` (``pass_t``) with ``o_bin_valid`` and ``o_bin_copy`` for the binning side, and ``o_rnd_pass[2]`` with ``o_rnd_valid[2]`` for the two rendering copies. A unit takes the copy named by the work it holds and never a live register.
+==================  =======================  ========================  ==================  ===================================Pass state reaches the units as levels: ``o_bin_pass`` (``pass_t``) with ``o_bin_valid`` and ``o_bin_copy`` for the binning side, and ``o_rnd_pass[2]`` with ``o_rnd_valid[2]`` for the two rendering copies. A unit takes the copy named by the work it holds and never a live register.
 
 Payload conventions
 ^^^^^^^^^^^^^^^^^^^
@@ -93,7 +96,7 @@ List reader and rasterizer
 
 The list reader groups the entries of a tile that share a record block and reads each group as one burst per run of slots, plus the ID beats it needs: beat 14 for slots 0 to 7, beat 15 for slots 8 to 13. A run that reaches slot 13 brings beat 15 (and beat 14) along, and a beat the group does not need is dropped on arrival. Each group therefore costs at least two bursts unless its run reaches slot 13, so scattered triangles are bound by the 64 reads outstanding on the two managers.
 
-The rasterizer walks each pair in windows 16 pixels wide and 16, 8 or 4 rows tall (1x, 2x, 4x), one window per clock. A triangle window asks hierarchical Z which 8x8 blocks of the tile reject it in the clock it enters the cover stage (``hiz_query``), and its coverage waits ``HIZ_LATENCY`` clocks for the answer. Samples in rejected blocks are cleared before the window is dealt to the lane queues, and the lane queues and the token queue are ``HIZ_LATENCY - 1`` entries deeper to keep one window per clock. Windows that are held for the answer are not yet counted in ``hiz_deal``, so hierarchical Z must treat the blocks of the windows it has answered but not yet seen dealt as busy.
+The rasterizer walks each pair in windows 16 pixels wide and 16, 8 or 4 rows tall (1x, 2x, 4x), one window per clock. A triangle window asks hierarchical Z which 8x8 blocks of the tile reject it in the clock it enters the cover stage (``hiz_query``), and its coverage waits ``HIZ_LATENCY`` clocks for the answer. Samples in rejected blocks are cleared before the window is dealt to the lane queues, and the lane queues and the token queue are ``HIZ_LATENCY - 1`` entries deeper to keep one window per clock. Windows that are held for the answer are not yet counted in ``hiz_deal``, so hierarchical Z reads its counts again just before it answers and takes the quads of the window being dealt from the deal itself (see Hierarchical Z).
 
 Incremental render
 ------------------
@@ -130,6 +133,41 @@ Blend computes beside the late test and, in its write stage (clock 5 of the beat
 The late lane holds the ports in the clock of its read and in the clock three later, because the early lane writes two clocks after its own read and a late write lands five clocks after the late read. Two tests at one quad position must be at least five clocks apart, since a read is merged only with the write of its own clock. Blend relies on the same spacing for colour, and both units assert it.
 
 A late 4x quad has two depth words, one for pixels 0 and 1 and one for pixels 2 and 3. The late lane tests the first word in the beat's own clock and the second one clock later, each through the table above, which the quad's interval of two leaves free. Blend's first colour word meets the first half's survivors and its later words meet the whole quad's, one clock behind. The kept mask is written from the second half, so a late 4x quad reaches the tile buffer 9 clocks after its return.
+
+Hierarchical Z
+--------------
+
+``bkn_hiz`` keeps a depth range per 8x8 block and answers each window query ``HIZ_LATENCY`` (6) clocks after it. The blocks of a slot are numbered within its bank the way the slots divide the depth RAM: slot ``s`` starts at block ``s[3:0]`` x 64 / slots per bank of bank ``s[4]``. A bank therefore holds at most 64 blocks while the pass has a depth attachment, and slots of two layouts in one bank never share a block. Each lane keeps its own part of every block:
+
+=======================  =========  ===========================================================================
+Storage                  Entries    Contents
+=======================  =========  ===========================================================================
+Quad ranges              128        Minimum and maximum of the lane's four quads of the block, in ``bkn_ram_1r1w``
+Block ranges             4 x 32     Union of those four quads, one RAM per parity of block column and row, so the blocks of a window are read in one clock
+Fresh flags              128        The block still holds the start range of its slot
+Busy counts              128        Quads that can still move the block's range, 10 bits
+=======================  =========  ===========================================================================
+
+The depth unit reports every quad whose test wrote depth on ``hiz_update``: the early lane in its compute stage on the quad's last word, and the late lane in its test clock. The two reports never meet in one clock, because they share the lane's depth write port. The lane reduces the written samples to a range in two clocks and then reads the block's quad ranges. A write that covers every sample of the quad replaces the quad's range, and a partial one widens it. The quad ranges and the lane's block range are written four clocks after the report, and a read that misses the two writes before it takes them by forwarding. The prep handshake of a slot marks its blocks fresh in every lane. A fresh block reads as the copy's clear depth, converted as a shader depth, or after a load as the range from 0 to the largest value of the format. For D32F that is all ones, because loaded depth is not clamped.
+
+A lane's busy count of a block rises by the quads that the lane takes from a window (``hiz_deal``) when the window's state writes depth, and falls when the early lane passes such a quad (``hiz_release``). It also rises for every quad that leaves the early lane late, whatever its state (``hiz_raise``), and falls when the depth unit lowers that quad's pending count (``hiz_lower``), six clocks after its retire. Falls take effect four clocks after their report, in the clock in which the range write of the same quad lands, so a block whose counts read zero already holds every write reported before. The counts are read in clock 1 with the block ranges, and again in clock 5, because the windows that were between query and deal in clock 1 have been dealt since. The window one stage ahead is dealt in clock 5 itself, so its quads are taken from the deal. A window that was rejected deals no quad and leaves its blocks free, so consecutive triangles over one block are each rejected. Quads dealt after clock 1 cannot have their range writes land before clock 5, so the ranges read in clock 1 hold for them.
+
+=====  ===========================================================================================
+Clock  Query (window in clock 0)
+=====  ===========================================================================================
+0      State lookup
+1      Blocks of the window, busy counts and fresh flags, block range reads, corners of the sample boxes
+2      Union of the four lanes' ranges, depth sums start
+3, 4   Depth sums
+5      Busy counts and the deal of the window ahead, bound against range, reject registered
+6      Answer, quads dealt and counted, PERF_HIZ_REJECTS step
+=====  ===========================================================================================
+
+A window starts on any quad of the tile, so it touches up to three block columns and, at 1x, three block rows. The unit tests the blocks of its first two columns and rows, which fall in different parity classes. A block in a third column or row is never rejected from that window, so its samples there are always dealt, and the specification's rule that a reject is required does not hold for them. Quads are counted in every block that the window touches.
+
+A tested block is rejected when all of the following hold: the pass has a depth attachment and ``hiz_off`` clear, the slot is prepared (``slot_ready``), the state has depth enabled with LESS, LEQUAL, GREATER or GEQUAL and no shader depth, no stencil operation of the triangle's facing can write (stencil disabled, a write mask of 0, or KEEP for all three operations), the depth plane is finite, the block is not busy, and the triangle's bound fails against the whole range. The bound is the depth interpolation at the corner of the block's sample box where the plane is lowest (LESS, LEQUAL) or highest (GREATER, GEQUAL), picked by the signs of the gradients. The box spans the block's pixel centres, widened by 64 at 2x and 96 at 4x in 1/256 pixel. The fused sum and the clamp are monotonic, so no sample of the block lies beyond the bound. A state with shader depth is never rejected, because its plane does not give its depth.
+
+A rejected block counts in PERF_HIZ_REJECTS when the window has covered samples in it (``hiz_query.covered``) and the block has not been counted for the same pair before. The record of counted blocks starts again with the first window of each pair (``hiz_query.first``), because a block spans several windows.
 
 Abort
 -----
@@ -257,7 +295,7 @@ PERF_CULLED             ``o_perf_culled`` of bin setup
 PERF_HITS               ``o_perf_hits`` of the list writer, 0 to 4
 PERF_QUADS              lanes with ``o_quad_valid`` and ``i_quad_ready`` both high
 PERF_TILES              ``o_slot_free_valid`` of the store unit
-PERF_HIZ_REJECTS        0, because hierarchical Z is not built
+PERF_HIZ_REJECTS        ``o_perf_rejects`` of hierarchical Z, 0 to 4
 PERF_PARKED             ``o_perf_parked`` of quad dispatch, the lanes granted parking credits
 PERF_CREDIT_STALLS      ``o_perf_credit_stall`` of quad dispatch, a credit request not granted
 PERF_SHADER_STALLS      some lane with ``o_quad_valid`` high and ``i_quad_ready`` low

@@ -47,6 +47,17 @@ module bkn_raster_cover
   always_comb begin
     o_hiz_query_valid = i_window_valid && (i_window.info.kind == PAIR_TRIANGLE);
     o_hiz_query.job = i_window.info.job;
+    o_hiz_query.first = i_window.first;
+    o_hiz_query.covered = '0;
+    for (int i = 0; i < WINDOW_COLUMNS; i++) begin
+      for (int rs = 0; rs < ROW_TERMS; rs++) begin
+        logic [1:0] block_x;
+        logic [1:0] block_y;
+        block_x = 2'((5'(i_window.window_x) + 5'(i)) >> 3);
+        block_y = 2'((5'(i_window.window_y) + 5'(term_row(i_window.info.samples, 4'(rs)))) >> 3);
+        if (covered[i][rs]) o_hiz_query.covered[{block_y, block_x}] = 1'b1;
+      end
+    end
     o_hiz_query.window_x = i_window.window_x;
     o_hiz_query.window_y = i_window.window_y;
     o_hiz_query.samples = i_window.info.samples;

@@ -24,15 +24,17 @@ package bkn_raster_pkg;
 
   // Window of a triangle asking which blocks hierarchical Z rejects
   typedef struct packed {
-    tile_job_t  job;
-    logic [4:0] window_x;
-    logic [4:0] window_y;
-    samples_e   samples;
-    state_id_t  state_id;
-    logic       front;
-    fp32_t      depth_c;
-    fp32_t      depth_a;
-    fp32_t      depth_b;
+    tile_job_t   job;
+    logic        first;
+    hiz_blocks_t covered;
+    logic [4:0]  window_x;
+    logic [4:0]  window_y;
+    samples_e    samples;
+    state_id_t   state_id;
+    logic        front;
+    fp32_t       depth_c;
+    fp32_t       depth_a;
+    fp32_t       depth_b;
   } hiz_query_t;
 
   // Quads that one lane takes from a window, per block

@@ -35,6 +35,7 @@ rtl/bkn_resolve_store_pkg.sv
 rtl/bkn_tile_buffer_pkg.sv
 rtl/bkn_tile_sched_pkg.sv
 rtl/bkn_zs_pkg.sv
+rtl/bkn_hiz_pkg.sv
 rtl/bkn_bin_cross.sv
 rtl/bkn_bin_setup.sv
 rtl/bkn_blend.sv
@@ -90,4 +91,6 @@ rtl/bkn_zs_lane.sv
 rtl/bkn_zs_late.sv
 rtl/bkn_zs_word.sv
 rtl/bkn_zs_write.sv
+rtl/bkn_hiz_lane.sv
+rtl/bkn_hiz.sv
 rtl/bkn_top.sv

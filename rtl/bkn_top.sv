@@ -250,16 +250,20 @@ module bkn_top
   logic prim_token_valid;
   logic prim_token_ready;
   prim_token_t prim_token;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Nothing answers the hierarchical-Z queries yet, so every block is accepted
   logic hiz_query_valid;
   bkn_raster_pkg::hiz_query_t hiz_query;
   logic [LANES-1:0] hiz_deal_valid;
   bkn_raster_pkg::hiz_deal_t [LANES-1:0] hiz_deal;
-  /* verilator lint_on UNUSEDSIGNAL */
   bkn_raster_pkg::hiz_blocks_t hiz_reject;
-
-  assign hiz_reject = '0;
+  logic [LANES-1:0] hiz_update_valid;
+  bkn_hiz_pkg::update_t [LANES-1:0] hiz_update;
+  logic [LANES-1:0] hiz_release_valid;
+  bkn_hiz_pkg::block_t [LANES-1:0] hiz_release_block;
+  logic [LANES-1:0] hiz_raise_valid;
+  bkn_hiz_pkg::block_t [LANES-1:0] hiz_raise_block;
+  logic [LANES-1:0] hiz_lower_valid;
+  bkn_hiz_pkg::block_t [LANES-1:0] hiz_lower_block;
+  logic [2:0] perf_hiz_rejects;
   logic [LANES-1:0] zs_quad_valid;
   logic [LANES-1:0] zs_quad_ready;
   zs_quad_t [LANES-1:0] zs_quad;
@@ -361,6 +365,7 @@ module bkn_top
       perf.quads = perf.quads + 3'(o_quad_valid[lane] && i_quad_ready[lane]);
     end
     perf.tile = slot_free_valid;
+    perf.hiz_rejects = perf_hiz_rejects;
     perf.parked = perf_parked;
     perf.credit_stall = perf_credit_stall;
     perf.shader_stall = |(o_quad_valid & ~i_quad_ready);
@@ -717,7 +722,9 @@ module bkn_top
       .o_setup            (setup)
   );
 
-  bkn_raster u_raster (
+  bkn_raster #(
+      .HIZ_LATENCY(bkn_hiz_pkg::HIZ_LATENCY)
+  ) u_raster (
       .i_clk              (i_clk),
       .i_rst_n            (unit_rst_n),
       .i_rnd_valid        (rnd_valid),
@@ -777,7 +784,41 @@ module bkn_top
       .o_zs_stencil_wr_en  (zs_stencil_wr_en),
       .o_zs_stencil_wr_addr(zs_stencil_wr_addr),
       .o_zs_stencil_wr_data(zs_stencil_wr_data),
-      .o_zs_stencil_wr_mask(zs_stencil_wr_mask)
+      .o_zs_stencil_wr_mask(zs_stencil_wr_mask),
+      .o_hiz_update_valid  (hiz_update_valid),
+      .o_hiz_update        (hiz_update),
+      .o_hiz_release_valid (hiz_release_valid),
+      .o_hiz_release_block (hiz_release_block),
+      .o_hiz_raise_valid   (hiz_raise_valid),
+      .o_hiz_raise_block   (hiz_raise_block),
+      .o_hiz_lower_valid   (hiz_lower_valid),
+      .o_hiz_lower_block   (hiz_lower_block)
+  );
+
+  bkn_hiz u_hiz (
+      .i_clk              (i_clk),
+      .i_rst_n            (unit_rst_n),
+      .i_rnd_pass         (rnd_pass),
+      .i_state_write_valid(state_write_valid),
+      .i_state_write      (state_write),
+      .i_hiz_query_valid  (hiz_query_valid),
+      .i_hiz_query        (hiz_query),
+      .o_hiz_reject       (hiz_reject),
+      .i_hiz_deal_valid   (hiz_deal_valid),
+      .i_hiz_deal         (hiz_deal),
+      .i_prep_valid       (prep_valid),
+      .i_prep_ready       (prep_ready),
+      .i_prep             (prep),
+      .i_slot_ready       (slot_ready),
+      .i_update_valid     (hiz_update_valid),
+      .i_update           (hiz_update),
+      .i_release_valid    (hiz_release_valid),
+      .i_release_block    (hiz_release_block),
+      .i_raise_valid      (hiz_raise_valid),
+      .i_raise_block      (hiz_raise_block),
+      .i_lower_valid      (hiz_lower_valid),
+      .i_lower_block      (hiz_lower_block),
+      .o_perf_rejects     (perf_hiz_rejects)
   );
 
   bkn_quad_dispatch u_quad_dispatch (

@@ -47,7 +47,15 @@ module bkn_zs
     output logic          [      LANES-1:0] o_zs_stencil_wr_en,
     output stencil_addr_t [      LANES-1:0] o_zs_stencil_wr_addr,
     output ram_word_t     [      LANES-1:0] o_zs_stencil_wr_data,
-    output byte_mask_t    [      LANES-1:0] o_zs_stencil_wr_mask
+    output byte_mask_t    [      LANES-1:0] o_zs_stencil_wr_mask,
+    output logic          [      LANES-1:0] o_hiz_update_valid,
+    output bkn_hiz_pkg::update_t [LANES-1:0] o_hiz_update,
+    output logic          [      LANES-1:0] o_hiz_release_valid,
+    output bkn_hiz_pkg::block_t [LANES-1:0] o_hiz_release_block,
+    output logic          [      LANES-1:0] o_hiz_raise_valid,
+    output bkn_hiz_pkg::block_t [LANES-1:0] o_hiz_raise_block,
+    output logic          [      LANES-1:0] o_hiz_lower_valid,
+    output bkn_hiz_pkg::block_t [LANES-1:0] o_hiz_lower_block
 );
 
   localparam int unsigned STATE_DEPTH = PASS_COPIES * STATES;
@@ -100,6 +108,10 @@ module bkn_zs
     ram_word_t     late_stencil_wr_data;
     byte_mask_t    late_stencil_wr_mask;
     logic          hold;
+    logic          late_update_valid;
+    logic          early_update_valid;
+    bkn_hiz_pkg::update_t late_update;
+    bkn_hiz_pkg::update_t early_update;
 
     bkn_zs_late #(
         .STATE_DEPTH(STATE_DEPTH)
@@ -130,7 +142,9 @@ module bkn_zs
         .o_stencil_wr_en    (late_stencil_wr_en),
         .o_stencil_wr_addr  (late_stencil_wr_addr),
         .o_stencil_wr_data  (late_stencil_wr_data),
-        .o_stencil_wr_mask  (late_stencil_wr_mask)
+        .o_stencil_wr_mask  (late_stencil_wr_mask),
+        .o_hiz_update_valid (late_update_valid),
+        .o_hiz_update       (late_update)
     );
 
     // Share the lane's ports, the late test first
@@ -184,8 +198,20 @@ module bkn_zs
         .o_zs_stencil_wr_en   (early_stencil_wr_en),
         .o_zs_stencil_wr_addr (early_stencil_wr_addr),
         .o_zs_stencil_wr_data (early_stencil_wr_data),
-        .o_zs_stencil_wr_mask (early_stencil_wr_mask)
+        .o_zs_stencil_wr_mask (early_stencil_wr_mask),
+        .o_hiz_update_valid   (early_update_valid),
+        .o_hiz_update         (early_update),
+        .o_hiz_release_valid  (o_hiz_release_valid[lane]),
+        .o_hiz_release_block  (o_hiz_release_block[lane]),
+        .o_hiz_raise_valid    (o_hiz_raise_valid[lane]),
+        .o_hiz_raise_block    (o_hiz_raise_block[lane]),
+        .o_hiz_lower_valid    (o_hiz_lower_valid[lane]),
+        .o_hiz_lower_block    (o_hiz_lower_block[lane])
     );
+
+    // Depth written by either test, never both in one clock because they share the write port
+    assign o_hiz_update_valid[lane] = late_update_valid || early_update_valid;
+    assign o_hiz_update[lane] = late_update_valid ? late_update : early_update;
 
 `ifdef BKN_ASSERT
     // Late and early writes never meet, and late reads are never refused
@@ -193,6 +219,8 @@ module bkn_zs
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !(late_depth_wr_en && early_depth_wr_en));
     a_one_stencil_writer :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !(late_stencil_wr_en && early_stencil_wr_en));
+    a_one_hiz_update :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(late_update_valid && early_update_valid));
     a_late_granted :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_late_depth_rd_en[lane] |-> i_zs_depth_rd_grant[lane]);

@@ -43,7 +43,15 @@ module bkn_zs_lane
     output logic                                 o_zs_stencil_wr_en,
     output stencil_addr_t                        o_zs_stencil_wr_addr,
     output ram_word_t                            o_zs_stencil_wr_data,
-    output byte_mask_t                           o_zs_stencil_wr_mask
+    output byte_mask_t                           o_zs_stencil_wr_mask,
+    output logic                                 o_hiz_update_valid,
+    output bkn_hiz_pkg::update_t                 o_hiz_update,
+    output logic                                 o_hiz_release_valid,
+    output bkn_hiz_pkg::block_t                  o_hiz_release_block,
+    output logic                                 o_hiz_raise_valid,
+    output bkn_hiz_pkg::block_t                  o_hiz_raise_block,
+    output logic                                 o_hiz_lower_valid,
+    output bkn_hiz_pkg::block_t                  o_hiz_lower_block
 );
 
   localparam int unsigned COUNT_WIDTH = $clog2(OUT_DEPTH + 1);
@@ -164,8 +172,9 @@ module bkn_zs_lane
   assign raise = in_to_op && in_triangle && in_late;
 
   // Lower the count only once the late quad's depth write is in the RAM
-  logic      [RETIRE_DELAY-1:0] retire_late_r;
-  position_t [RETIRE_DELAY-1:0] retire_position_r;
+  logic                [RETIRE_DELAY-1:0] retire_late_r;
+  position_t           [RETIRE_DELAY-1:0] retire_position_r;
+  bkn_hiz_pkg::block_t [RETIRE_DELAY-1:0] retire_block_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -180,6 +189,12 @@ module bkn_zs_lane
       retire_position_r[RETIRE_DELAY-2:0],
       position_of(i_layout[slot_copy_r[i_retire.slot]], i_retire.slot, i_retire.qx, i_retire.qy)
     };
+    retire_block_r <= {
+      retire_block_r[RETIRE_DELAY-2:0],
+      bkn_hiz_pkg::quad_block(
+          i_layout[slot_copy_r[i_retire.slot]], i_retire.slot, i_retire.qx, i_retire.qy
+      )
+    };
   end
 
   assign lower = retire_late_r[RETIRE_DELAY-1];
@@ -193,6 +208,14 @@ module bkn_zs_lane
       if (lower) pending_r[lower_position] <= pending_r[lower_position] - 1'b1;
     end
   end
+
+  // Report late quads to hierarchical Z as the counts change
+  assign o_hiz_raise_valid = raise;
+  assign o_hiz_raise_block = bkn_hiz_pkg::quad_block(
+      i_layout[in_quad_r.job.copy], in_quad_r.job.slot, in_quad_r.qx, in_quad_r.qy
+  );
+  assign o_hiz_lower_valid = lower;
+  assign o_hiz_lower_block = retire_block_r[RETIRE_DELAY-1];
 
   // Slot base in the lane's half of the RAM, then the quad's word in the slot
   always_comb begin
@@ -449,6 +472,33 @@ module bkn_zs_lane
   assign o_zs_stencil_wr_addr = stencil_addr_t'(stencil_write_r.addr);
   assign o_zs_stencil_wr_data = stencil_write_r.data;
   assign o_zs_stencil_wr_mask = stencil_write_r.mask;
+
+  // Report each tested quad that hierarchical Z counted, with the depth it wrote
+  bkn_tile_buffer_pkg::layout_t compute_layout;
+  logic                         compute_counted;
+  logic                         compute_writes;
+
+  assign compute_layout = i_layout[compute_r.quad.job.copy];
+  assign compute_counted = compute_valid_r && compute_r.last_word
+      && (compute_r.quad.kind == PAIR_TRIANGLE) && (compute_r.depth_format != DEPTH_NONE)
+      && compute_r.state.depth_enable && compute_r.state.depth_write;
+  assign compute_writes = compute_counted && compute_r.need_depth && (result_mask != '0);
+
+  assign o_hiz_release_valid = compute_counted;
+  assign o_hiz_release_block = o_hiz_update.block;
+  assign o_hiz_update_valid = compute_writes;
+
+  always_comb begin
+    o_hiz_update.slot = compute_r.quad.job.slot;
+    o_hiz_update.block = bkn_hiz_pkg::quad_block(
+        compute_layout, compute_r.quad.job.slot, compute_r.quad.qx, compute_r.quad.qy
+    );
+    o_hiz_update.quad = bkn_hiz_pkg::quad_in_block(compute_r.quad.qx, compute_r.quad.qy);
+    o_hiz_update.full = (result_mask == bkn_hiz_pkg::full_mask(compute_r.samples));
+    o_hiz_update.narrow = (compute_layout.tile_width_log2 == 3'd4);
+    o_hiz_update.written = result_mask;
+    o_hiz_update.depth = compute_r.quad.depth;
+  end
 
   // Forward surviving quads and every tile token
   logic     push;

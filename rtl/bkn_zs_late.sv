@@ -36,7 +36,9 @@ module bkn_zs_late
     output logic                                                   o_stencil_wr_en,
     output stencil_addr_t                                          o_stencil_wr_addr,
     output ram_word_t                                              o_stencil_wr_data,
-    output byte_mask_t                                             o_stencil_wr_mask
+    output byte_mask_t                                             o_stencil_wr_mask,
+    output logic                                                   o_hiz_update_valid,
+    output bkn_hiz_pkg::update_t                                   o_hiz_update
 );
 
   localparam int unsigned SUM_LATENCY = 3;
@@ -61,6 +63,10 @@ module bkn_zs_late
     quad_mask_t                       mask;
     depth_addr_t                      depth_addr;
     stencil_addr_t                    stencil_addr;
+    tile_slot_t                       slot;
+    bkn_hiz_pkg::block_t              block;
+    logic [1:0]                       block_quad;
+    logic                             narrow;
   } carry_t;
 
   // Place the beat and read its words, state and planes
@@ -102,6 +108,12 @@ module bkn_zs_late
     beat_carry.stencil_addr = bkn_tile_buffer_pkg::stencil_word(
         beat_layout, i_retire_beat.slot, beat_carry.quad
     );
+    beat_carry.slot = i_retire_beat.slot;
+    beat_carry.block = bkn_hiz_pkg::quad_block(
+        beat_layout, i_retire_beat.slot, i_retire_beat.qx, i_retire_beat.qy
+    );
+    beat_carry.block_quad = bkn_hiz_pkg::quad_in_block(i_retire_beat.qx, i_retire_beat.qy);
+    beat_carry.narrow = (beat_layout.tile_width_log2 == 3'd4);
   end
 
   // Step a 4x quad to its second depth word in the next clock, which its interval of two keeps free
@@ -388,6 +400,32 @@ module bkn_zs_late
     if (kept_write) begin
       kept_last_tag_r  <= test.tag;
       kept_last_mask_r <= test_mask;
+    end
+  end
+
+  // Keep the first half's depths, so that a 4x quad is reported once with all its samples
+  logic [QUAD_MASK_WIDTH/2-1:0][31:0] incoming_first_r;
+
+  always_ff @(posedge i_clk) begin
+    if (test_valid && test.test && !test.last_half) begin
+      incoming_first_r <= incoming[QUAD_MASK_WIDTH/2-1:0];
+    end
+  end
+
+  // Report the depth written to hierarchical Z
+  assign o_hiz_update_valid = test_valid && test.test && test.last_half && test_state.depth_enable
+      && test_state.depth_write && (test_mask != '0);
+
+  always_comb begin
+    o_hiz_update.slot = test.slot;
+    o_hiz_update.block = test.block;
+    o_hiz_update.quad = test.block_quad;
+    o_hiz_update.full = (test_mask == bkn_hiz_pkg::full_mask(test.samples));
+    o_hiz_update.narrow = test.narrow;
+    o_hiz_update.written = test_mask;
+    o_hiz_update.depth = incoming;
+    if (test.half) begin
+      o_hiz_update.depth[QUAD_MASK_WIDTH/2-1:0] = incoming_first_r;
     end
   end
 

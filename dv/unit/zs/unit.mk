@@ -1,6 +1,6 @@
 # Depth and stencil
 
-ZS_FILES := rtl/bkn_pkg.sv $(shell cat rtl/common.f) rtl/bkn_tile_buffer_pkg.sv rtl/bkn_raster_pkg.sv rtl/bkn_zs_pkg.sv \
+ZS_FILES := rtl/bkn_pkg.sv $(shell cat rtl/common.f) rtl/bkn_tile_buffer_pkg.sv rtl/bkn_raster_pkg.sv rtl/bkn_zs_pkg.sv rtl/bkn_hiz_pkg.sv \
   rtl/bkn_zs_word.sv rtl/bkn_zs_write.sv rtl/bkn_zs_lane.sv rtl/bkn_zs_late.sv rtl/bkn_zs.sv dv/unit/zs/tb_zs_pkg.sv dv/unit/zs/tb_zs.sv
 
 UNIT_TESTS += zs_random
