@@ -254,12 +254,13 @@ Word    Bits     Field
 16      [31:0]   ``scratch_bytes``
 17, 18           ``depth_base``, 256-byte aligned
 19      [23:0]   ``depth_pitch`` in bytes, a multiple of 256
+19      [24]     ``depth_layout``: 0 linear, 1 blocked (see Target and depth layouts)
 20      [31:0]   ``depth_clear``, FP32, converted like a shader depth (see Arithmetic)
 21      [7:0]    ``stencil_clear``
 22      [31:0]   ``pass_id``, copied to LAST_PASS_ID when the pass completes
 24+4t            target t: ``base`` low word, 256-byte aligned
 25+4t   [7:0]    target t: ``base`` high bits. [9:8] ``format``: 0 RGBA8, 1 RGB10A2, 2 RGBA16F, 3 R32F
-26+4t   [23:0]   target t: ``pitch`` in bytes, a multiple of 256
+26+4t   [23:0]   target t: ``pitch`` in bytes, a multiple of 256. [24] ``layout``: 0 linear, 1 blocked
 27+4t            reserved
 40+2t            target t: clear value, low word, packed in the target's format
 41+2t            target t: clear value, high word (RGBA16F only)
@@ -275,7 +276,7 @@ A descriptor is rejected when any of the following holds:
 - an encoding marked illegal above: ``tile_size``, ``samples``, ``depth_format`` or ``tile_order`` equal to 3;
 - ``strip_mode`` is 1 and ``strip_rows`` is 0;
 - the scissor is empty after clipping to the render area;
-- a base address of a target in use, or of the depth buffer when ``depth_format`` is not none, is not aligned as stated, a pitch is not a multiple of 256, a pitch is smaller than width x bytes per pixel, ``pool_bytes`` is not a multiple of 512 or is below 8192;
+- a base address of a target in use, or of the depth buffer when ``depth_format`` is not none, is not aligned as stated, a pitch is not a multiple of 256, a pitch is smaller than width x bytes per pixel (for a blocked surface, width rounded up to a multiple of 16), ``pool_bytes`` is not a multiple of 512 or is below 8192;
 - the colour footprint exceeds 65,536 bytes: tile pixels x samples x the sum of the targets' bytes per pixel (4 for RGBA8, RGB10A2 and R32F, 8 for RGBA16F);
 - the depth-stencil footprint exceeds 16,384 bytes: tile pixels x samples x 4 for D24S8 or 8 for D32F_S8X24;
 - ``header_bytes`` is smaller than the header area that the pass needs, or ``scratch_bytes`` smaller than the scratch area (see Memory formats).
@@ -364,9 +365,9 @@ A header area holds the large-primitive list's header at byte 0, 24 bytes of 0, 
 Target and depth layouts
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
-A target is linear: pixel (x, y) is at base + y x pitch + x x bytes per pixel, and only pixels inside the render area are written. RGBA8 packs R in bits [7:0] to A in [31:24]. RGB10A2 packs R in [9:0], G in [19:10], B in [29:20] and A in [31:30]. RGBA16F packs four FP16 values with R in [15:0]. R32F is one FP32 value. A stored target holds the resolved pixel. A loaded target gives every sample of a pixel the stored value.
+Each target and the depth buffer has its own layout bit. A linear surface has pixel (x, y) at base + y x pitch + x x bytes per pixel. A blocked surface is a grid of 16x16-pixel blocks in raster order, each block contiguous with its pixels in row-major order, and a row of blocks takes 16 pitches. Pixel (x, y) of a blocked surface is at base + (y / 16) x 16 x pitch + (x / 16) x 256 x bytes per pixel + (y mod 16) x 16 x bytes per pixel + (x mod 16) x bytes per pixel, with integer division. Every tile size is a whole number of blocks, so a tile of a blocked surface is stored in full 8-beat bursts. In either layout only pixels inside the render area are written, and a byte outside it has its write strobe low. RGBA8 packs R in bits [7:0] to A in [31:24]. RGB10A2 packs R in [9:0], G in [19:10], B in [29:20] and A in [31:30]. RGBA16F packs four FP16 values with R in [15:0]. R32F is one FP32 value. A stored target holds the resolved pixel. A loaded target gives every sample of a pixel the stored value.
 
-The depth buffer is linear with ``depth_pitch``. D24S8 is 4 bytes per pixel: depth in [23:0], stencil in [31:24]. D32F_S8X24 is 8 bytes: FP32 depth in the low word, stencil in bits [39:32], 0 above. A stored depth buffer holds sample 0 of each pixel. A loaded one gives every sample the stored values, without a clamp.
+The depth buffer has ``depth_pitch`` and ``depth_layout``. D24S8 is 4 bytes per pixel: depth in [23:0], stencil in [31:24]. D32F_S8X24 is 8 bytes: FP32 depth in the low word, stencil in bits [39:32], 0 above. A stored depth buffer holds sample 0 of each pixel. A loaded one gives every sample the stored values, without a clamp.
 
 Scratch layout
 ^^^^^^^^^^^^^^

@@ -173,6 +173,7 @@ module bkn_cmdq
     logic [PIXEL_COORD_WIDTH:0] clip_x1;
     logic [PIXEL_COORD_WIDTH:0] clip_y1;
     logic [15:0] row_bytes;
+    logic [12:0] blocked_width;
     width_log2 = (desc.tile_size == TILE_16X16) ? 3'd4 : 3'd5;
     height_log2 = (desc.tile_size == TILE_32X32) ? 3'd5 : 3'd4;
     footprint_log2 = 4'(width_log2) + 4'(height_log2) + 4'(desc.samples);
@@ -194,11 +195,13 @@ module bkn_cmdq
     illegal = illegal || (desc.scissor_x0 >= clip_x1) || (desc.scissor_y0 >= clip_y1);
 
     // Alignment of the addresses and pitches, and the pool size
+    blocked_width = (desc.width + 13'd15) & ~13'd15;
     illegal = illegal || (desc.state_base[5:0] != '0) || (desc.pool_base[8:0] != '0)
         || (desc.header_base[7:0] != '0) || (desc.scratch_base[7:0] != '0)
         || (desc.pool_bytes[8:0] != '0) || (desc.pool_bytes < 32'd8192);
     if (ds_bytes != '0) begin
-      row_bytes = 16'(desc.width) << ((ds_bytes == 4'd8) ? 3 : 2);
+      row_bytes = 16'((desc.depth_layout == LAYOUT_BLOCKED) ? blocked_width : desc.width)
+          << ((ds_bytes == 4'd8) ? 3 : 2);
       illegal = illegal || (desc.depth_base[7:0] != '0) || (desc.depth_pitch[7:0] != '0)
           || (desc.depth_pitch < 24'(row_bytes));
     end
@@ -208,7 +211,8 @@ module bkn_cmdq
     for (int unsigned t = 0; t < MAX_TARGETS; t++) begin
       if (2'(t) <= desc.targets_m1) begin
         color_bytes = color_bytes + 6'(format_bytes(desc.target[t].format));
-        row_bytes = 16'(desc.width) << ((desc.target[t].format == FORMAT_RGBA16F) ? 3 : 2);
+        row_bytes = 16'((desc.target[t].layout == LAYOUT_BLOCKED) ? blocked_width : desc.width)
+            << ((desc.target[t].format == FORMAT_RGBA16F) ? 3 : 2);
         illegal = illegal || (desc.target[t].base[7:0] != '0) || (desc.target[t].pitch[7:0] != '0)
             || (desc.target[t].pitch < 24'(row_bytes));
       end

@@ -48,6 +48,7 @@ package bkn_cmdq_pkg;
         d.scratch_bytes = w[0];
         d.depth_base = {w[2][7:0], w[1]};
         d.depth_pitch = w[3][23:0];
+        d.depth_layout = surface_layout_e'(w[3][24]);
         d.depth_clear = w[4];
         d.stencil_clear = w[5][7:0];
         d.pass_id = w[6];
@@ -59,6 +60,7 @@ package bkn_cmdq_pkg;
           d.target[t].base = {w[4*i+1][7:0], w[4*i]};
           d.target[t].format = color_format_e'(w[4*i+1][9:8]);
           d.target[t].pitch = w[4*i+2][23:0];
+          d.target[t].layout = surface_layout_e'(w[4*i+2][24]);
         end
       end
       3'd5: begin

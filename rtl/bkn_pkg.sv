@@ -159,10 +159,16 @@ package bkn_pkg;
     FORMAT_R32F = 2'd3
   } color_format_e;
 
+  typedef enum logic {
+    LAYOUT_LINEAR = 1'b0,
+    LAYOUT_BLOCKED = 1'b1
+  } surface_layout_e;
+
   typedef struct packed {
-    addr_t         base;
-    logic [23:0]   pitch;
-    color_format_e format;
+    addr_t           base;
+    logic [23:0]     pitch;
+    surface_layout_e layout;
+    color_format_e   format;
     logic          load;
     logic          discard;
     logic [63:0]   clear;
@@ -195,6 +201,7 @@ package bkn_pkg;
     logic [31:0]               scratch_bytes;
     addr_t                     depth_base;
     logic [23:0]               depth_pitch;
+    surface_layout_e           depth_layout;
     logic                      depth_load;
     logic                      depth_discard;
     fp32_t                     depth_clear;

@@ -60,10 +60,13 @@ elif [ "$(cat "$out/digest" 2>/dev/null)" != "$digest" ] || [ ! -x "$out/Vsim" ]
   rm -f "$out/digest" "$out/failed"
   # Hold one of a few build places, one per 5 GB of memory, because a top-level build
   # takes about 2 GB to verilate and over 1 GB per compile job
+  # Set VTEST_PLACE_DIR to one folder for every work tree of a machine to share the places
   places=${VTEST_BUILD_PLACES:-$(awk '/MemTotal/ { n = int($2 / 5242880); print (n < 1) ? 1 : n }' /proc/meminfo)}
+  place_dir=${VTEST_PLACE_DIR:-$root/build/test}
+  mkdir -p "$place_dir"
   while true; do
     for place in $(seq 1 "$places"); do
-      exec 8>"$root/build/test/place.$place"
+      exec 8>"$place_dir/place.$place"
       flock -n 8 && break 2
     done
     sleep 2
