@@ -23,6 +23,16 @@ for name in "$@"; do
     echo "FAILED: $name ($result)"
   fi
 done
+# List the ten slowest tests, and any that used more than a third of its wall-clock limit
+echo "slowest tests (seconds, limit):"
+for name in "$@"; do
+  [ -f "$root/build/results/$name.time" ] && echo "$name $(cat "$root/build/results/$name.time")"
+done | sort -k2,2nr | head -n 10 | awk '{ printf "  %-36s %6d s %6d s\n", $1, $2, $3 }'
+for name in "$@"; do
+  [ -f "$root/build/results/$name.time" ] || continue
+  read -r seconds limit <"$root/build/results/$name.time"
+  [ $((3 * seconds)) -le "$limit" ] || echo "note: $name took $seconds s, more than a third of its $limit s limit"
+done
 echo "$xfail known failures (listed in dv/known_failures.txt and the README)"
 echo "$pass passed, $fail failed"
 [ $fail -eq 0 ]
