@@ -4,9 +4,11 @@ set clk_period 3125
 set clk_port [get_ports i_clk]
 create_clock -name core_clock -period $clk_period $clk_port
 
-# Set port delays as a share of the period
+# Split the period evenly between the two units of a path between units, so that timing each
+# unit alone also covers the paths between them. A path from an input straight to an output
+# gets no time, so every such path must be registered.
 set inputs [delete_from_list [all_inputs] $clk_port]
-set_input_delay -max [expr $clk_period * 0.30] -clock core_clock $inputs
+set_input_delay -max [expr $clk_period * 0.50] -clock core_clock $inputs
 set_input_delay -min [expr $clk_period * 0.05] -clock core_clock $inputs
-set_output_delay -max [expr $clk_period * 0.30] -clock core_clock [all_outputs]
+set_output_delay -max [expr $clk_period * 0.50] -clock core_clock [all_outputs]
 set_output_delay -min [expr $clk_period * 0.05] -clock core_clock [all_outputs]
