@@ -104,8 +104,12 @@ Synthesis and timing
 ``bkn_top`` instantiates, at full size and with the RAM macros, and then times
 each netlist with OpenROAD at the slow corner. The top level adds only wiring
 between the units, so a path between units is timed in two halves, each
-against the port delays of ``syn/constraint.sdc`` (30% of the period outside
-the unit on every input and output). A flat ``bkn_top`` is not synthesized,
+against the port delays of ``syn/constraint.sdc``. Every input and output has
+a maximum delay of half the period outside the unit, so the two halves of a
+path between units add up to one period, and a path from an input straight to
+an output of a unit gets no time and must be registered. The minimum delay is
+5% of the period. The tables below give, for each run, the port delay it was
+timed against. A flat ``bkn_top`` is not synthesized,
 because its first step grew past the memory that the machine allows.
 
 The units run one at a time, smallest first. Each unit runs under a
