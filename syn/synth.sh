@@ -29,14 +29,15 @@ fi
 
 # Name the modules that a unit takes as separately synthesized netlists, each listed after the
 # modules that it keeps itself. Flattened, the 32 depth interpolators of bkn_raster gave ABC
-# about a million gates and did not finish in the time limit, bkn_zs with only its interpolators
-# kept did not finish either, and the eight pixel datapaths of bkn_blend took Yosys past the
-# memory limit. Every instance of a kept module has its default parameters, so one netlist
-# serves them all.
+# about a million gates and did not finish in the time limit. bkn_zs did not finish with only
+# its interpolators kept, nor with its early lanes kept as well, so its late lanes are kept too.
+# The eight pixel datapaths of bkn_blend took Yosys past the memory limit. Every instance of a
+# kept module has its default parameters, so one netlist serves them all.
 kept_modules() {
   case $1 in
     bkn_raster) echo bkn_depth_sum bkn_raster_lane ;;
-    bkn_zs) echo bkn_depth_sum bkn_zs_lane ;;
+    bkn_zs) echo bkn_depth_sum bkn_zs_lane bkn_zs_late ;;
+    bkn_zs_late) echo bkn_depth_sum ;;
     bkn_raster_lane) echo bkn_depth_sum ;;
     bkn_blend) echo bkn_blend_pixel bkn_blend_f32 ;;
   esac
