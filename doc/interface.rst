@@ -432,7 +432,7 @@ Ordering between requests
 ==========================================  ===================================================================================
 Requests that meet                          Outcome
 ==========================================  ===================================================================================
-Two quads at one quad position              Applied in primitive order. A later quad that returns first is parked until the earlier one retires.
+Two quads at one quad position              Applied per sample in primitive order. Quads whose sample masks do not meet may retire in either order. A dependent quad retires only after every earlier quad at its position, and is parked if it returns first.
 An early and a late test at one position    An early test that finds a late quad pending at its position is run late instead, so the order is kept.
 Two beats of one multi-target quad          A beat goes to retire only if no earlier beat of its quad is parked. Otherwise it parks behind it.
 A chunk or header written twice             The second write waits for the first one's response, so memory ends with the second.
@@ -447,7 +447,19 @@ Interrupt set and W1C clear in one clock    The set wins, so no event is lost.
 Return timing and parking
 -------------------------
 
-A quad's position is its quad coordinates within its pass, so quads of two passes never wait for each other. An earlier quad is pending at the position from its dispatch until its last beat has been written to the tile buffer. Blend reads the stored value of a position when a beat enters and writes it at the end of the pipeline, so a beat that followed its predecessor more closely would blend with a stale value. A quad that finds no earlier quad pending at its position when it is dispatched takes no parking credit. It reaches the tile buffer within 10 cycles of its last beat's return. A quad that finds an earlier quad pending takes one parking credit per render target from a pool of 128, and dispatch stalls while the pool is short. The credits go back to the pool when the quad retires. They go back earlier when no beat of the quad has been returned by the clock after the later of its dispatch and its predecessor's retire, because such a quad can no longer park, and then they go back 2 clocks after that later event. PERF_PARKED counts the quad either way. Its beats are parked until the earlier quad has retired, and a beat whose quad has an earlier beat parked is parked behind it. Once its predecessor has retired, a parked quad becomes ready, and its beats retire in target order. Each lane keeps one queue of ready parked beats, in the order in which their quads became ready. A ready beat with an interval of one clock starts in any clock in which no beat arrives on its lane and no earlier beat's interval is still running, and a longer one starts only inside the reserved clocks of a frame and must end with the frame. Blend reads a stored word only after the previous write to it, so a beat enters the retire pipeline at least 5 clocks after the beat of the same position and target before it, and a ready parked beat waits for that. A ready parked beat therefore enters the retire pipeline within 64 x (p + 1) + 6 clocks, where p is the number of ready parked beats ahead of it in its lane, and reaches the tile buffer 5 clocks after it enters. Of the 6 clocks, 3 are the spacing behind the predecessor's beat. The ordering model document gives the proof.
+A quad's position is its quad coordinates within its pass, so quads of two passes never wait for each other. An earlier quad is pending at the position from its dispatch until it and every earlier quad at the position have been written to the tile buffer. The coverage of a position is the union of the sample masks of the quads dispatched there since it last had no quad pending. At dispatch each quad is of one of three kinds:
+
+===========  ======================================================================================  ==============
+Kind         Condition at dispatch                                                                   Credits taken
+===========  ======================================================================================  ==============
+free         No earlier quad is pending at its position                                              none
+independent  1 to 16 earlier quads are pending, and its sample mask does not meet the coverage       none
+dependent    Any other case: its mask meets the coverage, or more than 16 earlier quads are pending  one per target
+===========  ======================================================================================  ==============
+
+A free or independent quad reaches the tile buffer within 10 cycles of its last beat's return, whatever the earlier quads at its position are doing, so quads of disjoint coverage at one position retire in the order in which they return. A dependent quad takes its credits from a pool of 128, and dispatch stalls while the pool is short. A dependent quad retires only after every earlier quad at its position, of every kind, has retired. Its turn comes in the clock in which the last beat of the last of those quads enters the retire pipeline. The credits go back to the pool when the quad retires. They go back earlier when no beat of the quad has been returned by the clock after the later of its dispatch and its turn, because such a quad can no longer park, and then they go back 2 clocks after that later event. The turn is what counts, not the retire of the quad dispatched just before it, which can be an independent quad that retired early. PERF_PARKED counts every dependent quad, whether or not its credits go back early.
+
+A beat of a dependent quad that returns before its quad's turn is parked, and a beat whose quad has an earlier beat parked is parked behind it. In its turn a parked quad becomes ready, and its beats retire in target order. Each lane keeps one queue of ready parked beats, in the order in which their quads became ready. A ready beat with an interval of one clock starts in any clock in which no beat arrives on its lane and no earlier beat's interval is still running, and a longer one starts only inside the reserved clocks of a frame and must end with the frame. Blend reads a stored word when a beat enters and writes it at the end of the pipeline, and it writes only the samples that the beat covers. A beat of a dependent quad therefore enters the retire pipeline at least 5 clocks after the beat of the same position and target before it, and a ready parked beat waits for that. A free quad never meets this spacing, because its position has no quad pending, and an independent quad needs none, because its samples are disjoint from those of every earlier quad still in flight there. A ready parked beat enters the retire pipeline within 64 x (p + 1) + 6 clocks of its quad's turn, where p is the number of ready parked beats ahead of it in its lane at that time, and reaches the tile buffer 5 clocks after it enters. Of the 6 clocks, 3 are the spacing behind the last earlier beat. The ordering model document gives the proof.
 
 The shader array may return a quad from the clock after its dispatch handshake on.
 

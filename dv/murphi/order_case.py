@@ -13,18 +13,28 @@ DRAIN_CLOCKS = 200
 FRAME = 64
 RESERVED = 4
 
+# Replays run at the specification's window and at 1x with four pixels, so the
+# model's sample i is pixel i of the port mask (bit 4 * i)
+REPLAY_SAMPLES = 4
+REPLAY_WINDOW = 16
+FULL_MASK = 0x1111
+
 FORMAT = """\
 # Format: one event per line, fields given as name and value.
-#   cycle C dispatch lane L pos P tag T targets N intervals I0 .. credits R
+#   cycle C dispatch lane L pos P tag T targets N intervals I0 .. credits R mask M
 #   cycle C return lane L tag T target B last X interval I
 #   cycle C retire lane L tag T target B from direct|parking
+#   cycle C giveback lane L tag T credits R
 # Cycle 0 is the first clock after reset. Frames of 64 clocks start at cycle 0,
 # and the last 4 clocks of each frame carry no returning beat. A dispatch line
-# gives the interval of each target's beat and the parking credits the quad
-# takes. Its ticket is its count of earlier dispatches at the position.
-# Dispatch and return lines are the stimulus. Retire lines are the result of the
-# order pipeline model: their order per lane is exact, and their cycle is the
-# clock in which the model starts the beat in the retire pipeline.
+# gives the interval of each target's beat, the parking credits the quad takes
+# and its sample mask in hexadecimal (bit 4 * pixel + sample, 0x1111 when the
+# field is left out). Its ticket is its count of earlier dispatches at the
+# position. Dispatch and return lines are the stimulus. Retire and giveback
+# lines are the result of the order pipeline model. Retire lines are exact in
+# their order per lane, and their cycle is the clock in which the model starts
+# the beat in the retire pipeline. A giveback line is the clock in which a quad
+# that can no longer park gives its credits back.
 """
 
 
@@ -73,7 +83,8 @@ def clock_events(log):
             continue
         event = {"cycle": cycle}
         for name in ("dispatch_tag", "dispatch_position", "dispatch_targets",
-                     "dispatch_credited", "return_tag", "return_target",
+                     "dispatch_credited", "dispatch_mask", "give_back_tag",
+                     "give_back_credits", "return_tag", "return_target",
                      "return_interval", "return_parked", "retire_tag",
                      "retire_target", "retire_parked"):
             event[name] = value(state.get("trace_" + name, "Undefined"))
@@ -106,7 +117,8 @@ def stimulus_lines(rules):
     for cycle, rule in enumerate(rules):
         if "dt" in rule:
             quad = {"cycle": cycle, "pos": rule["dp"], "tag": rule["dt"],
-                    "targets": rule["dn"], "intervals": [], "returned": 0}
+                    "targets": rule["dn"], "mask": rule.get("dm"), "intervals": [],
+                    "returned": 0}
             open_quads[rule["dt"]] = quad
             lines.append(quad)
         if "rt" in rule:
@@ -124,9 +136,11 @@ def stimulus_lines(rules):
                         % (line["cycle"], line["tag"], line["target"], line["last"],
                            line["interval"]))
         else:
-            text.append("cycle %d dispatch lane 0 pos %d tag %d targets %d intervals %s"
+            text.append("cycle %d dispatch lane 0 pos %d tag %d targets %d intervals %s%s"
                         % (line["cycle"], line["pos"], line["tag"], line["targets"],
-                           " ".join(str(i) for i in line["intervals"])))
+                           " ".join(str(i) for i in line["intervals"]),
+                           "" if line["mask"] is None
+                           else " mask 0x%04x" % port_mask(line["mask"])))
     return text
 
 
@@ -155,9 +169,25 @@ def complete_quads(rules):
     return rules
 
 
+def port_mask(model_mask):
+    """Port sample mask of a model mask: model sample i is pixel i at 1x."""
+    return sum(1 << (4 * i) for i in range(REPLAY_SAMPLES) if model_mask >> i & 1)
+
+
+def model_mask(text):
+    """Model mask of a port mask at 1x, or None if the mask has other samples."""
+    mask = int(text, 16) if text is not None else FULL_MASK
+    if mask & ~FULL_MASK or mask == 0:
+        return None
+    return sum(1 << i for i in range(REPLAY_SAMPLES) if mask >> (4 * i) & 1)
+
+
 def retire_lines(clocks):
     text = []
     for event in clocks:
+        if event["give_back_tag"] is not None:
+            text.append("cycle %d giveback lane 0 tag %d credits %d"
+                        % (event["cycle"], event["give_back_tag"], event["give_back_credits"]))
         if event["retire_tag"] is not None:
             text.append("cycle %d retire lane 0 tag %d target %d from %s"
                         % (event["cycle"], event["retire_tag"], event["retire_target"],
@@ -179,7 +209,7 @@ def read_case(path):
                 sys.exit("%s: unparsed line: %s" % (path, line))
             if words[2] in ("dispatch", "return"):
                 stimulus.append(line)
-            elif words[2] == "retire":
+            elif words[2] in ("retire", "giveback"):
                 expected.append(line)
             else:
                 sys.exit("%s: unknown event: %s" % (path, line))
@@ -204,6 +234,21 @@ def fields(line):
     return result
 
 
+def expand(path):
+    """Model source with each "-- include FILE" line replaced by that file of the same folder."""
+    folder = os.path.dirname(os.path.abspath(path))
+    lines = []
+    with open(path) as handle:
+        for line in handle:
+            match = re.match(r"-- include (\S+)$", line.strip())
+            if match:
+                with open(os.path.join(folder, match.group(1))) as part:
+                    lines.append(part.read())
+            else:
+                lines.append(line)
+    return "".join(lines)
+
+
 def replay_model(stimulus, work, overrides):
     """Write the model variant that follows the stimulus."""
     events = [fields(line) for line in stimulus]
@@ -226,10 +271,16 @@ def replay_model(stimulus, work, overrides):
         return lines
 
     code = []
+    for event in dispatches.values():
+        event["model_mask"] = model_mask(event.get("mask"))
+        if event["model_mask"] is None:
+            sys.exit("cycle %d: mask %s is not a mask of pixels at 1x"
+                     % (event["cycle"], event.get("mask")))
     code += body("replay_dispatch",
-                 "c: 0 .. TRACE_CYCLES; p: position_t; t: tag_t; n: width_t",
+                 "c: 0 .. TRACE_CYCLES; p: position_t; t: tag_t; n: width_t; m: mask_t",
                  dispatches,
-                 lambda e: "p = %s & t = %s & n = %s" % (e["pos"], e["tag"], e["targets"]))
+                 lambda e: "p = %s & t = %s & n = %s & m = %d"
+                 % (e["pos"], e["tag"], e["targets"], e["model_mask"]))
     code += ["  return false;", "end;", ""]
     code += body("replay_return", "c: 0 .. TRACE_CYCLES; t: tag_t; k: interval_t",
                  returns, lambda e: "t = %s & k = %s" % (e["tag"], e["interval"]))
@@ -239,12 +290,16 @@ def replay_model(stimulus, work, overrides):
     code += body("replay_no_return", "c: 0 .. TRACE_CYCLES", returns, lambda e: "false")
     code += ["  return true;", "end;", ""]
 
-    with open(MODEL) as handle:
-        source = handle.read()
+    source = expand(MODEL)
     start = source.index("function replay_dispatch(")
     end = source.index("function allow_dispatch(")
     source = source[:start] + "\n".join(code) + "\n" + source[end:]
-    settings = dict(overrides)
+    tags = max([3] + [int(e["tag"]) + 1 for e in events])
+    positions = max([2] + [int(e["pos"]) + 1 for e in events if e["kind"] == "dispatch"])
+    settings = {"TAGS": str(tags), "POSITIONS": str(positions), "CREDITS": str(max(2, tags)),
+                "SAMPLES": str(REPLAY_SAMPLES), "MASKS": str(1 << REPLAY_SAMPLES),
+                "WINDOW": str(REPLAY_WINDOW)}
+    settings.update(overrides)
     settings.update({"TRACE": "1", "REPLAY": "1", "DRAIN_CHECK": "0", "ABSTRACT_FRAME": "0",
                      "TRACE_CYCLES": str(last_cycle + DRAIN_CLOCKS)})
     for name, setting in settings.items():
@@ -307,6 +362,8 @@ def run_replay(stimulus, work, overrides):
 def main():
     parser = argparse.ArgumentParser(description="order unit case files")
     sub = parser.add_subparsers(dest="command", required=True)
+    source = sub.add_parser("expand", help="model source with its included files")
+    source.add_argument("model")
     convert = sub.add_parser("from-trace", help="case stimulus from a model trace")
     convert.add_argument("log")
     convert.add_argument("case")
@@ -320,6 +377,10 @@ def main():
         command.add_argument("--expect-failure", metavar="MESSAGE",
                              help="pass only if the replay stops on this check")
     options = parser.parse_args()
+
+    if options.command == "expand":
+        sys.stdout.write(expand(options.model))
+        return
 
     if options.command == "from-trace":
         print("reading trace %s" % options.log)
@@ -358,7 +419,11 @@ def main():
             if options.command == "check" and event.get("credits") != str(credits):
                 sys.exit("%s: cycle %d dispatch takes %d credits in the model"
                          % (options.case, event["cycle"], credits))
+            mask = re.search(r" mask (0x[0-9a-fA-F]+)", line)
+            line = re.sub(r" mask 0x[0-9a-fA-F]+", "", line)
             line = re.sub(r" credits \d+$", "", line) + " credits %d" % credits
+            if mask:
+                line += " mask " + mask.group(1)
         dispatched.append(line)
 
     if options.command == "expect":

@@ -1,27 +1,47 @@
 -- Quad ordering message model
 
 const
-  POSITIONS: 2;
+  POSITIONS: 1;
   TAGS: 3;
   CREDITS: 2;
   TARGETS: 2;
+  SAMPLES: 2;
+
+  -- tickets after the retire ticket that an independent quad may hold
+  WINDOW: 1;
 
   -- 1: a beat parks while an earlier beat of its quad is parked (0 drops the check)
   SAME_QUAD_CHECK: 1;
+
+  -- 1: credits go back early once the retire ticket has landed on the quad
+  -- 0: once the quad with the ticket before it has retired
+  GIVE_BACK_RULE: 1;
+
+  -- 1: the retire ticket moves one ticket per step over a run of retired tickets
+  WALK: 0;
+
+  TICKETS: TAGS + WINDOW + 1;
+  -- sample masks, 2 to the power SAMPLES
+  MASKS: 4;
 
 type
   position_t: scalarset(POSITIONS);
   tag_t: scalarset(TAGS);
   slot_t: scalarset(CREDITS);
-  ticket_t: 0 .. TAGS - 1;
+  ticket_t: 0 .. TICKETS - 1;
   target_t: 0 .. TARGETS - 1;
   count_t: 0 .. TARGETS;
   width_t: 1 .. TARGETS;
+  mask_t: 1 .. MASKS - 1;
+  union_t: 0 .. MASKS - 1;
+  offset_t: 0 .. WINDOW;
 
   entry_t: record
     position: position_t;
     ticket: ticket_t;
     targets: width_t;
+    mask: mask_t;
+    dependent: boolean;
     credited: boolean;
     returned: count_t;
     retired: count_t;
@@ -40,15 +60,19 @@ type
     tag: tag_t;
     position: position_t;
     credits: count_t;
+    advanced: boolean;
+    retire_ticket: ticket_t;
   end;
 
 var
   -- dispatch
   issue_ticket: array [position_t] of ticket_t;
   seen_retire_ticket: array [position_t] of ticket_t;
-  last_tag: array [position_t] of tag_t;
+  coverage: array [position_t] of union_t;
+  last_dependent: array [position_t] of tag_t;
   tag_busy: array [tag_t] of boolean;
   free_credits: 0 .. CREDITS;
+  credits_returning: 0 .. CREDITS;
 
   -- shader array
   shader_next: array [tag_t] of count_t;
@@ -56,6 +80,9 @@ var
 
   -- order unit
   retire_ticket: array [position_t] of ticket_t;
+  retired_after: array [position_t] of array [offset_t] of boolean;
+  waiter_valid: array [position_t] of boolean;
+  waiter: array [position_t] of tag_t;
   active: array [tag_t] of boolean;
   entry: array [tag_t] of entry_t;
   slot_used: array [slot_t] of boolean;
@@ -71,17 +98,30 @@ var
   issued: array [position_t] of array [0 .. TAGS - 1] of tag_t;
   issued_count: array [position_t] of 0 .. TAGS;
 
-function next_ticket(t: ticket_t): ticket_t;
-begin
-  return (t + 1) % TAGS;
-end;
+-- include order_common.m
 
-function credits_held(t: tag_t): count_t;
+-- Whether the quad's credits may go back early
+function can_give_back(t: tag_t): boolean;
+var
+  p: position_t;
+  predecessor_live: boolean;
 begin
-  if entry[t].credited then
-    return entry[t].targets;
+  if !(entry[t].credited & entry[t].returned = 0) then
+    return false;
   end;
-  return 0;
+  if GIVE_BACK_RULE = 1 then
+    return holds_ticket(t);
+  end;
+  p := entry[t].position;
+  predecessor_live := false;
+  for y: tag_t do
+    if active[y] then
+      if entry[y].position = p & next_ticket(entry[y].ticket) = entry[t].ticket then
+        predecessor_live := true;
+      end;
+    end;
+  end;
+  return !predecessor_live;
 end;
 
 procedure push_ready(s: slot_t);
@@ -107,51 +147,121 @@ begin
   end;
 end;
 
+-- Wake the waiting dependent quad when the retire ticket lands on it
+procedure land(p: position_t);
+var
+  w: tag_t;
+begin
+  if waiter_valid[p] then
+    w := waiter[p];
+    assert active[w] & entry[w].dependent & entry[w].position = p "waiter is not a live dependent quad";
+    if entry[w].ticket = retire_ticket[p] then
+      if entry[w].parked > 0 then
+        cover "parked dependent quad woken" true;
+      end;
+      wake(w);
+    end;
+  end;
+end;
+
+-- Advance the retire ticket over a quad retired in turn and the run of retired tickets after it
+procedure advance(p: position_t);
+begin
+  step(p);
+  if WALK = 0 then
+    for i: offset_t do
+      if retired_after[p][0] then
+        cover "retire ticket advances over a retired quad" true;
+        step(p);
+      end;
+    end;
+  end;
+  if !retired_after[p][0] then
+    land(p);
+  end;
+end;
+
 procedure retire_beat(t: tag_t; b: target_t);
 var
   p: position_t;
-  n: tag_t;
+  offset: ticket_t;
 begin
   p := entry[t].position;
 
-  -- check order against issue order
+  -- check data and order against every earlier quad at the position
   assert b = entry[t].retired "beat retires ahead of an earlier beat of its quad";
-  assert issued_count[p] > 0 "beat retires at a position with nothing issued";
-  assert issued[p][0] = t "beat retires ahead of an earlier quad at its position";
-  assert entry[t].ticket = retire_ticket[p] "beat retires without the retire ticket";
+  for y: tag_t do
+    if active[y] & y != t then
+      if entry[y].position = p
+         & distance(retire_ticket[p], entry[y].ticket)
+           < distance(retire_ticket[p], entry[t].ticket) then
+        assert !entry[t].dependent "dependent quad retires ahead of an earlier quad";
+        assert !meets(entry[y].mask, entry[t].mask) | entry[y].retired > b | entry[y].targets <= b
+          "sample written out of submission order";
+        cover "independent quad retires ahead of an earlier quad" true;
+      end;
+    end;
+  end;
+  if entry[t].dependent then
+    assert holds_ticket(t) "dependent beat retires without the retire ticket";
+  end;
   entry[t].retired := entry[t].retired + 1;
 
   if entry[t].retired = entry[t].targets then
     assert entry[t].parked = 0 "quad retires with a beat still parked";
 
-    -- advance ticket and drop from the issue order
-    retire_ticket[p] := next_ticket(retire_ticket[p]);
-    for i: 0 .. TAGS - 2 do
-      if i + 1 < issued_count[p] then
-        issued[p][i] := issued[p][i + 1];
+    -- drop from the issue order
+    for i: 0 .. TAGS - 1 do
+      if i < issued_count[p] then
+        if issued[p][i] = t then
+          for j: 0 .. TAGS - 2 do
+            if j >= i & j + 1 < issued_count[p] then
+              issued[p][j] := issued[p][j + 1];
+            end;
+          end;
+        end;
       end;
     end;
     undefine issued[p][issued_count[p] - 1];
     issued_count[p] := issued_count[p] - 1;
+
+    -- pass the waiter on to the next dependent quad
+    if waiter_valid[p] & waiter[p] = t then
+      if entry[t].linked then
+        waiter[p] := entry[t].successor;
+      else
+        waiter_valid[p] := false;
+        undefine waiter[p];
+      end;
+    end;
+    if !isundefined(last_dependent[p]) then
+      if last_dependent[p] = t then
+        undefine last_dependent[p];
+      end;
+    end;
+
+    -- advance the ticket, or mark the ticket retired
+    offset := distance(retire_ticket[p], entry[t].ticket);
+    if offset = 0 then
+      advance(p);
+    else
+      assert !entry[t].dependent "dependent quad retires out of turn";
+      assert offset <= WINDOW "independent quad outside the window";
+      retired_after[p][offset] := true;
+    end;
 
     -- send tag and credits back to dispatch
     assert notice_count < TAGS "retire notice queue overflow";
     notices[notice_count].tag := t;
     notices[notice_count].position := p;
     notices[notice_count].credits := credits_held(t);
-    notice_count := notice_count + 1;
-
-    -- wake the successor
-    if entry[t].linked then
-      n := entry[t].successor;
-      assert active[n] "link names a free tag";
-      assert entry[n].position = p "link names a quad at another position";
-      assert entry[n].ticket = retire_ticket[p] "link names a quad without the next ticket";
-      if entry[n].parked > 0 then
-        cover "parked successor woken" true;
-      end;
-      wake(n);
+    notices[notice_count].advanced := offset = 0;
+    if offset = 0 then
+      notices[notice_count].retire_ticket := retire_ticket[p];
+    else
+      undefine notices[notice_count].retire_ticket;
     end;
+    notice_count := notice_count + 1;
 
     active[t] := false;
     undefine entry[t];
@@ -163,8 +273,14 @@ begin
   for p: position_t do
     issue_ticket[p] := 0;
     seen_retire_ticket[p] := 0;
+    coverage[p] := 0;
+    undefine last_dependent[p];
     retire_ticket[p] := 0;
-    undefine last_tag[p];
+    for i: offset_t do
+      retired_after[p][i] := false;
+    end;
+    waiter_valid[p] := false;
+    undefine waiter[p];
     undefine issued[p];
     issued_count[p] := 0;
   end;
@@ -180,39 +296,65 @@ begin
     undefine parking[s];
   end;
   free_credits := CREDITS;
+  credits_returning := 0;
   undefine ready_queue;
   ready_count := 0;
   undefine notices;
   notice_count := 0;
 end;
 
--- Dispatch a quad at a position with one beat per target
-ruleset p: position_t; t: tag_t; n: width_t do
+-- Dispatch a quad at a position with one beat per target and a sample mask
+ruleset p: position_t; t: tag_t; n: width_t; m: mask_t do
   rule "dispatch"
-    !tag_busy[t] & (issue_ticket[p] = seen_retire_ticket[p] | free_credits >= n)
+    !tag_busy[t]
+    & (issue_ticket[p] = seen_retire_ticket[p]
+       | (!meets(coverage[p], m) & distance(seen_retire_ticket[p], issue_ticket[p]) <= WINDOW)
+       | free_credits >= n)
   ==>
   var
     pending: boolean;
+    dependent: boolean;
     l: tag_t;
   begin
-    pending := issue_ticket[p] != seen_retire_ticket[p];
     assert !active[t] "free tag still has a live entry";
 
-    -- take credits and link behind the last quad at the position
+    -- classify against the position's coverage
+    pending := issue_ticket[p] != seen_retire_ticket[p];
+    dependent := pending
+                 & (meets(coverage[p], m)
+                    | distance(seen_retire_ticket[p], issue_ticket[p]) > WINDOW);
+    if pending & !dependent then
+      cover "independent quad dispatched behind a pending quad" true;
+    end;
+    if pending & !meets(coverage[p], m) & dependent then
+      cover "disjoint quad outside the window is dependent" true;
+    end;
     if pending then
+      coverage[p] := combine(coverage[p], m);
+    else
+      coverage[p] := m;
+    end;
+
+    -- take credits and join the position's dependent quads
+    if dependent then
       free_credits := free_credits - n;
-      l := last_tag[p];
-      if active[l] then
-        assert entry[l].position = p "last tag sits at another position";
-        assert next_ticket(entry[l].ticket) = issue_ticket[p] "last tag is not the predecessor";
-        assert !entry[l].linked "predecessor linked twice";
+      if waiter_valid[p] then
+        l := last_dependent[p];
+        assert !isundefined(l) "no last dependent quad while one waits";
+        assert active[l] & entry[l].dependent & entry[l].position = p "last dependent quad is not live";
+        assert !entry[l].linked "dependent quad linked twice";
         entry[l].linked := true;
         entry[l].successor := t;
-      else
-        -- retired but not yet noticed by dispatch
-        assert retire_ticket[p] = issue_ticket[p] "predecessor gone while the quad is not at the head";
+      elsif retire_ticket[p] = issue_ticket[p] then
         cover "stale pending view at dispatch" true;
+      else
+        waiter_valid[p] := true;
+        waiter[p] := t;
+        if !isundefined(last_dependent[p]) then
+          cover "dependent quad waits behind one that took the ticket at issue" true;
+        end;
       end;
+      last_dependent[p] := t;
     end;
 
     -- write the entry
@@ -220,7 +362,9 @@ ruleset p: position_t; t: tag_t; n: width_t do
     entry[t].position := p;
     entry[t].ticket := issue_ticket[p];
     entry[t].targets := n;
-    entry[t].credited := pending;
+    entry[t].mask := m;
+    entry[t].dependent := dependent;
+    entry[t].credited := dependent;
     entry[t].returned := 0;
     entry[t].retired := 0;
     entry[t].parked := 0;
@@ -228,7 +372,6 @@ ruleset p: position_t; t: tag_t; n: width_t do
     undefine entry[t].successor;
 
     tag_busy[t] := true;
-    last_tag[p] := t;
     issue_ticket[p] := next_ticket(issue_ticket[p]);
     issued[p][issued_count[p]] := t;
     issued_count[p] := issued_count[p] + 1;
@@ -263,8 +406,8 @@ ruleset t: tag_t do
     entry[t].returned := entry[t].returned + 1;
 
     p := entry[t].position;
-    head := entry[t].ticket = retire_ticket[p];
-    if head & (SAME_QUAD_CHECK = 0 | entry[t].parked = 0) then
+    head := holds_ticket(t);
+    if !entry[t].dependent | (head & (SAME_QUAD_CHECK = 0 | entry[t].parked = 0)) then
       retire_beat(t, b);
     else
       assert entry[t].credited "beat must park but its quad holds no credit";
@@ -320,6 +463,39 @@ begin
   retire_beat(t, b);
 end;
 
+-- Move the retire ticket one step over a retired ticket (walking variant only)
+ruleset p: position_t do
+  rule "walk"
+    WALK = 1 & retired_after[p][0]
+  ==>
+  begin
+    step(p);
+    if !retired_after[p][0] then
+      land(p);
+    end;
+  end;
+end;
+
+-- Give the credits of a quad that can no longer park back early
+ruleset t: tag_t do
+  rule "give back"
+    active[t] & can_give_back(t)
+  ==>
+  begin
+    cover "credits given back early" true;
+    credits_returning := credits_returning + entry[t].targets;
+    entry[t].credited := false;
+  end;
+end;
+
+rule "credit return"
+  credits_returning > 0
+==>
+begin
+  free_credits := free_credits + credits_returning;
+  credits_returning := 0;
+end;
+
 -- Deliver a retire notice to dispatch
 rule "notice"
   notice_count > 0
@@ -333,9 +509,11 @@ begin
   assert tag_busy[t] "notice frees a free tag";
   tag_busy[t] := false;
   free_credits := free_credits + notices[0].credits;
-  seen_retire_ticket[p] := next_ticket(seen_retire_ticket[p]);
-  if seen_retire_ticket[p] = issue_ticket[p] then
-    undefine last_tag[p];
+  if notices[0].advanced then
+    seen_retire_ticket[p] := notices[0].retire_ticket;
+    if seen_retire_ticket[p] = issue_ticket[p] then
+      coverage[p] := 0;
+    end;
   end;
 
   for i: 0 .. TAGS - 2 do
@@ -392,79 +570,26 @@ begin
   return n;
 end;
 
-function used_slots(): 0 .. CREDITS;
-var
-  n: 0 .. CREDITS;
-begin
-  n := 0;
-  for s: slot_t do
-    if slot_used[s] then
-      n := n + 1;
-    end;
-  end;
-  return n;
-end;
+-- include order_checks.m
 
-function ready_slots(): 0 .. CREDITS;
+-- Retire ticket that dispatch will hold once every notice in flight has arrived
+function retire_ticket_seen_later(p: position_t): ticket_t;
 var
-  n: 0 .. CREDITS;
+  r: ticket_t;
 begin
-  n := 0;
-  for s: slot_t do
-    if slot_used[s] then
-      if parking[s].ready then
-        n := n + 1;
-      end;
-    end;
-  end;
-  return n;
-end;
-
-function parked_beats(): 0 .. TAGS * TARGETS;
-var
-  n: 0 .. TAGS * TARGETS;
-begin
-  n := 0;
-  for t: tag_t do
-    if active[t] then
-      n := n + entry[t].parked;
-    end;
-  end;
-  return n;
-end;
-
-function live_at(p: position_t): 0 .. TAGS;
-var
-  n: 0 .. TAGS;
-begin
-  n := 0;
-  for t: tag_t do
-    if active[t] then
-      if entry[t].position = p then
-        n := n + 1;
-      end;
-    end;
-  end;
-  return n;
-end;
-
-function notices_at(p: position_t): 0 .. TAGS;
-var
-  n: 0 .. TAGS;
-begin
-  n := 0;
+  r := seen_retire_ticket[p];
   for i: 0 .. TAGS - 1 do
     if i < notice_count then
-      if notices[i].position = p then
-        n := n + 1;
+      if notices[i].position = p & notices[i].advanced then
+        r := notices[i].retire_ticket;
       end;
     end;
   end;
-  return n;
+  return r;
 end;
 
 invariant "credits conserved"
-  free_credits + credits_out() = CREDITS;
+  free_credits + credits_returning + credits_out() = CREDITS;
 
 invariant "tags conserved"
   busy_tags() = live_entries() + notice_count;
@@ -472,42 +597,9 @@ invariant "tags conserved"
 invariant "live entry only on a busy tag"
   forall t: tag_t do active[t] -> tag_busy[t] end;
 
-invariant "parking within the quad's credits"
-  forall t: tag_t do
-    active[t] -> (entry[t].credited | entry[t].parked = 0)
-  end;
-
-invariant "parking storage matches parked beats"
-  used_slots() = parked_beats();
-
-invariant "parked beat is ready exactly when its quad is at the head"
-  forall s: slot_t do
-    slot_used[s] ->
-      (parking[s].ready
-       = (entry[parking[s].tag].ticket = retire_ticket[entry[parking[s].tag].position]))
-  end;
-
-invariant "ready count matches ready beats"
-  ready_count = ready_slots();
-
-invariant "issue order holds every live quad"
-  forall p: position_t do issued_count[p] = live_at(p) end;
-
-invariant "issue order follows the tickets"
-  forall p: position_t do
-    forall i: 0 .. TAGS - 1 do
-      i < issued_count[p] ->
-        (active[issued[p][i]]
-         & entry[issued[p][i]].position = p
-         & entry[issued[p][i]].ticket = (retire_ticket[p] + i) % TAGS)
-    end
-  end;
-
-invariant "dispatch view counts its busy tags"
-  forall p: position_t do
-    (issue_ticket[p] + TAGS - seen_retire_ticket[p]) % TAGS
-    = (issued_count[p] + notices_at(p)) % TAGS
-  end;
+-- A walking retire ticket moves after its notice has gone, so the walking variant skips this check
+invariant "dispatch view follows the retire ticket"
+  WALK = 1 | forall p: position_t do retire_ticket_seen_later(p) = retire_ticket[p] end;
 
 liveness "every quad can retire"
   forall t: tag_t do !tag_busy[t] end;

@@ -5,9 +5,16 @@ const
   TAGS: 3;
   CREDITS: 2;
   TARGETS: 2;
+  SAMPLES: 2;
   MAX_INTERVAL: 4;
   FRAME: 64;
   RESERVED: 4;
+
+  -- tickets after the retire ticket that an independent quad may hold
+  WINDOW: 1;
+
+  -- sample masks, 2 to the power SAMPLES
+  MASKS: 4;
 
   -- 1: a beat parks while an earlier beat of its quad is parked (0 drops the check)
   SAME_QUAD_CHECK: 1;
@@ -15,6 +22,16 @@ const
   -- 1: a parked beat of any interval starts in any gap proved free
   -- 0: a longer parked beat starts only inside the reserved clocks
   GAP_RULE: 1;
+
+  -- 1: credits go back early once the retire ticket has landed on the quad
+  -- 0: once the quad with the ticket before it has retired
+  GIVE_BACK_RULE: 1;
+
+  -- clocks from the landing of the retire ticket to the early give-back
+  GIVE_BACK_DELAY: 2;
+
+  -- 1: the retire ticket moves one ticket per clock over a run of retired tickets
+  WALK: 0;
 
   -- 1: check that every quad can retire (slow at full frame length)
   DRAIN_CHECK: 0;
@@ -39,17 +56,23 @@ const
   -- beat started behind a parked arrival before it can still overlap the reserved clocks.
   WINDOW_OPEN: FRAME - RESERVED - GAP_RULE * (MAX_INTERVAL - 1);
 
+  TICKETS: TAGS + WINDOW + 1;
+
   TRACE_CYCLES: 255;
 
 type
   position_t: scalarset(POSITIONS);
   tag_t: scalarset(TAGS);
   slot_t: scalarset(CREDITS);
-  ticket_t: 0 .. TAGS - 1;
+  ticket_t: 0 .. TICKETS - 1;
   target_t: 0 .. TARGETS - 1;
   count_t: 0 .. TARGETS;
   width_t: 1 .. TARGETS;
   interval_t: 1 .. MAX_INTERVAL;
+  mask_t: 1 .. MASKS - 1;
+  union_t: 0 .. MASKS - 1;
+  offset_t: 0 .. WINDOW;
+  countdown_t: 0 .. GIVE_BACK_DELAY;
   busy_t: 0 .. MAX_INTERVAL - 1;
   clock_t: 0 .. FRAME - 1;
   ahead_t: 0 .. CREDITS - 1;
@@ -59,7 +82,10 @@ type
     position: position_t;
     ticket: ticket_t;
     targets: width_t;
+    mask: mask_t;
+    dependent: boolean;
     credited: boolean;
+    give_back: countdown_t;
     returned: count_t;
     retired: count_t;
     parked: count_t;
@@ -86,7 +112,8 @@ var
 
   -- dispatch
   issue_ticket: array [position_t] of ticket_t;
-  last_tag: array [position_t] of tag_t;
+  coverage: array [position_t] of union_t;
+  last_dependent: array [position_t] of tag_t;
   free_credits: 0 .. CREDITS;
 
   -- shader array
@@ -95,6 +122,9 @@ var
 
   -- order unit
   retire_ticket: array [position_t] of ticket_t;
+  retired_after: array [position_t] of array [offset_t] of boolean;
+  waiter_valid: array [position_t] of boolean;
+  waiter: array [position_t] of tag_t;
   active: array [tag_t] of boolean;
   entry: array [tag_t] of entry_t;
   slot_used: array [slot_t] of boolean;
@@ -113,6 +143,9 @@ var
   trace_dispatch_targets: width_t;
   trace_dispatch_ticket: ticket_t;
   trace_dispatch_credited: boolean;
+  trace_dispatch_mask: mask_t;
+  trace_give_back_tag: tag_t;
+  trace_give_back_credits: count_t;
   trace_return_tag: tag_t;
   trace_return_target: target_t;
   trace_return_interval: interval_t;
@@ -121,17 +154,13 @@ var
   trace_retire_target: target_t;
   trace_retire_parked: boolean;
 
-function next_ticket(t: ticket_t): ticket_t;
-begin
-  return (t + 1) % TAGS;
-end;
+-- include order_common.m
 
-function credits_held(t: tag_t): count_t;
+-- Dependent quad at a position whose quads meet the new quad's mask or lie outside the window
+function classify(p: position_t; m: mask_t): boolean;
 begin
-  if entry[t].credited then
-    return entry[t].targets;
-  end;
-  return 0;
+  return issue_ticket[p] != retire_ticket[p]
+         & (meets(coverage[p], m) | distance(retire_ticket[p], issue_ticket[p]) > WINDOW);
 end;
 
 -- Earliest clock of this frame (or FRAME) at which a returning beat can arrive after this one
@@ -176,11 +205,56 @@ begin
   end;
 end;
 
+-- Start the give-back check of a dependent quad
+procedure arm_give_back(t: tag_t);
+begin
+  if entry[t].credited & entry[t].returned = 0 then
+    entry[t].give_back := GIVE_BACK_DELAY;
+  end;
+end;
+
+-- Wake the waiting dependent quad when the retire ticket lands on it
+procedure land(p: position_t);
+var
+  w: tag_t;
+begin
+  if waiter_valid[p] then
+    w := waiter[p];
+    assert active[w] & entry[w].dependent & entry[w].position = p "waiter is not a live dependent quad";
+    if entry[w].ticket = retire_ticket[p] then
+      if entry[w].parked > 0 then
+        cover "parked dependent quad woken" true;
+      end;
+      wake(w);
+      if GIVE_BACK_RULE = 1 then
+        arm_give_back(w);
+      end;
+    end;
+  end;
+end;
+
+-- Advance the retire ticket over a quad retired in turn and the run of retired tickets after it
+procedure advance(p: position_t);
+begin
+  step(p);
+  if WALK = 0 then
+    for i: offset_t do
+      if retired_after[p][0] then
+        cover "retire ticket advances over a retired quad" true;
+        step(p);
+      end;
+    end;
+  end;
+  if !retired_after[p][0] then
+    land(p);
+  end;
+end;
+
 -- Enter the retire pipeline. Retire is atomic here because the pipeline forwards its writes.
 procedure retire_beat(t: tag_t; b: target_t; parked: boolean);
 var
   p: position_t;
-  n: tag_t;
+  offset: ticket_t;
 begin
   p := entry[t].position;
   if TRACE = 1 then
@@ -189,36 +263,80 @@ begin
     trace_retire_parked := parked;
   end;
 
-  -- check order against issue order
+  -- check data and order against every earlier quad at the position
   assert b = entry[t].retired "beat retires ahead of an earlier beat of its quad";
-  assert issued_count[p] > 0 "beat retires at a position with nothing issued";
-  assert issued[p][0] = t "beat retires ahead of an earlier quad at its position";
-  assert entry[t].ticket = retire_ticket[p] "beat retires without the retire ticket";
+  for y: tag_t do
+    if active[y] & y != t then
+      if entry[y].position = p
+         & distance(retire_ticket[p], entry[y].ticket)
+           < distance(retire_ticket[p], entry[t].ticket) then
+        assert !entry[t].dependent "dependent quad retires ahead of an earlier quad";
+        assert !meets(entry[y].mask, entry[t].mask) | entry[y].retired > b | entry[y].targets <= b
+          "sample written out of submission order";
+        cover "independent quad retires ahead of an earlier quad" true;
+      end;
+    end;
+  end;
+  if entry[t].dependent then
+    assert holds_ticket(t) "dependent beat retires without the retire ticket";
+  end;
   entry[t].retired := entry[t].retired + 1;
 
   if entry[t].retired = entry[t].targets then
     assert entry[t].parked = 0 "quad retires with a beat still parked";
 
-    -- advance ticket and drop from the issue order
-    retire_ticket[p] := next_ticket(retire_ticket[p]);
-    for i: 0 .. TAGS - 2 do
-      if i + 1 < issued_count[p] then
-        issued[p][i] := issued[p][i + 1];
+    -- drop from the issue order
+    for i: 0 .. TAGS - 1 do
+      if i < issued_count[p] then
+        if issued[p][i] = t then
+          for j: 0 .. TAGS - 2 do
+            if j >= i & j + 1 < issued_count[p] then
+              issued[p][j] := issued[p][j + 1];
+            end;
+          end;
+        end;
       end;
     end;
     undefine issued[p][issued_count[p] - 1];
     issued_count[p] := issued_count[p] - 1;
-    if retire_ticket[p] = issue_ticket[p] then
-      undefine last_tag[p];
+
+    -- pass the waiter on to the next dependent quad
+    if waiter_valid[p] & waiter[p] = t then
+      if entry[t].linked then
+        waiter[p] := entry[t].successor;
+      else
+        waiter_valid[p] := false;
+        undefine waiter[p];
+      end;
+    end;
+    if !isundefined(last_dependent[p]) then
+      if last_dependent[p] = t then
+        undefine last_dependent[p];
+      end;
     end;
 
-    -- wake the successor
-    if entry[t].linked then
-      n := entry[t].successor;
-      assert active[n] "link names a free tag";
-      assert entry[n].position = p "link names a quad at another position";
-      assert entry[n].ticket = retire_ticket[p] "link names a quad without the next ticket";
-      wake(n);
+    -- the variant keyed to the predecessor arms its successor by ticket
+    if GIVE_BACK_RULE = 0 then
+      for y: tag_t do
+        if active[y] & y != t then
+          if entry[y].position = p & entry[y].ticket = next_ticket(entry[t].ticket) then
+            arm_give_back(y);
+          end;
+        end;
+      end;
+    end;
+
+    -- advance the ticket, or mark the ticket retired
+    offset := distance(retire_ticket[p], entry[t].ticket);
+    if offset = 0 then
+      advance(p);
+    else
+      assert !entry[t].dependent "dependent quad retires out of turn";
+      assert offset <= WINDOW "independent quad outside the window";
+      retired_after[p][offset] := true;
+    end;
+    if retire_ticket[p] = issue_ticket[p] then
+      coverage[p] := 0;
     end;
 
     -- free credits and tag
@@ -257,8 +375,8 @@ begin
   end;
 
   p := entry[t].position;
-  head := entry[t].ticket = retire_ticket[p];
-  if head & (SAME_QUAD_CHECK = 0 | entry[t].parked = 0) then
+  head := holds_ticket(t);
+  if !entry[t].dependent | (head & (SAME_QUAD_CHECK = 0 | entry[t].parked = 0)) then
     if TRACE = 1 then
       trace_return_parked := false;
     end;
@@ -347,23 +465,42 @@ begin
   end;
 end;
 
--- Dispatch a quad. Pending and credits come from the tables as they stood at the clock start.
-procedure dispatch(p: position_t; t: tag_t; n: width_t; pending: boolean; l: tag_t);
+-- Dispatch a quad. Its class and credits come from the tables as they stood at the clock start.
+procedure dispatch(p: position_t; t: tag_t; n: width_t; m: mask_t; pending: boolean;
+                   dependent: boolean);
+var
+  l: tag_t;
+  predecessor_live: boolean;
 begin
-  -- take credits and link behind the last quad at the position
+  if pending & !dependent then
+    cover "independent quad dispatched behind a pending quad" true;
+  end;
+  if pending & !meets(coverage[p], m) & dependent then
+    cover "disjoint quad outside the window is dependent" true;
+  end;
   if pending then
+    coverage[p] := combine(coverage[p], m);
+  else
+    coverage[p] := m;
+  end;
+
+  -- take credits and join the position's dependent quads
+  if dependent then
     free_credits := free_credits - n;
-    if active[l] then
-      assert entry[l].position = p "last tag sits at another position";
-      assert next_ticket(entry[l].ticket) = issue_ticket[p] "last tag is not the predecessor";
-      assert !entry[l].linked "predecessor linked twice";
+    if waiter_valid[p] then
+      l := last_dependent[p];
+      assert !isundefined(l) "no last dependent quad while one waits";
+      assert active[l] & entry[l].dependent & entry[l].position = p "last dependent quad is not live";
+      assert !entry[l].linked "dependent quad linked twice";
       entry[l].linked := true;
       entry[l].successor := t;
-    else
-      -- predecessor retired in this clock
-      assert retire_ticket[p] = issue_ticket[p] "predecessor gone while the quad is not at the head";
+    elsif retire_ticket[p] = issue_ticket[p] then
       cover "predecessor retires in the dispatch clock" true;
+    else
+      waiter_valid[p] := true;
+      waiter[p] := t;
     end;
+    last_dependent[p] := t;
   end;
 
   -- write the entry
@@ -371,14 +508,33 @@ begin
   entry[t].position := p;
   entry[t].ticket := issue_ticket[p];
   entry[t].targets := n;
-  entry[t].credited := pending;
+  entry[t].mask := m;
+  entry[t].dependent := dependent;
+  entry[t].credited := dependent;
+  undefine entry[t].give_back;
   entry[t].returned := 0;
   entry[t].retired := 0;
   entry[t].parked := 0;
   entry[t].linked := false;
   undefine entry[t].successor;
+  if dependent & holds_ticket(t) then
+    arm_give_back(t);
+  end;
+  if dependent & GIVE_BACK_RULE = 0 then
+    -- the variant keyed to the predecessor arms a quad whose predecessor is gone
+    predecessor_live := false;
+    for y: tag_t do
+      if active[y] & y != t then
+        if entry[y].position = p & next_ticket(entry[y].ticket) = entry[t].ticket then
+          predecessor_live := true;
+        end;
+      end;
+    end;
+    if !predecessor_live then
+      arm_give_back(t);
+    end;
+  end;
 
-  last_tag[p] := t;
   issue_ticket[p] := next_ticket(issue_ticket[p]);
   issued[p][issued_count[p]] := t;
   issued_count[p] := issued_count[p] + 1;
@@ -389,7 +545,8 @@ begin
     trace_dispatch_position := p;
     trace_dispatch_targets := n;
     trace_dispatch_ticket := entry[t].ticket;
-    trace_dispatch_credited := pending;
+    trace_dispatch_credited := dependent;
+    trace_dispatch_mask := m;
   end;
 end;
 
@@ -401,6 +558,9 @@ begin
     undefine trace_dispatch_targets;
     undefine trace_dispatch_ticket;
     undefine trace_dispatch_credited;
+    undefine trace_dispatch_mask;
+    undefine trace_give_back_tag;
+    undefine trace_give_back_credits;
     undefine trace_return_tag;
     undefine trace_return_target;
     undefine trace_return_interval;
@@ -408,6 +568,41 @@ begin
     undefine trace_retire_tag;
     undefine trace_retire_target;
     undefine trace_retire_parked;
+  end;
+
+  -- move a walking retire ticket one step, a clock after the retire
+  if WALK = 1 then
+    for p: position_t do
+      if retired_after[p][0] then
+        step(p);
+        if !retired_after[p][0] then
+          land(p);
+        end;
+      end;
+    end;
+  end;
+
+  -- give credits back where no beat has come since the check started
+  for t: tag_t do
+    if active[t] then
+      if !isundefined(entry[t].give_back) then
+        if entry[t].give_back > 1 then
+          entry[t].give_back := entry[t].give_back - 1;
+        else
+          if entry[t].returned = 0 then
+            cover "credits given back early" true;
+            assert entry[t].credited "credits given back twice";
+            free_credits := free_credits + entry[t].targets;
+            entry[t].credited := false;
+            if TRACE = 1 then
+              trace_give_back_tag := t;
+              trace_give_back_credits := entry[t].targets;
+            end;
+          end;
+          undefine entry[t].give_back;
+        end;
+      end;
+    end;
   end;
 
   -- open the window of the latency check
@@ -424,6 +619,7 @@ end;
 
 procedure end_clock(arrived: boolean; leave: boolean);
 begin
+
   -- count a window missed by every beat still waiting
   if frame_clock = FRAME - 1 then
     for s: slot_t do
@@ -469,13 +665,13 @@ begin
          & frame_clock + k <= LAST_BEAT_CLOCK + 1;
 end;
 
-function can_dispatch(p: position_t; t: tag_t; n: width_t): boolean;
+function can_dispatch(p: position_t; t: tag_t; n: width_t; m: mask_t): boolean;
 begin
-  return !active[t] & (issue_ticket[p] = retire_ticket[p] | free_credits >= n);
+  return !active[t] & (!classify(p, m) | free_credits >= n);
 end;
 
 -- Stimulus of a replayed case. The case tool rewrites the bodies of these four.
-function replay_dispatch(c: 0 .. TRACE_CYCLES; p: position_t; t: tag_t; n: width_t): boolean;
+function replay_dispatch(c: 0 .. TRACE_CYCLES; p: position_t; t: tag_t; n: width_t; m: mask_t): boolean;
 begin
   return true;
 end;
@@ -495,9 +691,9 @@ begin
   return true;
 end;
 
-function allow_dispatch(p: position_t; t: tag_t; n: width_t): boolean;
+function allow_dispatch(p: position_t; t: tag_t; n: width_t; m: mask_t): boolean;
 begin
-  return can_dispatch(p, t, n) & (REPLAY = 0 | replay_dispatch(trace_cycle, p, t, n));
+  return can_dispatch(p, t, n, m) & (REPLAY = 0 | replay_dispatch(trace_cycle, p, t, n, m));
 end;
 
 function allow_return(t: tag_t; k: interval_t): boolean;
@@ -529,7 +725,13 @@ begin
   for p: position_t do
     issue_ticket[p] := 0;
     retire_ticket[p] := 0;
-    undefine last_tag[p];
+    coverage[p] := 0;
+    undefine last_dependent[p];
+    for i: offset_t do
+      retired_after[p][i] := false;
+    end;
+    waiter_valid[p] := false;
+    undefine waiter[p];
     undefine issued[p];
     issued_count[p] := 0;
   end;
@@ -557,6 +759,9 @@ begin
   undefine trace_dispatch_targets;
   undefine trace_dispatch_ticket;
   undefine trace_dispatch_credited;
+  undefine trace_dispatch_mask;
+  undefine trace_give_back_tag;
+  undefine trace_give_back_credits;
   undefine trace_return_tag;
   undefine trace_return_target;
   undefine trace_return_interval;
@@ -567,23 +772,21 @@ begin
 end;
 
 -- One clock with no returning beat
-ruleset leave: boolean; dp: position_t; dt: tag_t; dn: width_t do
+ruleset leave: boolean; dp: position_t; dt: tag_t; dn: width_t; dm: mask_t do
   rule "clock with dispatch"
-    allow_leave(leave) & allow_dispatch(dp, dt, dn) & allow_no_return()
+    allow_leave(leave) & allow_dispatch(dp, dt, dn, dm) & allow_no_return()
   ==>
   var
     pending: boolean;
-    l: tag_t;
+    dependent: boolean;
     busy: busy_t;
   begin
     pending := issue_ticket[dp] != retire_ticket[dp];
-    if pending then
-      l := last_tag[dp];
-    end;
+    dependent := classify(dp, dm);
     busy := pipe_busy;
     begin_clock();
     start_parked();
-    dispatch(dp, dt, dn, pending, l);
+    dispatch(dp, dt, dn, dm, pending, dependent);
     drain_pipe(busy = 0 & pipe_busy > 0);
     end_clock(false, leave);
   end;
@@ -615,27 +818,28 @@ ruleset leave: boolean; rt: tag_t; rk: interval_t do
     end_clock(true, leave);
   end;
 
-  ruleset dp: position_t; dt: tag_t; dn: width_t do
+  ruleset dp: position_t; dt: tag_t; dn: width_t; dm: mask_t do
     rule "clock with return and dispatch"
-      allow_leave(leave) & allow_return(rt, rk) & allow_dispatch(dp, dt, dn)
+      allow_leave(leave) & allow_return(rt, rk) & allow_dispatch(dp, dt, dn, dm)
     ==>
     var
       pending: boolean;
-      l: tag_t;
+      dependent: boolean;
     begin
       pending := issue_ticket[dp] != retire_ticket[dp];
-      if pending then
-        l := last_tag[dp];
-      end;
+      dependent := classify(dp, dm);
       begin_clock();
       intake(rt, rk);
-      dispatch(dp, dt, dn, pending, l);
+      dispatch(dp, dt, dn, dm, pending, dependent);
       end_clock(true, leave);
     end;
   end;
 end;
 
 -- Counting helpers for the invariants
+
+-- include order_checks.m
+
 function credits_out(): 0 .. TAGS * TARGETS;
 var
   n: 0 .. TAGS * TARGETS;
@@ -649,100 +853,8 @@ begin
   return n;
 end;
 
-function used_slots(): 0 .. CREDITS;
-var
-  n: 0 .. CREDITS;
-begin
-  n := 0;
-  for s: slot_t do
-    if slot_used[s] then
-      n := n + 1;
-    end;
-  end;
-  return n;
-end;
-
-function ready_slots(): 0 .. CREDITS;
-var
-  n: 0 .. CREDITS;
-begin
-  n := 0;
-  for s: slot_t do
-    if slot_used[s] then
-      if parking[s].ready then
-        n := n + 1;
-      end;
-    end;
-  end;
-  return n;
-end;
-
-function parked_beats(): 0 .. TAGS * TARGETS;
-var
-  n: 0 .. TAGS * TARGETS;
-begin
-  n := 0;
-  for t: tag_t do
-    if active[t] then
-      n := n + entry[t].parked;
-    end;
-  end;
-  return n;
-end;
-
-function live_at(p: position_t): 0 .. TAGS;
-var
-  n: 0 .. TAGS;
-begin
-  n := 0;
-  for t: tag_t do
-    if active[t] then
-      if entry[t].position = p then
-        n := n + 1;
-      end;
-    end;
-  end;
-  return n;
-end;
-
 invariant "credits conserved"
   free_credits + credits_out() = CREDITS;
-
-invariant "parking within the quad's credits"
-  forall t: tag_t do
-    active[t] -> (entry[t].credited | entry[t].parked = 0)
-  end;
-
-invariant "parking storage matches parked beats"
-  used_slots() = parked_beats();
-
-invariant "parked beat is ready exactly when its quad is at the head"
-  forall s: slot_t do
-    slot_used[s] ->
-      (parking[s].ready
-       = (entry[parking[s].tag].ticket = retire_ticket[entry[parking[s].tag].position]))
-  end;
-
-invariant "ready count matches ready beats"
-  ready_count = ready_slots();
-
-invariant "issue order holds every live quad"
-  forall p: position_t do issued_count[p] = live_at(p) end;
-
-invariant "issue order follows the tickets"
-  forall p: position_t do
-    forall i: 0 .. TAGS - 1 do
-      i < issued_count[p] ->
-        (active[issued[p][i]]
-         & entry[issued[p][i]].position = p
-         & entry[issued[p][i]].ticket = (retire_ticket[p] + i) % TAGS)
-    end
-  end;
-
-invariant "tickets count the live quads"
-  forall p: position_t do
-    (issue_ticket[p] + TAGS - retire_ticket[p]) % TAGS = issued_count[p] % TAGS
-  end;
 
 invariant "replay ends"
   REPLAY = 0 | trace_cycle < TRACE_CYCLES;

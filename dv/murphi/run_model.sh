@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Run one Murphi model variant
 #
-# usage: run_model.sh NAME MODEL pass|"expected failure text" [CONSTANT=VALUE | no-liveness]...
+# usage: run_model.sh NAME MODEL pass|"expected failure text"
+#        [CONSTANT=VALUE | no-liveness | drop-cover="cover text"]...
 set -euo pipefail
 
 name=$1
@@ -20,10 +21,20 @@ done
 # Write the variant
 mkdir -p "$build"
 source_file="$build/$name.m"
-cp "$model" "$source_file"
+python3 "$(dirname "$0")/order_case.py" expand "$model" > "$source_file"
 for setting in "$@"; do
   if [ "$setting" = no-liveness ]; then
     sed -i '/^liveness/,/;$/d' "$source_file"
+    continue
+  fi
+  if [ "${setting%%=*}" = drop-cover ]; then
+    cover=${setting#*=}
+    if ! grep -qF "cover \"$cover\"" "$source_file"; then
+      echo "$name: FAILED, model has no cover point \"$cover\""
+      exit 1
+    fi
+    grep -vF "cover \"$cover\"" "$source_file" > "$source_file.tmp"
+    mv "$source_file.tmp" "$source_file"
     continue
   fi
   constant=${setting%%=*}
@@ -36,7 +47,7 @@ for setting in "$@"; do
 done
 
 # Generate and build the verifier; keep readable traces where a failure is expected
-options=(--quiet)
+options=(--quiet --threads "${MODEL_THREADS:-4}")
 if [ "$expect" = pass ]; then
   options+=(--scalarset-schedules off --pack-state off)
 fi
