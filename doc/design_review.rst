@@ -133,3 +133,26 @@ Second review
      - latency
      - A store position per slot, and each newly finished tile's first burst goes ahead of other stores through urgent queues in its engine. Colour RAMs are split per smallest slot, so store reads never wait for retire, and rows of more than four beats go as two bursts. Each engine has its own channel into the memory port, and a manager grants a tile store only while at most one store burst there waits for its data, so no long run of older store bursts sits ahead of a new tile's first burst.
      - ``resolve_store_together``, ``resolve_store_together_fp`` (unit), ``top_store_together``, ``top_retire_store``, ``top_retire_store_busy``
+
+Review of the throughput revision
+---------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 12 28 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R3-1
+     - At 1x, A covers pixel 0 and B pixel 1 of one position, so B is independent and retires while the retire ticket still waits for A. C covers pixels 0 and 1 and is dependent, with B before it. Keyed to B's retire, C gives its credit back at once and then returns before A, so it either blends pixel 0 ahead of A or parks without a credit and is never woken.
+     - wrong order, hang
+     - The early give-back, the link between dependent quads and the test that a quad holds the ticket all key to the clock in which the retire ticket lands on the quad, and the wake comes from that advance through the position's waiter.
+     - Murphi models and their negative variants with the give-back keyed to the predecessor (``make model``, ``make model-neg``), ``quad_order_case_give_back_landing``, ``quad_order_case_give_back_late_return``, ``quad_order_r3_1``, ``quad_order_independent_pair``, ``quad_order_mixed``, ``quad_order_mixed_heavy`` (unit), ``formal_order_lane_independent`` (bounded proof), ``top_order_disjoint`` (step 4), ``top_order_mixed``
+   * - R3-5
+     - At 2x, 56 independent quads at eight positions retire early, and the eight quads before them then retire on consecutive clocks. A retire ticket that passes one retired ticket per clock takes 56 clocks before the last parked quad wakes, against the bound's 16.
+     - latency bound
+     - Each position keeps a bitmap of the retired tickets within 16 after its retire ticket, a quad is independent only inside that window, and a retire in turn moves the ticket over the whole run of retired tickets in its own clock.
+     - Murphi models and their negative variants with a ticket that walks one step per clock (``make model``, ``make model-neg``), ``quad_order_case_retire_run_advance``, ``quad_order_r3_5``, ``quad_order_independent_run_4x``, ``quad_order_reverse_disjoint_4x`` (unit), ``top_order_disjoint`` (steps 2 and 3), ``top_order_reverse_masks``

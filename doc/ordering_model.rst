@@ -168,7 +168,7 @@ the run with a trace.
    * - Property
      - How it is checked
      - Models
-   * - Data: every sample of every target ends with the value of its last quad in submission order
+   * - Ownership and data: a sample of a target belongs to one quad at a time, in submission order, so it ends with the value of its last quad
      - When a beat retires, no earlier live quad at its position whose mask meets the beat's quad may still owe the same target.
      - both
    * - Order: a dependent quad retires only in its turn
@@ -287,8 +287,9 @@ same. ``make model`` checks this variant as ``pipeline_cheaper``.
 Blend spacing
 -------------
 
-The order unit also holds a beat until 5 clocks after the previous beat of its
-position and target entered the retire pipeline, because blend merges a read
+The order unit also holds a beat of a dependent quad until 5 clocks after the
+previous beat of its position and target whose samples meet its own entered the
+retire pipeline, because blend merges a read
 only with the write of its own clock. The models leave this out. The hold
 delays a ready beat only behind the beats of earlier quads at its position,
 which all entered the retire pipeline no later than the clock in which the beat

@@ -19,9 +19,9 @@ The testbench is plain SystemVerilog run in Verilator. Each component is a modul
    * - ``bkn_tb_shader.sv``
      - Shader array: four lanes, programmable latency (64 to 256 clocks by default), return in random, oldest-first or newest-first order, a hold switch, a hold until dispatch has been quiet for a set number of clocks (once, or again after every dispatch), a scripted beat order with set gaps, colour, depth and discard from the test shader, the primitive side channel, each quad's interval and the 64-clock frame rule with its last 4 clocks reserved, and on request one beat that breaks the interval or the frame rule
    * - ``bkn_tb_order_monitor.sv``
-     - Parking credits seen at the ports, and per-position retire order, parked-quad wake times and retire latency seen on the ``retire`` and ``retire_beat`` channels (below)
+     - Parking credits seen at the ports, and per-position retire order and parked-quad wake times seen on the ``retire`` and ``retire_beat`` channels (below)
    * - ``bkn_tb_retire_monitor.sv``
-     - Last return to colour write of every quad that found no earlier quad pending at its position, seen on the ``retire_beat`` channel and the tile buffer's colour write port (below)
+     - Last return to colour write of every quad that takes no credit (free or independent at dispatch by the specification's rule), seen on the ``retire_beat`` channel and the tile buffer's colour write port (below)
    * - ``bkn_tb_axi_mem.sv``
      - AXI4 subordinate, one per manager, on one shared sparse memory: random latency, random READY on AW, W and AR, random gaps on B and R, reordering across IDs, and error responses on request, for a stream ID or an address range
    * - ``bkn_tb_apb.sv``
@@ -55,7 +55,7 @@ Quad ordering monitor
 
 The monitor sees every dispatch handshake and every returned beat at the ports. It counts the parking credits that are surely in use, which is a lower bound of the block's own count:
 
-- A quad surely takes credits when, at its dispatch handshake, an earlier quad at its quad position has not yet returned all of its beats, because that quad cannot have retired.
+- A quad takes credits when it is dependent by the specification's rule. The monitor classifies it with the retire notices standing in for the tile buffer writes, so it finds a position free a few clocks early, and a quad that it calls dependent is dependent in the block as well. Such a quad surely takes credits when, at its dispatch handshake, an earlier quad at its quad position has not yet returned all of its beats, because that quad cannot have retired.
 - It surely still holds them while it or an earlier quad at its position has beats to return.
 - It then holds its number of targets in credits until every earlier quad at its position has returned all of its beats. From then on its predecessor can retire, and the quad can give its credits back before it returns.
 
@@ -63,12 +63,11 @@ The bound is checked in every clock against the pool of 128. Once returns have s
 
 Retire is not seen at the ports. For the figures that need it, the monitor observes the ``retire`` and ``retire_beat`` channels of the microarchitecture document through hierarchical references to the nets of those names in ``bkn_top`` (``dut.retire_valid``, ``dut.retire``, ``dut.retire_beat_valid`` and ``dut.retire_beat``). With them it checks the following:
 
-- Quads retire at each position in dispatch order, and only after all of their beats have returned.
-- A beat that enters retire more than 3 clocks after its return was parked. It is ready from the later of two clocks: 2 clocks after its return, when it parks, and its predecessor's retire notice, which marks the entry of the predecessor's last beat. It must enter retire within 64 x (p + 1) + 6 clocks of becoming ready, the specification's bound. p counts the parked beats of its lane that became ready before it and entered retire 3 or more clocks after it became ready (a beat picked in that clock enters 2 clocks later). Beats woken in the clock in which it parks count as ahead, and so do its own quad's earlier beats. A beat without samples leaves no retire beat, so it counts as waiting until its quad's retire notice, which can only raise p.
-- A quad whose predecessor had retired before its first beat returned is unparked. The clocks from its last return to its retire notice are printed, and top_order_late_retire checks them against 10.
-- The same quads are followed to the tile buffer on the lanes' colour write ports (``dut.color_wr_en``). Blend writes a beat's first word 5 clocks after the beat enters it (microarchitecture document, "Blend"), so a colour write belongs to the latest retire beat of its lane that entered 5 or more clocks before it. The clocks from a quad's last return to its last colour write are printed, and top_order_late_retire checks them against 10 for early and for late quads. A quad whose samples were all discarded or failed the late test writes nothing and is not measured.
+- A quad retires only after all of its beats have returned. It may retire ahead of an earlier quad at its position only if their sample masks do not meet and it took no credit.
+- A beat that enters retire more than 3 clocks after its return was parked. It is ready from the later of two clocks: 2 clocks after its return, when it parks, and its quad's turn, the retire notice of the last earlier quad at its position, which marks the entry of that quad's last beat. It must enter retire within 64 x (p + 1) + 6 clocks of becoming ready, the specification's bound. p counts the parked beats of its lane that became ready before it and entered retire 3 or more clocks after it became ready (a beat picked in that clock enters 2 clocks later). Beats woken in the clock in which it parks count as ahead, and so do its own quad's earlier beats. A beat without samples leaves no retire beat, so it counts as waiting until its quad's retire notice, which can only raise p.
+The monitor also counts, from the retire notices, the credits taken by dependent quads, less the credits that such a quad gives back early by the specification's rule (no beat returned by the clock after its turn). Its peak and its mean over the clocks with quads in flight are printed beside PERF_PARKED and PERF_CREDIT_STALLS, which every ordering test reads over each step. The count is not checked, because the clock in which the block takes its decision is not visible.
 
-The monitor also counts, from the retire notices, the credits taken by quads that found an earlier quad not yet retired, less the credits that such a quad gives back early by the specification's rule (no beat returned by the clock after its predecessor's retire notice). That count is printed but not checked, because the clock in which the block takes its decision is not visible.
+The retire monitor measures the retire latency of the specification for top_retire_latency, top_order_late_retire and top_order_disjoint. It classifies every quad at its dispatch handshake as free, independent or dependent by the rule of Return timing and parking, with a quad pending at its position until it and every earlier quad there have been written to the tile buffer. Free and independent quads are measured from their last return to the colour write of their last beat, against 10 clocks, early and late quads apart. Blend writes a beat's first word 5 clocks after the beat enters it (microarchitecture document, "Blend") and its further words in the clocks after that, so a colour write belongs to the latest retire beat of its lane that entered 5 or more clocks before it. A quad counts as written once the clock of its last beat's last word has passed, whether or not a write came. A quad whose samples were all discarded or failed the late test writes nothing and is not measured. A quad whose last beat leaves no retire beat ends with its retire notice.
 
 Running the tests
 -----------------
@@ -201,8 +200,17 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - 400 overlapping triangles on a 64 x 64 area, early and late states, one and two targets, newest-first returns. Every parked beat's entry into retire against 64 x (p + 1) + 6 clocks from the clock in which it became ready
      - passes
    * - top_order_late_retire
-     - 300 small triangles on a 256 x 256 area, early and late states, random return order. Last return to retire notice, and last return to last colour write in the tile buffer, of every unparked quad, at most 10 clocks for early and for late quads
+     - 300 small triangles on a 256 x 256 area, early and late states, random return order. Last return to last retire beat, and last return to last colour write in the tile buffer, of every quad without credits (retire monitor), at most 10 clocks to the tile buffer for early and for late quads
      - passes
+   * - top_order_disjoint
+     - Quads of disjoint coverage returned newest first, each image bit for bit: the four pixels of quad (5, 3) at 1x, the same at quads (5, 3) and (7, 3) of one lane, the sixteen samples of quad (5, 3) at 4x, those sixteen and then a quad on sample 0 (dependent, woken when the run of sixteen has retired), and review row R3-1 at 1x (A on pixel 0, B on pixel 1, C on both, returned B, C 20 clocks later, A 40 clocks after that). PERF_PARKED must rise by 0, 0, 0, 1 and 1, and every quad without credits reaches the tile buffer within 10 clocks of its last return
+     - fails, listed, until the order unit takes independent quads
+   * - top_order_reverse_masks
+     - 64 quads at quad (5, 3) returned newest first: all on pixel 0 at 1x, on the sixteen samples in turn at 4x, and on the four pixels in turn at 1x. PERF_PARKED must rise by 63, 48 and 60
+     - fails, listed, until the order unit takes independent quads
+   * - top_order_mixed
+     - 600 triangles over eight quad positions (single samples, pixel pairs, pixels, whole quads with neighbours) with four states (early, discard, shader depth, both), random stencil, four targets, random returns after 1 to 300 clocks, at 1x and 4x. Every image bit for bit, no quad ahead of an earlier one whose mask meets its own, PERF_PARKED at least the dependent quads that the monitor finds
+     - RESULT_MIXED
    * - top_order_two_target_stencil
      - Two targets, a state with ``may_discard``, depth LESS, stencil INCR_SAT on pass and INCR_WRAP on depth fail, 300 overlapping triangles returned newest first and at random. A second late test on the second beat changes the stencil image
      - passes
@@ -258,7 +266,7 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - Rejections per pass against what the specification makes certain, on a 64 x 64 area with 16x16 tiles, every pass with ``hiz_off`` 0 and then 1 and every image bit for bit. Steps 0 to 15: the depth clear value is the occluder (0.25 for LESS and LEQUAL, 0.75 for GREATER and GEQUAL), at 1x and 4x with D24S8 and D32F_S8X24. 48 triangles of constant depth fail against it (LESS and GREATER also at exactly the clear value, the second function with stencil on and every stencil operation KEEP), then 8 ALWAYS triangles draw. PERF_HIZ_REJECTS must rise by exactly the (triangle, 8x8 block) pairs in which a triangle covers a sample, computed in the testbench from the edge functions of the specification. Steps 16 to 19: an ALWAYS quad at 0.9 with depth write (late with a discarding shader on every other block at 1x) and then a LESS quad at 0.5 on the same samples over every block (review case R2-2), then NEVER, EQUAL, NOTEQUAL, ALWAYS and a LESS state whose depth-fail operation writes stencil, where no block may be rejected. Steps 20 to 23: a full-area occluder drawn first and 150 triangles behind it, at least one block rejected and at most the pairs in which those triangles cover a sample. Steps 24 to 27: depth loaded from a buffer of noise (the full range), 48 triangles at the end of the range that fail against every value (LESS at 1.0 with D24S8 at 1x, GREATER at 0 with D32F_S8X24 at 4x), counted exactly, then 16 that test without writing depth and can never be rejected
      - fails, listed (hierarchical Z not built: 0 where 110 to 153 blocks are required per pass; every image matches and the steps that must reject nothing pass)
    * - top_retire_latency
-     - Retire latency of the specification's Return timing and parking: 300 random triangles on a 128 x 128 area with one early state (depth ALWAYS with write) and one late state (shader depth), shader at 16 to 256 clocks, then 1 to 40 clocks, at 1x, then 16 to 256 clocks at 2x, then with four RGBA8 targets at 1x, then the early state alone at 4x (two colour words per beat), returns in random order. Every quad that found no earlier quad pending at its position at dispatch must have its last beat written to the tile buffer within 10 clocks of its last return. The worst and mean figures are printed for early and late quads
+     - Retire latency of the specification's Return timing and parking: 300 random triangles on a 128 x 128 area with one early state (depth ALWAYS with write) and one late state (shader depth), shader at 16 to 256 clocks, then 1 to 40 clocks, at 1x, then 16 to 256 clocks at 2x, then with four RGBA8 targets at 1x, then the early state alone at 4x (two colour words per beat), returns in random order. Every quad that takes no credit (free or independent at dispatch) must have its last beat written to the tile buffer within 10 clocks of its last return. The worst and mean figures are printed for early and late quads
      - passes (worst 8 cycles for early and late quads at 1x and 2x, 9 at 4x, 12,972 quads measured)
    * - top_late_msaa
      - Late depth and stencil tests at 4x on a 64 x 64 area, D24S8 and then D32F_S8X24: 300 random triangles with one early state and three late ones (discarding shader, depth-writing shader, both), LEQUAL or ALWAYS, random stencil, blending. The image bit for bit
@@ -327,14 +335,11 @@ The tests print these, each with its conditions. The README lists the figures me
    * - Parked beat ready to retire
      - From the clock in which the beat became ready to its entry into retire, with p ready parked beats ahead in its lane
      - 64 x (p + 1) + 6 clocks
-   * - Unparked quad return to tile buffer
-     - Last returned beat to the colour write of the quad's last beat, for quads that found no earlier quad pending at dispatch, early and late apart (top_retire_latency)
+   * - Return to tile buffer of a quad without credits
+     - Last returned beat to the colour write of the quad's last beat, for free and independent quads, early and late apart (top_retire_latency, top_order_late_retire, top_order_disjoint)
      - 10 clocks
-   * - Unparked quad return to retire
-     - Last returned beat to the retire notice, and to the quad's last colour write in the tile buffer, early and late quads apart
-     - 10 clocks (top_order_late_retire), printed by every ordering test
    * - Parking credits in use
-     - Lower bound from the ports, and the count from the retire notices
+     - Lower bound from the ports, and the count from the retire notices with its peak and mean, beside PERF_PARKED and PERF_CREDIT_STALLS
      - 128 for the lower bound, in every clock
    * - Raster rate at 2x and 4x
      - As the raster rate at 1x, with 2 or 4 samples
@@ -470,7 +475,7 @@ Design review findings
    * - DR-13
      - top_bin_rate (write bursts per triangle)
    * - DR-14
-     - top_retire_latency (early and late quads, last return to the colour write), top_order_late_retire (return to retire notice), top_retire_store (retire and store start together)
+     - top_retire_latency and top_order_late_retire (early and late quads, last return to the colour write), top_retire_store (retire and store start together)
    * - DR-15
      - top_strip_latency (stores and loads running)
    * - R2-1
@@ -525,7 +530,7 @@ The testbench takes these readings where the specification leaves room:
 - Hierarchical Z must reject at least one block in the simplest case, a full-area occluder at 0.2 drawn first and LESS triangles behind it, where the specification requires rejection. The count is not predicted exactly.
 - Where no quad has been sent into a block since its clear, a triangle of constant depth that fails against the clear value must be rejected in every block in which it covers a sample. PERF_HIZ_REJECTS counts a rejected block once per triangle and tile, and only where the triangle covers a sample, so the count of such a pass is exact. Predictions use triangles of constant depth only, so that the triangle's depth over a block does not depend on the block's sample box.
 - A block in the third block column or row of a rasterizer window is not required to be rejected from that window (see the README's known issues).
-- A quad reaches the tile buffer in the clock of its last colour write on the lane's colour write port (``dut.color_wr_en``, the ``color_wr_en`` net of the microarchitecture document). Each colour write of a lane belongs to the oldest retire beat of that lane (``dut.retire_beat``) not yet written, which holds in top_retire_latency because every beat there has the same interval and no late test removes samples (no discard, depth ALWAYS). A beat writes the words of its interval that hold a sample of its mask, which at 4x are the first word for pixels 0 and 1 and the second for pixels 2 and 3 (the tile buffer layout of the microarchitecture document). The quad is written with its last beat's last word. A quad is pending at its position from its dispatch handshake until that write, and a write in the clock of a dispatch handshake ends the pending state first.
+- A quad reaches the tile buffer in the clock of its last colour write on the lane's colour write port (``dut.color_wr_en``, the ``color_wr_en`` net of the microarchitecture document). A colour write belongs to the latest retire beat of its lane (``dut.retire_beat``) that entered 5 or more clocks before it, which holds wherever every beat of a step has the same interval. The quad is written with its last beat's last word. A quad is pending at its position from its dispatch handshake until it and every earlier quad there are written, and a write in the clock of a dispatch handshake ends the pending state first. An independent quad is one that finds 1 to 16 quads pending and whose mask meets none of the masks dispatched at the position since it was last free.
 - ERROR_INFO names the manager and response of the first SLVERR or DECERR handshake seen at the ports, and the stream code of its ID.
 - In strip binning a strip whose lists and records need U pool units ends at least ceil(U / P) - 1 segments, where P is the pool's units, because a segment of the strip holds fewer than P of them. U counts the chunks of the strip's tile lists and large list (four per unit) and the record blocks of its distinct primitives.
 - STRIP_DONE is raised at least once in a strip-binning pass. Segment and strip interrupts that arrive before PASS_DONE are counted and cleared.
