@@ -131,10 +131,9 @@ reserved clocks, the 64-clock frame among them, and has 13 times fewer states
 than the exact counter. Folding can add behavior but never removes any, so
 every assertion and invariant that holds in the folded model holds for the
 64-clock frame. Reachability is not preserved in the same way, so the check
-that every quad can retire also runs on the exact counter at a 16-clock frame.
-On the exact counter at 64 clocks that check took 8.5 minutes on this 8-core
-machine. Replays and the variants that must fail use the exact counter, so
-their traces are real.
+that every quad can retire also runs on the exact counter at an 8-clock frame.
+Replays and the variants that must fail use the exact counter, so their traces
+are real.
 
 The pipeline model leaves out the same data and events as the message model.
 It also leaves out the depth of the retire pipeline and the delay of the retire
@@ -153,8 +152,8 @@ in three cut-down forms, each of which keeps what the others leave out:
   the landing of the retire ticket. One position and short intervals never
   start a parked beat behind a parked arrival or miss a window, so those two
   cover points are left to ``pipeline``.
-- ``pipeline_exact_drain`` is ``pipeline_disjoint`` on the exact counter at a
-  16-clock frame, for the check that every quad can retire.
+- ``pipeline_exact_drain`` is ``pipeline_disjoint`` on the exact counter at an
+  8-clock frame, for the check that every quad can retire.
 
 Properties
 ----------
@@ -212,7 +211,7 @@ the run with a trace.
      - pipeline
    * - Deadlock freedom
      - Rumur liveness: from every state, a state without live quads can be reached.
-     - message, ``pipeline_disjoint`` folded at 64 and on the exact counter at 16
+     - message, ``pipeline_disjoint`` folded at 64 and on the exact counter at 8
 
 Cover points make sure that the models reach the interesting cases. Rumur
 reports an error for a cover point that is never hit, and a run that leaves
@@ -509,9 +508,9 @@ time.
      - 88 s, 68 s
    * - ``pipeline_exact_drain``
      - as ``pipeline_disjoint`` on the exact counter at a frame of 8, with liveness
-     - EXACT_RESULT
-     - EXACT_STATES
-     - EXACT_TIME
+     - pass
+     - 378,525
+     - 164 s, 135 s
    * - ``pipeline_cheaper``
      - as ``pipeline`` with ``GAP_RULE`` 0
      - pass

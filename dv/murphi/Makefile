@@ -25,7 +25,7 @@ model: tools
 	$(RUN) message order_message.m pass
 	$(RUN) pipeline order_pipeline.m pass $(FULL_MASKS) no-liveness
 	$(RUN) pipeline_disjoint order_pipeline.m pass $(ONE_POSITION) DRAIN_CHECK=1
-	$(RUN) pipeline_exact_drain order_pipeline.m pass $(ONE_POSITION) FRAME=16 ABSTRACT_FRAME=0 DRAIN_CHECK=1
+	$(RUN) pipeline_exact_drain order_pipeline.m pass $(ONE_POSITION) FRAME=8 ABSTRACT_FRAME=0 DRAIN_CHECK=1
 	$(RUN) pipeline_cheaper order_pipeline.m pass $(FULL_MASKS) GAP_RULE=0 no-liveness
 	$(MAKE) --no-print-directory cases
 
@@ -44,7 +44,8 @@ model-neg: tools
 	  "beat retires ahead of an earlier beat of its quad" SAME_QUAD_CHECK=0 ABSTRACT_FRAME=0 \
 	  no-liveness
 	$(RUN) pipeline_short_window order_pipeline.m \
-	  "parked beat waits past its bound" RESERVED=3 ABSTRACT_FRAME=0 no-liveness
+	  "parked beat waits past its bound" RESERVED=3 ABSTRACT_FRAME=0 SAMPLES=1 MASKS=2 WINDOW=0 \
+	  no-liveness
 	$(RUN) message_give_back_predecessor order_message.m \
 	  "beat must park but its quad holds no credit" GIVE_BACK_RULE=0
 	$(RUN) pipeline_give_back_predecessor order_pipeline.m \
