@@ -423,8 +423,9 @@ the ticket tables are cleared, and it gives every quad a tag of its own,
 because the order unit frees a tag a few clocks later than the model. It takes
 credits as dispatch would, from the retires that the order unit has reported.
 It checks that the beats of every position retire in the model's order, that
-every beat retires, that each lane gives back early as many credits as the
-model's giveback lines, and that every parked beat retires within 64 · (*p* + 1) +
+every beat retires, that each early give-back comes in the clock that its own
+view of the retires predicts (it skips the model's giveback lines, because it
+takes credits from that view and not from the model), and that every parked beat retires within 64 · (*p* + 1) +
 6 clocks of becoming ready, the specification's bound with blend's spacing. The
 interleaving of beats of different positions on one lane may differ from the
 model, because the order unit uses the cheaper rule for long parked beats, and
