@@ -520,41 +520,42 @@ time.
    * - ``message_same_quad``
      - same-quad condition removed
      - fails on beat order, as expected
-     - to the failure
+     - 1,205 to the failure
      - 0 s
    * - ``pipeline_same_quad``
      - same-quad condition removed, exact counter
      - fails on beat order, as expected
-     - to the failure
-     - 0 s
+     - 101,414 to the failure
+     - 14 s
    * - ``pipeline_short_window``
-     - 3 reserved clocks, exact counter
+     - 3 reserved clocks, one position, full masks, exact counter
      - fails on the bound, as expected
-     - to the failure
-     - under 60 s
+     - 397,310 to the failure
+     - 85 s
    * - ``message_give_back_predecessor``
      - give-back keyed to the predecessor's retire
      - fails on a beat that must park without a credit, as expected
-     - 5,388 to the failure
-     - 2 s
+     - 180 to the failure
+     - 0 s
    * - ``pipeline_give_back_predecessor``
      - the same, one position, exact counter
      - fails on a beat that must park without a credit, as expected
-     - 8,876 to the failure
-     - 9 s
+     - 5,787 to the failure
+     - 0 s
    * - ``message_walk``
      - retire ticket walks one ticket per step
      - fails on the readiness invariant, as expected
-     - 5,354 to the failure
+     - 1,834 to the failure
      - 0 s
    * - ``pipeline_walk``
      - retire ticket walks one ticket per clock, one position, exact counter
      - fails on the readiness invariant, as expected
-     - 8,819 to the failure
-     - 1 s
+     - 13,442 to the failure
+     - 2 s
 
-The verifiers search with several threads, so the state count at which a
-failing variant stops varies from run to run. The message model also passed
+``make model-neg`` took 4 minutes 41 seconds in all, with the case replays
+that must stop. The verifiers search with several threads, so the state count
+at which a failing variant stops varies from run to run. The message model also passed
 at two positions without liveness (4,020,122 states, 528 s), outside ``make
 model``. Every case file replays with the model's retire and give-back lines
 (``make model``, ``cases``), and the three new cases stop as expected under

@@ -44,7 +44,7 @@ model-neg: tools
 	  "beat retires ahead of an earlier beat of its quad" SAME_QUAD_CHECK=0 ABSTRACT_FRAME=0 \
 	  no-liveness
 	$(RUN) pipeline_short_window order_pipeline.m \
-	  "parked beat waits past its bound" RESERVED=3 ABSTRACT_FRAME=0 SAMPLES=1 MASKS=2 WINDOW=0 \
+	  "parked beat waits past its bound" RESERVED=3 ABSTRACT_FRAME=0 SAMPLES=1 MASKS=2 WINDOW=0 POSITIONS=1 \
 	  no-liveness
 	$(RUN) message_give_back_predecessor order_message.m \
 	  "beat must park but its quad holds no credit" GIVE_BACK_RULE=0
