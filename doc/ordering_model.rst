@@ -477,12 +477,13 @@ beat against the bound above.
 Results
 -------
 
-The figures below were measured with Rumur 2025.02.02 on an 8-core machine,
-run by run with the settings of ``make model`` and ``make model-neg``. Other
-jobs were running at the same time (load average 15 to 28), and the verifiers
-got about a third of a core each, so the wall times vary a lot. The CPU time
-is given beside them. On an idle machine each run takes less than its CPU
-time.
+The figures below were measured by ``make model`` and ``make model-neg`` with
+Rumur 2025.02.02 on an 8-core machine, with 3 and 2 verifier threads
+(``MODEL_THREADS``). Other jobs were running at the same time (load average 17
+to 21), so run times vary. ``make model`` took 13 minutes 26 seconds in all,
+including the case replays. Earlier runs of ``pipeline`` and
+``pipeline_cheaper`` at a load of 28 took 14 minutes each for about 4 minutes
+of CPU time.
 
 .. list-table::
    :header-rows: 1
@@ -491,32 +492,32 @@ time.
      - Settings
      - Result
      - States
-     - Time (wall, CPU)
+     - Time
    * - ``message``
      - one position, window 1, with liveness
      - pass
      - 33,200
-     - 2 s
+     - 4 s
    * - ``pipeline``
      - two positions, full masks, frame of 64 folded
      - pass
      - 1,173,034
-     - 855 s, 258 s
+     - 200 s
    * - ``pipeline_disjoint``
      - one position, window 1, intervals up to 2, frame of 64 folded, with liveness
      - pass
      - 279,885
-     - 88 s, 68 s
+     - 94 s
    * - ``pipeline_exact_drain``
      - as ``pipeline_disjoint`` on the exact counter at a frame of 8, with liveness
      - pass
      - 378,525
-     - 164 s, 135 s
+     - 109 s
    * - ``pipeline_cheaper``
      - as ``pipeline`` with ``GAP_RULE`` 0
      - pass
      - 1,083,096
-     - 826 s, 242 s
+     - 200 s
    * - ``message_same_quad``
      - same-quad condition removed
      - fails on beat order, as expected
