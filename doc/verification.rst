@@ -67,7 +67,7 @@ Retire is not seen at the ports. For the figures that need it, the monitor obser
 - A beat that enters retire more than 3 clocks after its return was parked. It is ready from the later of two clocks: 2 clocks after its return, when it parks, and its quad's turn, the retire notice of the last earlier quad at its position, which marks the entry of that quad's last beat. It must enter retire within 64 x (p + 1) + 6 clocks of becoming ready, the specification's bound. p counts the parked beats of its lane that became ready before it and entered retire 3 or more clocks after it became ready (a beat picked in that clock enters 2 clocks later). Beats woken in the clock in which it parks count as ahead, and so do its own quad's earlier beats. A beat without samples leaves no retire beat, so it counts as waiting until its quad's retire notice, which can only raise p.
 The monitor also counts, from the retire notices, the credits taken by dependent quads, less the credits that such a quad gives back early by the specification's rule (no beat returned by the clock after its turn). Its peak and its mean over the clocks with quads in flight are printed beside PERF_PARKED and PERF_CREDIT_STALLS, which every ordering test reads over each step. The count is not checked, because the clock in which the block takes its decision is not visible.
 
-The retire monitor measures the retire latency of the specification for top_retire_latency, top_order_late_retire and top_order_disjoint. It classifies every quad at its dispatch handshake as free, independent or dependent by the rule of Return timing and parking, with a quad pending at its position until it and every earlier quad there have been written to the tile buffer. Free and independent quads are measured from their last return to the colour write of their last beat, against 10 clocks, early and late quads apart. Blend writes a beat's first word 5 clocks after the beat enters it (microarchitecture document, "Blend") and its further words in the clocks after that, so a colour write belongs to the latest retire beat of its lane that entered 5 or more clocks before it. A quad counts as written once the clock of its last beat's last word has passed, whether or not a write came. A quad whose samples were all discarded or failed the late test writes nothing and is not measured. A quad whose last beat leaves no retire beat ends with its retire notice.
+The retire monitor measures the retire latency of the specification for top_retire_latency, top_order_late_retire and top_order_disjoint. It classifies every quad at its dispatch handshake as free, independent or dependent by the rule of Return timing and parking, with a quad pending at its position until it and every earlier quad there have been written to the tile buffer. Free and independent quads are measured from their last return to the colour write of their last beat, early and late quads apart. Free quads are held to 10 clocks in every test. Independent quads are held to them in top_order_disjoint and in the tests run with ``+check_independent``, and otherwise printed. Blend writes a beat's first word 5 clocks after the beat enters it (microarchitecture document, "Blend") and its further words in the clocks after that, so a colour write belongs to the latest retire beat of its lane that entered 5 or more clocks before it. A quad counts as written once the clock of its last beat's last word has passed, whether or not a write came. A quad whose samples were all discarded or failed the late test writes nothing and is not measured. A quad whose last beat leaves no retire beat ends with its retire notice.
 
 Running the tests
 -----------------
@@ -200,8 +200,11 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - 400 overlapping triangles on a 64 x 64 area, early and late states, one and two targets, newest-first returns. Every parked beat's entry into retire against 64 x (p + 1) + 6 clocks from the clock in which it became ready
      - passes
    * - top_order_late_retire
-     - 300 small triangles on a 256 x 256 area, early and late states, random return order. Last return to last retire beat, and last return to last colour write in the tile buffer, of every quad without credits (retire monitor), at most 10 clocks to the tile buffer for early and for late quads
+     - 300 small triangles on a 256 x 256 area, early and late states, random return order. Last return to last retire beat, and last return to last colour write in the tile buffer, of every free quad (retire monitor), at most 10 clocks to the tile buffer for early and for late quads. Independent quads are printed apart
      - passes
+   * - top_retire_latency_independent, top_order_late_retire_independent
+     - top_retire_latency and top_order_late_retire with ``+check_independent``, which holds independent quads to the same 10 clocks
+     - fails, listed, until the order unit takes independent quads
    * - top_order_disjoint
      - Quads of disjoint coverage returned newest first, each image bit for bit: the four pixels of quad (5, 3) at 1x, the same at quads (5, 3) and (7, 3) of one lane, the sixteen samples of quad (5, 3) at 4x, those sixteen and then a quad on sample 0 (dependent, woken when the run of sixteen has retired), and review row R3-1 at 1x (A on pixel 0, B on pixel 1, C on both, returned B, C 20 clocks later, A 40 clocks after that). PERF_PARKED must rise by 0, 0, 0, 1 and 1, and every quad without credits reaches the tile buffer within 10 clocks of its last return
      - fails, listed, until the order unit takes independent quads
@@ -210,7 +213,7 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - fails, listed, until the order unit takes independent quads
    * - top_order_mixed
      - 600 triangles over eight quad positions (single samples, pixel pairs, pixels, whole quads with neighbours) with four states (early, discard, shader depth, both), random stencil, four targets, random returns after 1 to 300 clocks, at 1x and 4x. Every image bit for bit, no quad ahead of an earlier one whose mask meets its own, PERF_PARKED at least the dependent quads that the monitor finds
-     - RESULT_MIXED
+     - fails, listed (stops on the rasterizer's a_sequence_window assertion, as top_order_credits does since hierarchical Z was connected)
    * - top_order_two_target_stencil
      - Two targets, a state with ``may_discard``, depth LESS, stencil INCR_SAT on pass and INCR_WRAP on depth fail, 300 overlapping triangles returned newest first and at random. A second late test on the second beat changes the stencil image
      - passes
@@ -266,7 +269,7 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - Rejections per pass against what the specification makes certain, on a 64 x 64 area with 16x16 tiles, every pass with ``hiz_off`` 0 and then 1 and every image bit for bit. Steps 0 to 15: the depth clear value is the occluder (0.25 for LESS and LEQUAL, 0.75 for GREATER and GEQUAL), at 1x and 4x with D24S8 and D32F_S8X24. 48 triangles of constant depth fail against it (LESS and GREATER also at exactly the clear value, the second function with stencil on and every stencil operation KEEP), then 8 ALWAYS triangles draw. PERF_HIZ_REJECTS must rise by exactly the (triangle, 8x8 block) pairs in which a triangle covers a sample, computed in the testbench from the edge functions of the specification. Steps 16 to 19: an ALWAYS quad at 0.9 with depth write (late with a discarding shader on every other block at 1x) and then a LESS quad at 0.5 on the same samples over every block (review case R2-2), then NEVER, EQUAL, NOTEQUAL, ALWAYS and a LESS state whose depth-fail operation writes stencil, where no block may be rejected. Steps 20 to 23: a full-area occluder drawn first and 150 triangles behind it, at least one block rejected and at most the pairs in which those triangles cover a sample. Steps 24 to 27: depth loaded from a buffer of noise (the full range), 48 triangles at the end of the range that fail against every value (LESS at 1.0 with D24S8 at 1x, GREATER at 0 with D32F_S8X24 at 4x), counted exactly, then 16 that test without writing depth and can never be rejected
      - fails, listed (hierarchical Z not built: 0 where 110 to 153 blocks are required per pass; every image matches and the steps that must reject nothing pass)
    * - top_retire_latency
-     - Retire latency of the specification's Return timing and parking: 300 random triangles on a 128 x 128 area with one early state (depth ALWAYS with write) and one late state (shader depth), shader at 16 to 256 clocks, then 1 to 40 clocks, at 1x, then 16 to 256 clocks at 2x, then with four RGBA8 targets at 1x, then the early state alone at 4x (two colour words per beat), returns in random order. Every quad that takes no credit (free or independent at dispatch) must have its last beat written to the tile buffer within 10 clocks of its last return. The worst and mean figures are printed for early and late quads
+     - Retire latency of the specification's Return timing and parking: 300 random triangles on a 128 x 128 area with one early state (depth ALWAYS with write) and one late state (shader depth), shader at 16 to 256 clocks, then 1 to 40 clocks, at 1x, then 16 to 256 clocks at 2x, then with four RGBA8 targets at 1x, then the early state alone at 4x (two colour words per beat), returns in random order. Every quad that found no earlier quad pending at its position at dispatch must have its last beat written to the tile buffer within 10 clocks of its last return. Independent quads are measured and printed apart, and top_retire_latency_independent (``+check_independent``) holds them to the same 10 clocks. The worst and mean figures are printed for early and late quads
      - passes (worst 8 cycles for early and late quads at 1x and 2x, 9 at 4x, 12,972 quads measured)
    * - top_late_msaa
      - Late depth and stencil tests at 4x on a 64 x 64 area, D24S8 and then D32F_S8X24: 300 random triangles with one early state and three late ones (discarding shader, depth-writing shader, both), LEQUAL or ALWAYS, random stencil, blending. The image bit for bit

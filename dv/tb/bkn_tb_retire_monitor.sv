@@ -56,9 +56,11 @@ module bkn_tb_retire_monitor
     longint unsigned entry;
   } beat_entry_t;
 
-  // Set by a test whose passes give every retire beat the same interval, in colour words
+  // Set by a test whose passes give every retire beat the same interval, in colour words. Free
+  // quads are always held to 10 cycles, independent ones only with check_independent set.
   bit active = 0;
   int unsigned words_per_beat = 1;
+  bit check_independent = 1;
 
   copy_t slot_copy[PRIM_SLOTS];
   quad_record_t records[longint unsigned];
@@ -77,9 +79,12 @@ module bkn_tb_retire_monitor
   longint unsigned next_id = 0;
   longint unsigned edge_count = 0;
 
-  // Figures of a step, early quads in index 0 and late ones in index 1
+  // Figures of a step, early quads in index 0 and late ones in index 1, for free quads and apart
+  // for independent ones
   int unsigned measured[2];
   int unsigned independent[2];
+  longint unsigned worst_independent[2];
+  longint unsigned total_independent[2];
   longint unsigned worst[2];
   longint unsigned worst_entry[2];
   longint unsigned total[2];
@@ -92,6 +97,8 @@ module bkn_tb_retire_monitor
   function automatic void clear_figures();
     measured = '{0, 0};
     independent = '{0, 0};
+    worst_independent = '{0, 0};
+    total_independent = '{0, 0};
     worst = '{0, 0};
     worst_entry = '{0, 0};
     total = '{0, 0};
@@ -203,11 +210,16 @@ module bkn_tb_retire_monitor
       not_written++;
     end else begin
       delay = record.last_write - record.last_return;
-      measured[record.late]++;
-      if (record.kind == QUAD_INDEPENDENT) independent[record.late]++;
-      total[record.late] += delay;
-      if (delay > worst[record.late]) worst[record.late] = delay;
-      if (delay > 10)
+      if (record.kind == QUAD_INDEPENDENT) begin
+        independent[record.late]++;
+        total_independent[record.late] += delay;
+        if (delay > worst_independent[record.late]) worst_independent[record.late] = delay;
+      end else begin
+        measured[record.late]++;
+        total[record.late] += delay;
+        if (delay > worst[record.late]) worst[record.late] = delay;
+      end
+      if (delay > 10 && (record.kind == QUAD_FREE || check_independent))
         fail("retire", $sformatf(
              "quad at (%0d, %0d), %0s and %0s, reached the tile buffer %0d cycles after its last return, above 10",
              record.position[2*QUAD_COORD_WIDTH-1:QUAD_COORD_WIDTH], record.position[QUAD_COORD_WIDTH-1:0],

@@ -119,3 +119,19 @@ top_raster_rate_32x32_FILES = $(TB_TOP_FILES)
 top_raster_rate_32x32_ARGS := +test=raster_rate_32x32 +seed_name=raster_32x32
 top_raster_rate_32x32_EXTRA = $(TB_MODEL_EXTRA)
 test-top_raster_rate_32x32: $(BUILD)/model/libbkn_model.a
+
+# Retire latency with independent quads held to the 10 cycles as well
+TOP_TESTS += top_retire_latency_independent
+top_retire_latency_independent_TOP := tb_top
+top_retire_latency_independent_FILES = $(TB_TOP_FILES)
+top_retire_latency_independent_ARGS := +test=retire_latency +seed_name=return_independent +check_independent
+top_retire_latency_independent_EXTRA = $(TB_MODEL_EXTRA)
+test-top_retire_latency_independent: $(BUILD)/model/libbkn_model.a
+
+# Late retire with independent quads held to the 10 cycles as well
+TOP_TESTS += top_order_late_retire_independent
+top_order_late_retire_independent_TOP := tb_top
+top_order_late_retire_independent_FILES = $(TB_TOP_FILES)
+top_order_late_retire_independent_ARGS := +test=order_late_retire +seed_name=late_retire_independent +check_independent
+top_order_late_retire_independent_EXTRA = $(TB_MODEL_EXTRA)
+test-top_order_late_retire_independent: $(BUILD)/model/libbkn_model.a

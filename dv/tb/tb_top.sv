@@ -1157,6 +1157,7 @@ module tb_top;
         shader.gap_percent = 0;
         retire_monitor.clear_figures();
         retire_monitor.words_per_beat = (step == 4) ? 2 : 1;
+        retire_monitor.check_independent = $test$plusargs("check_independent");
         retire_monitor.active = 1;
       end
       "late_msaa": begin
@@ -1356,6 +1357,7 @@ module tb_top;
         end
         retire_monitor.clear_figures();
         retire_monitor.words_per_beat = (plan_pass.samples == 2) ? 2 : 1;
+        retire_monitor.check_independent = 1;
         retire_monitor.active = 1;
       end
       "order_reverse_masks": begin
@@ -1467,6 +1469,7 @@ module tb_top;
         if (!bound) begin
           retire_monitor.clear_figures();
           retire_monitor.words_per_beat = 1;
+          retire_monitor.check_independent = $test$plusargs("check_independent");
           retire_monitor.active = 1;
         end
       end
@@ -1749,14 +1752,16 @@ module tb_top;
         if (name == "order_disjoint") begin
           retire_monitor.active = 0;
           note("order", $sformatf(
-               "quads without credits, last return to last colour write in the tile buffer: early worst %0d, mean %0.1f over %0d (%0d independent), bound 10",
+               "last return to last colour write in the tile buffer: free quads worst %0d over %0d, independent quads worst %0d, mean %0.1f over %0d, bound 10",
                retire_monitor.worst[0],
-               retire_monitor.measured[0] == 0 ? 0.0 :
-               $itor(retire_monitor.total[0]) / $itor(retire_monitor.measured[0]),
                retire_monitor.measured[0],
+               retire_monitor.worst_independent[0],
+               retire_monitor.independent[0] == 0 ? 0.0 :
+               $itor(retire_monitor.total_independent[0]) / $itor(retire_monitor.independent[0]),
                retire_monitor.independent[0]
                ));
-          if (retire_monitor.measured[0] == 0) fail("order", "no quad without credits measured");
+          if (retire_monitor.measured[0] + retire_monitor.independent[0] == 0)
+            fail("order", "no quad without credits measured");
           if (retire_monitor.unwritten() != 0)
             fail("order", $sformatf("%0d retire beats still open at the end of the step", retire_monitor.unwritten()));
           if (order_expect_parked == 1 && order_monitor.woken_measured == 0)
@@ -1798,20 +1803,26 @@ module tb_top;
         if (name == "order_late_retire") begin
           retire_monitor.active = 0;
           note("order", $sformatf(
-               "quads without credits, last return to last retire beat: early worst %0d over %0d, late worst %0d over %0d",
+               "free quads, last return to last retire beat: early worst %0d over %0d, late worst %0d over %0d",
                retire_monitor.worst_entry[0],
                retire_monitor.measured[0],
                retire_monitor.worst_entry[1],
                retire_monitor.measured[1]
                ));
           note("order", $sformatf(
-               "quads without credits, last return to last colour write in the tile buffer: early worst %0d over %0d, late worst %0d over %0d, bound 10 (%0d and %0d of them independent)",
+               "free quads, last return to last colour write in the tile buffer: early worst %0d over %0d, late worst %0d over %0d, bound 10",
                retire_monitor.worst[0],
                retire_monitor.measured[0],
                retire_monitor.worst[1],
-               retire_monitor.measured[1],
+               retire_monitor.measured[1]
+               ));
+          note("order", $sformatf(
+               "independent quads, last return to last colour write: early worst %0d over %0d, late worst %0d over %0d, bound 10 %0s",
+               retire_monitor.worst_independent[0],
                retire_monitor.independent[0],
-               retire_monitor.independent[1]
+               retire_monitor.worst_independent[1],
+               retire_monitor.independent[1],
+               retire_monitor.check_independent ? "(checked)" : "(printed only, +check_independent checks it)"
                ));
           for (int late = 0; late < 2; late++) begin
             if (retire_monitor.measured[late] == 0)
@@ -1990,8 +2001,8 @@ module tb_top;
         retire_monitor.active = 0;
         for (int late = 0; late < 2; late++) begin
           note("retire", $sformatf(
-               "%0s quads without credits (free or independent at dispatch): %0d measured, %0d independent, last return to colour write worst %0d, mean %0.1f cycles, against 10 (%0dx, %0d RGBA8 target(s), D24S8, shader %0d to %0d cycles, random order)",
-               late ? "late" : "early", retire_monitor.measured[late], retire_monitor.independent[late],
+               "%0s quads with no earlier quad pending at dispatch: %0d measured, last return to colour write worst %0d, mean %0.1f cycles, against 10 (%0dx, %0d RGBA8 target(s), D24S8, shader %0d to %0d cycles, random order)",
+               late ? "late" : "early", retire_monitor.measured[late],
                retire_monitor.worst[late],
                retire_monitor.measured[late] == 0 ? 0.0 :
                $itor(retire_monitor.total[late]) / $itor(retire_monitor.measured[late]),
@@ -1999,6 +2010,12 @@ module tb_top;
                shader.latency_max));
           if (retire_monitor.measured[late] == 0 && (late == 0 || plan_pass.samples != 2))
             fail("retire", $sformatf("no %0s quad measured", late ? "late" : "early"));
+          note("retire", $sformatf(
+               "%0s independent quads (earlier quads pending, disjoint masks): %0d measured, worst %0d, mean %0.1f cycles, against 10 %0s",
+               late ? "late" : "early", retire_monitor.independent[late], retire_monitor.worst_independent[late],
+               retire_monitor.independent[late] == 0 ? 0.0 :
+               $itor(retire_monitor.total_independent[late]) / $itor(retire_monitor.independent[late]),
+               retire_monitor.check_independent ? "(checked)" : "(printed only, +check_independent checks it)"));
         end
         note("retire", $sformatf(
              "%0d dependent quads left out, %0d quads without a colour write; retire beat to colour write %0d to %0d cycles",
