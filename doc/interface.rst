@@ -459,7 +459,7 @@ dependent    Any other case: its mask meets the coverage, or more than 16 earlie
 
 A free or independent quad reaches the tile buffer within 10 cycles of its last beat's return, whatever the earlier quads at its position are doing, so the free and independent quads of one position retire in the order in which they return. A dependent quad takes its credits from a pool of 128, and dispatch stalls while the pool is short. A dependent quad retires only after every earlier quad at its position, of every kind, has retired. Its turn comes in the clock in which the last beat of the last of those quads enters the retire pipeline. The credits go back to the pool when the quad retires. They go back earlier when no beat of the quad has been returned by the clock after the later of its dispatch and its turn, because such a quad can no longer park, and then they go back 2 clocks after that later event. The turn is what counts, not the retire of the quad dispatched just before it, which can be an independent quad that retired early. PERF_PARKED counts every dependent quad, whether or not its credits go back early.
 
-A beat of a dependent quad that returns before its quad's turn is parked, and a beat whose quad has an earlier beat parked is parked behind it. In its turn a parked quad becomes ready, and its beats retire in target order. Each lane keeps one queue of ready parked beats, in the order in which their quads became ready. A ready beat with an interval of one clock starts in any clock in which no beat arrives on its lane and no earlier beat's interval is still running, and a longer one starts only inside the reserved clocks of a frame and must end with the frame. Blend reads a stored word when a beat enters and writes it at the end of the pipeline, and it writes only the samples that the beat covers. A beat of a dependent quad therefore enters the retire pipeline at least 5 clocks after the last earlier beat of the same position and target whose samples meet its own, and a ready parked beat waits for that. A beat of disjoint samples can enter right behind it. A free quad never meets this spacing, because its position has no quad pending, and an independent quad needs none, because its samples are disjoint from those of every earlier quad still in flight there. A ready parked beat enters the retire pipeline within 64 x (p + 1) + 6 clocks of becoming ready, which is its quad's turn, or its own return for a beat parked behind an earlier beat of a quad whose turn has come. Here p is the number of ready parked beats ahead of it in its lane at that time, and reaches the tile buffer 5 clocks after it enters. Of the 6 clocks, 3 are the spacing behind the last earlier beat whose samples meet its own. The ordering model document gives the proof.
+A beat of a dependent quad that returns before its quad's turn is parked, and a beat whose quad has an earlier beat parked is parked behind it. In its turn a parked quad becomes ready, and its beats retire in target order. Each lane keeps one queue of ready parked beats, in the order in which their quads became ready. A ready beat with an interval of one clock starts in any clock in which no beat arrives on its lane and no earlier beat's interval is still running, and a longer one starts only inside the reserved clocks of a frame and must end with the frame. Blend reads a stored word when a beat enters and writes it at the end of the pipeline, and it writes only the samples that the beat covers. A beat of a dependent quad therefore enters the retire pipeline at least 5 clocks after the last earlier beat of the same position and target whose samples meet its own, and a ready parked beat waits for that. A beat of disjoint samples can enter right behind it. A free quad never meets this spacing, because its position has no quad pending, and an independent quad needs none, because its samples are disjoint from those of every earlier quad still in flight there. A ready parked beat enters the retire pipeline within 64 x (p + 1) + 6 clocks of becoming ready, which is its quad's turn, or its own return for a beat parked behind an earlier beat of a quad whose turn has come. Here p is the number of ready parked beats ahead of it in its lane at that time. The beat reaches the tile buffer 5 clocks after it enters. Of the 6 clocks, 3 are the spacing behind the last earlier beat whose samples meet its own. The ordering model document gives the proof.
 
 The shader array may return a quad from the clock after its dispatch handshake on.
 
