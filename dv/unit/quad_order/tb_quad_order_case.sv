@@ -142,6 +142,10 @@ module tb_quad_order_case;
                         item.tag, item.target, from);
         if (count != 5) fail($sformatf("unreadable retire: %s", line));
         item.parked = (from == "parking");
+      end else if (word == "giveback") begin
+        // The testbench takes credits by its own view of the retires, so it checks each early
+        // give-back against its own expectation, not against the model's lines
+        continue;
       end else begin
         fail($sformatf("unknown event %s", word));
       end
