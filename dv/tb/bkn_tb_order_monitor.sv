@@ -17,8 +17,7 @@ module bkn_tb_order_monitor
     input logic           [LANES-1:0] i_retire_valid,
     input retire_t        [LANES-1:0] i_retire,
     input logic           [LANES-1:0] i_retire_beat_valid,
-    input retire_beat_t   [LANES-1:0] i_retire_beat,
-    input logic           [LANES-1:0] i_color_wr_en
+    input retire_beat_t   [LANES-1:0] i_retire_beat
 );
 
   import bkn_tb_pkg::*;
@@ -36,10 +35,9 @@ module bkn_tb_order_monitor
     longint unsigned last_return;
     longint unsigned retire_edge;
     longint unsigned last_beat_edge;
-    longint signed   predecessor;
+    logic [15:0]     mask;
+    longint signed   turn_edge;
     bit              credits_back;
-    bit              measure_write;
-    bit              write_seen;
     longint unsigned beat_return[4];
     longint unsigned beat_entry[4];
     bit              beat_entered[4];
@@ -57,19 +55,7 @@ module bkn_tb_order_monitor
   // Parked beats kept per lane for the count
   int unsigned history_depth = 4000;
 
-  // Blend writes a beat's first colour word this many clocks after the beat enters it, and its
-  // further words in the clocks after that
-  localparam int unsigned BLEND_WRITE = 5;
-
-  // Retire beats of each lane in entry order, for the colour writes that follow them
-  typedef struct {
-    longint unsigned id;
-    longint unsigned entry;
-  } entered_beat_t;
-
-  entered_beat_t entered[LANES][$];
-
-  // Quads that took credits, whose predecessor retired at the given clock
+  // Quads that took credits, whose turn came at the given clock
   typedef struct {
     longint unsigned id;
     longint unsigned since;
@@ -83,8 +69,13 @@ module bkn_tb_order_monitor
   // Pass copy of each primitive slot, so that two passes' quads at one position stay apart
   copy_t slot_copy[PRIM_SLOTS];
 
-  // Quads in flight and, per position, the quads not yet returned or not yet retired
+  // A quad behind more pending quads than this is dependent whatever its mask
+  localparam int unsigned WINDOW = 16;
+
+  // Quads in flight and, per position, the quads not yet returned or not yet retired, and the
+  // coverage since the position was last free
   quad_record_t records[longint unsigned];
+  logic [15:0] coverage[longint unsigned];
   longint unsigned lane_tag[LANES][int unsigned];
   longint unsigned unreturned[longint unsigned][$];
   longint unsigned unretired[longint unsigned][$];
@@ -100,6 +91,8 @@ module bkn_tb_order_monitor
   // Figures of a step
   int unsigned max_credits_lower;
   int unsigned max_credits_exact;
+  longint unsigned credits_sum;
+  longint unsigned credits_clocks;
   int unsigned quads_taken;
   int unsigned quads_parked;
   int unsigned returns_seen;
@@ -112,17 +105,14 @@ module bkn_tb_order_monitor
   longint signed worst_wake_slack;
   int unsigned worst_slack_ahead;
   longint unsigned worst_slack_delay;
-  int unsigned unparked_measured[2];
-  longint unsigned worst_unparked[2];
-  longint unsigned worst_unparked_beat[2];
-  int unsigned unparked_written[2];
-  longint unsigned worst_unparked_write[2];
   int unsigned credits_given_back;
   int unsigned order_errors;
 
   function automatic void clear_figures();
     max_credits_lower = credits_lower;
     max_credits_exact = credits_exact;
+    credits_sum = 0;
+    credits_clocks = 0;
     quads_taken = 0;
     quads_parked = 0;
     returns_seen = 0;
@@ -135,11 +125,6 @@ module bkn_tb_order_monitor
     worst_wake_slack = 1 << 30;
     worst_slack_ahead = 0;
     worst_slack_delay = 0;
-    unparked_measured = '{0, 0};
-    worst_unparked = '{0, 0};
-    worst_unparked_beat = '{0, 0};
-    unparked_written = '{0, 0};
-    worst_unparked_write = '{0, 0};
     credits_given_back = 0;
     order_errors = 0;
   endfunction
@@ -171,17 +156,26 @@ module bkn_tb_order_monitor
     record.retire_edge = 0;
     record.last_beat_edge = 0;
     record.credits_back = 0;
-    record.measure_write = 0;
-    record.write_seen = 0;
     record.beat_return = '{0, 0, 0, 0};
     record.beat_entry = '{0, 0, 0, 0};
     record.beat_entered = '{0, 0, 0, 0};
 
-    // An earlier quad still in the shader array is surely pending, so this quad surely takes
-    // credits; one that retired is known only from the retire notices
-    record.credit_seen = unreturned.exists(position) && unreturned[position].size() != 0;
-    record.credit_taken = unretired.exists(position) && unretired[position].size() != 0;
-    record.predecessor = record.credit_taken ? longint'(unretired[position][$]) : -1;
+    // A quad takes credits when it is dependent: earlier quads are pending and its mask meets the
+    // coverage, or more than the window of them are pending. An earlier quad still in the shader
+    // array is surely pending, so such a quad surely takes credits. Pending is taken from the
+    // retire notices here, a few clocks shorter than at the tile buffer, so the count of
+    // dependent quads can fall short of PERF_PARKED but never exceed it.
+    record.mask = quad.mask;
+    record.turn_edge = -1;
+    if (!unretired.exists(position) || unretired[position].size() == 0) begin
+      record.credit_taken = 0;
+      record.turn_edge = edge_count;
+      coverage[position] = quad.mask;
+    end else begin
+      record.credit_taken = unretired[position].size() > WINDOW || (coverage[position] & quad.mask) != 0;
+      coverage[position] |= quad.mask;
+    end
+    record.credit_seen = record.credit_taken && unreturned.exists(position) && unreturned[position].size() != 0;
     if (record.credit_seen) credits_lower += record.targets;
     if (record.credit_taken) begin
       credits_exact += record.targets;
@@ -227,16 +221,15 @@ module bkn_tb_order_monitor
   endfunction
 
   // A beat parks at the end of its second clock after the return and enters retire one clock later
-  // when it goes straight. It is ready once it has parked and its predecessor's last beat has
-  // entered retire, and a wake in the clock of a park puts the woken beats ahead of it.
+  // when it goes straight. It is ready once it has parked and its quad's turn has come, the retire
+  // of the last earlier quad at its position, and a wake in the clock of a park puts the woken
+  // beats ahead of it.
   function automatic bit ready_of(longint unsigned id, int unsigned target, output longint unsigned ready,
                                   output bit woken);
     longint unsigned wake_edge = 0;
-    longint signed predecessor = records[id].predecessor;
-    if (predecessor >= 0 && records.exists(predecessor)) begin
-      if (records[predecessor].retire_edge == 0) return 0;
-      wake_edge = records[predecessor].retire_edge;
-    end
+    // A quad without credits can retire before its turn, and then it never parked
+    if (records[id].turn_edge >= 0) wake_edge = longint'(records[id].turn_edge);
+    else if (records[id].credit_taken) return 0;
     ready = records[id].beat_return[target] + 2;
     woken = wake_edge > ready;
     if (woken) ready = wake_edge;
@@ -286,7 +279,7 @@ module bkn_tb_order_monitor
     if (edge_count <= records[id].beat_return[target] + 3) return;
     if (!ready_of(id, target, ready, woken)) begin
       if (!seen) return;
-      order_error($sformatf("lane %0d tag %0d target %0d entered retire before its predecessor retired", lane, tag,
+      order_error($sformatf("lane %0d tag %0d target %0d entered retire before its turn", lane, tag,
                             target));
       return;
     end
@@ -329,7 +322,6 @@ module bkn_tb_order_monitor
     longint unsigned id;
     if (!lane_tag[lane].exists(beat.tag)) return;
     id = lane_tag[lane][beat.tag];
-    entered[lane].push_back('{id: id, entry: edge_count});
     records[id].beats_retired++;
     records[id].last_beat_edge = edge_count;
     if (beat.target < records[id].beats_returned && !records[id].beat_entered[beat.target])
@@ -355,14 +347,22 @@ module bkn_tb_order_monitor
                   record.beats_returned,
                   record.targets
                   ));
-    if (unretired[position][0] != id)
-      order_error($sformatf(
-                  "lane %0d tag %0d at quad (%0d, %0d) retired ahead of an earlier quad there",
-                  lane,
-                  notice.tag,
-                  position[2*QUAD_COORD_WIDTH-1:QUAD_COORD_WIDTH],
-                  position[QUAD_COORD_WIDTH-1:0]
-                  ));
+    // Only quads of disjoint coverage may pass each other, and a quad with credits passes none
+    foreach (unretired[position][i]) begin
+      longint unsigned earlier = unretired[position][i];
+      if (earlier == id) break;
+      if ((records[earlier].mask & record.mask) != 0 || record.credit_taken)
+        order_error($sformatf(
+                    "lane %0d tag %0d at quad (%0d, %0d) retired ahead of an earlier quad there (masks %04h and %04h%0s)",
+                    lane,
+                    notice.tag,
+                    position[2*QUAD_COORD_WIDTH-1:QUAD_COORD_WIDTH],
+                    position[QUAD_COORD_WIDTH-1:0],
+                    records[earlier].mask,
+                    record.mask,
+                    record.credit_taken ? ", with credits" : ""
+                    ));
+    end
     foreach (unretired[position][i]) begin
       if (unretired[position][i] == id) begin
         unretired[position].delete(i);
@@ -377,25 +377,17 @@ module bkn_tb_order_monitor
         beat_entered(lane, notice.tag, id, target, target + 1 == record.targets);
     end
 
-    // A quad that found no earlier quad pending when it returned is measured from its last return
-    if (record.predecessor < 0 || records[record.predecessor].retire_edge < record.first_return) begin
-      longint unsigned delay = edge_count - record.last_return;
-      unparked_measured[record.late]++;
-      records[id].measure_write = 1;
-      if (delay > worst_unparked[record.late]) worst_unparked[record.late] = delay;
-      if (record.last_beat_edge >= record.last_return &&
-          record.last_beat_edge - record.last_return > worst_unparked_beat[record.late])
-        worst_unparked_beat[record.late] = record.last_beat_edge - record.last_return;
-    end
     records[id].retire_edge = edge_count;
     lane_tag[lane].delete(notice.tag);
-    if (record.predecessor >= 0) records.delete(record.predecessor);
+    records.delete(id);
 
-    // The next quad at the position gives its credits back if none of its beats has returned by
-    // the clock after this retire
-    if (unretired[position].size() != 0 && records.exists(unretired[position][0]) &&
-        records[unretired[position][0]].credit_taken)
-      give_back_queue.push_back('{id: unretired[position][0], since: edge_count});
+    // The turn of the next quad comes when every earlier quad has retired. It gives its credits
+    // back if none of its beats has returned by the clock after that.
+    if (unretired[position].size() != 0 && records[unretired[position][0]].turn_edge < 0) begin
+      longint unsigned next = unretired[position][0];
+      records[next].turn_edge = edge_count;
+      if (records[next].credit_taken) give_back_queue.push_back('{id: next, since: edge_count});
+    end
   endfunction
 
   function automatic void check_give_back();
@@ -414,29 +406,13 @@ module bkn_tb_order_monitor
     give_back_queue = waiting;
   endfunction
 
-  // A colour write belongs to the latest beat that entered blend BLEND_WRITE or more clocks before it
-  function automatic void color_written(int unsigned lane);
-    longint unsigned id;
-    while (entered[lane].size() > 1 && entered[lane][1].entry + BLEND_WRITE <= edge_count)
-      void'(entered[lane].pop_front());
-    if (entered[lane].size() == 0 || entered[lane][0].entry + BLEND_WRITE > edge_count) return;
-    id = entered[lane][0].id;
-    if (!records.exists(id) || !records[id].measure_write) return;
-    if (!records[id].write_seen) begin
-      records[id].write_seen = 1;
-      unparked_written[records[id].late]++;
-    end
-    if (edge_count - records[id].last_return > worst_unparked_write[records[id].late])
-      worst_unparked_write[records[id].late] = edge_count - records[id].last_return;
-  endfunction
-
   function automatic void reset_state();
     records.delete();
     unreturned.delete();
     unretired.delete();
+    coverage.delete();
     foreach (lane_tag[lane]) lane_tag[lane].delete();
     foreach (parked_history[lane]) parked_history[lane].delete();
-    foreach (entered[lane]) entered[lane].delete();
     give_back_queue.delete();
     credits_lower = 0;
     credits_exact = 0;
@@ -447,9 +423,6 @@ module bkn_tb_order_monitor
     if (!i_rst_n) begin
       reset_state();
     end else begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        if (i_color_wr_en[lane]) color_written(lane);
-      end
       for (int lane = 0; lane < LANES; lane++) begin
         if (i_retire_beat_valid[lane]) beat_retired(lane, i_retire_beat[lane]);
       end
@@ -471,6 +444,12 @@ module bkn_tb_order_monitor
       // Credits never exceed the pool, and the first quiet dispatch side shows the pool short
       if (credits_lower > max_credits_lower) max_credits_lower = credits_lower;
       if (credits_exact > max_credits_exact) max_credits_exact = credits_exact;
+
+      // Mean credits over the clocks with quads in flight
+      if (records.size() != 0) begin
+        credits_sum += credits_exact;
+        credits_clocks++;
+      end
       if (credits_lower > PARK_CREDITS)
         order_error($sformatf(
                     "%0d credits surely in use, above the %0d of the pool", credits_lower, PARK_CREDITS

@@ -13,6 +13,8 @@ module bkn_tb_retire_monitor
     input prim_planes_t               i_prim,
     input logic           [LANES-1:0] i_ret_valid,
     input quad_return_t   [LANES-1:0] i_ret,
+    input logic           [LANES-1:0] i_retire_valid,
+    input retire_t        [LANES-1:0] i_retire,
     input logic           [LANES-1:0] i_retire_beat_valid,
     input retire_beat_t   [LANES-1:0] i_retire_beat,
     input logic           [LANES-1:0] i_color_wr_en
@@ -20,50 +22,81 @@ module bkn_tb_retire_monitor
 
   import bkn_tb_pkg::*;
 
+  // Kind of a quad at dispatch, by the specification's rule
+  typedef enum {
+    QUAD_FREE,
+    QUAD_INDEPENDENT,
+    QUAD_DEPENDENT
+  } quad_kind_e;
+
   typedef struct {
     longint unsigned position;
     int unsigned     targets;
     bit              late;
-    bit              clear_at_dispatch;
+    quad_kind_e      kind;
+    bit              written;
     int unsigned     beats_returned;
     longint unsigned last_return;
+    longint unsigned last_write;
+    bit              write_seen;
+    bit              last_entered;
   } quad_record_t;
 
-  // Retire beat waiting for its colour write, in lane order
+  // More pending quads than this make a quad dependent whatever its mask
+  localparam int unsigned WINDOW = 16;
+
+  // Blend writes a beat's first colour word this many clocks after the beat enters it, and its
+  // further words in the clocks after that
+  localparam int unsigned BLEND_WRITE = 5;
+
+  // Retire beat of a lane, kept until its last word's clock has passed
   typedef struct {
     longint unsigned id;
     bit              last;
     longint unsigned entry;
   } beat_entry_t;
 
-  // Set by a test whose passes give every retire beat the same interval, in colour words. Only
-  // words that hold a sample of the beat's mask are written, sample i of a quad in word
-  // i * words / 16.
+  // Set by a test whose passes give every retire beat the same interval, in colour words
   bit active = 0;
   int unsigned words_per_beat = 1;
 
   copy_t slot_copy[PRIM_SLOTS];
   quad_record_t records[longint unsigned];
   longint unsigned lane_tag[LANES][int unsigned];
-  int unsigned pending[longint unsigned];
-  beat_entry_t waiting[LANES][$];
+  longint unsigned pending[longint unsigned][$];
+  logic [15:0] coverage[longint unsigned];
+  beat_entry_t entered_beats[LANES][$];
+
+  // Retire notices of quads whose last beat may never enter, with their clock
+  typedef struct {
+    longint unsigned id;
+    longint unsigned seen;
+  } notice_t;
+
+  notice_t notices[$];
   longint unsigned next_id = 0;
   longint unsigned edge_count = 0;
 
   // Figures of a step, early quads in index 0 and late ones in index 1
   int unsigned measured[2];
+  int unsigned independent[2];
   longint unsigned worst[2];
+  longint unsigned worst_entry[2];
   longint unsigned total[2];
   int unsigned left_out;
+  int unsigned not_written;
   longint unsigned entry_to_write_min;
   longint unsigned entry_to_write_max;
   int unsigned stray_writes;
 
   function automatic void clear_figures();
     measured = '{0, 0};
+    independent = '{0, 0};
     worst = '{0, 0};
+    worst_entry = '{0, 0};
     total = '{0, 0};
     left_out = 0;
+    not_written = 0;
     entry_to_write_min = '1;
     entry_to_write_max = 0;
     stray_writes = 0;
@@ -74,22 +107,38 @@ module bkn_tb_retire_monitor
   function automatic void reset_state();
     records.delete();
     pending.delete();
+    coverage.delete();
     foreach (lane_tag[lane]) lane_tag[lane].delete();
-    foreach (waiting[lane]) waiting[lane].delete();
+    foreach (entered_beats[lane]) entered_beats[lane].delete();
+    notices.delete();
   endfunction
 
-  // A quad is pending at its position from its dispatch until its last beat is written
+  // A quad is pending at its position from its dispatch until it and every earlier quad there
+  // have been written. A quad that finds none pending is free. One that finds 1 to 16 and whose
+  // mask misses the coverage is independent. Neither takes a credit, and both are measured.
   function automatic void take(int unsigned lane, quad_dispatch_t quad);
     quad_record_t record;
     longint unsigned id = next_id++;
+    int unsigned ahead;
     record.position = {slot_copy[quad.prim_slot], quad.qx, quad.qy};
     record.targets = quad.targets_m1 + 1;
     record.late = quad.late;
-    record.clear_at_dispatch = !pending.exists(record.position) || pending[record.position] == 0;
+    record.written = 0;
     record.beats_returned = 0;
     record.last_return = 0;
-    if (!pending.exists(record.position)) pending[record.position] = 0;
-    pending[record.position]++;
+    record.last_write = 0;
+    record.write_seen = 0;
+    record.last_entered = 0;
+    ahead = pending.exists(record.position) ? pending[record.position].size() : 0;
+    if (ahead == 0) begin
+      record.kind = QUAD_FREE;
+      coverage[record.position] = quad.mask;
+    end else begin
+      record.kind = (ahead <= WINDOW && (coverage[record.position] & quad.mask) == 0) ? QUAD_INDEPENDENT :
+          QUAD_DEPENDENT;
+      coverage[record.position] |= quad.mask;
+    end
+    pending[record.position].push_back(id);
     if (quad.interval != words_per_beat) begin
       fail("retire", $sformatf("lane %0d tag %0d has interval %0d; the latency monitor needs %0d",
                                lane, quad.tag, quad.interval, words_per_beat));
@@ -108,59 +157,96 @@ module bkn_tb_retire_monitor
   endfunction
 
   function automatic void entered(int unsigned lane, retire_beat_t beat);
-    int unsigned written_words = 0;
-    int unsigned samples_per_word = 16 / words_per_beat;
     if (!lane_tag[lane].exists(beat.tag)) begin
       fail("retire", $sformatf("lane %0d retire beat of tag %0d, which is not in flight", lane,
                                beat.tag));
       return;
     end
-    for (int unsigned word = 0; word < words_per_beat; word++)
-    if (((beat.mask >> (word * samples_per_word)) & ((1 << samples_per_word) - 1)) != 0)
-      written_words++;
-    for (int unsigned word = 0; word < written_words; word++)
-    waiting[lane].push_back('{id: lane_tag[lane][beat.tag], last: beat.last && word + 1 == written_words,
-                              entry: edge_count});
+    entered_beats[lane].push_back('{id: lane_tag[lane][beat.tag], last: beat.last, entry: edge_count});
+    if (beat.last) records[lane_tag[lane][beat.tag]].last_entered = 1;
   endfunction
 
-  // Each colour write of a lane belongs to the oldest retire beat of that lane not yet written
+  // A colour write belongs to the latest beat of its lane that entered BLEND_WRITE or more clocks
+  // before it, because beats enter at least their interval apart. A beat whose samples were all
+  // discarded or failed the late test writes nothing.
   function automatic void written(int unsigned lane);
+    int index = -1;
     beat_entry_t beat;
-    quad_record_t record;
-    longint unsigned delay;
-    if (waiting[lane].size() == 0) begin
+    foreach (entered_beats[lane][i]) if (entered_beats[lane][i].entry + BLEND_WRITE <= edge_count) index = i;
+    if (index < 0) begin
       stray_writes++;
-      fail("retire", $sformatf("lane %0d colour write with no retire beat waiting", lane));
+      fail("retire", $sformatf("lane %0d colour write with no retire beat 5 clocks before it", lane));
       return;
     end
-    beat = waiting[lane].pop_front();
+    beat = entered_beats[lane][index];
     if (edge_count - beat.entry < entry_to_write_min) entry_to_write_min = edge_count - beat.entry;
     if (edge_count - beat.entry > entry_to_write_max) entry_to_write_max = edge_count - beat.entry;
-    if (!beat.last) return;
-    record = records[beat.id];
-    pending[record.position]--;
-    records.delete(beat.id);
-    if (!record.clear_at_dispatch) begin
-      left_out++;
-      return;
-    end
-    delay = edge_count - record.last_return;
-    measured[record.late]++;
-    total[record.late] += delay;
-    if (delay > worst[record.late]) worst[record.late] = delay;
-    if (delay > 10)
-      fail("retire", $sformatf(
-           "lane %0d %0s quad at (%0d, %0d) reached the tile buffer %0d cycles after its last return, above 10 (last beat entered retire %0d cycles after the return, %0d words of the lane still waiting)",
-           lane, record.late ? "late" : "early",
-           record.position[2*QUAD_COORD_WIDTH-1:QUAD_COORD_WIDTH],
-           record.position[QUAD_COORD_WIDTH-1:0], delay, longint'(beat.entry) - longint'(record.last_return),
-           waiting[lane].size()));
+    if (!beat.last || !records.exists(beat.id)) return;
+    records[beat.id].last_write = edge_count;
+    records[beat.id].write_seen = 1;
   endfunction
 
-  // Beats that never reached a colour write at the end of a step
+  // Drop the written quads at the head of a position
+  function automatic void drain(longint unsigned position);
+    while (pending[position].size() != 0 && records[pending[position][0]].written)
+      records.delete(pending[position].pop_front());
+  endfunction
+
+  // A quad is written once the clock of its last beat's last word has passed
+  function automatic void finish(longint unsigned id);
+    quad_record_t record = records[id];
+    longint unsigned delay;
+    records[id].written = 1;
+    if (record.kind == QUAD_DEPENDENT) begin
+      left_out++;
+    end else if (!record.write_seen) begin
+      not_written++;
+    end else begin
+      delay = record.last_write - record.last_return;
+      measured[record.late]++;
+      if (record.kind == QUAD_INDEPENDENT) independent[record.late]++;
+      total[record.late] += delay;
+      if (delay > worst[record.late]) worst[record.late] = delay;
+      if (delay > 10)
+        fail("retire", $sformatf(
+             "quad at (%0d, %0d), %0s and %0s, reached the tile buffer %0d cycles after its last return, above 10",
+             record.position[2*QUAD_COORD_WIDTH-1:QUAD_COORD_WIDTH], record.position[QUAD_COORD_WIDTH-1:0],
+             record.late ? "late" : "early", record.kind == QUAD_FREE ? "free" : "independent", delay));
+    end
+    drain(record.position);
+  endfunction
+
+  function automatic void age_beats(int unsigned lane);
+    while (entered_beats[lane].size() != 0 &&
+           entered_beats[lane][0].entry + BLEND_WRITE + words_per_beat <= edge_count) begin
+      beat_entry_t beat = entered_beats[lane].pop_front();
+      if (beat.last && records.exists(beat.id) && !records[beat.id].written) begin
+        if (beat.entry >= records[beat.id].last_return && records[beat.id].kind != QUAD_DEPENDENT &&
+            beat.entry - records[beat.id].last_return > worst_entry[records[beat.id].late])
+          worst_entry[records[beat.id].late] = beat.entry - records[beat.id].last_return;
+        finish(beat.id);
+      end
+    end
+  endfunction
+
+  // A quad whose last beat had no samples leaves no last retire beat, so its retire notice ends
+  // it once any last beat would have entered and written
+  function automatic void retired(int unsigned lane, retire_t notice);
+    if (lane_tag[lane].exists(notice.tag)) notices.push_back('{id: lane_tag[lane][notice.tag], seen: edge_count});
+  endfunction
+
+  function automatic void age_notices();
+    while (notices.size() != 0 && notices[0].seen + BLEND_WRITE + words_per_beat + 4 <= edge_count) begin
+      notice_t notice = notices.pop_front();
+      if (records.exists(notice.id) && !records[notice.id].written && !records[notice.id].last_entered)
+        finish(notice.id);
+    end
+  endfunction
+
+  // Retire beats still within their write clocks at the end of a step
   function automatic int unsigned unwritten();
     int unsigned count = 0;
-    foreach (waiting[lane]) count += waiting[lane].size();
+    foreach (entered_beats[lane]) count += entered_beats[lane].size();
     return count;
   endfunction
 
@@ -170,8 +256,11 @@ module bkn_tb_retire_monitor
       reset_state();
     end else begin
       for (int lane = 0; lane < LANES; lane++) if (i_color_wr_en[lane]) written(lane);
+      for (int lane = 0; lane < LANES; lane++) age_beats(lane);
+      age_notices();
       for (int lane = 0; lane < LANES; lane++)
       if (i_retire_beat_valid[lane]) entered(lane, i_retire_beat[lane]);
+      for (int lane = 0; lane < LANES; lane++) if (i_retire_valid[lane]) retired(lane, i_retire[lane]);
       for (int lane = 0; lane < LANES; lane++) if (i_ret_valid[lane]) returned(lane, i_ret[lane]);
       for (int lane = 0; lane < LANES; lane++)
       if (i_quad_valid[lane] && i_quad_ready[lane]) take(lane, i_quad[lane]);

@@ -80,6 +80,30 @@ top_order_beat_parked_ARGS := +test=order_beat_parked +seed_name=beat_parked
 top_order_beat_parked_EXTRA = $(TB_MODEL_EXTRA)
 test-top_order_beat_parked: $(BUILD)/model/libbkn_model.a
 
+# Quads of disjoint coverage at one and two positions, a run of 16 at 4x, the give-back case
+TOP_TESTS += top_order_disjoint
+top_order_disjoint_TOP := tb_top
+top_order_disjoint_FILES = $(TB_TOP_FILES)
+top_order_disjoint_ARGS := +test=order_disjoint +seed_name=disjoint_runs
+top_order_disjoint_EXTRA = $(TB_MODEL_EXTRA)
+test-top_order_disjoint: $(BUILD)/model/libbkn_model.a
+
+# 64 quads at one position returned newest first, overlapping and with masks in turn
+TOP_TESTS += top_order_reverse_masks
+top_order_reverse_masks_TOP := tb_top
+top_order_reverse_masks_FILES = $(TB_TOP_FILES)
+top_order_reverse_masks_ARGS := +test=order_reverse_masks +seed_name=reverse_masks
+top_order_reverse_masks_EXTRA = $(TB_MODEL_EXTRA)
+test-top_order_reverse_masks: $(BUILD)/model/libbkn_model.a
+
+# Dependent and independent quads mixed, late tests, discard, stencil, four targets
+TOP_TESTS += top_order_mixed
+top_order_mixed_TOP := tb_top
+top_order_mixed_FILES = $(TB_TOP_FILES)
+top_order_mixed_ARGS := +test=order_mixed +seed_name=mixed_coverage
+top_order_mixed_EXTRA = $(TB_MODEL_EXTRA)
+test-top_order_mixed: $(BUILD)/model/libbkn_model.a
+
 # Raster throughput per triangle size, 16x16 tiles
 TOP_TESTS += top_raster_rate_16x16
 top_raster_rate_16x16_TOP := tb_top
