@@ -30,9 +30,14 @@ You need Yosys with its ``read_slang`` front end, SymbiYosys and the Yices and B
      - 36 s
    * - ``order_lane_cover``
      - ``order_lane.sby``, ``cover``
-     - the same, 2 tile slots
+     - the same, 2 tile slots, with independent quads
      - every cover point reached within 19 clocks
-     - 199 s
+     - 892 s
+   * - ``order_lane_independent``
+     - ``order_lane.sby``, ``independent``
+     - the same, 2 tile slots, with independent quads
+     - bounded only, no counterexample in 16 clocks
+     - 311 s
    * - ``quad_order``
      - ``dv/formal/quad_order/quad_order.sby``, ``bmc``
      - dispatch and order, 16 tags, 4 credits
@@ -101,7 +106,7 @@ The ordering properties are proved on one lane of the order unit, ``bkn_quad_ord
    * - Return frame
      - 64 clocks with 4 reserved, from the package
 
-The issue side follows what dispatch guarantees. A quad takes a free tag, never during the ticket walk, and carries its position's next ticket, a non-empty mask and an interval of one to four clocks. Its predecessor is the tag of the last quad issued at its position. A quad without credits is issued only when no earlier quad is pending at its position and the last one retired at least 5 clocks before, when blend has written it. A quad with credits may find its predecessor still pending or already retired, but a retired predecessor's tag has not been handed out again. The credits of the quads in flight never exceed the pool, and a quad stops counting once it has given its credits back early. The shader side is the one of the dispatch and order model: beats only for quads in flight, each target once in target order, spaced by the interval of the beat before, and clear of the reserved clocks of each frame. Reset may come at any clock.
+The issue side follows what dispatch guarantees. A quad takes a free tag, never during the ticket walk, and carries its position's next ticket, a non-empty mask and an interval of one to four clocks. Its predecessor is the tag of the last ordered (free or dependent) quad issued at its position, and ``linked`` is set while that quad is in flight and may stay set after it has retired, as long as its tag has not been handed out again. A free quad is issued only when no earlier quad is pending at its position and the last one retired at least 5 clocks before, when blend has written it. An independent quad takes no credit, and its mask misses the masks of every quad issued at its position since the position last had none pending. Dispatch's view of the drain can lag, so an independent quad may also find nothing pending. A dependent quad may find its predecessor still pending or already retired, but a retired predecessor's tag has not been handed out again. The credits of the quads in flight never exceed the pool, and a quad stops counting once it has given its credits back early. The shader side is the one of the dispatch and order model: beats only for quads in flight, each target once in target order, spaced by the interval of the beat before, and clear of the reserved clocks of each frame. Reset may come at any clock.
 
 .. list-table::
    :header-rows: 1
@@ -112,14 +117,14 @@ The issue side follows what dispatch guarantees. A quad takes a free tag, never 
    * - The return channel never blocks
      - ``a_no_protocol_error``: no legal beat is flagged or dropped, so parking always has room
      - proved
-   * - Quads retire per position in issue order, none lost or duplicated
-     - ``a_retire_order``: a retiring quad holds its position's next ticket. ``a_retire_in_flight``: only a quad in flight with every beat back retires, once. ``a_retire_position``: the notice names the quad's position.
+   * - Quads retire per position in issue order where their samples meet, none lost or duplicated
+     - ``a_retire_order``: a retiring quad holds its position's retire ticket, the ticket of the oldest quad in flight there, or is independent and its mask misses the masks of every earlier quad in flight there. ``a_retire_ticket``: the notice carries the retire ticket after the retire, past every quad that has retired. ``a_retire_in_flight``: only a quad in flight with every beat back retires, once. ``a_retire_position``: the notice names the quad's position.
      - proved
    * - Each quad returns its credits once
-     - ``a_credit_return``: credits come back early exactly when the specification's rule gives them back, 2 clocks after the later of the predecessor's retire and the quad's issue when no beat of the quad has returned by the clock after that. ``a_retire_credits``: otherwise the retire notice returns them.
+     - ``a_credit_return``: credits come back early exactly when the specification's rule gives them back, 2 clocks after the later of the clock in which the retire ticket reaches the quad and the quad's issue, when no beat of the quad has returned by the clock after that. ``a_retire_credits``: otherwise the retire notice returns them.
      - proved
    * - Every beat leaves once, in order
-     - ``a_beat_in_order``: every returned beat goes to blend once, in target order. ``a_beat_turn``: only while its quad holds its position's turn, so no later quad overtakes on any target. ``a_beat_position``, ``a_retire_with_last_beat``.
+     - ``a_beat_in_order``: every returned beat goes to blend once, in target order. ``a_beat_turn``: only while its quad holds its position's turn or is independent of every earlier quad in flight there, so no later quad overtakes on a sample it shares. ``a_beat_position``, ``a_retire_with_last_beat``.
      - proved
    * - A quad without credits retires within the retire latency
      - ``a_retire_bound``: 10 clocks from its last beat, the specification's figure, also for a quad that gave its credits back
@@ -127,6 +132,8 @@ The issue side follows what dispatch guarantees. A quad takes a free tag, never 
    * - A parked quad retires within the bound of its predecessor's retire
      - ``a_parked_bound``: 64 x 4 + 6 + 10 = 272 clocks from the clock its turn has come and its beats are back, the ordering model's bound at four parking entries
      - proved
+
+Independent quads enter the lane only where ``FORMAL_INDEPENDENT`` is defined, in the ``independent`` and ``cover`` tasks. There the retire ticket of the wrapper is the ticket of the oldest quad in flight at the position. The ``independent`` task checks every property of the table except the parked bound with independent quads, bounded to 16 clocks, of which the ticket walk takes the first 8. The ``prove`` and ``park_bound`` tasks run without independent quads, with the retire ticket as a count of retires, so their invariants describe quads that retire in ticket order, and they cover the free and dependent quads only. They do cover the changed order unit: the retire state with its bitmap and waiting quad (both shown empty), the links with their tickets, and the decision one clock after the issue of a dependent quad without a link.
 
 The ``prove`` task proves the first five rows by k-induction at depth 1 with Bitwuzla in about three minutes. Induction at depth 1 needs every reachable state to be described by invariants (``h_*``) over the lane's registers and the wrapper's helper registers:
 

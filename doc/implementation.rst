@@ -230,6 +230,16 @@ table paths of ``bkn_list_writer`` are gone, and it now fails between flops on
 the path from the retire stage's valid flags in the cache to the chunk tags of
 the write launcher (124 cells).
 
+Since that run, each dispatch lane hands its quads to the shader array through
+a ``bkn_skid`` buffer, so ``i_quad_ready`` reaches only the buffer's output
+register and no longer the ticket lookup, the credit grant or the ready output
+to the depth unit. The primitive reference counts take an accepted quad one
+clock later from a register, which cuts the path from the shadow ticket RAM.
+The issue table word grew to 38 bits (ticket, union of masks, last ordered tag
+and a count), and the order unit's retire table to 43 bits with two further
+tables of 17 and 9 bits. Neither unit has been synthesized again with these
+changes, so the rows and the RAM table above are those of the earlier runs.
+
 The following units were timed in an earlier run, before the pre-placement
 buffering and without the path between flops, and their arrays were mapped to
 flops after memory inference. The first seven were also synthesized with the

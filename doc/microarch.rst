@@ -204,24 +204,30 @@ When a pass starts while the other copy is valid, the tile scheduler compares th
 Quad dispatch and parking
 -------------------------
 
-Each dispatch lane reads one word per quad position from its issue table: the next issue ticket and the tag of the last quad issued there. A quad whose issue ticket differs from dispatch's copy of the retire ticket has an earlier quad pending. It asks the shared pool for one credit per target and leaves only with them. The pool grants lanes in a rotating order. When the lane at the head of that order is short, no lane is granted in that clock, so the credits it waits for collect in the pool. The issue record carries ``parked`` and the predecessor's tag.
+Each dispatch lane reads one word per quad position from its issue table: the next issue ticket, the union of the masks of the quads issued there since the position last drained, the tag of the last ordered (free or dependent) quad, and the count of independent quads issued after that one. A quad whose issue ticket equals dispatch's copy of the retire ticket is free, and its mask starts the union. A quad whose mask misses the union and whose ticket is at most 16 after the copy is independent. Any other quad is dependent: it asks the shared pool for one credit per target and leaves only with them. The pool grants lanes in a rotating order. When the lane at the head of that order is short, no lane is granted in that clock, so the credits it waits for collect in the pool. The issue record carries ``parked`` (dependent), ``independent``, the last ordered quad's tag as predecessor, and ``linked``, which is set when that quad is still pending in dispatch's view, so that its tag has not been handed out again.
 
-In the order unit, an issue with ``parked`` set writes a successor link into the predecessor's tag entry. If the predecessor has already retired, or retires in that clock, the link is dropped, because the new quad then holds the retire ticket and needs no wake. Every lane keeps its own parking storage:
+The lane's output register is a ``bkn_skid`` buffer, so the shader array's ready reaches only the buffer's output stage and the ticket lookup never waits for it. The primitive reference counts take each accepted quad one clock after dispatch takes it. A slot is reused only once every lane has closed its token, which a quad of a later token shows no earlier than that count.
+
+In the order unit each lane keeps a retire state per position: the retire ticket, a bitmap of the 16 tickets after it whose quads have retired early, and one waiting dependent quad (tag and ticket). The state is read in the clock before the retire decision, for the returned beat of the intake or for the parked beat that is picked, and written by the retire stage, with the writes of both clocks forwarded. When a quad's last beat enters the retire stage in its turn, the retire ticket passes it and the run of set bits after it in the same clock, and the bitmap shifts. An independent quad that retires ahead of its turn sets its bit. A dependent quad links behind its predecessor (the last ordered quad) when that quad has not reached the retire decision at the issue. When the predecessor retires and the ticket lands on the linked quad, it is woken at once; otherwise the link moves into the position's waiting entry and the retire that later lands the ticket on it wakes it. A dependent quad issued without a link reads a copy of the retire tickets at its issue. In the next clock it either holds the ticket already, is reached by the retire of that clock, or is registered in a table written only at issue, whose entry is valid while the quad's own flag is set and its position matches. A wake splices the quad's parked beats onto the ready list and starts its early credit check. Every lane keeps its own parking storage:
 
 =======================  =========  ===========================================================================
 Storage                  Entries    Contents
 =======================  =========  ===========================================================================
+Retire state             positions  Retire ticket, 16-bit bitmap of early retires, waiting quad, in ``bkn_ram_1r1w``
+Registered quads         positions  Tag and ticket of a dependent quad issued without a link, in ``bkn_ram_1r1w``
+Retire ticket copy       positions  Read at the issue of an unlinked dependent quad, in ``bkn_ram_1r1w``
 Parked beats             128        The beat with every field of its quad, in ``bkn_ram_1r1w``
-Entry links              128        Next entry of the list that the entry is on, its tag and its interval
-Quad lists               256 tags   Head, tail and count of the quad's parked beats, successor link
+Entry links              128        Next entry of the list that the entry is on, its tag, interval, key and mask
+Quad lists               256 tags   Head, tail and count of the quad's parked beats
+Quad flags               256 tags   Successor link (tag and ticket), credits, registration and its position
 Ready list               1          Head, tail and count of the lane's ready parked beats, oldest first
 =======================  =========  ===========================================================================
 
-A returned beat reads its tag entry in the clock after its return and the position's retire ticket in the clock after that, with the retire writes of both clocks forwarded. It goes straight to the retire stage when its quad holds the ticket and has no beat parked. Otherwise it is written into a free entry and appended to the ready list if its quad holds the ticket, or to its quad's own list if not. When a quad's last beat enters the retire stage, the retire ticket advances and the successor's list, if it has one, is spliced onto the tail of the ready list in the same clock. Parked beats leave from the head of the ready list through a one-clock read of the parking RAM, so a pick is made only for a clock whose beat slot (the clock before the pick) carries no return and no running interval. A beat longer than one clock is picked only for a slot in the reserved clocks of a frame from which its interval ends with the frame. Blend forwards a stored word only from the write of the clock in which it reads it, so beats of one position and target must enter blend at least five clocks apart. The order unit keeps the keys (position and target) of the last four beats that entered the retire stage. A returned beat that would follow one of them too closely is parked as a ready beat, and a pick whose head is too close waits. Only quads that took credits can meet this case. Dispatch applies each retire notice 4 clocks after the order unit sends it, and a quad leaves dispatch at the earliest 2 clocks after the notice is applied, so a quad that finds its position free is handed out after its predecessor's last colour write (5 clocks after the retire beat) and returns at least 10 clocks after that beat entered. The delay also holds the tag, the credits and the primitive reference 4 clocks longer. The return path takes 3 clocks from the return to the retire beat (``o_retire_beat``).
+A returned beat reads its tag entry in the clock after its return and the position's retire state in the clock after that. A beat of a free or independent quad goes straight to the retire stage. A beat of a dependent quad goes straight when its quad holds the ticket and has no beat parked. Otherwise it is written into a free entry and appended to the ready list if its quad holds the ticket, or to its quad's own list if not. Parked beats leave from the head of the ready list through a one-clock read of the parking RAM, so a pick is made only for a clock whose beat slot (the clock before the pick) carries no return and no running interval. A beat longer than one clock is picked only for a slot in the reserved clocks of a frame from which its interval ends with the frame. Blend forwards a stored word only from the write of the clock in which it reads it, so beats of one position and target whose samples meet must enter blend at least five clocks apart. The order unit keeps the keys (position and target) and masks of the last four beats that entered the retire stage. A returned beat of a dependent quad whose dispatched mask meets one of them too closely is parked as a ready beat, and a pick whose head meets one waits. Free and independent quads never meet this case: dispatch applies each retire notice 4 clocks after the order unit sends it, and a quad leaves dispatch at the earliest 2 clocks after the notice is applied, so a free quad is handed out after its predecessor's last colour write (5 clocks after the retire beat), and an independent quad's samples miss those of every quad that can still be in blend. The delay also holds the tag, the credits and the primitive reference 4 clocks longer. The return path takes 3 clocks from the return to the retire beat (``o_retire_beat``).
 
-A quad with credits gives them back early when it can no longer park. When its predecessor's last beat enters the retire stage (clock T), or at its own issue if the predecessor retired before that, the quad is queued for a check in clock T + 2. Its beats go straight to retire from then on unless one of them arrived by clock T + 1: such a beat meets the spacing behind the predecessor's last beat, or holds no ticket yet. A per-tag flag records every beat that reaches the intake, and the check also looks at the beat in the intake stage of clock T + 2. If neither shows a beat, the credits go to dispatch on ``credit_return`` and a second per-tag flag zeroes the credits of the quad's retire notice. Two checks can start in a clock (one from a retire, one from an issue), so the count can reach 8 per lane. Dispatch adds the count to its pool in the next clock, without the 4-clock delay of the retire notices, because a credit does not guard a position.
+A dependent quad gives its credits back early when it can no longer park. Let T be the later of its issue and the clock in which the retire ticket reaches it. The check runs in clock T + 2: a wake queues it from the wake's clock, and a quad found holding the ticket one clock after its issue joins the check's second stage. Its beats go straight to retire from then on unless one of them arrived by clock T + 1: such a beat meets the spacing behind the last beat before it, or holds no ticket yet. A per-tag flag records every beat that reaches the intake, and the check also looks at the beat in the intake stage of clock T + 2. If neither shows a beat, the credits go to dispatch on ``credit_return`` and a second per-tag flag zeroes the credits of the quad's retire notice. Two checks can end in a clock, so the count can reach 8 per lane. Dispatch adds the count to its pool in the next clock, without the 4-clock delay of the retire notices, because a credit does not guard a position.
 
-The spacing delays a ready parked beat only behind its own predecessor's beat, which entered the retire stage no later than the clock in which the beat became ready. A pick is therefore free of the spacing from 3 clocks after that, and every beat ahead of it in the ready list is too, because it became ready earlier. The window argument of the ordering model then holds from that clock, which gives the specification's 64 x (p + 1) + 6 clocks. The unit tests measure every ready parked beat against it, counting the beats without samples that leave no retire beat.
+The spacing delays a ready parked beat only behind an earlier beat of its position whose samples meet its own, and such a beat entered the retire stage no later than the clock in which the ready beat's quad was reached by the retire ticket. Later quads of the position whose samples meet it are dependent and retire after it. A pick is therefore free of the spacing from 3 clocks after that, and every beat ahead of it in the ready list is too, because it became ready earlier. The window argument of the ordering model then holds from that clock, which gives the specification's 64 x (p + 1) + 6 clocks. The unit tests measure every ready parked beat against it, counting the beats without samples that leave no retire beat.
 
 An abort's ``clear`` resets dispatch and the order unit as ``i_rst_n`` does and starts their table walks again, except for the order unit's frame count, which keeps counting from the block's reset as the shader array does. While ``cancel`` is high, dispatch takes and drops quads and primitive tokens and starts no quad, and the order unit retires every quad as usual but sends no beat to blend. A quad that is still waiting for its predecessor, or whose last beat was dropped, need not retire: ``o_quiet`` looks only at the beats that the shader array owes, and parked beats that are still waiting at the ``clear`` are dropped by it.
 

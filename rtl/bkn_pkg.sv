@@ -50,6 +50,7 @@ package bkn_pkg;
   localparam int unsigned INTERVAL_WIDTH = 3;
   localparam int unsigned RETURN_FRAME_CLOCKS = 64;
   localparam int unsigned RETURN_RESERVED_CLOCKS = 4;
+  localparam int unsigned ORDER_WINDOW = 16;
 
   // Tile buffer
   localparam int unsigned BANKS = 2;
@@ -575,6 +576,8 @@ package bkn_pkg;
     quad_mask_t  mask;
     ticket_t     ticket;
     logic        parked;
+    logic        independent;
+    logic        linked;
     tag_t        predecessor;
     logic [1:0]  targets_m1;
     interval_t   interval;

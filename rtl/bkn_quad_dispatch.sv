@@ -178,8 +178,24 @@ module bkn_quad_dispatch
     );
   end
 
-  // Quads in flight per primitive slot, counted from the moment dispatch takes them
-  logic [PRIM_SLOT_COUNT-1:0][REF_WIDTH-1:0] refs_r;
+  // Quads in flight per primitive slot, counted from the clock after dispatch takes them. The
+  // register keeps the take decision off the count adders, for timing. A slot is reused only once its
+  // token's lanes have closed, which a quad of a later token shows no earlier than this count.
+  logic       [PRIM_SLOT_COUNT-1:0][REF_WIDTH-1:0] refs_r;
+  logic       [          LANES-1:0]                 taken_valid_r;
+  prim_slot_t [          LANES-1:0]                 taken_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      taken_valid_r <= '0;
+    end else begin
+      taken_valid_r <= accept_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    taken_slot_r <= accept_slot;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -191,7 +207,7 @@ module bkn_quad_dispatch
         taken = '0;
         freed = '0;
         for (int lane = 0; lane < LANES; lane++) begin
-          if (accept_valid[lane] && (32'(accept_slot[lane]) == slot)) taken = taken + 3'd1;
+          if (taken_valid_r[lane] && (32'(taken_slot_r[lane]) == slot)) taken = taken + 3'd1;
           if (retire_valid[lane] && (32'(retire[lane].prim_slot) == slot)) freed = freed + 3'd1;
         end
         refs_r[slot] <= refs_r[slot] + REF_WIDTH'(taken) - REF_WIDTH'(freed);

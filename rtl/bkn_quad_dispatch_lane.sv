@@ -113,10 +113,15 @@ module bkn_quad_dispatch_lane
     a_lookup.targets_m1 = a_pass.desc.targets_m1;
   end
 
-  // Issue table word: the next ticket and the tag of the last quad issued at the position
+  // Issue table word: the next ticket, the masks of the quads issued since the position last
+  // drained, and the last ordered quad with the count of independent quads issued after it
+  typedef logic [$clog2(ORDER_WINDOW+1)-1:0] between_t;
+
   typedef struct packed {
-    tag_t    last_tag;
-    ticket_t ticket;
+    tag_t       last_tag;
+    between_t   between;
+    quad_mask_t samples;
+    ticket_t    ticket;
   } issue_word_t;
 
   // Ticket tables: issue tickets and the shadow of the retire tickets
@@ -132,6 +137,7 @@ module bkn_quad_dispatch_lane
   logic        issue_write;
   table_addr_t issue_write_addr;
   issue_word_t issue_write_data;
+  issue_word_t issue_next;
   logic        shadow_write;
   table_addr_t shadow_write_addr;
   ticket_t     shadow_write_data;
@@ -143,7 +149,7 @@ module bkn_quad_dispatch_lane
 
   assign issue_write = i_init_valid || (b_to_c && b_triangle);
   assign issue_write_addr = i_init_valid ? i_init_addr : b_r.addr;
-  assign issue_write_data = i_init_valid ? '0 : '{last_tag: tag_t'(tag_pick), ticket: issue_ticket + 1'b1};
+  assign issue_write_data = i_init_valid ? '0 : issue_next;
   assign shadow_write = i_init_valid || i_retire_valid;
   assign shadow_write_addr = i_init_valid ? i_init_addr : retire_addr;
   assign shadow_write_data = i_init_valid ? '0 : i_retire.retire_ticket;
@@ -237,22 +243,47 @@ module bkn_quad_dispatch_lane
     end
   end
 
-  // A quad goes on once a tag is free and its planes are out. With an earlier quad pending at its
-  // position it also needs one parking credit per target from the shared pool.
-  logic pending;
+  // Classify the quad against the quads pending at its position. A quad whose samples miss every
+  // pending quad's, within the retire window, is independent and needs no credit.
+  ticket_t  distance;
+  ticket_t  predecessor_distance;
+  logic     pending;
+  logic     overlap;
+  logic     independent;
+  logic     dependent;
+  logic     predecessor_live;
+
+  assign distance = issue_ticket - shadow_ticket;
+  assign predecessor_distance = issue_ticket - ticket_t'(issue_word.between) - 1'b1 - shadow_ticket;
+  assign pending = (distance != '0);
+  assign overlap = ((b_r.quad.mask & issue_word.samples) != '0);
+  assign independent = pending && !overlap && (distance <= ticket_t'(ORDER_WINDOW));
+  assign dependent = pending && !independent;
+
+  // The last ordered quad is still pending only while dispatch has not seen its retire, so its tag
+  // has not been handed out again
+  assign predecessor_live = (predecessor_distance < distance);
+
+  always_comb begin
+    issue_next.ticket = issue_ticket + 1'b1;
+    issue_next.samples = pending ? (issue_word.samples | b_r.quad.mask) : b_r.quad.mask;
+    issue_next.last_tag = independent ? issue_word.last_tag : tag_t'(tag_pick);
+    issue_next.between = independent ? issue_word.between + 1'b1 : '0;
+  end
+
+  // A quad goes on once a tag is free and its planes are out. A dependent quad also needs one
+  // parking credit per target from the shared pool.
   logic planes_out;
   logic b_ready;
   logic b_go;
-  logic c_valid_r;
-  logic c_leaves;
+  logic c_ready;
 
   assign b_triangle = (b_r.quad.kind == PAIR_TRIANGLE);
-  assign pending = (issue_ticket != shadow_ticket);
   assign planes_out = !(i_unsent_valid && (i_unsent_sequence == b_r.quad.prim_sequence));
-  assign b_ready = b_valid_r && (!c_valid_r || c_leaves) && !i_cancel;
-  assign o_credit_request = b_ready && b_triangle && pending && (tag_free_r != '0) && planes_out;
+  assign b_ready = b_valid_r && c_ready && !i_cancel;
+  assign o_credit_request = b_ready && b_triangle && dependent && (tag_free_r != '0) && planes_out;
   assign o_credit_need = 3'(b_r.targets_m1) + 3'd1;
-  assign b_go = !b_triangle || ((tag_free_r != '0) && planes_out && (!pending || i_credit_grant));
+  assign b_go = !b_triangle || ((tag_free_r != '0) && planes_out && (!dependent || i_credit_grant));
   assign b_to_c = b_ready && b_go;
 
   always_ff @(posedge i_clk) begin
@@ -276,9 +307,12 @@ module bkn_quad_dispatch_lane
     b_shadow_r <= (i_retire_valid && (retire_addr == b_r.addr)) ? i_retire.retire_ticket : shadow_ticket;
   end
 
-  // Output register toward the shader array
-  issue_t c_issue_r;
+  // Output toward the shader array, behind a skid buffer so that the shader array's ready reaches
+  // only the buffer's output register
   issue_t b_issue;
+  issue_t c_issue;
+  logic   c_valid;
+  logic   c_taken;
 
   always_comb begin
     b_issue.kind = b_r.quad.kind;
@@ -288,7 +322,9 @@ module bkn_quad_dispatch_lane
     b_issue.qy = b_r.quad.qy;
     b_issue.mask = b_r.quad.mask;
     b_issue.ticket = issue_ticket;
-    b_issue.parked = pending;
+    b_issue.parked = dependent;
+    b_issue.independent = independent;
+    b_issue.linked = predecessor_live;
     b_issue.predecessor = issue_word.last_tag;
     b_issue.targets_m1 = b_r.targets_m1;
     b_issue.interval = b_r.interval;
@@ -298,38 +334,34 @@ module bkn_quad_dispatch_lane
     b_issue.front = b_r.quad.front;
   end
 
-  assign c_leaves = o_issue_valid;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      c_valid_r <= 1'b0;
-    end else if (b_to_c) begin
-      c_valid_r <= 1'b1;
-    end else if (c_leaves) begin
-      c_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (b_to_c) begin
-      c_issue_r <= b_issue;
-    end
-  end
+  bkn_skid #(
+      .WIDTH($bits(issue_t))
+  ) u_out (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(b_to_c),
+      .o_ready(c_ready),
+      .i_data (b_issue),
+      .o_valid(c_valid),
+      .i_ready(c_taken),
+      .o_data (c_issue)
+  );
 
   // Tile ends leave without the shader array
-  assign o_quad_valid = c_valid_r && (c_issue_r.kind == PAIR_TRIANGLE);
-  assign o_issue_valid = c_valid_r && ((c_issue_r.kind != PAIR_TRIANGLE) || i_quad_ready);
-  assign o_issue = c_issue_r;
+  assign c_taken = (c_issue.kind != PAIR_TRIANGLE) || i_quad_ready;
+  assign o_quad_valid = c_valid && (c_issue.kind == PAIR_TRIANGLE);
+  assign o_issue_valid = c_valid && c_taken;
+  assign o_issue = c_issue;
 
   always_comb begin
-    o_quad.tag = c_issue_r.tag;
-    o_quad.qx = c_issue_r.qx;
-    o_quad.qy = c_issue_r.qy;
-    o_quad.mask = c_issue_r.mask;
-    o_quad.prim_slot = c_issue_r.prim_slot;
-    o_quad.interval = c_issue_r.interval;
-    o_quad.targets_m1 = c_issue_r.targets_m1;
-    o_quad.late = c_issue_r.late;
+    o_quad.tag = c_issue.tag;
+    o_quad.qx = c_issue.qx;
+    o_quad.qy = c_issue.qy;
+    o_quad.mask = c_issue.mask;
+    o_quad.prim_slot = c_issue.prim_slot;
+    o_quad.interval = c_issue.interval;
+    o_quad.targets_m1 = c_issue.targets_m1;
+    o_quad.late = c_issue.late;
   end
 
 `ifdef BKN_ASSERT
@@ -362,7 +394,12 @@ module bkn_quad_dispatch_lane
   // A quad with an earlier quad pending leaves only with its credits
   a_parked_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      b_to_c && b_triangle && pending |-> i_credit_grant && o_credit_request);
+      b_to_c && b_triangle && dependent |-> i_credit_grant && o_credit_request);
+
+  // An independent quad lies inside the retire window and misses every pending quad's samples
+  a_independent_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      b_to_c && b_triangle && independent |-> (distance <= ticket_t'(ORDER_WINDOW)) && !overlap);
   a_grant_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_credit_grant |-> o_credit_request);
 

@@ -67,8 +67,10 @@ module bkn_quad_order_lane
   order_entry_t issue_entry;
   order_entry_t entry;
   logic   issue_quad;
+  table_addr_t issue_addr;
 
   assign issue_quad = i_issue_valid && (i_issue.kind == PAIR_TRIANGLE);
+  assign issue_addr = position_addr(i_issue.job.slot, i_issue.qx, i_issue.qy);
   assign o_state_index = STATE_INDEX_WIDTH'({i_issue.job.copy, i_issue.state_id});
 
   always_comb begin
@@ -79,6 +81,7 @@ module bkn_quad_order_lane
     issue_entry.mask = i_issue.mask;
     issue_entry.ticket = i_issue.ticket;
     issue_entry.parked = i_issue.parked;
+    issue_entry.independent = i_issue.independent;
     issue_entry.targets_m1 = i_issue.targets_m1;
     issue_entry.interval = i_issue.interval;
     issue_entry.prim_slot = i_issue.prim_slot;
@@ -215,7 +218,6 @@ module bkn_quad_order_lane
   logic         s2_first_r;
   logic         s2_silent_r;
   quad_mask_t   s2_mask_r;
-  ticket_t      retire_read;
   quad_mask_t   kept_read;
   table_addr_t  s1_addr;
 
@@ -311,89 +313,170 @@ module bkn_quad_order_lane
     s2_item.discard = s2_first_r ? s2_beat_r.discard : '0;
   end
 
-  // Retire tickets per position
-  logic        s3_valid_r;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The interval matters only while a beat waits in parking
-  order_beat_t s3_item_r;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic        retire_write;
-  table_addr_t retire_write_addr;
-  ticket_t     retire_write_data;
-  logic        retire_last_r;
-  table_addr_t retire_last_addr_r;
-  ticket_t     retire_last_data_r;
-  ticket_t     retire_ticket;
-  table_addr_t s2_addr;
-
-  assign s2_addr = position_addr(s2_entry_r.slot, s2_entry_r.qx, s2_entry_r.qy);
-  assign retire_write = i_init_valid || (s3_valid_r && s3_item_r.last);
-  assign retire_write_addr = i_init_valid ? i_init_addr : position_addr(
-      s3_item_r.slot, s3_item_r.qx, s3_item_r.qy
-  );
-  assign retire_write_data = i_init_valid ? '0 : s3_item_r.ticket + 1'b1;
-
-  bkn_ram_1r1w #(
-      .WIDTH($bits(ticket_t)),
-      .DEPTH(TABLE_DEPTH)
-  ) u_retire (
-      .i_clk    (i_clk),
-      .i_rd_en  (s1_accept),
-      .i_rd_addr(s1_addr),
-      .o_rd_data(retire_read),
-      .i_wr_en  (retire_write),
-      .i_wr_addr(retire_write_addr),
-      .i_wr_data(retire_write_data)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      retire_last_r <= 1'b0;
-    end else begin
-      retire_last_r <= retire_write;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    retire_last_addr_r <= retire_write_addr;
-    retire_last_data_r <= retire_write_data;
-  end
-
-  // The position's retire ticket as of this clock
-  always_comb begin
-    retire_ticket = retire_read;
-    if (retire_last_r && (retire_last_addr_r == s2_addr)) retire_ticket = retire_last_data_r;
-    if (retire_write && (retire_write_addr == s2_addr)) retire_ticket = retire_write_data;
-  end
-
-  // Retire or park decision
-  logic        holds_ticket;
-  logic        quad_parked;
-  logic        straight;
-  logic        park;
-  logic        park_space;
-  logic        pick_valid;
-  order_beat_t pick_beat;
-  logic        retire_returned;
-
-  // Blend forwards a stored word only from the write of the clock in which it reads it, so beats of
-  // one position and target enter retire at least five clocks apart. A closer beat waits in parking.
-  localparam int unsigned RECENT = 3;
+  // Position and target of a beat, for the spacing in retire
   localparam int unsigned KEY_WIDTH = TABLE_ADDR_WIDTH + 2;
 
   typedef logic [KEY_WIDTH-1:0] beat_key_t;
 
+  // Retire state per position: one read per clock, for a returned beat in the stage before or for
+  // the pick of this clock, and one write per clock from the retire stage
+  logic            state_read;
+  table_addr_t     state_read_addr;
+  table_addr_t     state_addr_r;
+  position_state_t state_read_data;
+  position_state_t state;
+  detached_t       detached_read;
+  detached_t       detached;
+  logic            state_write;
+  table_addr_t     state_write_addr;
+  position_state_t state_write_data;
+  logic            state_last_r;
+  table_addr_t     state_last_addr_r;
+  position_state_t state_last_data_r;
+  logic            s3_valid_r;
+  logic            s3_retire_r;
+  table_addr_t     s3_addr_r;
+  position_state_t s3_state_r;
+  logic            s3_advance_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The interval matters only while a beat waits in parking
+  order_beat_t     s3_item_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic            pick;
+  logic            pick_valid;
+  order_beat_t     pick_beat;
+  beat_key_t       head_key;
+  quad_mask_t      head_mask;
+  table_addr_t     s2_addr;
+
+  assign s2_addr = position_addr(s2_entry_r.slot, s2_entry_r.qx, s2_entry_r.qy);
+  assign state_read = s1_accept || pick;
+  assign state_read_addr = s1_accept ? s1_addr : head_key[KEY_WIDTH-1:2];
+  assign state_write = i_init_valid || s3_retire_r;
+  assign state_write_addr = i_init_valid ? i_init_addr : s3_addr_r;
+  assign state_write_data = i_init_valid ? '0 : s3_state_r;
+
+  bkn_ram_1r1w #(
+      .WIDTH($bits(position_state_t)),
+      .DEPTH(TABLE_DEPTH)
+  ) u_retire (
+      .i_clk    (i_clk),
+      .i_rd_en  (state_read),
+      .i_rd_addr(state_read_addr),
+      .o_rd_data(state_read_data),
+      .i_wr_en  (state_write),
+      .i_wr_addr(state_write_addr),
+      .i_wr_data(state_write_data)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_last_r <= 1'b0;
+    end else begin
+      state_last_r <= state_write;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_read) state_addr_r <= state_read_addr;
+    state_last_addr_r <= state_write_addr;
+    state_last_data_r <= state_write_data;
+  end
+
+  // The position's retire state as of this clock
+  always_comb begin
+    state = state_read_data;
+    if (state_last_r && (state_last_addr_r == state_addr_r)) state = state_last_data_r;
+    if (state_write && (state_write_addr == state_addr_r)) state = state_write_data;
+  end
+
+  // Copy of the retire tickets, read at a dependent quad's issue to tell whether the ticket has
+  // reached it. The issue of the clock before is the one whose answer is due.
+  ticket_t     reached_read;
+  ticket_t     reached;
+  table_addr_t reached_addr_r;
+
+  bkn_ram_1r1w #(
+      .WIDTH($bits(ticket_t)),
+      .DEPTH(TABLE_DEPTH)
+  ) u_reached (
+      .i_clk    (i_clk),
+      .i_rd_en  (issue_quad),
+      .i_rd_addr(issue_addr),
+      .o_rd_data(reached_read),
+      .i_wr_en  (state_write),
+      .i_wr_addr(state_write_addr),
+      .i_wr_data(state_write_data.ticket)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (issue_quad) reached_addr_r <= issue_addr;
+  end
+
+  always_comb begin
+    reached = reached_read;
+    if (state_last_r && (state_last_addr_r == reached_addr_r)) reached = state_last_data_r.ticket;
+    if (state_write && (state_write_addr == reached_addr_r)) reached = state_write_data.ticket;
+  end
+
+  // Dependent quads registered at their position at issue, with the same read address
+  logic        register_valid;
+  table_addr_t register_addr;
+  detached_t   register_entry;
+  logic        register_last_r;
+  table_addr_t register_last_addr_r;
+  detached_t   register_last_r_entry;
+
+  bkn_ram_1r1w #(
+      .WIDTH($bits(detached_t)),
+      .DEPTH(TABLE_DEPTH)
+  ) u_detached (
+      .i_clk    (i_clk),
+      .i_rd_en  (state_read),
+      .i_rd_addr(state_read_addr),
+      .o_rd_data(detached_read),
+      .i_wr_en  (register_valid),
+      .i_wr_addr(register_addr),
+      .i_wr_data(register_entry)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      register_last_r <= 1'b0;
+    end else begin
+      register_last_r <= register_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    register_last_addr_r  <= register_addr;
+    register_last_r_entry <= register_entry;
+  end
+
+  always_comb begin
+    detached = detached_read;
+    if (register_last_r && (register_last_addr_r == state_addr_r)) detached = register_last_r_entry;
+    if (register_valid && (register_addr == state_addr_r)) detached = register_entry;
+  end
+
+  // Beats of one position and target whose samples meet enter retire at least five clocks apart,
+  // because blend forwards a stored word only from the write of the clock in which it reads it. A
+  // closer beat of a dependent quad waits in parking. Quads of disjoint samples need no spacing.
+  localparam int unsigned RECENT = 3;
+
   logic      [RECENT-1:0] recent_valid_r;
   beat_key_t              recent_key_r [RECENT];
+  quad_mask_t             recent_mask_r[RECENT];
   beat_key_t              s2_key;
   beat_key_t              s3_key;
   beat_key_t              pick_key;
-  beat_key_t              head_key;
   logic                   s2_close;
   logic                   head_close;
+  logic                   straight;
 
   assign s2_key = {s2_addr, s2_beat_r.target};
   assign s3_key = {position_addr(s3_item_r.slot, s3_item_r.qx, s3_item_r.qy), s3_item_r.target};
+  assign pick_key = {position_addr(pick_beat.slot, pick_beat.qx, pick_beat.qy), pick_beat.target};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -404,81 +487,197 @@ module bkn_quad_order_lane
   end
 
   always_ff @(posedge i_clk) begin
-    recent_key_r[0] <= s3_key;
-    for (int index = 1; index < RECENT; index++) recent_key_r[index] <= recent_key_r[index-1];
+    recent_key_r[0]  <= s3_key;
+    recent_mask_r[0] <= s3_item_r.mask;
+    for (int index = 1; index < RECENT; index++) begin
+      recent_key_r[index]  <= recent_key_r[index-1];
+      recent_mask_r[index] <= recent_mask_r[index-1];
+    end
   end
 
+  // Compare with the quad's dispatched mask, which holds every sample that its beats can write
   always_comb begin
-    s2_close = s3_valid_r && (s3_key == s2_key);
+    s2_close = s3_valid_r && (s3_key == s2_key) && ((s3_item_r.mask & s2_entry_r.mask) != '0);
     for (int index = 0; index < RECENT; index++) begin
-      if (recent_valid_r[index] && (recent_key_r[index] == s2_key)) s2_close = 1'b1;
+      if (recent_valid_r[index] && (recent_key_r[index] == s2_key) &&
+          ((recent_mask_r[index] & s2_entry_r.mask) != '0)) begin
+        s2_close = 1'b1;
+      end
     end
   end
 
   // A pick enters retire two clocks later, so it looks one clock less far back
   always_comb begin
-    head_close = (straight && (s2_key == head_key)) || (pick_valid && (pick_key == head_key)) ||
-        (s3_valid_r && (s3_key == head_key));
+    head_close = (straight && (s2_key == head_key) && ((s2_entry_r.mask & head_mask) != '0)) ||
+        (pick_valid && (pick_key == head_key) && ((pick_beat.mask & head_mask) != '0)) ||
+        (s3_valid_r && (s3_key == head_key) && ((s3_item_r.mask & head_mask) != '0));
     for (int index = 0; index < RECENT - 1; index++) begin
-      if (recent_valid_r[index] && (recent_key_r[index] == head_key)) head_close = 1'b1;
+      if (recent_valid_r[index] && (recent_key_r[index] == head_key) &&
+          ((recent_mask_r[index] & head_mask) != '0)) begin
+        head_close = 1'b1;
+      end
     end
   end
 
-  // Send the beat straight to retire only when its quad holds the ticket and has no beat parked
-  assign holds_ticket = (s2_entry_r.ticket == retire_ticket);
-  assign straight = s2_valid_r && holds_ticket && !quad_parked && !s2_close;
-  assign pick_key = {position_addr(pick_beat.slot, pick_beat.qx, pick_beat.qy), pick_beat.target};
+  // Retire or park decision. An independent quad retires as its beats return. A dependent quad's
+  // beat goes straight only while its quad holds the retire ticket and has no beat parked.
+  logic holds_ticket;
+  logic quad_parked;
+  logic park;
+  logic park_space;
+
+  assign holds_ticket = (s2_entry_r.ticket == state.ticket);
+  assign straight = s2_valid_r && (s2_entry_r.independent || (holds_ticket && !quad_parked &&
+      !(s2_entry_r.parked && s2_close)));
   assign park = s2_valid_r && !straight;
 
-  bkn_quad_order_park #(
+  // Pass the retire ticket over a quad's last beat and wake the dependent quad that it reaches: the
+  // successor linked to the retiring quad, the quad waiting at the position, or one registered there
+  order_beat_t     op_item;
+  logic            op_valid;
+  logic            op_retire;
+  position_state_t op_state;
+  logic            op_advance;
+  logic            link_valid;
+  tag_index_t      link_tag;
+  ticket_t         link_ticket;
+  logic            detached_live;
+  logic            op_wake;
+  tag_index_t      op_wake_tag;
+  logic            s3_wake_r;
+  tag_index_t      s3_wake_tag_r;
+
+  assign op_valid = straight || pick_valid;
+  assign op_item = straight ? s2_item : pick_beat;
+  assign op_retire = op_valid && op_item.last;
+  assign op_advance = (op_item.ticket == state.ticket);
+
+  always_comb begin
+    op_state = retire_advance(state, op_item.ticket);
+    op_wake = 1'b0;
+    op_wake_tag = link_tag;
+    if (op_advance) begin
+      if (link_valid) begin
+        if (op_state.ticket == link_ticket) begin
+          op_wake = 1'b1;
+        end else begin
+          op_state.waiting = 1'b1;
+          op_state.waiter_tag = tag_t'(link_tag);
+          op_state.waiter_ticket = link_ticket;
+        end
+      end else if (state.waiting && (op_state.ticket == state.waiter_ticket)) begin
+        op_wake = 1'b1;
+        op_wake_tag = tag_index_t'(state.waiter_tag);
+        op_state.waiting = 1'b0;
+      end else if (detached_live && (op_state.ticket == detached.ticket)) begin
+        op_wake = 1'b1;
+        op_wake_tag = tag_index_t'(detached.tag);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s3_valid_r   <= 1'b0;
+      s3_retire_r  <= 1'b0;
+      s3_advance_r <= 1'b0;
+      s3_wake_r    <= 1'b0;
+    end else begin
+      s3_valid_r   <= op_valid;
+      s3_retire_r  <= op_retire;
+      s3_advance_r <= op_retire && op_advance;
+      s3_wake_r    <= op_retire && op_wake;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (op_valid) begin
+      s3_item_r     <= op_item;
+      s3_addr_r     <= state_addr_r;
+      s3_state_r    <= op_state;
+      s3_wake_tag_r <= op_wake_tag;
+    end
+  end
+
+  // Links, registrations and early credit return
+  logic       race_valid;
+  tag_index_t race_tag;
+  logic       wake_valid;
+  tag_index_t wake_tag;
+  logic       retire_returned;
+
+  assign wake_valid = s3_wake_r || race_valid;
+  assign wake_tag = s3_wake_r ? s3_wake_tag_r : race_tag;
+
+  bkn_quad_order_link #(
       .TAGS      (TAGS),
-      .PARK_DEPTH(PARK_DEPTH),
-      .KEY_WIDTH (KEY_WIDTH)
-  ) u_park (
+      .ADDR_WIDTH(TABLE_ADDR_WIDTH)
+  ) u_link (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_issue_valid      (issue_quad),
       .i_issue_tag        (tag_index_t'(i_issue.tag)),
       .i_issue_parked     (i_issue.parked),
+      .i_issue_linked     (i_issue.linked),
       .i_issue_predecessor(tag_index_t'(i_issue.predecessor)),
+      .i_issue_ticket     (i_issue.ticket),
       .i_issue_targets_m1 (i_issue.targets_m1),
-      .i_frame            (i_frame),
-      .i_arrival_valid    (s1_valid_r),
-      .i_arrival_tag      (s1_beat_r.tag),
-      .i_arrival_interval (interval),
-      .i_query_tag        (s2_beat_r.tag),
-      .o_query_parked     (quad_parked),
-      .i_park_valid       (park),
-      .i_park_ready       (holds_ticket),
-      .i_park_beat        (s2_item),
-      .i_park_key         (s2_key),
-      .o_head_key         (head_key),
-      .i_head_blocked     (head_close),
-      .o_space            (park_space),
+      .i_issue_addr       (issue_addr),
+      .i_landing_valid    (s3_advance_r),
+      .i_landing_addr     (s3_addr_r),
+      .i_landing_ticket   (s3_state_r.ticket),
+      .i_retiring_valid   (op_retire),
+      .i_retiring_tag     (tag_index_t'(op_item.tag)),
       .i_retire_valid     (o_retire_valid),
       .i_retire_tag       (tag_index_t'(s3_item_r.tag)),
+      .o_link_valid       (link_valid),
+      .o_link_tag         (link_tag),
+      .o_link_ticket      (link_ticket),
+      .i_detached_tag     (tag_index_t'(detached.tag)),
+      .i_detached_addr    (state_addr_r),
+      .o_detached_live    (detached_live),
+      .o_register_valid   (register_valid),
+      .o_register_addr    (register_addr),
+      .i_register_reached (reached),
+      .o_register         (register_entry),
+      .o_race_valid       (race_valid),
+      .o_race_tag         (race_tag),
+      .i_wake_valid       (wake_valid),
+      .i_wake_tag         (wake_tag),
+      .i_arrival_valid    (s1_valid_r),
+      .i_arrival_tag      (s1_beat_r.tag),
       .o_retire_returned  (retire_returned),
-      .o_credit_return    (o_credit_return),
-      .o_pick_valid       (pick_valid),
-      .o_pick_beat        (pick_beat),
-      .o_parked           (o_parked)
+      .o_credit_return    (o_credit_return)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s3_valid_r <= 1'b0;
-    end else begin
-      s3_valid_r <= straight || pick_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (straight) begin
-      s3_item_r <= s2_item;
-    end else if (pick_valid) begin
-      s3_item_r <= pick_beat;
-    end
-  end
+  // Parking storage and the ready list
+  bkn_quad_order_park #(
+      .TAGS      (TAGS),
+      .PARK_DEPTH(PARK_DEPTH),
+      .KEY_WIDTH (KEY_WIDTH)
+  ) u_park (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_frame           (i_frame),
+      .i_arrival_valid   (s1_valid_r),
+      .i_arrival_interval(interval),
+      .i_query_tag       (s2_beat_r.tag),
+      .o_query_parked    (quad_parked),
+      .i_park_valid      (park),
+      .i_park_ready      (holds_ticket),
+      .i_park_beat       (s2_item),
+      .i_park_key        (s2_key),
+      .o_head_key        (head_key),
+      .o_head_mask       (head_mask),
+      .i_head_blocked    (head_close),
+      .o_space           (park_space),
+      .i_wake_valid      (wake_valid),
+      .i_wake_tag        (wake_tag),
+      .o_pick            (pick),
+      .o_pick_valid      (pick_valid),
+      .o_pick_beat       (pick_beat),
+      .o_parked          (o_parked)
+  );
 
   // Quiet once the shader array owes no beat and the intake is empty
   assign o_quiet = (in_flight_r == '0) && !s1_valid_r && !s2_valid_r && !s3_valid_r;
@@ -486,7 +685,7 @@ module bkn_quad_order_lane
   // Retire to blend and back to dispatch
   // Write nothing to the tile buffer while an abort cancels
   assign o_retire_beat_valid = s3_valid_r && (s3_item_r.mask != '0) && !i_cancel;
-  assign o_retire_valid = s3_valid_r && s3_item_r.last;
+  assign o_retire_valid = s3_retire_r;
 
   always_comb begin
     o_retire_beat.copy = s3_item_r.copy;
@@ -509,29 +708,49 @@ module bkn_quad_order_lane
     o_retire.slot = s3_item_r.slot;
     o_retire.qx = s3_item_r.qx;
     o_retire.qy = s3_item_r.qy;
-    o_retire.retire_ticket = s3_item_r.ticket + 1'b1;
+    o_retire.retire_ticket = s3_state_r.ticket;
     o_retire.prim_slot = s3_item_r.prim_slot;
     o_retire.credits = (s3_item_r.parked && !retire_returned) ? 3'(s3_item_r.targets_m1) + 3'd1 : 3'd0;
     o_retire.late = s3_item_r.late;
   end
 
 `ifdef BKN_ASSERT
-  // A beat of a quad that took no credit never parks, and parking always has room
-  a_unparked_straight :
+  // Only a dependent quad parks, and parking always has room
+  a_dependent_parks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) park |-> s2_entry_r.parked);
   a_park_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) park |-> park_space);
 
-  // A beat retires only while its quad holds the position's ticket
+  // A beat of an ordered quad retires only while its quad holds the position's ticket, and a quad
+  // outside the retire window never retires ahead of it
   a_ticket_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      straight |-> retire_ticket == s2_entry_r.ticket);
+      straight && !s2_entry_r.independent |-> holds_ticket);
+  a_ticket_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      op_retire |-> ticket_t'(op_item.ticket - state.ticket) <= ticket_t'(ORDER_WINDOW));
+
+  // Beats of quads without credits never meet a close beat of overlapping samples
+  a_unparked_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_valid_r && !s2_entry_r.parked |-> !s2_close);
 
   // The return channel never waits: an accepted beat goes to retire or to parking in its own clock
   a_return_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_valid_r |-> straight || (park && park_space));
   a_retire_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(straight && pick_valid));
+
+  // One quad waits at a position, and a retire's own wake and a registration's never meet
+  a_waiter_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      op_retire && op_advance && link_valid |-> !state.waiting);
+  a_wake_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(s3_wake_r && race_valid));
+
+  // The read of a pick is never taken by a returned beat
+  a_read_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(s1_accept && pick));
 
   // A tag is issued only while free
   a_issue_free :

@@ -14,14 +14,8 @@ module bkn_quad_order_park
 ) (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
-    input  logic                          i_issue_valid,
-    input  logic        [   TAG_BITS-1:0] i_issue_tag,
-    input  logic                          i_issue_parked,
-    input  logic        [   TAG_BITS-1:0] i_issue_predecessor,
-    input  logic        [            1:0] i_issue_targets_m1,
     input  logic        [FRAME_WIDTH-1:0] i_frame,
     input  logic                          i_arrival_valid,
-    input  logic        [   TAG_BITS-1:0] i_arrival_tag,
     input  interval_t                     i_arrival_interval,
     input  logic        [   TAG_BITS-1:0] i_query_tag,
     output logic                          o_query_parked,
@@ -30,12 +24,12 @@ module bkn_quad_order_park
     input  order_beat_t                   i_park_beat,
     input  logic        [  KEY_WIDTH-1:0] i_park_key,
     output logic        [  KEY_WIDTH-1:0] o_head_key,
+    output quad_mask_t                    o_head_mask,
     input  logic                          i_head_blocked,
     output logic                          o_space,
-    input  logic                          i_retire_valid,
-    input  logic        [   TAG_BITS-1:0] i_retire_tag,
-    output logic                          o_retire_returned,
-    output credit_count_t                 o_credit_return,
+    input  logic                          i_wake_valid,
+    input  logic        [   TAG_BITS-1:0] i_wake_tag,
+    output logic                          o_pick,
     output logic                          o_pick_valid,
     output order_beat_t                   o_pick_beat,
     output logic        [COUNT_WIDTH-1:0] o_parked
@@ -53,16 +47,13 @@ module bkn_quad_order_park
   tag_index_t                      entry_tag_r    [PARK_DEPTH];
   interval_t                       entry_interval_r[PARK_DEPTH];
   logic         [   KEY_WIDTH-1:0] entry_key_r    [PARK_DEPTH];
+  quad_mask_t                      entry_mask_r   [PARK_DEPTH];
   logic         [  PARK_DEPTH-1:0] entry_free_r;
 
-  // Per quad: its own list of beats waiting for the retire ticket, and its successor link
+  // Per quad: its own list of beats waiting for the retire ticket
   entry_index_t                    quad_head_r    [TAGS];
   entry_index_t                    quad_tail_r    [TAGS];
   quad_count_t                     quad_count_r   [TAGS];
-  logic         [        TAGS-1:0] link_valid_r;
-  tag_index_t                      link_tag_r     [TAGS];
-  logic         [             2:0] link_credits_r [TAGS];
-  logic         [        TAGS-1:0] retired_r;
 
   // Ready list of the lane, oldest first
   entry_index_t                    ready_head_r;
@@ -99,6 +90,7 @@ module bkn_quad_order_park
       ((32'(slot_frame) >= LAST_BEAT_END) &&
        (32'(slot_frame) + 32'(head_interval) <= RETURN_FRAME_CLOCKS));
   assign o_head_key = entry_key_r[ready_head_r];
+  assign o_head_mask = entry_mask_r[ready_head_r];
   assign pick = (ready_count_r != '0) && !i_arrival_valid && (busy_r == '0) && head_fits && !i_head_blocked;
 
   always_ff @(posedge i_clk) begin
@@ -113,12 +105,12 @@ module bkn_quad_order_park
     end
   end
 
-  // Wake the successor of a quad whose last beat enters retire
+  // Wake the quad that the retire ticket has reached
   logic       wake;
   tag_index_t wake_tag;
 
-  assign wake_tag = link_tag_r[i_retire_tag];
-  assign wake = i_retire_valid && link_valid_r[i_retire_tag] && (quad_count_r[wake_tag] != '0);
+  assign wake_tag = i_wake_tag;
+  assign wake = i_wake_valid && (quad_count_r[wake_tag] != '0);
 
   // List updates of one clock, in the order pick, wake, park
   entry_index_t                   ready_head_nxt;
@@ -204,6 +196,7 @@ module bkn_quad_order_park
       entry_tag_r[park_entry] <= park_tag;
       entry_interval_r[park_entry] <= i_park_beat.interval;
       entry_key_r[park_entry] <= i_park_key;
+      entry_mask_r[park_entry] <= i_park_beat.mask;
     end
   end
 
@@ -226,97 +219,6 @@ module bkn_quad_order_park
       quad_tail_r[park_tag] <= park_entry;
     end
   end
-
-  // Successor links. A link to a quad that has already retired is dropped, because the successor
-  // then holds the retire ticket and needs no wake.
-  logic link_new;
-
-  assign link_new = i_issue_valid && i_issue_parked && !retired_r[i_issue_predecessor]
-      && !(i_retire_valid && (i_retire_tag == i_issue_predecessor));
-
-  always_ff @(posedge i_clk) begin
-    if (link_new) begin
-      link_tag_r[i_issue_predecessor]     <= i_issue_tag;
-      link_credits_r[i_issue_predecessor] <= 3'(i_issue_targets_m1) + 3'd1;
-    end
-  end
-
-  // Give credits back early. Once its predecessor has retired, a quad can park only through a beat
-  // that arrives by the next clock and meets blend's spacing, so a quad with no beat in by then
-  // gives its credits back two clocks after the retire, or after its issue if that is later.
-  localparam int unsigned CHECK_DELAY = 2;
-  localparam int unsigned SOURCES = 2;
-
-  logic       [SOURCES-1:0]                                 check_valid;
-  tag_index_t [SOURCES-1:0]                                 check_tag;
-  logic       [SOURCES-1:0][                           2:0] check_credits;
-  logic       [CHECK_DELAY-1:0][SOURCES-1:0]                delay_valid_r;
-  tag_index_t [CHECK_DELAY-1:0][SOURCES-1:0]                delay_tag_r;
-  logic       [CHECK_DELAY-1:0][SOURCES-1:0][          2:0] delay_credits_r;
-  logic       [SOURCES-1:0]                                 give_back;
-  logic       [   TAGS-1:0]                                 arrived_r;
-  logic       [   TAGS-1:0]                                 returned_r;
-
-  assign check_valid[0] = i_retire_valid && link_valid_r[i_retire_tag];
-  assign check_tag[0] = link_tag_r[i_retire_tag];
-  assign check_credits[0] = link_credits_r[i_retire_tag];
-  assign check_valid[1] = i_issue_valid && i_issue_parked && !link_new;
-  assign check_tag[1] = i_issue_tag;
-  assign check_credits[1] = 3'(i_issue_targets_m1) + 3'd1;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      delay_valid_r <= '0;
-    end else begin
-      delay_valid_r <= {delay_valid_r[CHECK_DELAY-2:0], check_valid};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    delay_tag_r     <= {delay_tag_r[CHECK_DELAY-2:0], check_tag};
-    delay_credits_r <= {delay_credits_r[CHECK_DELAY-2:0], check_credits};
-  end
-
-  always_comb begin
-    o_credit_return = '0;
-    for (int source = 0; source < SOURCES; source++) begin
-      give_back[source] = delay_valid_r[CHECK_DELAY-1][source] &&
-          !arrived_r[delay_tag_r[CHECK_DELAY-1][source]] &&
-          !(i_arrival_valid && (i_arrival_tag == delay_tag_r[CHECK_DELAY-1][source]));
-      if (give_back[source]) begin
-        o_credit_return = o_credit_return + credit_count_t'(delay_credits_r[CHECK_DELAY-1][source]);
-      end
-    end
-  end
-
-  // Per-quad flags: links, retired, beats arrived and credits given back
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      link_valid_r <= '0;
-      retired_r    <= '1;
-      arrived_r    <= '0;
-      returned_r   <= '0;
-    end else begin
-      // Later writes win: a retire clears a link made in its clock, and an issue starts the tag afresh
-      if (link_new) link_valid_r[i_issue_predecessor] <= 1'b1;
-      if (i_arrival_valid) arrived_r[i_arrival_tag] <= 1'b1;
-      for (int source = 0; source < SOURCES; source++) begin
-        if (give_back[source]) returned_r[delay_tag_r[CHECK_DELAY-1][source]] <= 1'b1;
-      end
-      if (i_retire_valid) begin
-        link_valid_r[i_retire_tag] <= 1'b0;
-        retired_r[i_retire_tag]    <= 1'b1;
-      end
-      if (i_issue_valid) begin
-        link_valid_r[i_issue_tag] <= 1'b0;
-        retired_r[i_issue_tag]    <= 1'b0;
-        arrived_r[i_issue_tag]    <= 1'b0;
-        returned_r[i_issue_tag]   <= 1'b0;
-      end
-    end
-  end
-
-  assign o_retire_returned = returned_r[i_retire_tag];
 
   // Parked beats
   logic pick_r;
@@ -342,6 +244,7 @@ module bkn_quad_order_park
     end
   end
 
+  assign o_pick = pick;
   assign o_pick_valid = pick_r;
 
 `ifdef BKN_ASSERT
@@ -359,22 +262,11 @@ module bkn_quad_order_park
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pick |-> !entry_free_r[ready_head_r]);
   a_pick_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pick |-> quad_count_r[pick_tag] != '0);
-  a_wake_retired :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_retire_valid |-> !retired_r[i_retire_tag]);
 
   // A parked pick never meets a beat of the intake
   a_pick_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pick |-> !i_arrival_valid);
 
-  // A quad that gave its credits back never parks, and gives them back once
-  a_returned_unparked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_park_valid |-> !returned_r[park_tag]);
-  for (genvar source = 0; source < SOURCES; source++) begin : g_give_back
-    a_give_back_once :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        give_back[source] |-> !returned_r[delay_tag_r[CHECK_DELAY-1][source]]);
-  end
 `endif
 
 endmodule

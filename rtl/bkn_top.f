@@ -4,6 +4,7 @@ rtl/common/bkn_ram_regfile.sv
 rtl/common/bkn_ram_1r1w.sv
 rtl/common/bkn_ram_1r1w_mask.sv
 rtl/common/bkn_fifo.sv
+rtl/common/bkn_skid.sv
 rtl/common/bkn_arb_rr.sv
 rtl/common/bkn_arb_age.sv
 rtl/common/bkn_fp_add_align.sv
@@ -65,6 +66,7 @@ rtl/bkn_quad_dispatch_lane.sv
 rtl/bkn_quad_order.sv
 rtl/bkn_quad_order_lane.sv
 rtl/bkn_quad_order_park.sv
+rtl/bkn_quad_order_link.sv
 rtl/bkn_raster.sv
 rtl/bkn_raster_cover.sv
 rtl/bkn_raster_lane.sv

@@ -3,11 +3,12 @@
 FORMAL_DIR := dv/formal
 
 # Proof tasks: <name> runs task <task> of <folder>/<folder>.sby and writes build/results/formal_<name>.result
-FORMAL_PROOFS := order_lane order_lane_bound order_lane_cover quad_order quad_order_cover list_writer_pool \
+FORMAL_PROOFS := order_lane order_lane_bound order_lane_cover order_lane_independent quad_order quad_order_cover list_writer_pool \
   list_writer_pool_cover list_writer_lists_bmc list_writer_lists_cover
 formal_order_lane_SBY              := order_lane:prove
 formal_order_lane_bound_SBY        := order_lane:park_bound
 formal_order_lane_cover_SBY        := order_lane:cover
+formal_order_lane_independent_SBY  := order_lane:independent
 formal_quad_order_SBY              := quad_order:bmc
 formal_quad_order_cover_SBY        := quad_order:cover
 formal_list_writer_pool_SBY        := list_writer:pool
@@ -25,9 +26,9 @@ formal-%:
 	@FORMAL_TIMEOUT=$${FORMAL_TIMEOUT:-900} $(FORMAL_DIR)/run_proof.sh $* $(formal_$*_SBY)
 
 # Concurrent assertions of the proofs, run in Verilator with random legal stimulus
-FORMAL_QUAD_ORDER_FILES := -I$(FORMAL_DIR) rtl/bkn_pkg.sv rtl/common/bkn_ram_1r1w.sv rtl/common/bkn_arb_rr.sv \
+FORMAL_QUAD_ORDER_FILES := -I$(FORMAL_DIR) rtl/bkn_pkg.sv rtl/common/bkn_ram_1r1w.sv rtl/common/bkn_arb_rr.sv rtl/common/bkn_skid.sv \
   rtl/bkn_quad_dispatch_pkg.sv rtl/bkn_quad_dispatch_lane.sv rtl/bkn_quad_dispatch.sv rtl/bkn_quad_order_pkg.sv \
-  rtl/bkn_quad_order_park.sv rtl/bkn_quad_order_lane.sv rtl/bkn_quad_order.sv $(FORMAL_DIR)/formal_ram_probe.sv $(FORMAL_DIR)/quad_order/formal_quad_order.sv \
+  rtl/bkn_quad_order_park.sv rtl/bkn_quad_order_link.sv rtl/bkn_quad_order_lane.sv rtl/bkn_quad_order.sv $(FORMAL_DIR)/formal_ram_probe.sv $(FORMAL_DIR)/quad_order/formal_quad_order.sv \
   $(FORMAL_DIR)/quad_order/formal_quad_order_sva.sv $(FORMAL_DIR)/quad_order/tb_formal_quad_order.sv
 
 UNIT_TESTS += formal_sva_quad_order

@@ -21,6 +21,8 @@ module formal_order_lane
     input logic      [SLOT_BITS-1:0] i_issue_slot,
     input logic      [          3:0] i_issue_mask,
     input logic                      i_issue_parked,
+    input logic                      i_issue_independent,
+    input logic                      i_issue_linked,
     input logic      [          1:0] i_issue_targets_m1,
     input interval_t                 i_issue_interval,
     // Quad return
@@ -78,6 +80,8 @@ module formal_order_lane
 
   // Build the lane inputs
   logic         [ TILE_SLOT_COUNT-1:0][TAG_BITS-1:0] last_tag_r;
+  ticket_t      [ TILE_SLOT_COUNT-1:0]               last_seq_r;
+  logic         [ TILE_SLOT_COUNT-1:0][         3:0] union_r;
   ticket_t      [ TILE_SLOT_COUNT-1:0]               issued_r;
   issue_t                                            issue;
   quad_return_t                                      ret;
@@ -99,6 +103,8 @@ module formal_order_lane
     issue.mask        = quad_mask_t'(i_issue_mask);
     issue.ticket      = issued_r[i_issue_slot];
     issue.parked      = i_issue_parked;
+    issue.independent = i_issue_independent;
+    issue.linked      = i_issue_linked;
     issue.predecessor = tag_t'(last_tag_r[i_issue_slot]);
     issue.targets_m1  = i_issue_targets_m1;
     issue.interval    = i_issue_interval;
@@ -157,8 +163,12 @@ module formal_order_lane
   age_t      [TAGS-1:0]                age_r;
   logic      [TAGS-1:0]                head_ready;
 
-  // Per position: retired quads and clocks since the last retire, up to 7
+  logic      [TAGS-1:0]                independent_r;
+
+  // Per position: the retire ticket (the oldest quad in flight, or the issue ticket), the same once
+  // this clock's retire has passed, and clocks since the last retire, up to 7
   ticket_t [TILE_SLOT_COUNT-1:0]      retired_r;
+  ticket_t [TILE_SLOT_COUNT-1:0]      passed;
   logic    [TILE_SLOT_COUNT-1:0][2:0] since_retire_r;
 
   tag_index_t retire_tag;
@@ -167,11 +177,64 @@ module formal_order_lane
   assign retire_tag = tag_index_t'(retire.tag);
   assign beat_tag   = tag_index_t'(beat.color[0][7:0]);
 
+`ifdef FORMAL_INDEPENDENT
   always_comb begin
-    for (int tag = 0; tag < TAGS; tag++) begin
-      head_ready[tag] = busy_r[tag] && done_r[tag] && seq_r[tag] == retired_r[slot_r[tag]];
+    for (int slot = 0; slot < TILE_SLOT_COUNT; slot++) begin
+      ticket_t oldest;
+      ticket_t oldest_after;
+      oldest = '0;
+      oldest_after = '0;
+      for (int tag = 0; tag < TAGS; tag++) begin
+        if (busy_r[tag] && 32'(slot_r[tag]) == slot) begin
+          if (issued_r[slot] - seq_r[tag] > oldest) oldest = issued_r[slot] - seq_r[tag];
+          if (issued_r[slot] - seq_r[tag] > oldest_after && !(retire_valid && retire_tag == tag))
+            oldest_after = issued_r[slot] - seq_r[tag];
+        end
+      end
+      retired_r[slot] = issued_r[slot] - oldest;
+      passed[slot] = issued_r[slot] - oldest_after;
     end
   end
+`else
+  // With every quad retiring in turn the retire ticket counts the retires, which keeps the
+  // induction small
+  ticket_t [TILE_SLOT_COUNT-1:0] retire_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      retire_count_r <= '0;
+    end else if (retire_valid) begin
+      retire_count_r[slot_r[retire_tag]] <= retire_count_r[slot_r[retire_tag]] + 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < TILE_SLOT_COUNT; slot++) begin
+      retired_r[slot] = retire_count_r[slot];
+      passed[slot] = retire_count_r[slot] + ticket_t'(retire_valid && 32'(slot_r[retire_tag]) == slot);
+    end
+  end
+`endif
+
+  always_comb begin
+    for (int tag = 0; tag < TAGS; tag++) begin
+      head_ready[tag] = busy_r[tag] && done_r[tag] && (seq_r[tag] == retired_r[slot_r[tag]] || independent_r[tag]);
+    end
+  end
+
+  // An independent quad may retire ahead of the retire ticket when its samples miss those of every
+  // earlier quad in flight at its position
+  function automatic logic apart(tag_index_t quad);
+    logic result;
+    result = independent_r[quad];
+    for (int tag = 0; tag < TAGS; tag++) begin
+      if (busy_r[tag] && slot_r[tag] == slot_r[quad] &&
+          ticket_t'(seq_r[tag] - retired_r[slot_r[tag]]) < ticket_t'(seq_r[quad] - retired_r[slot_r[tag]]) &&
+          (mask_r[tag] & mask_r[quad]) != '0)
+        result = 1'b0;
+    end
+    return result;
+  endfunction
 
   // A quad with credits gives them back two clocks after the later of its predecessor's retire and
   // its own issue, when none of its beats has returned by the clock after that
@@ -186,9 +249,10 @@ module formal_order_lane
       logic issued_free;
       returning = i_ret_valid && 32'(i_ret_tag) == tag;
       behind_retire = retire_valid && busy_r[tag] && held_r[tag] != '0 && next_r[tag] == '0 && !done_r[tag] &&
-          slot_r[tag] == slot_r[retire_tag] && seq_r[tag] == seq_r[retire_tag] + 1'b1;
+          slot_r[tag] == slot_r[retire_tag] && seq_r[tag] != retired_r[slot_r[tag]] &&
+          seq_r[tag] == passed[slot_r[tag]];
       issued_free = i_issue_valid && 32'(i_issue_tag) == tag && i_issue_parked &&
-          issued_r[i_issue_slot] == retired_r[i_issue_slot] + ticket_t'(retire_valid && slot_r[retire_tag] == i_issue_slot);
+          issued_r[i_issue_slot] == passed[i_issue_slot];
       give_event[tag] = (behind_retire || issued_free) && !returning;
     end
   end
@@ -211,7 +275,6 @@ module formal_order_lane
       done_r         <= '0;
       age_r          <= '0;
       issued_r       <= '0;
-      retired_r      <= '0;
       since_retire_r <= '1;
     end else begin
       // Clocks since the last retire at each position
@@ -241,7 +304,6 @@ module formal_order_lane
       if (beat_valid) beats_out_r[beat_tag] <= beats_out_r[beat_tag] + 1'b1;
       if (retire_valid) begin
         busy_r[retire_tag] <= 1'b0;
-        retired_r[slot_r[retire_tag]] <= retired_r[slot_r[retire_tag]] + 1'b1;
       end
 
       // Issued quads
@@ -258,8 +320,14 @@ module formal_order_lane
         held_r[i_issue_tag]       <= i_issue_parked ? 3'(i_issue_targets_m1) + 3'd1 : 3'd0;
         parked_r[i_issue_tag]     <= i_issue_parked;
         pred_r[i_issue_tag]       <= last_tag_r[i_issue_slot];
+        independent_r[i_issue_tag] <= i_issue_independent;
         issued_r[i_issue_slot]    <= issued_r[i_issue_slot] + 1'b1;
-        last_tag_r[i_issue_slot]  <= i_issue_tag;
+        union_r[i_issue_slot]     <= (issued_r[i_issue_slot] == retired_r[i_issue_slot]) ? i_issue_mask :
+            union_r[i_issue_slot] | i_issue_mask;
+        if (!i_issue_independent) begin
+          last_tag_r[i_issue_slot] <= i_issue_tag;
+          last_seq_r[i_issue_slot] <= issued_r[i_issue_slot];
+        end
       end
     end
   end
@@ -288,11 +356,34 @@ module formal_order_lane
   `FORMAL_ASSUME(as_issue_interval,
                  !i_issue_valid || (i_issue_interval >= interval_t'(1) && i_issue_interval <= interval_t'(4)))
   `FORMAL_ASSUME(as_issue_unparked,
-                 !i_issue_valid || i_issue_parked ||
+                 !i_issue_valid || i_issue_parked || i_issue_independent ||
       (issued_r[i_issue_slot] == retired_r[i_issue_slot] && 32'(since_retire_r[i_issue_slot]) >= BLEND_WRITE))
+
+  // An independent quad takes no credit and misses the samples of every quad issued at its position
+  // since the position last drained. Dispatch's view of the drain may lag, so the quad may find none
+  // pending. Without FORMAL_INDEPENDENT no quad is independent.
+`ifdef FORMAL_INDEPENDENT
+  `FORMAL_ASSUME(as_issue_independent,
+                 !i_issue_valid || !i_issue_independent ||
+      (!i_issue_parked && (union_r[i_issue_slot] & i_issue_mask) == '0))
+`else
+  `FORMAL_ASSUME(as_issue_ordered, !i_issue_valid || !i_issue_independent)
+`endif
+
+  // The predecessor is the last ordered quad at the position. Dispatch links a quad behind it while
+  // that quad is pending in its view, which holds at least while it is in flight, and never once its
+  // tag has been handed to another quad.
+  logic predecessor_live;
+
+  assign predecessor_live = busy_r[last_tag_r[i_issue_slot]] && slot_r[last_tag_r[i_issue_slot]] == i_issue_slot &&
+      seq_r[last_tag_r[i_issue_slot]] == last_seq_r[i_issue_slot];
+
   `FORMAL_ASSUME(as_issue_predecessor,
                  !i_issue_valid || !i_issue_parked || !busy_r[last_tag_r[i_issue_slot]] ||
       slot_r[last_tag_r[i_issue_slot]] == i_issue_slot)
+  `FORMAL_ASSUME(as_issue_linked,
+                 !i_issue_valid || !i_issue_parked ||
+      (i_issue_linked ? (!busy_r[last_tag_r[i_issue_slot]] || predecessor_live) : !predecessor_live))
   `FORMAL_ASSUME(as_issue_credits,
                  !i_issue_valid || !i_issue_parked ||
       32'(credits_held) + 32'(i_issue_targets_m1) + 1 <= CREDITS)
@@ -350,7 +441,9 @@ module formal_order_lane
   // Quads retire per position in issue order, once each, after all their beats
   `FORMAL_ASSERT(a_retire_in_flight, !i_rst_n || !retire_valid || (busy_r[retire_tag] && done_r[retire_tag]))
   `FORMAL_ASSERT(a_retire_order,
-                 !i_rst_n || !retire_valid || seq_r[retire_tag] == retired_r[slot_r[retire_tag]])
+                 !i_rst_n || !retire_valid || seq_r[retire_tag] == retired_r[slot_r[retire_tag]] || apart(retire_tag))
+  `FORMAL_ASSERT(a_retire_ticket,
+                 !i_rst_n || !retire_valid || retire.retire_ticket == passed[slot_r[retire_tag]])
   `FORMAL_ASSERT(a_retire_position,
                  !i_rst_n || !retire_valid || retire.slot == tile_slot_t'(slot_r[retire_tag]))
   `FORMAL_ASSERT(a_retire_credits, !i_rst_n || !retire_valid || retire.credits == held_r[retire_tag])
@@ -379,7 +472,8 @@ module formal_order_lane
   `FORMAL_ASSERT(a_beat_position,
                  !i_rst_n || !beat_valid ||
       (beat.slot == tile_slot_t'(slot_r[beat_tag]) && beat.mask == quad_mask_t'(mask_r[beat_tag])))
-  `FORMAL_ASSERT(a_beat_turn, !i_rst_n || !beat_valid || seq_r[beat_tag] == retired_r[slot_r[beat_tag]])
+  `FORMAL_ASSERT(a_beat_turn,
+                 !i_rst_n || !beat_valid || seq_r[beat_tag] == retired_r[slot_r[beat_tag]] || apart(beat_tag))
   `FORMAL_ASSERT(a_retire_with_last_beat,
                  !i_rst_n || !retire_valid ||
       (beat_valid && beat_tag == retire_tag && beat.target == targets_m1_r[retire_tag]))
@@ -519,7 +613,36 @@ module formal_order_lane
   `FORMAL_HELPER(h_arrival,
                  !i_rst_n || (u_lane.since_r == since_r &&
       u_lane.previous_r == (s1_valid ? prior_interval_r : last_interval_r)))
-  `FORMAL_HELPER(h_park_retired, !i_rst_n || u_lane.u_park.retired_r == ~busy_r)
+  `FORMAL_HELPER(h_park_retired, !i_rst_n || u_lane.u_link.retired_r == ~busy_r)
+
+  // Without independent quads no dependent quad waits at its position or is registered there, and
+  // the retire ticket lands on a linked successor at its predecessor's retire
+  `FORMAL_HELPER(h_no_detached, !i_rst_n || u_lane.u_link.detached_r == '0)
+  `FORMAL_HELPER(h_ordered_only, !i_rst_n || (busy_r & independent_r) == '0)
+  `FORMAL_HELPER(h_held_stage, !i_rst_n || !u_lane.u_link.delay_valid_r[0][1])
+  `FORMAL_HELPER(h_s3_retire,
+                 !i_rst_n || (u_lane.s3_retire_r == (s3_valid && s3_item.last) &&
+      u_lane.s3_advance_r == u_lane.s3_retire_r))
+  `FORMAL_HELPER(h_register,
+                 !i_rst_n || !u_lane.u_link.register_r ||
+      (busy_r[u_lane.u_link.register_tag_r] && parked_r[u_lane.u_link.register_tag_r] &&
+       seq_r[u_lane.u_link.register_tag_r] == u_lane.u_link.register_ticket_r &&
+       u_lane.u_link.register_addr_r == position_addr(slot_r[u_lane.u_link.register_tag_r]) &&
+       (u_lane.u_link.race || u_lane.u_link.held) &&
+       !u_lane.u_link.returned_r[u_lane.u_link.register_tag_r] && !u_lane.u_link.arrived_r[u_lane.u_link.register_tag_r] &&
+       next_r[u_lane.u_link.register_tag_r] == '0 && !done_r[u_lane.u_link.register_tag_r] &&
+       held_r[u_lane.u_link.register_tag_r] == 3'(targets_m1_r[u_lane.u_link.register_tag_r]) + 3'd1 &&
+       (u_lane.u_link.race || holds[u_lane.u_link.register_tag_r])))
+  `FORMAL_HELPER(h_reached_addr,
+                 !i_rst_n || !u_lane.u_link.register_r || u_lane.reached_addr_r == u_lane.u_link.register_addr_r)
+  `FORMAL_HELPER(h_s3_state,
+                 !i_rst_n || !u_lane.s3_retire_r ||
+      (u_lane.s3_state_r.ahead == '0 && !u_lane.s3_state_r.waiting &&
+       u_lane.s3_addr_r == position_addr(slot_r[s3_tag]) && u_lane.s3_state_r.ticket == seq_r[s3_tag] + 1'b1 &&
+       u_lane.s3_advance_r))
+  `FORMAL_HELPER(h_s3_wake,
+                 !i_rst_n || (u_lane.s3_wake_r == (u_lane.s3_retire_r && u_lane.u_link.link_valid_r[s3_tag]) &&
+      (!u_lane.s3_wake_r || u_lane.s3_wake_tag_r == u_lane.u_link.link_tag_r[s3_tag])))
   `FORMAL_HELPER(h_credits_held, !i_rst_n || 32'(credits_held) <= CREDITS)
   `FORMAL_HELPER(h_parked_count,
                  !i_rst_n || (32'(u_lane.u_park.parked_r) == 32'($countones(entry_used)) &&
@@ -528,14 +651,21 @@ module formal_order_lane
 
   // Retire tickets per position, once the walk has cleared them
   for (genvar slot = 0; slot < TILE_SLOT_COUNT; slot++) begin : g_position
+    position_state_t word;
+    logic [$bits(ticket_t)-1:0] copy;
+
+    assign word = position_state_t'(u_lane.u_retire.u_probe.words[position_addr(slot)]);
+    assign copy = u_lane.u_reached.u_probe.words[position_addr(slot)];
+
     `FORMAL_HELPER(h_retire_table,
                    !i_rst_n || (walk_valid_r && position_addr(slot) >= walk_addr_r) ||
-        u_lane.u_retire.u_probe.words[position_addr(slot)] == retired_r[slot])
+        (word.ticket == retired_r[slot] && word.ahead == '0 && !word.waiting && copy == retired_r[slot]))
   end
   `FORMAL_HELPER(h_retire_last,
-                 !i_rst_n || !u_lane.retire_last_r ||
-      u_lane.retire_last_addr_r[2*POSITION_BITS-1:0] != '0 ||
-      u_lane.retire_last_data_r == retired_r[SLOT_BITS'(u_lane.retire_last_addr_r >> (2 * POSITION_BITS))])
+                 !i_rst_n || !u_lane.state_last_r ||
+      u_lane.state_last_addr_r[2*POSITION_BITS-1:0] != '0 ||
+      (u_lane.state_last_data_r.ticket == retired_r[SLOT_BITS'(u_lane.state_last_addr_r >> (2 * POSITION_BITS))] &&
+       u_lane.state_last_data_r.ahead == '0 && !u_lane.state_last_data_r.waiting))
   `FORMAL_HELPER(h_walk_idle,
                  !i_rst_n || !walk_valid_r || (busy_r == '0 && retired_r == '0 && issued_r == '0))
 
@@ -554,6 +684,8 @@ module formal_order_lane
     end
 
     `FORMAL_HELPER(h_pending, !i_rst_n || issued_r[slot] - retired_r[slot] == ticket_t'(pending))
+    `FORMAL_HELPER(h_newest_seq,
+                   !i_rst_n || !busy_r[newest] || slot_r[newest] != slot || seq_r[newest] == last_seq_r[slot])
     `FORMAL_HELPER(h_newest,
                    !i_rst_n || ((!busy_r[newest] || slot_r[newest] != slot ||
         seq_r[newest] + 1'b1 == issued_r[slot]) &&
@@ -585,7 +717,8 @@ module formal_order_lane
        u_lane.s1_beat_r.color[0][9:0] == {s1_target, 8'(s1_tag)} && u_lane.s1_beat_r.discard == '0 &&
        s1_entry.slot == tile_slot_t'(slot_r[s1_tag]) && s1_entry.qx == '0 && s1_entry.qy == '0 &&
        s1_entry.mask == quad_mask_t'(mask_r[s1_tag]) && s1_entry.ticket == seq_r[s1_tag] &&
-       s1_entry.parked == parked_r[s1_tag] && s1_entry.targets_m1 == targets_m1_r[s1_tag] &&
+       s1_entry.parked == parked_r[s1_tag] && s1_entry.independent == independent_r[s1_tag] &&
+       s1_entry.targets_m1 == targets_m1_r[s1_tag] &&
        s1_entry.interval == interval_r[s1_tag] && !s1_entry.may_discard))
 
   // Ticket stage
@@ -600,9 +733,18 @@ module formal_order_lane
         u_lane.kept_read == quad_mask_t'(mask_r[s2_tag])) &&
        s2_entry.slot == tile_slot_t'(slot_r[s2_tag]) && s2_entry.qx == '0 && s2_entry.qy == '0 &&
        s2_entry.ticket == seq_r[s2_tag] && s2_entry.parked == parked_r[s2_tag] &&
+       s2_entry.independent == independent_r[s2_tag] &&
        s2_entry.targets_m1 == targets_m1_r[s2_tag] && s2_entry.interval == interval_r[s2_tag] &&
-       (u_lane.retire_read == retired_r[slot_r[s2_tag]] ||
-        (u_lane.retire_last_r && u_lane.retire_last_addr_r == position_addr(slot_r[s2_tag])))))
+       u_lane.state_addr_r == position_addr(slot_r[s2_tag]) &&
+       ((u_lane.state_read_data.ticket == retired_r[slot_r[s2_tag]] && u_lane.state_read_data.ahead == '0 &&
+         !u_lane.state_read_data.waiting) ||
+        (u_lane.state_last_r && u_lane.state_last_addr_r == position_addr(slot_r[s2_tag])))))
+  `FORMAL_HELPER(h_pick_state,
+                 !i_rst_n || !pick_valid ||
+      (u_lane.state_addr_r == position_addr(slot_r[pick_tag]) &&
+       ((u_lane.state_read_data.ticket == retired_r[slot_r[pick_tag]] && u_lane.state_read_data.ahead == '0 &&
+         !u_lane.state_read_data.waiting) ||
+        (u_lane.state_last_r && u_lane.state_last_addr_r == position_addr(slot_r[pick_tag])))))
   `FORMAL_HELPER(h_kept_last,
                  !i_rst_n || !u_lane.kept_last_r ||
       (busy_r[u_lane.kept_last_tag_r] &&
@@ -638,34 +780,39 @@ module formal_order_lane
       tag_index_t tag;
       logic linked;
 
-      assign tag = u_lane.u_park.delay_tag_r[stage][source];
+      assign tag = u_lane.u_link.delay_tag_r[stage][source];
 
       always_comb begin
         linked = 1'b0;
         for (int other = 0; other < TAGS; other++) begin
-          if (u_lane.u_park.link_valid_r[other] && tag_index_t'(u_lane.u_park.link_tag_r[other]) == tag)
+          if (u_lane.u_link.link_valid_r[other] && tag_index_t'(u_lane.u_link.link_tag_r[other]) == tag)
             linked = 1'b1;
         end
       end
 
       // A check names a quad with a beat in, or a quad with credits that holds its turn
       `FORMAL_HELPER(h_delay,
-                     !i_rst_n || !u_lane.u_park.delay_valid_r[stage][source] ||
-          (u_lane.u_park.arrived_r[tag] && (busy_r[tag] || stage == 1)) ||
-          (busy_r[tag] && held_r[tag] != '0 && holds[tag] && !u_lane.u_park.returned_r[tag] &&
-           u_lane.u_park.delay_credits_r[stage][source] == held_r[tag] &&
+                     !i_rst_n || !u_lane.u_link.delay_valid_r[stage][source] ||
+          (u_lane.u_link.arrived_r[tag] && (busy_r[tag] || stage == 1)) ||
+          (busy_r[tag] && held_r[tag] != '0 && holds[tag] && !u_lane.u_link.returned_r[tag] &&
+           u_lane.u_link.delay_credits_r[stage][source] == held_r[tag] &&
            32'(since_retire_r[slot_r[tag]]) >= stage &&
            (source == 1 || 32'(since_retire_r[slot_r[tag]]) == stage)))
 
+      // A quad settled one clock after its issue has no check running yet
+      `FORMAL_HELPER(h_delay_fresh,
+                     !i_rst_n || !u_lane.u_link.delay_valid_r[stage][source] || !u_lane.u_link.register_r ||
+          u_lane.u_link.register_tag_r != tag)
+
       // A quad is checked once, and a quad checked at its issue has no predecessor link
       `FORMAL_HELPER(h_delay_unlinked,
-                     !i_rst_n || !u_lane.u_park.delay_valid_r[stage][source] || source == 0 || !linked)
+                     !i_rst_n || !u_lane.u_link.delay_valid_r[stage][source] || source == 0 || !linked)
       for (genvar other = 0; other < 4; other++) begin : g_other
         if (other != 2 * stage + source) begin : g_pair
           `FORMAL_HELPER(h_delay_distinct,
-                         !i_rst_n || !u_lane.u_park.delay_valid_r[stage][source] ||
-              !u_lane.u_park.delay_valid_r[other/2][other%2] || u_lane.u_park.arrived_r[tag] ||
-              u_lane.u_park.delay_tag_r[other/2][other%2] != tag)
+                         !i_rst_n || !u_lane.u_link.delay_valid_r[stage][source] ||
+              !u_lane.u_link.delay_valid_r[other/2][other%2] || u_lane.u_link.arrived_r[tag] ||
+              u_lane.u_link.delay_tag_r[other/2][other%2] != tag)
         end
       end
     end
@@ -712,7 +859,8 @@ module formal_order_lane
          item.ticket == seq_r[tag] && item.parked && item.targets_m1 == targets_m1_r[tag] &&
          item.interval == interval_r[tag] && u_lane.u_park.entry_tag_r[entry] == tag &&
          u_lane.u_park.entry_interval_r[entry] == interval_r[tag] &&
-         u_lane.u_park.entry_key_r[entry] == {position_addr(slot_r[tag]), item.target}))
+         u_lane.u_park.entry_key_r[entry] == {position_addr(slot_r[tag]), item.target} &&
+         u_lane.u_park.entry_mask_r[entry] == item.mask))
 
     for (genvar other = 0; other < CREDITS; other++) begin : g_other
       if (other != entry) begin : g_pair
@@ -760,12 +908,12 @@ module formal_order_lane
     tag_index_t   successor;
 
     assign table_entry = order_entry_t'(u_lane.u_tags.u_probe.words[tag]);
-    assign successor   = tag_index_t'(u_lane.u_park.link_tag_r[tag]);
+    assign successor   = tag_index_t'(u_lane.u_link.link_tag_r[tag]);
 
     `FORMAL_HELPER(h_idle_tag,
                    !i_rst_n || busy_r[tag] ||
         (!in_s1[tag] && !in_s2[tag] && !in_s3[tag] && !in_pick[tag] && quad_count[tag] == '0 &&
-         entries_of[tag] == '0 && !u_lane.in_flight_r[tag] && !u_lane.u_park.link_valid_r[tag] &&
+         entries_of[tag] == '0 && !u_lane.in_flight_r[tag] && !u_lane.u_link.link_valid_r[tag] &&
          age_r[tag] == '0))
     `FORMAL_HELPER(h_shader_state,
                    !i_rst_n || !busy_r[tag] ||
@@ -783,7 +931,8 @@ module formal_order_lane
                    !i_rst_n || !busy_r[tag] ||
         (table_entry.slot == tile_slot_t'(slot_r[tag]) && table_entry.qx == '0 && table_entry.qy == '0 &&
          table_entry.mask == quad_mask_t'(mask_r[tag]) && table_entry.ticket == seq_r[tag] &&
-         table_entry.parked == parked_r[tag] && table_entry.targets_m1 == targets_m1_r[tag] &&
+         table_entry.parked == parked_r[tag] && table_entry.independent == independent_r[tag] &&
+         table_entry.targets_m1 == targets_m1_r[tag] &&
          table_entry.interval == interval_r[tag] && !table_entry.may_discard))
     `FORMAL_HELPER(h_kept_table,
                    !i_rst_n || !busy_r[tag] || returned[tag] == 3'(in_s1[tag]) + 3'(in_s2[tag]) ||
@@ -801,26 +950,30 @@ module formal_order_lane
     // A quad that waits for its turn has credits and is linked from its predecessor
     `FORMAL_HELPER(h_waiting,
                    !i_rst_n || !busy_r[tag] || holds[tag] ||
+        (u_lane.u_link.register_r && u_lane.u_link.register_tag_r == tag && u_lane.u_link.race) ||
         (held_r[tag] != '0 && busy_r[pred_r[tag]] && slot_r[pred_r[tag]] == slot_r[tag] &&
-         seq_r[pred_r[tag]] + 1'b1 == seq_r[tag] && u_lane.u_park.link_valid_r[pred_r[tag]] &&
-         tag_index_t'(u_lane.u_park.link_tag_r[pred_r[tag]]) == TAG_BITS'(tag)))
+         seq_r[pred_r[tag]] + 1'b1 == seq_r[tag] && u_lane.u_link.link_valid_r[pred_r[tag]] &&
+         tag_index_t'(u_lane.u_link.link_tag_r[pred_r[tag]]) == TAG_BITS'(tag)))
     `FORMAL_HELPER(h_link,
-                   !i_rst_n || !u_lane.u_park.link_valid_r[tag] ||
+                   !i_rst_n || !u_lane.u_link.link_valid_r[tag] ||
         (busy_r[tag] && busy_r[successor] && held_r[successor] != '0 && slot_r[successor] == slot_r[tag] &&
          seq_r[successor] == seq_r[tag] + 1'b1 && pred_r[successor] == TAG_BITS'(tag) &&
-         u_lane.u_park.link_credits_r[tag] == held_r[successor]))
+         u_lane.u_link.link_ticket_r[tag] == seq_r[successor] &&
+         u_lane.u_link.credits_r[successor] == 3'(targets_m1_r[successor]) + 3'd1))
 
     // A quad that gave its credits back holds its turn and parks nothing, and its beats reach the
     // ticket stage only after its predecessor's last beat has left blend's window
     `FORMAL_HELPER(h_returned,
                    !i_rst_n || !busy_r[tag] || !parked_r[tag] || held_r[tag] != '0 ||
-        (u_lane.u_park.returned_r[tag] && holds[tag] && quad_count[tag] == '0 && !in_pick[tag] &&
+        (u_lane.u_link.returned_r[tag] && holds[tag] && quad_count[tag] == '0 && !in_pick[tag] &&
          32'(since_retire_r[slot_r[tag]]) >= 1 && (!in_s1[tag] || 32'(since_retire_r[slot_r[tag]]) >= 2) &&
          (!in_s2[tag] || 32'(since_retire_r[slot_r[tag]]) >= 3)))
+    `FORMAL_HELPER(h_credits_kept,
+                   !i_rst_n || !busy_r[tag] || u_lane.u_link.credits_r[tag] == 3'(targets_m1_r[tag]) + 3'd1)
     `FORMAL_HELPER(h_returned_flag,
-                   !i_rst_n || !busy_r[tag] || u_lane.u_park.returned_r[tag] == (parked_r[tag] && held_r[tag] == '0))
+                   !i_rst_n || !busy_r[tag] || u_lane.u_link.returned_r[tag] == (parked_r[tag] && held_r[tag] == '0))
     `FORMAL_HELPER(h_arrived,
-                   !i_rst_n || !busy_r[tag] || u_lane.u_park.arrived_r[tag] == (returned[tag] != 3'(in_s1[tag])))
+                   !i_rst_n || !busy_r[tag] || u_lane.u_link.arrived_r[tag] == (returned[tag] != 3'(in_s1[tag])))
 
     // The give-back model follows the two clocks of the unit's check
     logic checked_first;
@@ -829,18 +982,19 @@ module formal_order_lane
     always_comb begin
       checked_first  = 1'b0;
       checked_second = 1'b0;
+      if (u_lane.u_link.held && u_lane.u_link.register_tag_r == tag) checked_first = 1'b1;
       for (int source = 0; source < 2; source++) begin
-        if (u_lane.u_park.delay_valid_r[0][source] && u_lane.u_park.delay_tag_r[0][source] == tag)
+        if (u_lane.u_link.delay_valid_r[0][source] && u_lane.u_link.delay_tag_r[0][source] == tag)
           checked_first = 1'b1;
-        if (u_lane.u_park.delay_valid_r[1][source] && u_lane.u_park.delay_tag_r[1][source] == tag)
+        if (u_lane.u_link.delay_valid_r[1][source] && u_lane.u_link.delay_tag_r[1][source] == tag)
           checked_second = 1'b1;
       end
     end
 
     `FORMAL_HELPER(h_give_first,
-                   !i_rst_n || give_first_r[tag] == (checked_first && !u_lane.u_park.arrived_r[tag] && !in_s1[tag]))
+                   !i_rst_n || give_first_r[tag] == (checked_first && !u_lane.u_link.arrived_r[tag] && !in_s1[tag]))
     `FORMAL_HELPER(h_give_second,
-                   !i_rst_n || give_second_r[tag] == (checked_second && !u_lane.u_park.arrived_r[tag] && !in_s1[tag]))
+                   !i_rst_n || give_second_r[tag] == (checked_second && !u_lane.u_link.arrived_r[tag] && !in_s1[tag]))
 
     // A quad without credits holds its turn, parks nothing, and ages with its last beat
     `FORMAL_HELPER(h_unparked,
@@ -941,6 +1095,15 @@ module formal_order_lane
                 i_rst_n && retire_valid && held_r[retire_tag] == 3'd2 && age_r[retire_tag] > age_t'(4))
   `FORMAL_COVER(c_parked_full, i_rst_n && lane_parked == CREDITS)
   `FORMAL_COVER(c_credits_back, i_rst_n && credit_return != '0)
+`ifdef FORMAL_INDEPENDENT
+  `FORMAL_COVER(c_retire_early, i_rst_n && retire_valid && seq_r[retire_tag] != retired_r[slot_r[retire_tag]])
+  `FORMAL_COVER(c_pass_over,
+                i_rst_n && retire_valid && seq_r[retire_tag] == retired_r[slot_r[retire_tag]] &&
+                passed[slot_r[retire_tag]] != seq_r[retire_tag] + 1'b1)
+  `FORMAL_COVER(c_wake_after_early,
+                i_rst_n && retire_valid && held_r[retire_tag] != '0 && u_lane.u_park.ready_count_r != '0 &&
+                independent_r != '0)
+`endif
 
 endmodule
 

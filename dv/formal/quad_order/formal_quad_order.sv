@@ -299,6 +299,7 @@ module formal_quad_order
   count_t [LANES-1:0] queue_count_r;
   ticket_t [LANES-1:0][TILE_SLOT_COUNT-1:0] issued_r;
   ticket_t [LANES-1:0][TILE_SLOT_COUNT-1:0] retired_r;
+  ticket_t [LANES-1:0][TILE_SLOT_COUNT-1:0] passed;
   logic [LANES-1:0][TILE_SLOT_COUNT-1:0][TAG_BITS-1:0] last_tag_r;
   logic [LANES-1:0] quad_take;
   logic [LANES-1:0] zs_triangle;
@@ -336,6 +337,7 @@ module formal_quad_order
   ticket_t [LANES-1:0][TAGS-1:0] seq_r;
   logic [LANES-1:0][TAGS-1:0][3:0] mask_r;
   logic [LANES-1:0][TAGS-1:0][2:0] held_r;
+  logic [LANES-1:0][TAGS-1:0] independent_r;
   age_t [LANES-1:0][TAGS-1:0] age_r;
   logic [LANES-1:0][TILE_SLOT_COUNT-1:0][2:0] since_retire_r;
   logic [LANES-1:0][TAGS-1:0] head_ready;
@@ -351,8 +353,70 @@ module formal_quad_order
       beat_tag[lane]   = TAG_BITS'(beat[lane].color[0][7:0]);
       for (int tag = 0; tag < TAGS; tag++) begin
         head_ready[lane][tag] = busy_r[lane][tag] && done_r[lane][tag] &&
-            seq_r[lane][tag] == retired_r[lane][slot_r[lane][tag]];
+            (seq_r[lane][tag] == retired_r[lane][slot_r[lane][tag]] || independent_r[lane][tag]);
       end
+    end
+  end
+
+  // Retire ticket of each position: the ticket of its oldest quad not retired, in flight or waiting
+  // in dispatch, and the same once this clock's retire has passed
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int slot = 0; slot < TILE_SLOT_COUNT; slot++) begin
+        ticket_t oldest;
+        ticket_t oldest_after;
+        oldest = '0;
+        oldest_after = '0;
+        for (int tag = 0; tag < TAGS; tag++) begin
+          if (busy_r[lane][tag] && 32'(slot_r[lane][tag]) == slot) begin
+            ticket_t age;
+            age = issued_r[lane][slot] - seq_r[lane][tag];
+            if (age > oldest) oldest = age;
+            if (age > oldest_after && !(retire_valid[lane] && 32'(retire_tag[lane]) == tag)) oldest_after = age;
+          end
+        end
+        for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+          if (entry < 32'(queue_count_r[lane]) && 32'(queue_r[lane][entry].slot) == slot) begin
+            ticket_t age;
+            age = issued_r[lane][slot] - queue_r[lane][entry].seq;
+            if (age > oldest) oldest = age;
+            if (age > oldest_after) oldest_after = age;
+          end
+        end
+        retired_r[lane][slot] = issued_r[lane][slot] - oldest;
+        passed[lane][slot] = issued_r[lane][slot] - oldest_after;
+      end
+    end
+  end
+
+  // A retire or beat ahead of the retire ticket is allowed to an independent quad whose samples miss
+  // every earlier quad's still in flight at its position
+  logic [LANES-1:0] retire_apart;
+  logic [LANES-1:0] beat_apart;
+  logic [LANES-1:0] take_apart;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      retire_apart[lane] = independent_r[lane][retire_tag[lane]];
+      beat_apart[lane] = independent_r[lane][beat_tag[lane]];
+      take_apart[lane] = 1'b1;
+      for (int tag = 0; tag < TAGS; tag++) begin
+        if (busy_r[lane][tag] && slot_r[lane][tag] == slot_r[lane][retire_tag[lane]] &&
+            ticket_t'(seq_r[lane][tag] - retired_r[lane][slot_r[lane][tag]]) <
+            ticket_t'(seq_r[lane][retire_tag[lane]] - retired_r[lane][slot_r[lane][tag]]) &&
+            (mask_r[lane][tag] & mask_r[lane][retire_tag[lane]]) != '0)
+          retire_apart[lane] = 1'b0;
+        if (busy_r[lane][tag] && slot_r[lane][tag] == slot_r[lane][beat_tag[lane]] &&
+            ticket_t'(seq_r[lane][tag] - retired_r[lane][slot_r[lane][tag]]) <
+            ticket_t'(seq_r[lane][beat_tag[lane]] - retired_r[lane][slot_r[lane][tag]]) &&
+            (mask_r[lane][tag] & mask_r[lane][beat_tag[lane]]) != '0)
+          beat_apart[lane] = 1'b0;
+        if (busy_r[lane][tag] && slot_r[lane][tag] == queue_head[lane].slot &&
+            (mask_r[lane][tag] & queue_head[lane].mask) != '0)
+          take_apart[lane] = 1'b0;
+      end
+      if (ticket_t'(queue_head[lane].seq - retired_r[lane][queue_head[lane].slot]) > ticket_t'(ORDER_WINDOW))
+        take_apart[lane] = 1'b0;
     end
   end
 
@@ -371,10 +435,10 @@ module formal_quad_order
         returning = i_ret_valid[lane] && 32'(i_ret_tag[lane]) == tag;
         behind_retire = retire_valid[lane] && busy_r[lane][tag] && held_r[lane][tag] != '0 &&
             next_r[lane][tag] == '0 && !done_r[lane][tag] && slot_r[lane][tag] == slot_r[lane][retire_tag[lane]] &&
-            seq_r[lane][tag] == ticket_t'(seq_r[lane][retire_tag[lane]] + 1'b1);
+            seq_r[lane][tag] != retired_r[lane][slot_r[lane][tag]] &&
+            seq_r[lane][tag] == passed[lane][slot_r[lane][tag]];
         taken_free = quad_take[lane] && 32'(quad_tag[lane]) == tag && issue[lane].parked &&
-            queue_head[lane].seq == ticket_t'(retired_r[lane][queue_head[lane].slot] +
-            ticket_t'(retire_valid[lane] && slot_r[lane][retire_tag[lane]] == queue_head[lane].slot));
+            queue_head[lane].seq == passed[lane][queue_head[lane].slot];
         give_event[lane][tag] = (behind_retire || taken_free) && !returning;
       end
     end
@@ -398,7 +462,6 @@ module formal_quad_order
     if (!i_rst_n) begin
       queue_count_r <= '0;
       issued_r      <= '0;
-      retired_r     <= '0;
       last_tag_r    <= '0;
       busy_r        <= '0;
       done_r        <= '0;
@@ -448,10 +511,7 @@ module formal_quad_order
         // Retired beats and quads
         if (beat_valid[lane])
           beats_out_r[lane][beat_tag[lane]] <= beats_out_r[lane][beat_tag[lane]] + 1'b1;
-        if (retire_valid[lane]) begin
-          busy_r[lane][retire_tag[lane]] <= 1'b0;
-          retired_r[lane][slot_r[lane][retire_tag[lane]]] <= retired_r[lane][slot_r[lane][retire_tag[lane]]] + 1'b1;
-        end
+        if (retire_valid[lane]) busy_r[lane][retire_tag[lane]] <= 1'b0;
 
         // Dispatched quads
         if (quad_take[lane]) begin
@@ -466,6 +526,7 @@ module formal_quad_order
           mask_r[lane][quad_tag[lane]] <= queue_head[lane].mask;
           last_tag_r[lane][queue_head[lane].slot] <= quad_tag[lane];
           held_r[lane][quad_tag[lane]]       <= issue[lane].parked ? 3'(quad[lane].targets_m1) + 3'd1 : 3'd0;
+          independent_r[lane][quad_tag[lane]] <= issue[lane].independent;
         end
       end
     end
@@ -572,23 +633,24 @@ module formal_quad_order
   logic [LANES-1:0][TAGS-1:0] tag_staged;
 
   // Credits granted to a quad that waits in dispatch's output register
-  logic [LANES-1:0][2:0] credits_staged;
+  logic [LANES-1:0][3:0] credits_staged;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_tags
+    issue_t out_issue;
+    issue_t skid_issue;
+    logic   out_valid;
+    logic   skid_valid;
+
     assign tag_free[lane] = `FORMAL_DISPATCH_LANE(lane).tag_free_r;
-    assign credits_staged[lane] =
-        (`FORMAL_DISPATCH_LANE(lane).c_valid_r &&
-         `FORMAL_DISPATCH_LANE(lane).c_issue_r.kind == PAIR_TRIANGLE &&
-         `FORMAL_DISPATCH_LANE(lane).c_issue_r.parked) ?
-        3'(`FORMAL_DISPATCH_LANE(lane).c_issue_r.targets_m1) + 3'd1 : 3'd0;
+    assign out_valid = `FORMAL_DISPATCH_LANE(lane).u_out.out_valid_r && (out_issue.kind == PAIR_TRIANGLE);
+    assign skid_valid = `FORMAL_DISPATCH_LANE(lane).u_out.skid_valid_r && (skid_issue.kind == PAIR_TRIANGLE);
+    assign out_issue = `FORMAL_DISPATCH_LANE(lane).u_out.out_data_r;
+    assign skid_issue = `FORMAL_DISPATCH_LANE(lane).u_out.skid_data_r;
+    assign credits_staged[lane] = ((out_valid && out_issue.parked) ? 3'(out_issue.targets_m1) + 3'd1 : 3'd0) +
+        ((skid_valid && skid_issue.parked) ? 3'(skid_issue.targets_m1) + 3'd1 : 3'd0);
     for (genvar tag = 0; tag < TAGS; tag++) begin : g_tag
-      assign tag_staged[lane][tag] =
-          `FORMAL_DISPATCH_LANE(lane).c_valid_r
-          &&
-          `FORMAL_DISPATCH_LANE(lane).c_issue_r.kind
-          == PAIR_TRIANGLE && 32'(
-          `FORMAL_DISPATCH_LANE(lane).c_issue_r.tag
-          ) == tag;
+      assign tag_staged[lane][tag] = (out_valid && 32'(out_issue.tag) == tag) ||
+          (skid_valid && 32'(skid_issue.tag) == tag);
     end
   end
 
@@ -654,15 +716,18 @@ module formal_quad_order
          (!busy_r[lane][TAG_BITS'(issue[lane].predecessor)] ||
           slot_r[lane][TAG_BITS'(issue[lane].predecessor)] == queue_head[lane].slot)))
 
-    // A quad that takes no credit has no earlier quad pending at its position
+    // A quad that takes no credit has no earlier quad pending at its position, or is independent:
+    // inside the retire window, and apart from the samples of every quad in flight there
     `FORMAL_ASSERT(a_unparked_first,
-                   !i_rst_n || !quad_take[lane] || issue[lane].parked ||
+                   !i_rst_n || !quad_take[lane] || issue[lane].parked || issue[lane].independent ||
         queue_head[lane].seq == retired_r[lane][queue_head[lane].slot])
+    `FORMAL_ASSERT(a_independent_apart,
+                   !i_rst_n || !quad_take[lane] || !issue[lane].independent || (!issue[lane].parked && take_apart[lane]))
 
     // The predecessor of a quad that takes no credit has had its last beat written by blend, which
     // happens BLEND_WRITE clocks after its retire notice. The count starts in the clock after the notice.
     `FORMAL_ASSERT(a_unparked_written,
-                   !i_rst_n || !quad_take[lane] || issue[lane].parked ||
+                   !i_rst_n || !quad_take[lane] || issue[lane].parked || issue[lane].independent ||
         32'(since_retire_r[lane][queue_head[lane].slot]) >= BLEND_WRITE)
 
     // Quads retire per position in issue order, once each, after all their beats
@@ -670,8 +735,10 @@ module formal_quad_order
                    !i_rst_n || !retire_valid[lane] ||
         (busy_r[lane][retire_tag[lane]] && done_r[lane][retire_tag[lane]]))
     `FORMAL_ASSERT(a_retire_order,
-                   !i_rst_n || !retire_valid[lane] ||
+                   !i_rst_n || !retire_valid[lane] || retire_apart[lane] ||
         seq_r[lane][retire_tag[lane]] == retired_r[lane][slot_r[lane][retire_tag[lane]]])
+    `FORMAL_ASSERT(a_retire_ticket,
+                   !i_rst_n || !retire_valid[lane] || retire[lane].retire_ticket == passed[lane][slot_r[lane][retire_tag[lane]]])
     `FORMAL_ASSERT(a_retire_position,
                    !i_rst_n || !retire_valid[lane] ||
         (retire[lane].slot == tile_slot_t'(slot_r[lane][retire_tag[lane]]) &&
@@ -694,7 +761,7 @@ module formal_quad_order
          beat[lane].qx == quad_coord_t'(lane % 2) && beat[lane].qy == quad_coord_t'(lane / 2) &&
          beat[lane].mask == quad_mask_t'(mask_r[lane][beat_tag[lane]])))
     `FORMAL_ASSERT(a_beat_turn,
-                   !i_rst_n || !beat_valid[lane] ||
+                   !i_rst_n || !beat_valid[lane] || beat_apart[lane] ||
         seq_r[lane][beat_tag[lane]] == retired_r[lane][slot_r[lane][beat_tag[lane]]])
     `FORMAL_ASSERT(a_retire_with_last_beat,
                    !i_rst_n || !retire_valid[lane] ||
@@ -725,6 +792,9 @@ module formal_quad_order
       i_rst_n && zs_triangle[0] && issued_r[0][i_zs_slot[0]] != retired_r[0][i_zs_slot[0]])
   `FORMAL_COVER(c_all_tags, i_rst_n && busy_r[0] == '1)
   `FORMAL_COVER(c_back_to_back, i_rst_n && i_ret_valid[0] && beat_before_r)
+  `FORMAL_COVER(c_independent, i_rst_n && quad_take[0] && issue[0].independent)
+  `FORMAL_COVER(c_retire_early,
+                i_rst_n && retire_valid[0] && seq_r[0][retire_tag[0]] != retired_r[0][slot_r[0][retire_tag[0]]])
 
 endmodule
 

@@ -47,10 +47,14 @@ module formal_quad_order_sva
     input logic [LANES-1:0][TAGS-1:0][2:0] i_held,
     input logic [LANES-1:0][TAGS-1:0][AGE_WIDTH-1:0] i_age,
     input ticket_t [LANES-1:0][TILE_SLOT_COUNT-1:0] i_retired,
+    input ticket_t [LANES-1:0][TILE_SLOT_COUNT-1:0] i_passed,
+    input logic [LANES-1:0] i_retire_apart,
+    input logic [LANES-1:0] i_beat_apart,
+    input logic [LANES-1:0] i_take_apart,
     input logic [HELD_WIDTH-1:0] i_credits_held,
     input logic [LANES-1:0][TILE_SLOT_COUNT-1:0][2:0] i_since_retire,
     input logic [HELD_WIDTH-1:0] i_credits_noticed,
-    input logic [LANES-1:0][2:0] i_credits_staged,
+    input logic [LANES-1:0][3:0] i_credits_staged,
     input logic [LANES-1:0][TILE_SLOT_COUNT-1:0][TAG_BITS-1:0] i_last_tag,
     input logic i_order_walk,
     input credit_count_t [LANES-1:0] i_credit_return,
@@ -120,12 +124,17 @@ module formal_quad_order_sva
     // A quad that takes no credit has no earlier quad pending at its position
     p_unparked_first :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_quad_take[lane] && !i_issue[lane].parked |-> i_head_seq[lane] == i_retired[lane][i_head_slot[lane]]);
+        i_quad_take[lane] && !i_issue[lane].parked && !i_issue[lane].independent |->
+        i_head_seq[lane] == i_retired[lane][i_head_slot[lane]]);
+    p_independent_apart :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_quad_take[lane] && i_issue[lane].independent |-> !i_issue[lane].parked && i_take_apart[lane]);
 
     // The predecessor of a quad that takes no credit has had its last beat written by blend
     p_unparked_written :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_quad_take[lane] && !i_issue[lane].parked |-> 32'(i_since_retire[lane][i_head_slot[lane]]) >= 5);
+        i_quad_take[lane] && !i_issue[lane].parked && !i_issue[lane].independent |->
+        32'(i_since_retire[lane][i_head_slot[lane]]) >= 5);
 
     // Quads retire per position in issue order, once each, after all their beats
     p_retire_in_flight :
@@ -133,7 +142,11 @@ module formal_quad_order_sva
         i_retire_valid[lane] |-> i_busy[lane][retire_tag[lane]] && i_done[lane][retire_tag[lane]]);
     p_retire_order :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_retire_valid[lane] |-> i_seq[lane][retire_tag[lane]] == i_retired[lane][i_slot[lane][retire_tag[lane]]]);
+        i_retire_valid[lane] && !i_retire_apart[lane] |->
+        i_seq[lane][retire_tag[lane]] == i_retired[lane][i_slot[lane][retire_tag[lane]]]);
+    p_retire_ticket :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_retire_valid[lane] |-> i_retire[lane].retire_ticket == i_passed[lane][i_slot[lane][retire_tag[lane]]]);
     p_retire_position :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_retire_valid[lane] |-> i_retire[lane].slot == tile_slot_t'(i_slot[lane][retire_tag[lane]]) &&
@@ -159,7 +172,8 @@ module formal_quad_order_sva
         i_beat[lane].mask == quad_mask_t'(i_mask[lane][beat_tag[lane]]));
     p_beat_turn :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_beat_valid[lane] |-> i_seq[lane][beat_tag[lane]] == i_retired[lane][i_slot[lane][beat_tag[lane]]]);
+        i_beat_valid[lane] && !i_beat_apart[lane] |->
+        i_seq[lane][beat_tag[lane]] == i_retired[lane][i_slot[lane][beat_tag[lane]]]);
     p_retire_with_last_beat :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_retire_valid[lane] |-> i_beat_valid[lane] && beat_tag[lane] == retire_tag[lane] &&
@@ -223,6 +237,10 @@ bind formal_quad_order formal_quad_order_sva #(
     .i_held          (held_r),
     .i_age           (age_r),
     .i_retired       (retired_r),
+    .i_passed        (passed),
+    .i_retire_apart  (retire_apart),
+    .i_beat_apart    (beat_apart),
+    .i_take_apart    (take_apart),
     .i_credits_held  (credits_held),
     .i_since_retire  (since_retire_r),
     .i_credits_noticed(credits_noticed),

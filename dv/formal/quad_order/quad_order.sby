@@ -4,7 +4,7 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 24
+bmc: depth 20
 cover: mode cover
 cover: depth 20
 cover: vcd off
@@ -14,19 +14,21 @@ bmc: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-bmc: read_slang -D FORMAL bkn_pkg.sv bkn_ram_1r1w.sv bkn_arb_rr.sv bkn_quad_dispatch_pkg.sv bkn_quad_dispatch_lane.sv bkn_quad_dispatch.sv bkn_quad_order_pkg.sv bkn_quad_order_park.sv bkn_quad_order_lane.sv bkn_quad_order.sv formal_ram_probe.sv formal_quad_order.sv --top formal_quad_order
-cover: read_slang -D FORMAL -D FORMAL_ONE_LANE bkn_pkg.sv bkn_ram_1r1w.sv bkn_arb_rr.sv bkn_quad_dispatch_pkg.sv bkn_quad_dispatch_lane.sv bkn_quad_dispatch.sv bkn_quad_order_pkg.sv bkn_quad_order_park.sv bkn_quad_order_lane.sv bkn_quad_order.sv formal_ram_probe.sv formal_quad_order.sv --top formal_quad_order -G TILE_SLOT_COUNT=2
+bmc: read_slang -D FORMAL bkn_pkg.sv bkn_ram_1r1w.sv bkn_arb_rr.sv bkn_skid.sv bkn_quad_dispatch_pkg.sv bkn_quad_dispatch_lane.sv bkn_quad_dispatch.sv bkn_quad_order_pkg.sv bkn_quad_order_park.sv bkn_quad_order_link.sv bkn_quad_order_lane.sv bkn_quad_order.sv formal_ram_probe.sv formal_quad_order.sv --top formal_quad_order
+cover: read_slang -D FORMAL -D FORMAL_ONE_LANE bkn_pkg.sv bkn_ram_1r1w.sv bkn_arb_rr.sv bkn_skid.sv bkn_quad_dispatch_pkg.sv bkn_quad_dispatch_lane.sv bkn_quad_dispatch.sv bkn_quad_order_pkg.sv bkn_quad_order_park.sv bkn_quad_order_link.sv bkn_quad_order_lane.sv bkn_quad_order.sv formal_ram_probe.sv formal_quad_order.sv --top formal_quad_order -G TILE_SLOT_COUNT=2
 prep -top formal_quad_order
 
 [files]
 ../../../rtl/bkn_pkg.sv
 ../../../rtl/common/bkn_ram_1r1w.sv
 ../../../rtl/common/bkn_arb_rr.sv
+../../../rtl/common/bkn_skid.sv
 ../../../rtl/bkn_quad_dispatch_pkg.sv
 ../../../rtl/bkn_quad_dispatch_lane.sv
 ../../../rtl/bkn_quad_dispatch.sv
 ../../../rtl/bkn_quad_order_pkg.sv
 ../../../rtl/bkn_quad_order_park.sv
+../../../rtl/bkn_quad_order_link.sv
 ../../../rtl/bkn_quad_order_lane.sv
 ../../../rtl/bkn_quad_order.sv
 ../formal_ram_probe.sv

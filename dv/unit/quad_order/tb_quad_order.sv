@@ -129,6 +129,14 @@ module tb_quad_order;
   int       quads_max;
   int       slots_used;
   int       max_cycles;
+  string    mask_pattern;
+  bit       debug;
+  int       fixed_count;
+  int       copy_samples;
+  int       prim_count;
+  int       expect_independent;
+  int       expect_parked_min;
+  int       expect_parked_max;
 
   // Pass copies and states as the command queue would give them
   state_t   states             [PASS_COPIES] [STATES_USED];
@@ -181,6 +189,7 @@ module tb_quad_order;
     bit         parked;
     bit         gave_back;
     bit         free;
+    bit         independent;
     int         retired_beats;
     longint     key;
   } flight_t;
@@ -190,6 +199,11 @@ module tb_quad_order;
   int      position_ticket[longint];
   int      position_order [longint] [$];
   longint  holds_at       [int];
+
+  // Per quad by id: samples and ticket
+  quad_mask_t id_mask        [int];
+  int         id_ticket      [int];
+  int         independent_quads;
 
   // Quads that took credits and whose predecessor has retired: the clock of that retire (or of the
   // quad's dispatch, if later) and the credits expected back early, by the clock of their return
@@ -202,6 +216,7 @@ module tb_quad_order;
 
   give_back_t give_back_queue[$];
   int         give_back_due  [LANES] [longint];
+  string      give_back_tags [LANES] [longint];
   int         credits_given_back;
   longint  written_at     [longint];
   longint  lane_free_at   [LANES];
@@ -232,7 +247,12 @@ module tb_quad_order;
   } parked_record_t;
 
   beat_expect_t   beat_expect       [LANES][int];
-  longint         bytes_retired     [longint];
+  typedef struct {
+    longint     entry;
+    quad_mask_t mask;
+  } entered_t;
+
+  entered_t       bytes_retired     [longint][$];
   parked_record_t parked_done       [LANES][$];
 
   // Measurements
@@ -289,6 +309,7 @@ module tb_quad_order;
     rnd_pass[1].desc.depth_format = DEPTH_D32F_S8;
     rnd_pass[1].desc.target[0].format = (mode == "rate") ? FORMAT_RGBA8 : FORMAT_RGBA16F;
     rnd_pass[1].desc.target[1].format = FORMAT_R32F;
+    if (copy_samples == 2) rnd_pass[1].desc.samples = SAMPLES_2;
     if (target_count != 0) begin
       rnd_pass[0].desc.targets_m1 = 2'(target_count - 1);
       rnd_pass[1].desc.targets_m1 = 2'(target_count - 1);
@@ -400,7 +421,9 @@ module tb_quad_order;
           int lane;
           lane = (local_x % 2) + 2 * (local_y % 2);
           if (!lanes_mask[lane] || (prim_index != 0 && lane == idle_lane)) continue;
-          if (fixed_position && (local_x != 2 || local_y != 2)) continue;
+          if (fixed_position && fixed_count == 1 && (local_x != 2 || local_y != 2)) continue;
+          if (fixed_position && fixed_count > 1 && (lane != 0 || (local_y / 2) * (width / 2) + local_x / 2 >= fixed_count))
+            continue;
           positions.push_back(local_y * 64 + local_x);
         end
       end
@@ -449,6 +472,7 @@ module tb_quad_order;
         item.qx = tile_x * width + local_x;
         item.qy = tile_y * height + local_y;
         item.mask = quad_mask_t'(rng.next()) & sample_mask_limit(rnd_pass[copy].desc.samples);
+        if (mask_pattern != "random") item.mask = pattern_mask(prim_index, rnd_pass[copy].desc.samples, item.mask);
         if (item.mask == '0) item.mask = quad_mask_t'(16'h0001);
         item.state = state;
         item.front = front;
@@ -462,6 +486,38 @@ module tb_quad_order;
       lane_last[lane] = last_token;
     end
   endtask
+
+  // Sample masks of the directed patterns. disjoint: one sample each for the first primitives, then
+  // every sample. r3_1: pixel 0, pixel 1, then both. mixed: one sample or a random mask.
+  function automatic quad_mask_t pattern_mask(int prim_index, samples_e samples, quad_mask_t random_mask);
+    quad_mask_t limit;
+    quad_mask_t single;
+    int         count;
+    int         wanted;
+    limit = sample_mask_limit(samples);
+    count = $countones(limit);
+    wanted = (mask_pattern == "disjoint") ? prim_index : int'(random_mask[3:0]) % count;
+    single = '0;
+    for (int bit_index = 0; bit_index < QUAD_MASK_WIDTH; bit_index++) begin
+      if (limit[bit_index]) begin
+        if (wanted == 0) single[bit_index] = 1'b1;
+        wanted--;
+      end
+    end
+    case (mask_pattern)
+      "disjoint": return (prim_index < count) ? single : limit;
+      "r3_1": begin
+        case (prim_index)
+          0: return quad_mask_t'(16'h0001);
+          1: return quad_mask_t'(16'h0010);
+          2: return quad_mask_t'(16'h0011);
+          default: return random_mask;
+        endcase
+      end
+      "mixed": return random_mask[15] ? random_mask : single;
+      default: return random_mask;
+    endcase
+  endfunction
 
   // Keep enough tiles queued while slots are free
   task automatic feed_tiles();
@@ -550,6 +606,7 @@ module tb_quad_order;
         if (item.kind == PAIR_TRIANGLE) begin
           dispatch_expect[lane].push_back(item);
           position_order[position_key(item.slot, item.qx, item.qy)].push_back(item.id);
+          id_mask[item.id] = item.mask;
         end else if (item.kind == PAIR_TILE_END) begin
           tiles[item.tile].ends_taken++;
         end
@@ -642,9 +699,13 @@ module tb_quad_order;
           fail($sformatf("lane %0d quad dispatched without its issue", lane));
         end
 
-        // A quad with an earlier quad in flight at its position must hold one credit per target
+        // A quad with an earlier quad in flight at its position must hold one credit per target,
+        // unless it is independent: inside the retire window and apart from every earlier quad's samples
         entry.parked = issue[lane].parked;
-        if (position_busy[key] != 0 && !entry.parked) begin
+        entry.independent = issue[lane].independent;
+        entry.ticket = int'(issue[lane].ticket);
+        if (entry.independent) check_independent(lane, item, entry.ticket, key);
+        if (position_busy[key] != 0 && !entry.parked && !entry.independent) begin
           fail($sformatf(
                "lane %0d quad at (%0d,%0d) dispatched without credits behind %0d quads in flight",
                lane,
@@ -657,13 +718,20 @@ module tb_quad_order;
         // An earlier quad stays pending until blend has written its last beat
         entry.free = (position_busy[key] == 0)
             && (!written_at.exists(key) || written_at[key] < entry.dispatched);
-        if (!entry.free && !entry.parked) begin
+        if (!entry.free && !entry.parked && !entry.independent) begin
           fail($sformatf("lane %0d quad at (%0d,%0d) dispatched without credits in the clock of its predecessor's write",
                          lane, item.qx, item.qy));
         end
+        // A dependent quad whose earlier quads have all retired holds the ticket from its issue
+        if (entry.parked && entry.independent) fail($sformatf("lane %0d independent quad took credits", lane));
+        if (entry.independent) independent_quads++;
+        id_ticket[item.id] = entry.ticket;
         if (position_busy[key] == 0) holds_at[item.id] = cycle;
         if (entry.parked && position_busy[key] == 0)
           give_back_queue.push_back('{lane: lane, tag: tag, id: item.id, since: cycle});
+        if (debug && entry.parked)
+          $display("%0d: lane %0d tag %0d ticket %0d dispatched at (%0d,%0d) behind %0d quads, linked %0d", cycle,
+                   lane, tag, entry.ticket, item.qx, item.qy, position_busy[key], issue[lane].linked);
         if (entry.parked) begin
           credits_held += entry.targets;
           parked_quads++;
@@ -679,7 +747,6 @@ module tb_quad_order;
         last_dispatch = cycle;
 
         // Tickets of one position follow on from each other within a tile
-        entry.ticket = int'(issue[lane].ticket);
         if (position_ticket.exists(key) && position_ticket[key] != entry.ticket) begin
           fail($sformatf(
                "lane %0d quad at (%0d,%0d) took ticket %0d, expected %0d",
@@ -806,6 +873,39 @@ module tb_quad_order;
     ret <= data_next;
   endtask
 
+  // An independent quad lies inside the retire window and meets no earlier quad in flight
+  task automatic check_independent(int lane, item_t item, int ticket, longint key);
+    int retire_ticket;
+    retire_ticket = ticket;
+    if (position_order[key][0] != item.id) retire_ticket = id_ticket[position_order[key][0]];
+    foreach (position_order[key][index]) begin
+      int other;
+      other = position_order[key][index];
+      if (other == item.id) break;
+      if ((id_mask[other] & item.mask) != '0)
+        fail($sformatf("lane %0d independent quad at (%0d,%0d) mask %h meets quad %0d mask %h",
+                       lane, item.qx, item.qy, item.mask, other, id_mask[other]));
+    end
+    if (ticket_t'(ticket - retire_ticket) >= ticket_t'(ORDER_WINDOW))
+      fail($sformatf("lane %0d independent quad ticket %0d, %0d after the retire ticket", lane, ticket,
+                     ticket_t'(ticket - retire_ticket)));
+  endtask
+
+  // A beat retires after every earlier quad at its position whose samples it meets, and a beat of
+  // an ordered quad after every earlier quad
+  task automatic check_beat_order(flight_t entry);
+    foreach (position_order[entry.key][index]) begin
+      int other;
+      other = position_order[entry.key][index];
+      if (other == entry.item.id) break;
+      if (!entry.independent || (id_mask.exists(other) && (id_mask[other] & entry.item.mask) != '0)) begin
+        fail($sformatf("position (%0d,%0d) retired a beat of quad %0d before quad %0d", entry.item.qx,
+                       entry.item.qy, entry.item.id, other));
+        break;
+      end
+    end
+  endtask
+
   // Clock at which a parked beat became ready: its quad holds the retire ticket and the beat has parked
   function automatic longint ready_clock(int lane, int tag, longint returned);
     longint ready;
@@ -857,24 +957,30 @@ module tb_quad_order;
                expect_beat.late, expect_beat.front, expect_beat.prim_slot));
         end
 
-        // Beats retire per position in issue order, and per quad in target order
-        if (position_order[flight[lane][tag].key][0] != flight[lane][tag].item.id) begin
-          fail($sformatf(
-               "position (%0d,%0d) retired a beat of quad %0d before quad %0d",
-               expect_beat.qx,
-               expect_beat.qy,
-               flight[lane][tag].item.id,
-               position_order[flight[lane][tag].key][0]
-               ));
-        end
-        // Blend needs beats of one position and target at least five clocks apart
+        // Beats retire per position after every earlier quad whose samples they meet, and an ordered
+        // quad after every earlier quad. Per quad they retire in target order.
+        check_beat_order(flight[lane][tag]);
+
+        // Blend needs beats of one position and target whose samples meet at least five clocks apart
         begin
-          longint bytes_key;
+          longint   bytes_key;
+          entered_t kept[$];
           bytes_key = (flight[lane][tag].key << 2) | longint'(beat[lane].target);
-          if (bytes_retired.exists(bytes_key) && cycle - bytes_retired[bytes_key] < 5)
-            fail($sformatf("lane %0d position (%0d,%0d) target %0d retired again after %0d clocks", lane,
-                           expect_beat.qx, expect_beat.qy, beat[lane].target, cycle - bytes_retired[bytes_key]));
-          bytes_retired[bytes_key] = cycle;
+          if (bytes_retired.exists(bytes_key)) begin
+            foreach (bytes_retired[bytes_key][index]) begin
+              entered_t earlier;
+              earlier = bytes_retired[bytes_key][index];
+              if (cycle - earlier.entry < 5) begin
+                kept.push_back(earlier);
+                if ((earlier.mask & beat[lane].mask) != '0)
+                  fail($sformatf("lane %0d position (%0d,%0d) target %0d samples %h retired again after %0d clocks",
+                                 lane, expect_beat.qx, expect_beat.qy, beat[lane].target,
+                                 earlier.mask & beat[lane].mask, cycle - earlier.entry));
+              end
+            end
+          end
+          kept.push_back('{entry: cycle, mask: beat[lane].mask});
+          bytes_retired[bytes_key] = kept;
         end
         if (int'(beat[lane].target) != flight[lane][tag].retired_beats)
           fail($sformatf("lane %0d tag %0d retired target %0d before target %0d", lane, tag,
@@ -882,8 +988,9 @@ module tb_quad_order;
         flight[lane][tag].retired_beats++;
 
         latency = int'(cycle - 1 - expect_beat.returned);
-        if (flight[lane][tag].free) begin
-          // No earlier quad was pending at dispatch, so the beat must not have parked
+        if (flight[lane][tag].free || flight[lane][tag].independent) begin
+          // No earlier quad was pending at dispatch, or the quad is independent, so the beat must not
+          // have parked
           if (latency > int'(ORDER_BOUND))
             fail($sformatf("unparked beat retired %0d cycles after its return", latency));
           if (latency > latency_max_seen) latency_max_seen = latency;
@@ -962,36 +1069,50 @@ module tb_quad_order;
           fail($sformatf(
                "lane %0d retire of tag %0d does not match its quad (credits %0d)", lane, tag, retire[lane].credits));
         end
-        if (retire[lane].retire_ticket != ticket_t'(entry.ticket + 1)) begin
-          fail($sformatf(
-               "lane %0d retire ticket %0d after issue ticket %0d",
-               lane,
-               retire[lane].retire_ticket,
-               entry.ticket
-               ));
+        check_beat_order(entry);
+        order_head = -1;
+        foreach (position_order[entry.key][index]) begin
+          if (position_order[entry.key][index] == entry.item.id) order_head = index;
         end
-        order_head = position_order[entry.key].pop_front();
-        if (order_head != entry.item.id) begin
-          fail($sformatf(
-               "position (%0d,%0d) retired quad %0d before quad %0d",
-               entry.item.qx,
-               entry.item.qy,
-               entry.item.id,
-               order_head
-               ));
-        end
+        if (order_head < 0) fail($sformatf("lane %0d tag %0d retired twice", lane, tag));
+        else position_order[entry.key].delete(order_head);
 
-        // The next quad at the position holds the retire ticket from this clock
-        if (position_order[entry.key].size() != 0) begin
-          int next_id;
-          next_id = position_order[entry.key][0];
-          holds_at[next_id] = cycle;
-          foreach (flight[lane][other]) begin
-            if (flight[lane][other].item.id == next_id && flight[lane][other].parked)
-              give_back_queue.push_back('{lane: lane, tag: other, id: next_id, since: cycle});
+        // The retire ticket passes every retired quad up to the first one in flight
+        begin
+          int want;
+          want = position_ticket[entry.key];
+          if (position_order[entry.key].size() != 0 && id_ticket.exists(position_order[entry.key][0]))
+            want = id_ticket[position_order[entry.key][0]];
+          if (retire[lane].retire_ticket != ticket_t'(want)) begin
+            fail($sformatf(
+                 "lane %0d retire ticket %0d after tag %0d with issue ticket %0d, expected %0d",
+                 lane,
+                 retire[lane].retire_ticket,
+                 tag,
+                 entry.ticket,
+                 want
+                 ));
           end
         end
-        written_at[entry.key] = cycle - 1 + BLEND_WRITE;
+
+        // The first quad still in flight at the position holds the retire ticket from this clock
+        if (position_order[entry.key].size() != 0 && id_ticket.exists(position_order[entry.key][0])) begin
+          int next_id;
+          next_id = position_order[entry.key][0];
+          if (!holds_at.exists(next_id)) begin
+            holds_at[next_id] = cycle;
+            foreach (flight[lane][other]) begin
+              if (flight[lane][other].item.id == next_id && flight[lane][other].parked)
+                give_back_queue.push_back('{lane: lane, tag: other, id: next_id, since: cycle});
+              if (debug && flight[lane][other].item.id == next_id)
+                $display("%0d: lane %0d tag %0d reached by the retire of tag %0d", cycle, lane, other, tag);
+            end
+          end
+        end
+        id_mask.delete(entry.item.id);
+        id_ticket.delete(entry.item.id);
+        if (!written_at.exists(entry.key) || written_at[entry.key] < cycle - 1 + BLEND_WRITE)
+          written_at[entry.key] = cycle - 1 + BLEND_WRITE;
         holds_at.delete(entry.item.id);
         position_busy[entry.key]--;
         if (entry.parked && !entry.gave_back) credits_held -= entry.targets;
@@ -1076,6 +1197,8 @@ module tb_quad_order;
           credits_given_back += entry.targets;
           if (!give_back_due[item.lane].exists(item.since + 2)) give_back_due[item.lane][item.since+2] = 0;
           give_back_due[item.lane][item.since+2] += entry.targets;
+          give_back_tags[item.lane][item.since+2] = {(give_back_tags[item.lane].exists(item.since + 2) ?
+              give_back_tags[item.lane][item.since+2] : ""), $sformatf(" tag %0d", item.tag)};
         end
       end
     end
@@ -1084,6 +1207,10 @@ module tb_quad_order;
       int expected;
       expected = give_back_due[lane].exists(cycle) ? give_back_due[lane][cycle] : 0;
       give_back_due[lane].delete(cycle);
+      if (int'(credit_return[lane]) != expected && !cancelling)
+        $display("lane %0d credits due back early from%s", lane,
+                 give_back_tags[lane].exists(cycle) ? give_back_tags[lane][cycle] : " no quad");
+      give_back_tags[lane].delete(cycle);
       if (!cancelling && int'(credit_return[lane]) != expected)
         fail($sformatf("lane %0d gave %0d credits back early, expected %0d", lane, credit_return[lane], expected));
     end
@@ -1118,8 +1245,13 @@ module tb_quad_order;
     bytes_retired.delete();
     credits_held = 0;
     give_back_queue.delete();
-    for (int lane = 0; lane < LANES; lane++) give_back_due[lane].delete();
+    for (int lane = 0; lane < LANES; lane++) begin
+      give_back_due[lane].delete();
+      give_back_tags[lane].delete();
+    end
     position_order.delete();
+    id_mask.delete();
+    id_ticket.delete();
     for (int slot = 0; slot < TILE_SLOTS; slot++) begin
       slot_tile[slot] = -1;
       slot_free_at[slot] = 0;
@@ -1331,6 +1463,14 @@ module tb_quad_order;
     if (!$value$plusargs("slots=%d", slots_used)) slots_used = 32;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2000000;
     if (!$value$plusargs("targets=%d", target_count)) target_count = 0;
+    debug = $test$plusargs("debug");
+    if (!$value$plusargs("masks=%s", mask_pattern)) mask_pattern = "random";
+    if (!$value$plusargs("positions=%d", fixed_count)) fixed_count = 1;
+    if (!$value$plusargs("samples=%d", copy_samples)) copy_samples = 4;
+    if (!$value$plusargs("prims=%d", prim_count)) prim_count = 64;
+    if (!$value$plusargs("expect_independent=%d", expect_independent)) expect_independent = 0;
+    if (!$value$plusargs("expect_parked_min=%d", expect_parked_min)) expect_parked_min = -1;
+    if (!$value$plusargs("expect_parked_max=%d", expect_parked_max)) expect_parked_max = -1;
     rng = new(seed_name);
     $display("quad order test, mode %s, seed %s, %0d tags, %0d primitive slots, latency %0d to %0d",
              mode, seed_name, TB_TAGS, TB_PRIM_SLOTS, latency_min, latency_max);
@@ -1370,6 +1510,7 @@ module tb_quad_order;
     park_ahead_max = 0;
     last_dispatch = 0;
     reverse_returns = 1'b0;
+    independent_quads = 0;
     setup_passes();
     clear_models();
     apply_reset(4);
@@ -1400,12 +1541,13 @@ module tb_quad_order;
         int copy;
         if (!$value$plusargs("copy=%d", copy)) copy = 0;
         reverse_returns = 1'b1;
-        make_tile(0, copy, 64, 1, 1, 1'b1, 4'hF, -1);
+        make_tile(0, copy, prim_count, fixed_count, fixed_count, 1'b1, 4'hF, -1);
         tile_target = 1;
         run_traffic("reverse");
-        $display("[reverse] 64 quads at one position, %0d targets, copy %0d, %0d parked, peak %0d credits, in %0d cycles",
-                 int'(rnd_pass[copy].desc.targets_m1) + 1, copy, parked_quads, credits_peak, cycle);
-        if (parked_quads < 32) fail($sformatf("only %0d of 64 quads parked", parked_quads));
+        $display("[reverse] %0d quads at each of %0d positions, %0d targets, copy %0d, masks %s, %0d independent, %0d parked, peak %0d credits, in %0d cycles",
+                 prim_count, fixed_count, int'(rnd_pass[copy].desc.targets_m1) + 1, copy, mask_pattern,
+                 independent_quads, parked_quads, credits_peak, cycle);
+        if (expect_parked_min < 0 && mask_pattern == "random") expect_parked_min = prim_count / 2;
       end
       "credits": begin
         // Many quads per position with long shader latency, so the pool runs dry
@@ -1546,8 +1688,14 @@ module tb_quad_order;
           parked_beats, park_delay_worst, park_delay_worst_p, 64 * (park_delay_worst_p + 1) + 3 + int'(SPACING_HOLD),
           -park_slack_worst, park_ahead_max);
     end
-    $display("parked quads %0d, peak credits held %0d of %0d, %0d credits given back before retire", parked_quads,
-             credits_peak, PARK_CREDITS, credits_given_back);
+    $display("parked quads %0d, independent quads %0d, peak credits held %0d of %0d, %0d credits given back before retire",
+             parked_quads, independent_quads, credits_peak, PARK_CREDITS, credits_given_back);
+    if (independent_quads < expect_independent)
+      fail($sformatf("%0d independent quads, expected at least %0d", independent_quads, expect_independent));
+    if (expect_parked_min >= 0 && parked_quads < expect_parked_min)
+      fail($sformatf("%0d parked quads, expected at least %0d", parked_quads, expect_parked_min));
+    if (expect_parked_max >= 0 && parked_quads > expect_parked_max)
+      fail($sformatf("%0d parked quads, expected at most %0d", parked_quads, expect_parked_max));
     if (errors_seen != errors_expected)
       fail($sformatf("%0d protocol errors, expected %0d", errors_seen, errors_expected));
     for (int tile = 0; tile < tiles_made; tile++) begin

@@ -59,7 +59,8 @@ module tb_quad_order_case;
   typedef enum {
     EVENT_DISPATCH,
     EVENT_RETURN,
-    EVENT_RETIRE
+    EVENT_RETIRE,
+    EVENT_GIVEBACK
   } event_kind_e;
 
   typedef struct {
@@ -74,6 +75,7 @@ module tb_quad_order_case;
     int          target;
     bit          last;
     bit          parked;
+    quad_mask_t  mask;
   } event_t;
 
   event_t events[$];
@@ -110,6 +112,7 @@ module tb_quad_order_case;
       item.target = 0;
       item.last = 0;
       item.parked = 0;
+      item.mask = 16'h1111;
       count = $sscanf(line, "cycle %d %s", item.cycle, word);
       if (count != 2) fail($sformatf("unreadable line: %s", line));
       if (word == "dispatch") begin
@@ -129,6 +132,20 @@ module tb_quad_order_case;
                           interval_list[1], item.credits);
         end
         if (count != 5 + item.targets + 1) fail($sformatf("unreadable dispatch: %s", line));
+        // An optional sample mask follows the credits
+        begin
+          int   mask_at;
+          int   mask_value;
+          mask_at = -1;
+          for (int index = 0; index + 4 < line.len(); index++) begin
+            if (line.substr(index, index + 4) == "mask ") mask_at = index;
+          end
+          if (mask_at >= 0) begin
+            if ($sscanf(line.substr(mask_at + 5, line.len() - 1), "0x%h", mask_value) != 1)
+              fail($sformatf("unreadable mask: %s", line));
+            item.mask = quad_mask_t'(mask_value);
+          end
+        end
         item.interval = interval_list[0];
         if (interval_list[1] > item.interval) item.interval = interval_list[1];
       end else if (word == "return") begin
@@ -136,6 +153,11 @@ module tb_quad_order_case;
         count = $sscanf(line, "cycle %d return lane %d tag %d target %d last %d interval %d", item.cycle,
                         item.lane, item.tag, item.target, item.last, item.interval);
         if (count != 6) fail($sformatf("unreadable return: %s", line));
+      end else if (word == "giveback") begin
+        item.kind = EVENT_GIVEBACK;
+        count = $sscanf(line, "cycle %d giveback lane %d tag %d credits %d", item.cycle, item.lane, item.tag,
+                        item.credits);
+        if (count != 4) fail($sformatf("unreadable giveback: %s", line));
       end else if (word == "retire") begin
         item.kind = EVENT_RETIRE;
         count = $sscanf(line, "cycle %d retire lane %d tag %d target %d from %s", item.cycle, item.lane,
@@ -157,6 +179,8 @@ module tb_quad_order_case;
     int     targets;
     int     ticket;
     bit     parked;
+    bit     independent;
+    quad_mask_t mask;
     longint holds;
     bit     gave_back;
   } quad_t;
@@ -164,8 +188,8 @@ module tb_quad_order_case;
   quad_t  quads             [$];
   int     live              [LANES] [int];
   int     position_count    [int];
-  int     position_last_tag [int];
   int     position_live     [int] [$];
+  int     position_ordered  [int];
 
   // Parked quads whose predecessor has retired, and the credits due back early per lane and clock
   int     give_back_quads   [$];
@@ -179,6 +203,7 @@ module tb_quad_order_case;
   longint returned_at       [int];
   longint parked_ready      [$];
   longint parked_retired    [$];
+  int     early_credits     [LANES];
   int     worst_delay;
   int     worst_ahead;
   int     parked_seen;
@@ -249,19 +274,32 @@ module tb_quad_order_case;
         data.qy = quad_coord_t'(quad_coordinate_y(item.lane, item.position));
         data.mask = 16'h1111;
         data.ticket = ticket_t'(position_count[key]);
-        // Credits are taken as dispatch would, from the retires the order unit has reported
-        data.parked = (position_live[key].size() != 0);
-        data.predecessor = position_count[key] != 0 ? tag_t'(position_last_tag[key]) : '0;
+        // Credits are taken as dispatch would, from the retires the order unit has reported. A quad
+        // that the model dispatched without credits behind a pending quad is independent.
+        data.mask = item.mask;
+        // A quad that the model found free while the order unit still reports one pending here, because
+        // its retires come later than the model's, meets the pending quad's samples and takes credits
+        data.independent = (position_live[key].size() != 0) && (item.credits == 0);
+        foreach (position_live[key][index]) begin
+          if ((quads[position_live[key][index]].mask & item.mask) != '0) data.independent = 1'b0;
+        end
+        data.parked = (position_live[key].size() != 0) && !data.independent;
+        data.predecessor = position_ordered.exists(key) ? tag_t'(position_ordered[key]) : '0;
+        data.linked = 1'b0;
+        foreach (position_live[key][index]) begin
+          if (position_ordered.exists(key) && position_live[key][index] == position_ordered[key]) data.linked = 1'b1;
+        end
         data.targets_m1 = 2'(item.targets - 1);
         data.interval = interval_t'(item.interval);
         data.prim_slot = prim_slot_t'(quads.size());
         quad = '{position: key, lane: item.lane, targets: item.targets, ticket: position_count[key],
-                 parked: data.parked, holds: (position_live[key].size() == 0) ? cycle : -1, gave_back: 0};
+                 parked: data.parked, independent: data.independent, mask: item.mask,
+                 holds: (position_live[key].size() == 0) ? cycle : -1, gave_back: 0};
+        if (!data.independent) position_ordered[key] = quads.size();
         live[item.lane][item.tag] = quads.size();
         position_live[key].push_back(quads.size());
         quads.push_back(quad);
         position_count[key]++;
-        position_last_tag[key] = int'(data.tag);
         issue_next_valid[item.lane] = 1'b1;
         issue_next[item.lane] = data;
       end else if (item.kind == EVENT_RETURN) begin
@@ -324,9 +362,19 @@ module tb_quad_order_case;
         int key;
         quad = int'(retire[lane].tag);
         key = quads[quad].position;
-        if (position_live[key][0] != quad) fail("a quad retired ahead of an earlier quad at its position");
-        void'(position_live[key].pop_front());
-        if (position_live[key].size() != 0) begin
+        // An ordered quad retires after every earlier quad at its position, an independent one after
+        // every earlier quad whose samples it meets
+        foreach (position_live[key][index]) begin
+          int other;
+          other = position_live[key][index];
+          if (other == quad) begin
+            position_live[key].delete(index);
+            break;
+          end
+          if (!quads[quad].independent || (quads[other].mask & quads[quad].mask) != '0)
+            fail("a quad retired ahead of an earlier quad at its position");
+        end
+        if (position_live[key].size() != 0 && quads[position_live[key][0]].holds < 0) begin
           quads[position_live[key][0]].holds = cycle;
           if (quads[position_live[key][0]].parked) give_back_quads.push_back(position_live[key][0]);
         end
@@ -358,6 +406,7 @@ module tb_quad_order_case;
       int expected;
       expected = give_back_due[lane].exists(cycle) ? give_back_due[lane][cycle] : 0;
       give_back_due[lane].delete(cycle);
+      early_credits[lane] += int'(credit_return[lane]);
       if (int'(credit_return[lane]) != expected)
         fail($sformatf("lane %0d gave %0d credits back early, expected %0d", lane, credit_return[lane], expected));
     end
@@ -370,6 +419,7 @@ module tb_quad_order_case;
     if (!$value$plusargs("case=%s", path)) path = "dv/tests/cases/order/same_quad_park.txt";
     case_name = path;
     cycle = 0;
+    early_credits = '{default: 0};
     worst_delay = 0;
     worst_ahead = 0;
     parked_seen = 0;
@@ -405,8 +455,33 @@ module tb_quad_order_case;
 
     // Beats of each position retire in the model's order, and every beat retires
     foreach (expect_position[key]) begin
-      if (!seen_position.exists(key) || seen_position[key] != expect_position[key])
-        fail($sformatf("position %0d retired its beats out of the model's order", key));
+      int seen_at[int];
+      if (!seen_position.exists(key) || seen_position[key].size() != expect_position[key].size())
+        fail($sformatf("position %0d retired %0d beats, the model %0d", key,
+                       seen_position.exists(key) ? seen_position[key].size() : 0, expect_position[key].size()));
+      foreach (seen_position[key][index]) seen_at[seen_position[key][index]] = index;
+      foreach (expect_position[key][first]) begin
+        for (int second = first + 1; second < expect_position[key].size(); second++) begin
+          int earlier;
+          int later;
+          earlier = expect_position[key][first];
+          later = expect_position[key][second];
+          if (((quads[earlier/4].mask & quads[later/4].mask) != '0 || earlier / 4 == later / 4) &&
+              (!seen_at.exists(earlier) || !seen_at.exists(later) || seen_at[earlier] > seen_at[later]))
+            fail($sformatf("position %0d retired its beats out of the model's order", key));
+        end
+      end
+    end
+    // The early credits follow the rule in the unit's own clocks, checked every clock above. The
+    // model's giveback lines are in its clocks, where a retire comes 3 clocks sooner, so a beat can
+    // arrive before or after the check there and not here. Print both totals.
+    for (int lane = 0; lane < LANES; lane++) begin
+      int expected;
+      expected = 0;
+      foreach (events[index])
+        if (events[index].kind == EVENT_GIVEBACK && events[index].lane == lane) expected += events[index].credits;
+      if (early_credits[lane] != 0 || expected != 0)
+        $display("lane %0d gave %0d credits back early, the model %0d", lane, early_credits[lane], expected);
     end
     foreach (expect_lane[lane]) begin
       if (seen_lane[lane].size() != expect_lane[lane].size())

@@ -4,7 +4,7 @@ QUAD_ORDER_TESTS_BEFORE := $(UNIT_TESTS)
 
 QUAD_ORDER_FILES := rtl/bkn_pkg.sv $(shell cat rtl/common.f) rtl/bkn_quad_dispatch_pkg.sv \
   rtl/bkn_quad_dispatch_lane.sv rtl/bkn_quad_dispatch.sv rtl/bkn_quad_order_pkg.sv \
-  rtl/bkn_quad_order_park.sv rtl/bkn_quad_order_lane.sv rtl/bkn_quad_order.sv \
+  rtl/bkn_quad_order_park.sv rtl/bkn_quad_order_link.sv rtl/bkn_quad_order_lane.sv rtl/bkn_quad_order.sv \
   dv/unit/quad_order/tb_quad_order_pkg.sv dv/unit/quad_order/tb_quad_order.sv
 
 UNIT_TESTS += quad_order_random
@@ -86,9 +86,65 @@ quad_order_abort_FILES := $(QUAD_ORDER_FILES)
 quad_order_abort_ARGS  := +seed_name=order_abort_traffic +mode=abort +tiles=30 +latency_min=20 +latency_max=400 \
   +targets=2
 
+# Quads of disjoint samples at one position, returned newest first
+UNIT_TESTS += quad_order_independent_pair
+quad_order_independent_pair_TOP   := tb_quad_order
+quad_order_independent_pair_FILES := $(QUAD_ORDER_FILES)
+quad_order_independent_pair_ARGS  := +seed_name=order_independent_pair +mode=reverse +prims=2 +masks=disjoint \
+  +targets=1 +copy=0 +latency_min=0 +latency_max=0 +return_percent=100 +quad_ready_percent=100 \
+  +expect_independent=1 +expect_parked_max=0
+
+UNIT_TESTS += quad_order_independent_run_4x
+quad_order_independent_run_4x_TOP   := tb_quad_order
+quad_order_independent_run_4x_FILES := $(QUAD_ORDER_FILES)
+quad_order_independent_run_4x_ARGS  := +seed_name=order_independent_run_4x +mode=reverse +prims=16 +masks=disjoint \
+  +targets=1 +copy=1 +latency_min=0 +latency_max=0 +return_percent=100 +quad_ready_percent=100 \
+  +expect_independent=15 +expect_parked_max=0
+
+UNIT_TESTS += quad_order_reverse_disjoint_4x
+quad_order_reverse_disjoint_4x_TOP   := tb_quad_order
+quad_order_reverse_disjoint_4x_FILES := $(QUAD_ORDER_FILES)
+quad_order_reverse_disjoint_4x_ARGS  := +seed_name=order_reverse_disjoint_4x +mode=reverse +prims=64 +masks=disjoint \
+  +targets=2 +copy=1 +latency_min=0 +latency_max=0 +return_percent=100 +quad_ready_percent=100 \
+  +expect_independent=15 +expect_parked_min=48
+
+UNIT_TESTS += quad_order_reverse_overlap_4x
+quad_order_reverse_overlap_4x_TOP   := tb_quad_order
+quad_order_reverse_overlap_4x_FILES := $(QUAD_ORDER_FILES)
+quad_order_reverse_overlap_4x_ARGS  := +seed_name=order_reverse_overlap_4x +mode=reverse +prims=64 +masks=random \
+  +targets=1 +copy=1 +latency_min=0 +latency_max=0 +return_percent=100 +quad_ready_percent=100
+
+# The review's cases: a dependent quad behind an independent one that retires early (R3-1), and
+# eight positions whose retire tickets pass seven early retires each in one clock (R3-5)
+UNIT_TESTS += quad_order_r3_1
+quad_order_r3_1_TOP   := tb_quad_order
+quad_order_r3_1_FILES := $(QUAD_ORDER_FILES)
+quad_order_r3_1_ARGS  := +seed_name=order_r3_1 +mode=reverse +prims=3 +masks=r3_1 +targets=1 +copy=0 \
+  +latency_min=0 +latency_max=0 +return_percent=100 +quad_ready_percent=100 +expect_independent=1 \
+  +expect_parked_min=1 +expect_parked_max=1
+
+UNIT_TESTS += quad_order_r3_5
+quad_order_r3_5_TOP   := tb_quad_order
+quad_order_r3_5_FILES := $(QUAD_ORDER_FILES)
+quad_order_r3_5_ARGS  := +seed_name=order_r3_5 +mode=reverse +prims=9 +positions=8 +masks=disjoint +samples=2 \
+  +targets=1 +copy=1 +latency_min=0 +latency_max=0 +return_percent=100 +quad_ready_percent=100 \
+  +expect_independent=56 +expect_parked_min=8 +expect_parked_max=8
+
+# Random traffic where about half the quads cover one sample
+UNIT_TESTS += quad_order_mixed
+quad_order_mixed_TOP   := tb_quad_order
+quad_order_mixed_FILES := $(QUAD_ORDER_FILES)
+quad_order_mixed_ARGS  := +seed_name=order_mixed_masks +mode=random +tiles=300 +masks=mixed +expect_independent=500
+
+UNIT_TESTS += quad_order_mixed_heavy
+quad_order_mixed_heavy_TOP   := tb_quad_order
+quad_order_mixed_heavy_FILES := $(QUAD_ORDER_FILES)
+quad_order_mixed_heavy_ARGS  := +seed_name=order_mixed_heavy +mode=random +targets=2 +tiles=150 +prims_max=40 \
+  +quads_max=6 +latency_min=0 +latency_max=300 +return_percent=100 +masks=mixed +expect_independent=500
+
 # Ordering model cases replayed against the order unit, one test per case file
 QUAD_ORDER_CASE_FILES := rtl/bkn_pkg.sv $(shell cat rtl/common.f) rtl/bkn_quad_order_pkg.sv \
-  rtl/bkn_quad_order_park.sv rtl/bkn_quad_order_lane.sv rtl/bkn_quad_order.sv \
+  rtl/bkn_quad_order_park.sv rtl/bkn_quad_order_link.sv rtl/bkn_quad_order_lane.sv rtl/bkn_quad_order.sv \
   dv/unit/quad_order/tb_quad_order_case.sv
 QUAD_ORDER_CASES := $(basename $(notdir $(wildcard dv/tests/cases/order/*.txt)))
 
