@@ -20,14 +20,14 @@ You need Yosys with its ``read_slang`` front end, SymbiYosys and the Yices and B
      - Time
    * - ``order_lane``
      - ``dv/formal/order_lane/order_lane.sby``, ``prove``
-     - one order lane with its parking, 4 tags, 4 credits, 4 tile slots
+     - one order lane with its parking, 4 tags, 4 credits, 2 tile slots
      - proved, k-induction at depth 1
-     - 265 s
+     - 686 s
    * - ``order_lane_bound``
      - ``order_lane.sby``, ``park_bound``
      - the same
      - proved, k-induction at depth 1
-     - 36 s
+     - 108 s
    * - ``order_lane_cover``
      - ``order_lane.sby``, ``cover``
      - the same, 2 tile slots, with independent quads
@@ -40,14 +40,14 @@ You need Yosys with its ``read_slang`` front end, SymbiYosys and the Yices and B
      - 311 s
    * - ``quad_order``
      - ``dv/formal/quad_order/quad_order.sby``, ``bmc``
-     - dispatch and order, 16 tags, 4 credits
-     - bounded only, no counterexample in 24 clocks
-     - 127 s
+     - dispatch and order, 16 tags, 4 credits, 2 tile slots
+     - bounded only, no counterexample in 17 clocks
+     - 544 s
    * - ``quad_order_cover``
      - ``quad_order.sby``, ``cover``
      - the same, lane 0 only, 2 tile slots
-     - every cover point reached within 17 clocks
-     - 325 s
+     - not finished: ``c_wait_behind`` (step 11) and ``c_independent`` (step 14) reached, ``c_all_tags`` and ``c_back_to_back`` not within the time limit
+     - 900 s
    * - ``list_writer_pool``
      - ``dv/formal/list_writer/list_writer.sby``, ``pool``
      - pool allocator, 8 units
@@ -69,7 +69,7 @@ You need Yosys with its ``read_slang`` front end, SymbiYosys and the Yices and B
      - every cover point reached within 17 clocks
      - 170 s
 
-The times were measured one task at a time on the 8-core development machine while other builds ran, and add up to 22 minutes. ``make formal`` as a whole was not timed. The depth of a bounded task is chosen to stay below ten minutes, because each further clock roughly doubles its run time.
+The times of the order lane and dispatch and order tasks were measured two tasks at a time on the 8-core development machine under a load average of 20 to 25, the list writer times one task at a time earlier. The list writer tasks were not run again for this table. ``make formal`` as a whole was not timed. The depth of a bounded task is chosen to stay below ten minutes, because each further clock roughly doubles its run time.
 
 How a proof is built
 --------------------
@@ -102,7 +102,7 @@ The ordering properties are proved on one lane of the order unit, ``bkn_quad_ord
    * - Parking credits and entries
      - 4 (``CREDITS`` 4, ``PARK_DEPTH`` 4)
    * - Tile slots
-     - 4, so the lane has as many positions as tags. The cover task runs 2, so that the ticket walk takes 8 clocks instead of 16.
+     - 2, so that the ticket walk takes 8 clocks. With 4 slots, as many positions as tags, the ``prove`` task did not finish within the time limit after the order unit gained its retire state and links (it had taken 265 s before).
    * - Return frame
      - 64 clocks with 4 reserved, from the package
 
@@ -153,7 +153,7 @@ The ``park_bound`` task proves the parked bound by k-induction at depth 1 with B
 
 With four parking entries, a quad's last beat waits behind at most three entries, so it is picked within the clocks to the next window plus 3 x 64 and retires 2 clocks later. This is within the 272 clocks of the ordering model.
 
-The cover task reaches, on the lane alone, back-to-back beats (step 11), credits given back early (``c_credits_back``, step 11), all four parking entries in use (``c_parked_full``), a quad with credits retiring from parking at least 4 clocks after its turn came (``c_parked_retire``, step 18), the same for a two-target quad (``c_parked_two_targets``, step 19), a four-target quad retiring and a position used a second time. The parked cases show that the parked bound is not vacuous at the proof size, and the early give-back shows the same for ``a_credit_return``.
+The cover task runs with independent quads. It reaches, on the lane alone, back-to-back beats (step 11), credits given back early (``c_credits_back``, step 11), an independent quad retiring ahead of the retire ticket (``c_retire_early``, step 14), a retire in turn whose ticket passes an early retire (``c_pass_over``, step 15), a dependent quad retiring with parked beats ready after an independent quad was issued (``c_wake_after_early``, step 15), all four parking entries in use (``c_parked_full``, step 17), a quad with credits retiring from parking at least 4 clocks after its turn came (``c_parked_retire``, step 18), the same for a two-target quad (``c_parked_two_targets``, step 19), a four-target quad retiring and a position used a second time. The parked cases show that the parked bound is not vacuous at the proof size, and the early give-back shows the same for ``a_credit_return``.
 
 Quad dispatch and order
 -----------------------
@@ -176,9 +176,9 @@ The environment follows the specification. The rasterizer hands out primitive to
    * - The lane properties on all four lanes together
      - the assertions of the lane proof with the same names, and ``a_retire_bound`` with both bounds
 
-These are bounded only: the ``bmc`` task finds no counterexample in 24 clocks. They also run as concurrent assertions in ``formal_sva_quad_order`` and ``formal_sva_quad_order_busy``. The dispatch unit is not proved for every reachable state, so the lane proof holds for every issue sequence that meets its assumptions, and dispatch is shown to meet them only to that depth and in simulation.
+These are bounded only: the ``bmc`` task runs 2 tile slots, so that the ticket walks take 8 clocks, and finds no counterexample in 17 clocks. Before the changes for independent quads it ran 4 tile slots to 24 clocks, of which the walks took 16. A run of 4 slots to 20 clocks also passed (329 s), and 2 slots to 20 clocks did not finish within the time limit. Dispatch classifies quads from their 4-bit masks, so the run contains free, independent and dependent quads. The wrapper's retire ticket is the ticket of the oldest quad at the position that has not retired, in flight or waiting in dispatch. ``a_retire_order`` and ``a_beat_turn`` allow an independent quad ahead of it when its mask misses those of every earlier quad in flight there, ``a_independent_apart`` checks that dispatch makes a quad independent only then, and ``a_retire_ticket`` checks the retire ticket that the notice carries. They also run as concurrent assertions in ``formal_sva_quad_order`` and ``formal_sva_quad_order_busy``. The dispatch unit is not proved for every reachable state, so the lane proof holds for every issue sequence that meets its assumptions, and dispatch is shown to meet them only to that depth and in simulation.
 
-The cover task keeps lanes 1 to 3 idle and runs two tile slots. It reaches a quad accepted while an earlier quad waits at its position (``c_wait_behind``), all four tags of a lane in flight (``c_all_tags``) and back-to-back beats (``c_back_to_back``) within 17 clocks. The parked cases are reached by the lane's cover task, which is far smaller.
+The cover task keeps lanes 1 to 3 idle and runs two tile slots. Before the changes for independent quads it reached a quad accepted while an earlier quad waits at its position (``c_wait_behind``), all four tags of a lane in flight (``c_all_tags``) and back-to-back beats (``c_back_to_back``) within 17 clocks in 325 s with Yices. With them it reaches ``c_wait_behind`` in step 11 and a quad that dispatch makes independent (``c_independent``) in step 14, and times out before the other two, with Yices and with Bitwuzla, so the task fails. The parked cases are reached by the lane's cover task, which is far smaller.
 
 Tile list writer
 ----------------

@@ -524,7 +524,7 @@ module formal_quad_order
           slot_r[lane][quad_tag[lane]] <= queue_head[lane].slot;
           seq_r[lane][quad_tag[lane]] <= queue_head[lane].seq;
           mask_r[lane][quad_tag[lane]] <= queue_head[lane].mask;
-          last_tag_r[lane][queue_head[lane].slot] <= quad_tag[lane];
+          if (!issue[lane].independent) last_tag_r[lane][queue_head[lane].slot] <= quad_tag[lane];
           held_r[lane][quad_tag[lane]]       <= issue[lane].parked ? 3'(quad[lane].targets_m1) + 3'd1 : 3'd0;
           independent_r[lane][quad_tag[lane]] <= issue[lane].independent;
         end
@@ -704,7 +704,8 @@ module formal_quad_order
 
     // Issues meet the rules that the order lane proof assumes: none during the ticket walk, the
     // position's next ticket, an interval of one to four clocks, and for a quad with credits the tag
-    // of the last quad issued at its position as predecessor, not handed to a quad elsewhere
+    // of the last ordered (free or dependent) quad issued at its position as predecessor, not handed to
+    // a quad elsewhere
     `FORMAL_ASSERT(a_issue_after_walk, !i_rst_n || !issue_valid[lane] || !order_walk)
     `FORMAL_ASSERT(a_issue_ticket, !i_rst_n || !quad_take[lane] || issue[lane].ticket == queue_head[lane].seq)
     `FORMAL_ASSERT(a_issue_interval,
@@ -793,8 +794,6 @@ module formal_quad_order
   `FORMAL_COVER(c_all_tags, i_rst_n && busy_r[0] == '1)
   `FORMAL_COVER(c_back_to_back, i_rst_n && i_ret_valid[0] && beat_before_r)
   `FORMAL_COVER(c_independent, i_rst_n && quad_take[0] && issue[0].independent)
-  `FORMAL_COVER(c_retire_early,
-                i_rst_n && retire_valid[0] && seq_r[0][retire_tag[0]] != retired_r[0][slot_r[0][retire_tag[0]]])
 
 endmodule
 

@@ -4,17 +4,17 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 20
+bmc: depth 17
 cover: mode cover
 cover: depth 20
 cover: vcd off
 
 [engines]
 bmc: smtbmc bitwuzla
-cover: smtbmc yices
+cover: smtbmc bitwuzla
 
 [script]
-bmc: read_slang -D FORMAL bkn_pkg.sv bkn_ram_1r1w.sv bkn_arb_rr.sv bkn_skid.sv bkn_quad_dispatch_pkg.sv bkn_quad_dispatch_lane.sv bkn_quad_dispatch.sv bkn_quad_order_pkg.sv bkn_quad_order_park.sv bkn_quad_order_link.sv bkn_quad_order_lane.sv bkn_quad_order.sv formal_ram_probe.sv formal_quad_order.sv --top formal_quad_order
+bmc: read_slang -D FORMAL bkn_pkg.sv bkn_ram_1r1w.sv bkn_arb_rr.sv bkn_skid.sv bkn_quad_dispatch_pkg.sv bkn_quad_dispatch_lane.sv bkn_quad_dispatch.sv bkn_quad_order_pkg.sv bkn_quad_order_park.sv bkn_quad_order_link.sv bkn_quad_order_lane.sv bkn_quad_order.sv formal_ram_probe.sv formal_quad_order.sv --top formal_quad_order -G TILE_SLOT_COUNT=2
 cover: read_slang -D FORMAL -D FORMAL_ONE_LANE bkn_pkg.sv bkn_ram_1r1w.sv bkn_arb_rr.sv bkn_skid.sv bkn_quad_dispatch_pkg.sv bkn_quad_dispatch_lane.sv bkn_quad_dispatch.sv bkn_quad_order_pkg.sv bkn_quad_order_park.sv bkn_quad_order_link.sv bkn_quad_order_lane.sv bkn_quad_order.sv formal_ram_probe.sv formal_quad_order.sv --top formal_quad_order -G TILE_SLOT_COUNT=2
 prep -top formal_quad_order
 
