@@ -130,7 +130,9 @@ Clock          Late lane (beat in clock 0)
 
 Blend computes beside the late test and, in its write stage (clock 5 of the beat), drops the bytes of every sample that is not in ``o_survivors``. A beat of a quad that is not late sees all survivors. The order unit adds 3 clocks, so a late quad reaches the tile buffer 8 clocks after its return.
 
-The late lane holds the ports in the clock of its read and in the clock three later, because the early lane writes two clocks after its own read and a late write lands five clocks after the late read. Two tests at one quad position must be at least five clocks apart, since a read is merged only with the write of its own clock. Blend relies on the same spacing for colour, and both units assert it.
+The late lane holds the ports in the clock of its read and in the clock three later, because the early lane writes two clocks after its own read and a late write lands five clocks after the late read. Two tests at one quad position whose masks meet must be at least five clocks apart, since a read is merged only with the write of its own clock. Tests whose masks are disjoint may follow each other in consecutive beat clocks. The depth and stencil RAMs have a write enable per byte, and a test writes only the depth and stencil bytes of its covered samples, so the bytes of other samples that it read before an earlier test's write landed are never written back. The same holds for the stencil byte of a D24S8 sample in the depth word and for the D32F_S8X24 stencil RAM, where four samples share each 32 bits of a word. Blend follows the same rule for colour (see Blend), and both units assert it.
+
+The pending count stays per position, whatever the masks of the quads. An early quad is therefore demoted behind every pending late quad at its position, also one that shares none of its samples, and the count falls once per late quad in whatever order the quads of the position retire. Late quads of one position with disjoint masks report on ``hiz_update`` in consecutive beat clocks, each with its own samples.
 
 A late 4x quad has two depth words, one for pixels 0 and 1 and one for pixels 2 and 3. The late lane tests the first word in the beat's own clock and the second one clock later, each through the table above, which the quad's interval of two leaves free. Blend's first colour word meets the first half's survivors and its later words meet the whole quad's, one clock behind. The kept mask is written from the second half, so a late 4x quad reaches the tile buffer 9 clocks after its return.
 
@@ -256,6 +258,22 @@ Clock  R32F path (word read in clock 0)
 =====  ==================================================================
 
 The path takes a whole word per clock, although a blended R32F beat holds the lane for twice its words, because a half-word path would write the last samples of a 4x beat 11 clocks after its return.
+
+Beats at one position
+^^^^^^^^^^^^^^^^^^^^^
+
+Quads whose sample masks are disjoint can retire in either order, so their beats can reach blend back to back. Blend writes only the samples of the beat's mask (less the samples that the late test killed), and every format keeps each sample in whole 32-bit write groups of the colour parts, one group for the 32-bit formats and two for RGBA16F. A word that a beat read before an earlier beat's write landed is therefore written back only in the groups of its own samples. Only beats whose masks meet need the forwarding distance:
+
+=====================================================================  ============================================
+Two beats at one position (copy, slot and quad coordinates)             Least distance from the first to the second
+=====================================================================  ============================================
+Masks disjoint, any targets, early or late                              The interval of the first beat
+Masks meet, different targets, not both first beats of late quads       The interval of the first beat
+Masks meet, same target                                                 5 clocks
+Masks meet, both first beats of late quads                              5 clocks
+=====================================================================  ============================================
+
+The interval of a late 4x beat already includes the clock of its second depth word. The masks are the beats' masks as the order unit sends them, so a check on the dispatched masks of the quads is stricter and also holds. ``a_same_bytes`` in ``bkn_blend`` and the spacing assertions of ``bkn_zs_late`` check the rule on the bytes and samples that meet. The latency does not change: the colour write comes five clocks after the beat and the late test's last depth write six clocks after it.
 
 Resolve and store
 -----------------

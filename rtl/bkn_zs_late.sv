@@ -483,19 +483,26 @@ module bkn_zs_late
   assert property (@(posedge i_clk) disable iff (!i_rst_n) second_valid_r |-> !i_retire_beat_valid)
   else $error("bkn_zs_late: a beat arrived in the second word's clock of a late 4x quad");
 
-  // Beats at one quad position are at least five clocks apart, because a read is
-  // forwarded only the write of its own clock
+  // Tests at one quad position whose masks meet are at least five clocks apart, because a read
+  // is forwarded only the write of its own clock. Disjoint masks write disjoint bytes.
   a_spacing_1 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      beat_test && first_valid_r && first_r.test |-> first_r.depth_addr != beat_carry.depth_addr
-      || first_r.quad != beat_carry.quad);
+      beat_test && first_valid_r && first_r.test && (first_r.depth_addr == beat_carry.depth_addr)
+      && (first_r.quad == beat_carry.quad) |-> (first_r.mask & beat_carry.mask) == '0);
 
   for (genvar stage = 0; stage < SUM_LATENCY; stage++) begin : g_spacing
     a_spacing :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         beat_test && carry_valid_r[stage] && carry_r[stage].test
-        |-> (carry_r[stage].depth_addr != beat_carry.depth_addr) || (carry_r[stage].quad != beat_carry.quad))
-    else $error("bkn_zs_late: quad %0d tested %0d clocks after the last one", beat_carry.quad, stage + 2);
+        && (carry_r[stage].depth_addr == beat_carry.depth_addr) && (carry_r[stage].quad == beat_carry.quad)
+        |-> (carry_r[stage].mask & beat_carry.mask) == '0)
+    else
+      $error(
+          "bkn_zs_late: quad %0d tested %0d clocks after the last one with samples %h in common",
+          beat_carry.quad,
+          stage + 2,
+          carry_r[stage].mask & beat_carry.mask
+      );
   end
 `endif
 

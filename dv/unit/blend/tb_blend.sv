@@ -215,6 +215,11 @@ module tb_blend;
   longint latency_max = 0;
   int format_beats[4];
   int sample_beats[3];
+  int disjoint_pairs = 0;
+  int disjoint_same_target = 0;
+  int disjoint_blended_r32f = 0;
+  int disjoint_formats[4];
+  int disjoint_samples[3];
 
   // Words and masks a beat touches, in word order
   function automatic void beat_words(retire_beat_t value, output int addrs[$],
@@ -470,8 +475,12 @@ module tb_blend;
     retire_beat_t history[longint];
     longint next_free;
     bit reuse;
+    bit disjoint;
+    longint last_start;
     next_free = cycle;
     reuse = (mode == "forward") || (mode == "landing");
+    disjoint = (mode == "disjoint");
+    last_start = -1;
     for (int sent = 0; sent < count;) begin
       retire_beat_t value;
       bit found;
@@ -481,13 +490,23 @@ module tb_blend;
         next_free = cycle;
         history.delete();
         recent = {};
+        last_start = -1;
       end
       beat_valid = 1'b0;
       found = 0;
       if ((cycle >= next_free) && random.chance((mode == "sparse") ? 40 : 90)) begin
         for (int attempt = 0; attempt < 20 && !found; attempt++) begin
           value = random_beat();
-          if (reuse && history.exists(cycle - LATENCY) && random.chance(60)) begin
+          if (disjoint && (last_start >= 0) && (cycle == next_free) && random.chance(70)) begin
+            quad_mask_t busy;
+            busy = '0;
+            for (longint start = cycle - 2 * LATENCY; start < cycle; start++) begin
+              if (history.exists(start) && same_position(history[start], history[last_start])) begin
+                busy |= history[start].mask;
+              end
+            end
+            value = follow_disjoint(history[last_start], busy);
+          end else if (reuse && history.exists(cycle - LATENCY) && random.chance(60)) begin
             retire_beat_t earlier;
             earlier = history[cycle-LATENCY];
             value.copy = earlier.copy;
@@ -510,6 +529,7 @@ module tb_blend;
         end
       end
       if (found) begin
+        if ((last_start >= 0) && (cycle == next_free)) count_disjoint(history[last_start], value);
         if (history.exists(
                 cycle - LATENCY
             ) && (history[cycle-LATENCY].slot == value.slot) && (
@@ -529,6 +549,7 @@ module tb_blend;
         remember(value, cycle);
         expect_beat(value, cycle);
         next_free = cycle + interval_of(value);
+        last_start = cycle;
         words_issued += words_of(value);
         format_beats[layout[value.copy].format[value.target]]++;
         sample_beats[$clog2(layout[value.copy].samples)]++;
@@ -541,6 +562,46 @@ module tb_blend;
     end
     beat_valid = 1'b0;
   endtask
+
+  // Beat at the position of the beat before, on the next free clock, with none of the samples
+  // that beats of that position still have in the pipeline
+  function automatic retire_beat_t follow_disjoint(retire_beat_t earlier, quad_mask_t busy);
+    retire_beat_t value;
+    value = earlier;
+    value.state_id = state_id_t'(random.below(STATES));
+    value = retarget(value);
+    value.mask &= ~busy;
+    if (value.mask == '0) value.mask = ~busy & samples_of(int'(value.copy));
+    if (value.mask == '0) value = random_beat();
+    return value;
+  endfunction
+
+  function automatic bit same_position(retire_beat_t a, retire_beat_t b);
+    return (a.copy == b.copy) && (a.slot == b.slot) && (a.qx == b.qx) && (a.qy == b.qy);
+  endfunction
+
+  function automatic quad_mask_t samples_of(int copy);
+    quad_mask_t mask;
+    mask = '0;
+    for (int pixel = 0; pixel < 4; pixel++) begin
+      for (int sample = 0; sample < layout[copy].samples; sample++) mask[4*pixel+sample] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  // Count a beat that entered right behind the beat before at the same position with other samples
+  function automatic void count_disjoint(retire_beat_t earlier, retire_beat_t value);
+    color_format_e format;
+    if (!same_position(earlier, value) || (value.mask == '0) || ((earlier.mask & value.mask) != '0)) return;
+    format = layout[value.copy].format[value.target];
+    disjoint_pairs++;
+    disjoint_formats[format]++;
+    disjoint_samples[$clog2(layout[value.copy].samples)]++;
+    if (earlier.target == value.target) disjoint_same_target++;
+    if ((format == FORMAT_R32F) && states[value.copy][value.state_id].blend[value.target].enable) begin
+      disjoint_blended_r32f++;
+    end
+  endfunction
 
   // Keep the mask and colour valid for the copy of a reused position
   function automatic retire_beat_t retarget(retire_beat_t value);
@@ -628,6 +689,26 @@ module tb_blend;
     $display("[blend] latency from beat to tile buffer write: %0d to %0d clocks", latency_min,
              latency_max);
     if (r32f_blend) $display("[blend] blended R32F samples checked against the model: %0d", r32f_samples);
+    if (mode == "disjoint") begin
+      $display("[blend] back to back at one position with disjoint samples: %0d beats, %0d of the same target, %0d blended R32F",
+               disjoint_pairs, disjoint_same_target, disjoint_blended_r32f);
+      $display("[blend] back to back per format: RGBA8 %0d, RGB10A2 %0d, RGBA16F %0d, R32F %0d; per sample count: 1x %0d, 2x %0d, 4x %0d",
+               disjoint_formats[0], disjoint_formats[1], disjoint_formats[2], disjoint_formats[3],
+               disjoint_samples[0], disjoint_samples[1], disjoint_samples[2]);
+      for (int format = 0; format < 4; format++) begin
+        color_format_e name;
+        name = color_format_e'(format);
+        if (disjoint_formats[format] == 0)
+          report_error($sformatf("no back-to-back disjoint beat of %s", name.name()));
+      end
+      for (int samples = 0; samples < 3; samples++) begin
+        if (disjoint_samples[samples] == 0)
+          report_error($sformatf("no back-to-back disjoint beat at %0dx", 1 << samples));
+      end
+      if (disjoint_same_target == 0) report_error("no back-to-back disjoint beat of the same target");
+      if (r32f_blend && (disjoint_blended_r32f == 0))
+        report_error("no back-to-back disjoint beat of a blended R32F target");
+    end
     if (writes_seen == 0) report_error("no write checked");
     if (r32f_blend && (r32f_samples == 0)) report_error("no blended R32F sample checked");
     if (((mode == "forward") || (mode == "landing")) && (forwarded == 0))

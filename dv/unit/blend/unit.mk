@@ -28,6 +28,11 @@ blend_r32f_TOP   := tb_blend
 blend_r32f_FILES := $(BLEND_FILES)
 blend_r32f_ARGS  := +seed_name=blend_r32f_fp32 +mode=mixed +beats=6000 +r32f_blend
 
-BLEND_TESTS := blend_landing blend_mixed blend_forward blend_sparse blend_r32f
+UNIT_TESTS += blend_disjoint
+blend_disjoint_TOP   := tb_blend
+blend_disjoint_FILES := $(BLEND_FILES)
+blend_disjoint_ARGS  := +seed_name=blend_disjoint_back_to_back +mode=disjoint +beats=9000 +r32f_blend
+
+BLEND_TESTS := blend_landing blend_mixed blend_forward blend_sparse blend_r32f blend_disjoint
 $(foreach test,$(BLEND_TESTS),$(eval $(test)_EXTRA = -Idv/model $$(BUILD)/model/libbkn_model.a))
 $(addprefix test-,$(BLEND_TESTS)): $(BUILD)/model/libbkn_model.a

@@ -299,6 +299,13 @@ module tb_tile_buffer;
   int        load_denied = 0;
   int        turns = 0;
   int        clears = 0;
+  bit        disjoint;
+  int        disjoint_writes [KINDS];
+  int        disjoint_cleared[KINDS];
+  int        last_write_addr [KINDS][LANES];
+  bit        last_write_valid[KINDS][LANES];
+  bit        last_write_clear[KINDS][LANES];
+  logic [31:0] last_write_mask[KINDS][LANES];
 
   function automatic void decide_grants();
     for (int kind = 0; kind < KINDS; kind++) begin
@@ -373,6 +380,15 @@ module tb_tile_buffer;
       for (int lane = 0; lane < LANES; lane++) begin
         port_t request;
         request = port[kind][lane];
+        if (request.a_wr && last_write_valid[kind][lane] && (last_write_addr[kind][lane] == request.a_wr_addr)
+            && ((last_write_mask[kind][lane] & request.a_wr_mask) == '0)) begin
+          disjoint_writes[kind]++;
+          disjoint_cleared[kind] += int'(last_write_clear[kind][lane]);
+        end
+        last_write_valid[kind][lane] = request.a_wr;
+        last_write_addr[kind][lane] = request.a_wr_addr;
+        last_write_mask[kind][lane] = request.a_wr_mask;
+        last_write_clear[kind][lane] = request.a_wr && cleared[kind][lane][request.a_wr_addr];
         if (request.a_wr)
           write_word(kind, lane, request.a_wr_addr, request.a_wr_data, request.a_wr_mask);
         if (expect_b_wr_grant[kind][lane])
@@ -566,9 +582,32 @@ module tb_tile_buffer;
     end
   end
 
+  // Write the word of the last clock's write again with other bytes, and often read it between
+  function automatic void follow_writes();
+    for (int kind = 0; kind < KINDS; kind++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (last_write_valid[kind][lane] && random.chance(60)) begin
+          logic [31:0] mask;
+          mask = random_mask(kind) & ~last_write_mask[kind][lane];
+          if (mask == '0) mask = ~last_write_mask[kind][lane];
+          if (mask != '0) begin
+            port[kind][lane].a_wr = 1;
+            port[kind][lane].a_wr_addr = last_write_addr[kind][lane];
+            port[kind][lane].a_wr_mask = mask;
+            if (random.chance(50)) begin
+              port[kind][lane].a_rd = 1;
+              port[kind][lane].a_rd_addr = last_write_addr[kind][lane];
+            end
+          end
+        end
+      end
+    end
+  endfunction
+
   // One clock of random traffic, driven at the falling edge
   task automatic run_clock(int load, int clear_percent);
     randomize_ports(load);
+    if (disjoint) follow_writes();
     clear_valid = random.chance(clear_percent);
     clear_copy = copy_t'(random.below(2));
     clear_slot = tile_slot_t
@@ -580,6 +619,12 @@ module tb_tile_buffer;
   initial begin
     if (!$value$plusargs("seed_name=%s", seed_name)) seed_name = "tile_buffer";
     if (!$value$plusargs("cycles=%d", cycles_to_run)) cycles_to_run = 20000;
+    disjoint = $test$plusargs("disjoint");
+    for (int kind = 0; kind < KINDS; kind++) begin
+      disjoint_writes[kind] = 0;
+      disjoint_cleared[kind] = 0;
+      for (int lane = 0; lane < LANES; lane++) last_write_valid[kind][lane] = 0;
+    end
     random = new(seed_name);
     $display("[tile_buffer] seed %s, %0d cycles", seed_name, cycles_to_run);
     make_passes();
@@ -628,7 +673,7 @@ module tb_tile_buffer;
         end
         @(negedge clk);
       end
-      run_clock((step % 3000 < 1500) ? 60 : 25, 2);
+      run_clock((step % 3000 < 1500) ? 60 : 25, disjoint ? 5 : 2);
       if (step % 5000 == 4999)
         $display("[tile_buffer] %0d clocks, %0d reads checked", step + 1, reads_checked);
     end
@@ -641,6 +686,16 @@ module tb_tile_buffer;
         "[tile_buffer] store reads waited %0d times, load writes waited %0d times, %0d shared-port turns",
         store_denied, load_denied, turns);
     if (cleared_reads == 0) report_error("no cleared word was read");
+    if (disjoint) begin
+      $display("[tile_buffer] writes of one word on consecutive clocks with disjoint bytes: colour %0d, depth %0d, stencil %0d",
+               disjoint_writes[COLOR], disjoint_writes[DEPTH], disjoint_writes[STENCIL]);
+      $display("[tile_buffer] of them behind the first write of a cleared word: colour %0d, depth %0d, stencil %0d",
+               disjoint_cleared[COLOR], disjoint_cleared[DEPTH], disjoint_cleared[STENCIL]);
+      for (int kind = 0; kind < KINDS; kind++) begin
+        if ((disjoint_writes[kind] == 0) || (disjoint_cleared[kind] == 0))
+          report_error($sformatf("no disjoint write pair of kind %0d behind a cleared word", kind));
+      end
+    end
     if ((store_denied == 0) || (load_denied == 0) || (turns == 0))
       report_error("no port conflict was reached");
     if (errors == 0) begin

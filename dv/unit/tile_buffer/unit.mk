@@ -13,3 +13,8 @@ UNIT_TESTS += tile_buffer_layouts
 tile_buffer_layouts_TOP   := tb_tile_buffer
 tile_buffer_layouts_FILES := $(TILE_BUFFER_FILES)
 tile_buffer_layouts_ARGS  := +seed_name=tile_buffer_other_layouts +cycles=12000
+
+UNIT_TESTS += tile_buffer_disjoint
+tile_buffer_disjoint_TOP   := tb_tile_buffer
+tile_buffer_disjoint_FILES := $(TILE_BUFFER_FILES)
+tile_buffer_disjoint_ARGS  := +seed_name=tile_buffer_disjoint_writes +cycles=12000 +disjoint

@@ -134,6 +134,23 @@ module tb_zs_late;
   longint       write_due [LANES][$];
   longint       position_used [LANES][int];
 
+  // Quads of one position in a row, each with samples that the others of the row do not have
+  typedef struct {
+    bit          valid;
+    int          slot;
+    quad_coord_t qx;
+    quad_coord_t qy;
+    int          key;
+    quad_mask_t  used;
+    longint      test_due;
+    bit          late;
+    bit          stencil;
+  } run_t;
+
+  run_t         run [LANES];
+  int           disjoint_pairs;
+  int           disjoint_stencil_pairs;
+
   task automatic fail(string message);
     $display("TEST FAILED: %s (cycle %0d)", message, cycle);
     $fatal(1, "%s", message);
@@ -426,6 +443,8 @@ module tb_zs_late;
     quad_mask_t   limit;
     quad_mask_t   result;
     bit   [1:0]   writes;
+    bit           continued;
+    quad_mask_t   free;
     width = int'(tile_width(rnd_pass[0].desc.tile_size)) / 2;
     height = int'(tile_height(rnd_pass[0].desc.tile_size)) / 2;
     limit = (rnd_pass[0].desc.samples == SAMPLES_4) ? 16'hFFFF
@@ -436,7 +455,19 @@ module tb_zs_late;
     first.qx = quad_coord_t'(2 * rng.range(0, width / 2 - 1) + lane % 2 + width * rng.range(0, 3));
     first.qy = quad_coord_t'(2 * rng.range(0, height / 2 - 1) + lane / 2 + height * rng.range(0, 3));
     key = slot * 4096 + lane_quad(int'(first.qx), int'(first.qy));
-    if (position_used[lane].exists(key) && position_used[lane][key] + SPACING > start) begin
+    continued = 1'b0;
+    if ((mode == "disjoint") && run[lane].valid && rng.chance(75)) begin
+      free = quad_mask_t'(rng.next()) & limit & ~run[lane].used;
+      if (free != '0) begin
+        continued = 1'b1;
+        slot = run[lane].slot;
+        first.slot = tile_slot_t'(slot);
+        first.qx = run[lane].qx;
+        first.qy = run[lane].qy;
+        key = run[lane].key;
+      end
+    end
+    if (!continued && position_used[lane].exists(key) && position_used[lane][key] + SPACING > start) begin
       start = position_used[lane][key] + SPACING;
     end
     first.tag = tag_t'(rng.next());
@@ -444,6 +475,7 @@ module tb_zs_late;
     first.late = late;
     first.mask = quad_mask_t'(rng.next()) & limit;
     if (first.mask == '0) first.mask = limit & 16'h0001;
+    if (continued) first.mask = free;
     first.state_id = state_id_t'(rng.below(STATES_USED));
     first.front = rng.chance(50);
     first.prim_slot = prim_slot_t'(rng.next());
@@ -468,6 +500,27 @@ module tb_zs_late;
     result = late ? model_test(lane, first, writes) : '1;
     if (late) quads_tested++;
     targets = rng.range(1, 4);
+    if (mode == "disjoint") begin
+      bit stencil;
+      stencil = states[int'(first.state_id)].stencil_enable;
+      if (rng.chance(50)) targets = 1;
+      if (continued && late && run[lane].late && (start - run[lane].test_due < longint'(TEST_CLOCKS))) begin
+        disjoint_pairs++;
+        if (stencil && run[lane].stencil) disjoint_stencil_pairs++;
+      end
+      if (!continued) begin
+        run[lane].valid = 1'b1;
+        run[lane].slot = slot;
+        run[lane].qx = first.qx;
+        run[lane].qy = first.qy;
+        run[lane].key = key;
+        run[lane].used = '0;
+      end
+      run[lane].used |= first.mask;
+      run[lane].test_due = start;
+      run[lane].late = late;
+      run[lane].stencil = stencil;
+    end
     due = start;
     for (int target = 0; target < targets; target++) begin
       retire_beat_t item;
@@ -558,6 +611,9 @@ module tb_zs_late;
     int     made;
     longint start;
     setup_pass(format, samples, size);
+    for (int lane = 0; lane < LANES; lane++) run[lane].valid = 1'b0;
+    disjoint_pairs = 0;
+    disjoint_stencil_pairs = 0;
     tick();
     write_states();
     write_planes();
@@ -570,6 +626,7 @@ module tb_zs_late;
           longint after;
           after = (schedule[lane].size() != 0) ? schedule[lane][$].due + longint'(rng.range(min_interval(), 3))
               : cycle + 2;
+          if ((mode == "disjoint") && (schedule[lane].size() != 0)) after = schedule[lane][$].due + longint'(min_interval());
           make_quad(lane, after, rng.chance(85));
           made++;
         end
@@ -584,6 +641,12 @@ module tb_zs_late;
     check_buffer(label);
     $display("[%s] %0d quads in %0d cycles: %0d late quads tested, %0d later beats, %0d samples tested, %0d killed",
              label, made, cycle - start, quads_tested, later_beats, samples_tested, samples_killed);
+    if (mode == "disjoint") begin
+      $display("[%s] late tests at one position with disjoint samples less than %0d clocks apart: %0d, %0d of them both with stencil enabled",
+               label, TEST_CLOCKS, disjoint_pairs, disjoint_stencil_pairs);
+      if (disjoint_pairs == 0) fail({label, ": no late tests with disjoint samples back to back"});
+      if (disjoint_stencil_pairs == 0) fail({label, ": no stencil-writing late tests with disjoint samples back to back"});
+    end
   endtask
 
   function automatic bit busy();
@@ -778,7 +841,7 @@ module tb_zs_late;
     i_rst_n <= 1'b1;
     tick();
 
-    if (mode == "random") begin
+    if ((mode == "random") || (mode == "disjoint")) begin
       run_phase("D24S8 1x", DEPTH_D24S8, SAMPLES_1, TILE_16X16);
       run_phase("D32F 1x", DEPTH_D32F_S8, SAMPLES_1, TILE_32X32);
       run_phase("D24S8 2x", DEPTH_D24S8, SAMPLES_2, TILE_32X16);

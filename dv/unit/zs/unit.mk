@@ -41,6 +41,13 @@ zs_late_random_ARGS  := +seed_name=zs_late_every_format +mode=random +quads=2000
 zs_late_random_EXTRA = $(ZS_LATE_EXTRA)
 test-zs_late_random: $(BUILD)/model/libbkn_model.a
 
+UNIT_TESTS += zs_late_disjoint
+zs_late_disjoint_TOP   := tb_zs_late
+zs_late_disjoint_FILES := $(ZS_LATE_FILES)
+zs_late_disjoint_ARGS  := +seed_name=zs_late_disjoint_back_to_back +mode=disjoint +quads=1500
+zs_late_disjoint_EXTRA = $(ZS_LATE_EXTRA)
+test-zs_late_disjoint: $(BUILD)/model/libbkn_model.a
+
 UNIT_TESTS += zs_late_two_targets
 zs_late_two_targets_TOP   := tb_zs_late
 zs_late_two_targets_FILES := $(ZS_LATE_FILES)
