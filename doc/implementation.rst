@@ -90,12 +90,15 @@ RAM                                                    Count   Words x bits Macr
 ``g_blend`` state records                              4       128 x 172    128x64           1                12
 ``u_resolve_store`` beat buffers                       2       16 x 289     32x46            1                14
 ``u_tile_buffer`` colour, 8 byte groups                8       512 x 256    128x64           1                128
-``u_tile_buffer`` depth, 32 byte groups                8       128 x 256    128x64           1                32
-``u_tile_buffer`` stencil, 32 byte groups              8       32 x 256     32x46            1                48
+``u_tile_buffer`` depth and mirror, 32 byte groups     16      128 x 256    128x64           1                64
+``u_tile_buffer`` stencil and mirror, 32 byte groups   16      32 x 256     32x46            1                96
 =====================================================  ======  ===========  ===============  ===============  ======
 
-In all, 623 macros with 145,417 um2 of macro area. Each tile buffer RAM
-(``bkn_tile_buffer_ram``) is one ``bkn_ram_1r1w_mask``, one per lane and bank.
+In all, 623 macros with 145,417 um2 of macro area in the synthesis run, which
+came before the depth and stencil mirrors. By the macro shapes above the mirrors
+add 80 macros and 12,762 um2, which no synthesis run has measured yet. Each tile
+buffer RAM (``bkn_tile_buffer_ram``) is one ``bkn_ram_1r1w_mask``, one per lane
+and bank, and a depth or stencil bank has a second one as its mirror.
 
 Synthesis and timing
 --------------------

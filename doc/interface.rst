@@ -456,7 +456,7 @@ Tile store timing
 
 A tile's store starts when its last quad has retired. Its first write burst is presented on the AW channel of a manager (AWVALID) within 40 clocks of the later of the tile's last retire and its tile end (see the note below). A quad retires when its last beat reaches the tile buffer. A quad that was not parked does so within 10 clocks of its last return beat, so when it is the tile's last quad to retire the burst follows that beat within 50 clocks. A parked quad retires within the bound of Return timing and parking. The 40 clocks hold when at most two tiles finish in the same clock, no burst of another write stream is waiting at the memory port, no flush write is in flight and the memory takes every W beat when it is presented.
 
-The first burst of a tile passes every burst of older tiles that the store has read but not yet presented, and a manager grants a tile store only while at most one tile store burst granted there is still waiting for its last W beat. From the last retire to AWVALID it takes at most 38 clocks when no depth or stencil read waits. The slot's completion comes 3 clocks before its last write lands, and the slot then waits 6 clocks. An older burst that the store engine started before the completion holds it for at most 2 clocks more. The tile's first burst reads for up to 8 clocks, then takes 1 clock of capture, 6 of averaging and 2 to queue its request. At the memory port up to three bursts of at most four beats each can go ahead of it on its manager (one still sending data, one already presented by its own engine and one of the other engine), which takes up to 14 clocks, and AWVALID follows its grant by 1 clock. The colour targets are stored before depth, so the tile's first burst is a colour burst unless every target is discarded. Depth and stencil reads share one RAM per bank and lane with the depth tests of the tiles that render in that bank. There a store read takes turns with early tests, so a first burst that reads depth can take up to 8 clocks longer, and a late test read delays it for as long as late quads retire in the bank, for which no bound is given. A stored row of more than four beats (RGBA16F and D32F_S8X24 at a tile width of 32) is written as two bursts, the first of four beats.
+The first burst of a tile passes every burst of older tiles that the store has read but not yet presented, and a manager grants a tile store only while at most one tile store burst granted there is still waiting for its last W beat. From the last retire to AWVALID it takes at most 38 clocks. The slot's completion comes 3 clocks before its last write lands, and the slot then waits 6 clocks. An older burst that the store engine started before the completion holds it for at most 2 clocks more. The tile's first burst reads for up to 8 clocks, then takes 1 clock of capture, 6 of averaging and 2 to queue its request. At the memory port up to three bursts of at most four beats each can go ahead of it on its manager (one still sending data, one already presented by its own engine and one of the other engine), which takes up to 14 clocks, and AWVALID follows its grant by 1 clock. Store reads of depth and stencil never wait for the depth tests, so the same sum holds when the tile's first burst reads depth, as in a pass whose every target is discarded. A stored row of more than four beats (RGBA16F and D32F_S8X24 at a tile width of 32) is written as two bursts, the first of four beats.
 
 Note that a tile ends only when the rasterizer has finished its last triangle. When the last triangles of a tile send no quad to the shader array (their quads are killed by the early depth test or cover no sample), the 40 clocks count from the later of the last retire and the tile's end reaching the order unit (Baikonur-TBR microarchitecture, "Tile buffer").
 

@@ -238,7 +238,7 @@ Within a slot, a lane's quads of the tile are numbered in raster order of the la
 
 Each colour bank of a lane is built from 16 part RAMs, one per smallest slot (32 words), and every part has its own read and write port. A slot of a larger footprint takes several whole parts, so no two slots share a part. Requests of one clock meet only when they address the same part, and there retire has priority over store reads and load writes. A slot that is being stored or loaded has no quad in flight, so its colour store reads and load writes are granted in every clock in which they are made, however busy the other slots of the bank are. The parts are 1R1W arrays of 32 words in 32-bit write groups.
 
-A depth or stencil bank is one RAM. There early depth and store reads take turns when both are made in one clock, so a store read waits at most one clock, and load writes wait for early depth writes. The late test has priority over both: ``i_late_depth_rd_en`` and ``i_late_stencil_rd_en`` mark a read of the shared ``zs`` port that store must not take. Because the depth and stencil reads of a D32F_S8X24 store can be granted in different clocks, the store assembles each 8-byte pixel from two captures, the depth capture writing bytes 0 to 3 and the stencil capture byte 4.
+A depth or stencil bank is one RAM and a mirror of it. Every write goes to both, the early and late tests read the RAM and the store reads the mirror, so a depth or stencil store read is granted in every clock in which it is made, however many tests the other slots of the bank run. A shared port could not give that, because a late test cannot wait and quads can retire in a bank without pause. Parts per slot, as colour has, would also separate the store from the tests, but a part of the smallest slot holds 8 depth words and 2 stencil words per lane, which would be built of flops at far more area than the 40 KB of mirror macros. Load writes wait for early and late depth writes to the same RAM. The store assembles each 8-byte D32F_S8X24 pixel from two captures, the depth capture writing bytes 0 to 3 and the stencil capture byte 4.
 
 Blend
 -----
@@ -294,7 +294,7 @@ The store starts a finished slot only once its clear or load has completed (``sl
 Store start
 ^^^^^^^^^^^
 
-Because colour store reads are never refused (see Tile buffer), the time from a slot's last retire beat to its first burst request depends only on the shapes involved. It is 2 clocks to ``slot_done``, 6 to settle, up to one burst of an older slot still being read by the engine, the first burst's own reads, 1 clock of capture, 6 of averaging and 2 to queue the request. Engines start no burst of an older slot while a finished slot settles, so the older burst overlaps the settling clocks.
+Because store reads of colour, depth and stencil are never refused (see Tile buffer), the time from a slot's last retire beat to its first burst request depends only on the shapes involved. It is 2 clocks to ``slot_done``, 6 to settle, up to one burst of an older slot still being read by the engine, the first burst's own reads, 1 clock of capture, 6 of averaging and 2 to queue the request. Engines start no burst of an older slot while a finished slot settles, so the older burst overlaps the settling clocks.
 
 The first burst of a slot is the one that an engine takes from the queue of fresh slots. Its beats and address go into the engine's urgent queues (room for four bursts), and the engine presents an urgent request ahead of its queued requests of older slots. A request already presented stays until the memory port takes it, and the beats leave in the order in which the requests were taken, which a one-bit queue per engine records. The urgent path is what keeps the start bound when stores fall behind rendering: the engine reads up to 16 beats ahead of the memory port, and without it the first burst of a new tile would queue behind them. A burst reads for beats x steps clocks, which is 4 for a 32-pixel RGBA8 row at 1x. A row of more than four beats is cut into two bursts, so no burst reads for more than 8 clocks (4 beats of two words per lane, as for RGBA16F at 4x). The unit figures are in the README.
 

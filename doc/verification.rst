@@ -154,10 +154,13 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - fails, listed (1.27 px/clock, parking not built)
    * - top_retire_store
      - Store start of every tile of 400 random triangles on 16x16 tiles against the specification's Tile store timing. The first store burst (target or depth) must follow the later of the last retire and the tile end at the order unit by at most 40 clocks, and the last return by at most 50 clocks where that quad was not parked and retired last
-     - passes (worst 23 cycles over 256 tiles, last return to first burst worst 29)
+     - passes (worst 24 cycles over 256 tiles, last return to first burst worst 30)
    * - top_retire_store_busy
      - The store start of top_retire_store under the conditions of review case R2-6: full 16x16 tiles drawn with blending on every quad, so that all four lanes are busy and many tiles of one bank render together, and then two tiles whose only quads return on one clock (shader held, then oldest first at one clock) while the tiles below them render
      - passes (worst 20 cycles in the blending step, 19 in the step with two tiles on one clock)
+   * - top_retire_store_depth
+     - The store start of top_retire_store for passes whose every target is discarded and whose depth is stored, D24S8 and then D32F_S8X24, 300 random triangles on 128 x 128 pixels in 16x16 tiles drawn with two states, one of which may discard so that its quads are tested late. The first burst of every tile reads depth while the other tiles of its bank run early and late tests
+     - passes (worst 20 cycles with D24S8 and 26 with D32F_S8X24, 64 tiles each)
    * - top_strip_bin
      - Strip binning at 16x16 (1 row per strip), 32x16 (2 rows, strip tile order, an empty strip sent as a marker), 32x32 (1 row, Morton order, TLAST on the third of five strips) and 16x16 (4 rows, a large list per strip, an end of strip, a culled triangle and a marker after the last strip). Each strip's headers, lists and records against the model, the image bit for bit, and at least one STRIP_DONE
      - passes

@@ -16,7 +16,6 @@ module bkn_tile_buffer
     input  ram_word_t     [      LANES-1:0] i_color_wr_data,
     input  word_mask_t    [      LANES-1:0] i_color_wr_mask,
     input  logic          [      LANES-1:0] i_zs_depth_rd_en,
-    input  logic          [      LANES-1:0] i_late_depth_rd_en,
     output logic          [      LANES-1:0] o_zs_depth_rd_grant,
     input  depth_addr_t   [      LANES-1:0] i_zs_depth_rd_addr,
     output ram_word_t     [      LANES-1:0] o_zs_depth_rd_data,
@@ -25,7 +24,6 @@ module bkn_tile_buffer
     input  ram_word_t     [      LANES-1:0] i_zs_depth_wr_data,
     input  word_mask_t    [      LANES-1:0] i_zs_depth_wr_mask,
     input  logic          [      LANES-1:0] i_zs_stencil_rd_en,
-    input  logic          [      LANES-1:0] i_late_stencil_rd_en,
     output logic          [      LANES-1:0] o_zs_stencil_rd_grant,
     input  stencil_addr_t [      LANES-1:0] i_zs_stencil_rd_addr,
     output ram_word_t     [      LANES-1:0] o_zs_stencil_rd_data,
@@ -164,7 +162,7 @@ module bkn_tile_buffer
           .DEPTH  (COLOR_BANK_WORDS),
           .GROUPS (COLOR_GROUPS),
           .REGIONS(MAX_TARGETS),
-          .SHARED (1'b0)
+          .MIRROR (1'b0)
       ) u_color (
           .i_clk(i_clk),
           .i_rst_n(i_rst_n),
@@ -196,12 +194,12 @@ module bkn_tile_buffer
           .o_b_wr_grant(color_b_wr_grant[bank])
       );
 
-      // Depth and stencil: a late test read goes first, then early depth and store take turns
+      // Depth and stencil: store reads take a mirror, so no read waits
       bkn_tile_buffer_bank #(
           .DEPTH  (DEPTH_BANK_WORDS),
           .GROUPS (DS_GROUPS),
           .REGIONS(1),
-          .SHARED (1'b1),
+          .MIRROR (1'b1),
           .PARTS  (1)
       ) u_depth (
           .i_clk(i_clk),
@@ -215,8 +213,7 @@ module bkn_tile_buffer
           .i_a_rd_en    (i_zs_depth_rd_en[lane] && (i_zs_depth_rd_addr[lane][DEPTH_BANK_BITS] == 1'(bank))),
           .i_a_rd_addr(i_zs_depth_rd_addr[lane][DEPTH_BANK_BITS-1:0]),
           .o_a_rd_grant(depth_a_rd_grant[bank]),
-          .i_b_rd_en    (i_store_depth_rd_en[lane] && !i_late_depth_rd_en[lane]
-                         && (i_store_depth_rd_addr[lane][DEPTH_BANK_BITS] == 1'(bank))),
+          .i_b_rd_en    (i_store_depth_rd_en[lane] && (i_store_depth_rd_addr[lane][DEPTH_BANK_BITS] == 1'(bank))),
           .i_b_rd_addr(i_store_depth_rd_addr[lane][DEPTH_BANK_BITS-1:0]),
           .o_b_rd_grant(depth_b_rd_grant[bank]),
           .o_a_rd_data(depth_a_data[bank]),
@@ -236,7 +233,7 @@ module bkn_tile_buffer
           .DEPTH  (STENCIL_BANK_WORDS),
           .GROUPS (DS_GROUPS),
           .REGIONS(1),
-          .SHARED (1'b1),
+          .MIRROR (1'b1),
           .PARTS  (1)
       ) u_stencil (
           .i_clk(i_clk),
@@ -250,8 +247,7 @@ module bkn_tile_buffer
           .i_a_rd_en    (i_zs_stencil_rd_en[lane] && (i_zs_stencil_rd_addr[lane][STENCIL_BANK_BITS] == 1'(bank))),
           .i_a_rd_addr(i_zs_stencil_rd_addr[lane][STENCIL_BANK_BITS-1:0]),
           .o_a_rd_grant(stencil_a_rd_grant[bank]),
-          .i_b_rd_en    (i_store_stencil_rd_en[lane] && !i_late_stencil_rd_en[lane]
-                         && (i_store_stencil_rd_addr[lane][STENCIL_BANK_BITS] == 1'(bank))),
+          .i_b_rd_en    (i_store_stencil_rd_en[lane] && (i_store_stencil_rd_addr[lane][STENCIL_BANK_BITS] == 1'(bank))),
           .i_b_rd_addr(i_store_stencil_rd_addr[lane][STENCIL_BANK_BITS-1:0]),
           .o_b_rd_grant(stencil_b_rd_grant[bank]),
           .o_a_rd_data(stencil_a_data[bank]),

@@ -7,7 +7,7 @@ module bkn_tile_buffer_bank
     parameter  int unsigned DEPTH        = COLOR_BANK_WORDS,
     parameter  int unsigned GROUPS       = 8,
     parameter  int unsigned REGIONS      = MAX_TARGETS,
-    parameter  bit          SHARED       = 1'b0,
+    parameter  bit          MIRROR       = 1'b0,
     parameter  int unsigned PARTS        = BANK_SLOTS,
     localparam int unsigned ADDR_WIDTH   = $clog2(DEPTH),
     localparam int unsigned GROUP_BYTES  = WORD_BYTES / GROUPS,
@@ -90,27 +90,12 @@ module bkn_tile_buffer_bank
   // Cleared words read as the clear value until their first write
   logic [DEPTH-1:0] cleared_r;
 
-  // Arbitrate the read port of each part
-  logic             prefer_b_r;
-  logic             rd_conflict;
+  // Grant the read ports: retire reads always, store reads where retire leaves the part free
+  logic rd_conflict;
 
-  assign rd_conflict = i_a_rd_en && i_b_rd_en && (part_of(i_a_rd_addr) == part_of(i_b_rd_addr));
-
-  if (SHARED) begin : g_shared
-    assign o_a_rd_grant = i_rst_n && i_a_rd_en && (!rd_conflict || !prefer_b_r);
-    assign o_b_rd_grant = i_rst_n && i_b_rd_en && (!rd_conflict || prefer_b_r);
-  end else begin : g_priority
-    assign o_a_rd_grant = i_rst_n && i_a_rd_en;
-    assign o_b_rd_grant = i_rst_n && i_b_rd_en && !rd_conflict;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      prefer_b_r <= 1'b0;
-    end else if (rd_conflict) begin
-      prefer_b_r <= !prefer_b_r;
-    end
-  end
+  assign rd_conflict = !MIRROR && i_a_rd_en && i_b_rd_en && (part_of(i_a_rd_addr) == part_of(i_b_rd_addr));
+  assign o_a_rd_grant = i_rst_n && i_a_rd_en;
+  assign o_b_rd_grant = i_rst_n && i_b_rd_en && !rd_conflict;
 
   // Keep the flag, source and part of each word read, as of the clock it was read in
   logic                 a_cleared_r;
@@ -120,6 +105,7 @@ module bkn_tile_buffer_bank
   part_t                a_part_r;
   part_t                b_part_r;
   ram_word_t [PARTS-1:0] part_data;
+  ram_word_t [PARTS-1:0] b_part_data;
 
   always_ff @(posedge i_clk) begin
     if (o_a_rd_grant) begin
@@ -135,7 +121,7 @@ module bkn_tile_buffer_bank
   end
 
   assign o_a_rd_data = a_cleared_r ? i_pattern[a_source_r.copy][a_source_r.region] : part_data[a_part_r];
-  assign o_b_rd_data = b_cleared_r ? i_pattern[b_source_r.copy][b_source_r.region] : part_data[b_part_r];
+  assign o_b_rd_data = b_cleared_r ? i_pattern[b_source_r.copy][b_source_r.region] : b_part_data[b_part_r];
 
   // Arbitrate the write port of each part
   logic                    wr_conflict;
@@ -184,11 +170,13 @@ module bkn_tile_buffer_bank
 
   // One RAM per part
   for (genvar part = 0; part < PARTS; part++) begin : g_part
-    logic                   rd_a;
-    logic                   wr_a;
-    logic                   wr_b;
+    logic rd_a;
+    logic rd_b;
+    logic wr_a;
+    logic wr_b;
 
     assign rd_a = o_a_rd_grant && (part_of(i_a_rd_addr) == part_t'(part));
+    assign rd_b = o_b_rd_grant && (part_of(i_b_rd_addr) == part_t'(part));
     assign wr_a = a_write && (part_of(i_a_wr_addr) == part_t'(part));
     assign wr_b = b_write && (part_of(i_b_wr_addr) == part_t'(part));
 
@@ -197,7 +185,7 @@ module bkn_tile_buffer_bank
         .DEPTH (PART_DEPTH)
     ) u_ram (
         .i_clk      (i_clk),
-        .i_rd_en    (rd_a || (o_b_rd_grant && (part_of(i_b_rd_addr) == part_t'(part)))),
+        .i_rd_en    (rd_a || (!MIRROR && rd_b)),
         .i_rd_addr  (rd_a ? local_of(i_a_rd_addr) : local_of(i_b_rd_addr)),
         .o_rd_data  (part_data[part]),
         .i_wr_en    (wr_a || wr_b),
@@ -205,6 +193,27 @@ module bkn_tile_buffer_bank
         .i_wr_data  (wr_a ? a_wr_data : b_wr_data),
         .i_wr_groups(wr_a ? a_wr_groups : b_wr_groups)
     );
+
+    // Give store reads a copy of their own that takes every write, so that they never wait
+    // for the depth tests. A late test cannot wait, and retiring quads could hold off a
+    // shared port without bound.
+    if (MIRROR) begin : g_mirror
+      bkn_tile_buffer_ram #(
+          .GROUPS(GROUPS),
+          .DEPTH (PART_DEPTH)
+      ) u_mirror (
+          .i_clk      (i_clk),
+          .i_rd_en    (rd_b),
+          .i_rd_addr  (local_of(i_b_rd_addr)),
+          .o_rd_data  (b_part_data[part]),
+          .i_wr_en    (wr_a || wr_b),
+          .i_wr_addr  (wr_a ? local_of(i_a_wr_addr) : local_of(i_b_wr_addr)),
+          .i_wr_data  (wr_a ? a_wr_data : b_wr_data),
+          .i_wr_groups(wr_a ? a_wr_groups : b_wr_groups)
+      );
+    end else begin : g_single
+      assign b_part_data[part] = part_data[part];
+    end
   end
 
   // Set the flags of a cleared slot, drop the flags of written words
@@ -245,18 +254,21 @@ module bkn_tile_buffer_bank
     else $error("bkn_tile_buffer_bank: write mask %h splits a RAM group", i_b_wr_mask);
   end
 
-  // Two grants of one clock go to different parts
+  // Two grants of one clock go to different parts unless the store reads a mirror
   a_rd_grant_parts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_a_rd_grant && o_b_rd_grant |-> part_of(i_a_rd_addr) != part_of(i_b_rd_addr));
+      o_a_rd_grant && o_b_rd_grant && !MIRROR |-> part_of(i_a_rd_addr) != part_of(i_b_rd_addr));
 
   a_wr_grant_parts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_a_wr_en && o_b_wr_grant |-> part_of(i_a_wr_addr) != part_of(i_b_wr_addr));
 
-  if (!SHARED) begin : g_priority_check
-    a_priority_reader :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_a_rd_en |-> o_a_rd_grant);
+  a_priority_reader :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_a_rd_en |-> o_a_rd_grant);
+
+  if (MIRROR) begin : g_mirror_check
+    a_mirror_reader :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_b_rd_en |-> o_b_rd_grant);
   end
 
   a_clear_range :

@@ -304,8 +304,6 @@ module bkn_top
   ram_word_t [LANES-1:0] zs_depth_wr_data;
   byte_enable_t [LANES-1:0] zs_depth_wr_mask;
   logic [LANES-1:0] zs_stencil_rd_en;
-  logic [LANES-1:0] late_depth_rd_en;
-  logic [LANES-1:0] late_stencil_rd_en;
   quad_mask_t [LANES-1:0] survivors;
   logic [LANES-1:0] zs_stencil_rd_grant;
   stencil_addr_t [LANES-1:0] zs_stencil_rd_addr;
@@ -767,8 +765,6 @@ module bkn_top
       .i_retire_beat_valid (retire_beat_valid),
       .i_retire_beat       (retire_beat),
       .o_survivors         (survivors),
-      .o_late_depth_rd_en  (late_depth_rd_en),
-      .o_late_stencil_rd_en(late_stencil_rd_en),
       .o_zs_depth_rd_en    (zs_depth_rd_en),
       .i_zs_depth_rd_grant (zs_depth_rd_grant),
       .o_zs_depth_rd_addr  (zs_depth_rd_addr),
@@ -906,7 +902,6 @@ module bkn_top
       .i_color_wr_data        (color_wr_data),
       .i_color_wr_mask        (color_wr_mask),
       .i_zs_depth_rd_en       (zs_depth_rd_en),
-      .i_late_depth_rd_en     (late_depth_rd_en),
       .o_zs_depth_rd_grant    (zs_depth_rd_grant),
       .i_zs_depth_rd_addr     (zs_depth_rd_addr),
       .o_zs_depth_rd_data     (zs_depth_rd_data),
@@ -915,7 +910,6 @@ module bkn_top
       .i_zs_depth_wr_data     (zs_depth_wr_data),
       .i_zs_depth_wr_mask     (zs_depth_wr_mask),
       .i_zs_stencil_rd_en     (zs_stencil_rd_en),
-      .i_late_stencil_rd_en   (late_stencil_rd_en),
       .o_zs_stencil_rd_grant  (zs_stencil_rd_grant),
       .i_zs_stencil_rd_addr   (zs_stencil_rd_addr),
       .o_zs_stencil_rd_data   (zs_stencil_rd_data),

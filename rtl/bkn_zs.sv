@@ -30,8 +30,6 @@ module bkn_zs
     input  logic          [      LANES-1:0] i_retire_beat_valid,
     input  retire_beat_t  [      LANES-1:0] i_retire_beat,
     output quad_mask_t    [      LANES-1:0] o_survivors,
-    output logic          [      LANES-1:0] o_late_depth_rd_en,
-    output logic          [      LANES-1:0] o_late_stencil_rd_en,
     output logic          [      LANES-1:0] o_zs_depth_rd_en,
     input  logic          [      LANES-1:0] i_zs_depth_rd_grant,
     output depth_addr_t   [      LANES-1:0] o_zs_depth_rd_addr,
@@ -97,6 +95,8 @@ module bkn_zs
     stencil_addr_t early_stencil_wr_addr;
     ram_word_t     early_stencil_wr_data;
     byte_mask_t    early_stencil_wr_mask;
+    logic          late_depth_rd_en;
+    logic          late_stencil_rd_en;
     logic          late_depth_wr_en;
     depth_addr_t   late_depth_rd_addr;
     depth_addr_t   late_depth_wr_addr;
@@ -129,14 +129,14 @@ module bkn_zs
         .i_retire_beat      (i_retire_beat[lane]),
         .o_survivors        (o_survivors[lane]),
         .o_hold             (hold),
-        .o_depth_rd_en      (o_late_depth_rd_en[lane]),
+        .o_depth_rd_en      (late_depth_rd_en),
         .o_depth_rd_addr    (late_depth_rd_addr),
         .i_depth_rd_data    (i_zs_depth_rd_data[lane]),
         .o_depth_wr_en      (late_depth_wr_en),
         .o_depth_wr_addr    (late_depth_wr_addr),
         .o_depth_wr_data    (late_depth_wr_data),
         .o_depth_wr_mask    (late_depth_wr_mask),
-        .o_stencil_rd_en    (o_late_stencil_rd_en[lane]),
+        .o_stencil_rd_en    (late_stencil_rd_en),
         .o_stencil_rd_addr  (late_stencil_rd_addr),
         .i_stencil_rd_data  (i_zs_stencil_rd_data[lane]),
         .o_stencil_wr_en    (late_stencil_wr_en),
@@ -148,14 +148,14 @@ module bkn_zs
     );
 
     // Share the lane's ports, the late test first
-    assign o_zs_depth_rd_en[lane] = o_late_depth_rd_en[lane] || early_depth_rd_en;
-    assign o_zs_depth_rd_addr[lane] = o_late_depth_rd_en[lane] ? late_depth_rd_addr : early_depth_rd_addr;
+    assign o_zs_depth_rd_en[lane] = late_depth_rd_en || early_depth_rd_en;
+    assign o_zs_depth_rd_addr[lane] = late_depth_rd_en ? late_depth_rd_addr : early_depth_rd_addr;
     assign o_zs_depth_wr_en[lane] = late_depth_wr_en || early_depth_wr_en;
     assign o_zs_depth_wr_addr[lane] = late_depth_wr_en ? late_depth_wr_addr : early_depth_wr_addr;
     assign o_zs_depth_wr_data[lane] = late_depth_wr_en ? late_depth_wr_data : early_depth_wr_data;
     assign o_zs_depth_wr_mask[lane] = late_depth_wr_en ? late_depth_wr_mask : early_depth_wr_mask;
-    assign o_zs_stencil_rd_en[lane] = o_late_stencil_rd_en[lane] || early_stencil_rd_en;
-    assign o_zs_stencil_rd_addr[lane] = o_late_stencil_rd_en[lane] ? late_stencil_rd_addr
+    assign o_zs_stencil_rd_en[lane] = late_stencil_rd_en || early_stencil_rd_en;
+    assign o_zs_stencil_rd_addr[lane] = late_stencil_rd_en ? late_stencil_rd_addr
         : early_stencil_rd_addr;
     assign o_zs_stencil_wr_en[lane] = late_stencil_wr_en || early_stencil_wr_en;
     assign o_zs_stencil_wr_addr[lane] = late_stencil_wr_en ? late_stencil_wr_addr : early_stencil_wr_addr;
@@ -223,7 +223,7 @@ module bkn_zs
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !(late_update_valid && early_update_valid));
     a_late_granted :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_late_depth_rd_en[lane] |-> i_zs_depth_rd_grant[lane]);
+        late_depth_rd_en |-> i_zs_depth_rd_grant[lane]);
 `endif
   end
 

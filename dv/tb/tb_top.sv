@@ -924,6 +924,24 @@ module tb_top;
           end
         end
       end
+      "retire_store_depth": begin
+        // Every target discarded and depth stored, D24S8 then D32F_S8X24, with late tests in
+        // every bank while the stores read depth
+        if (step > 1) return 0;
+        spec_store_clear();
+        shader.clear_figures();
+        set_memory(20, 20, 100, 0);
+        plan_defaults(128, 128, 0, step + 1);
+        plan_pass.color_discard = 4'hF;
+        for (int s = 0; s < 2; s++) begin
+          plan_states[s].depth_enable = 1;
+          plan_states[s].depth_func   = 7;
+          plan_states[s].depth_write  = 1;
+          plan_states[s].may_discard  = (s == 1);
+        end
+        plan_pass.state_count = 2;
+        random_scene(random, 300, 128, 128, 16, 1024, 2, plan_beats);
+      end
       "hiz": begin
         // Steps in pairs, hierarchical Z on and then off: an occluder and triangles behind it,
         // the review case R2-2 with ALWAYS quads still in flight, and stencil writes behind it
@@ -1740,7 +1758,7 @@ module tb_top;
       end
 
       // Specification tests
-      "retire_store", "retire_store_busy": begin
+      "retire_store", "retire_store_busy", "retire_store_depth": begin
         longint signed worst = -1000;
         int unsigned worst_key = 0;
         longint unsigned worst_old = 0;

@@ -158,3 +158,10 @@ top_retire_store_FILES := $(TB_TOP_FILES)
 top_retire_store_ARGS := +test=retire_store +seed_name=retire_and_store
 top_retire_store_EXTRA = $(TB_MODEL_EXTRA)
 test-top_retire_store: $(TB_MODEL_LIBRARY)
+
+TOP_TESTS += top_retire_store_depth
+top_retire_store_depth_TOP := tb_top
+top_retire_store_depth_FILES := $(TB_TOP_FILES)
+top_retire_store_depth_ARGS := +test=retire_store_depth +seed_name=depth_only_stores
+top_retire_store_depth_EXTRA = $(TB_MODEL_EXTRA)
+test-top_retire_store_depth: $(TB_MODEL_LIBRARY)

@@ -170,7 +170,6 @@ module tb_tile_buffer;
       .i_color_wr_data         (color_wr_data),
       .i_color_wr_mask         (color_wr_mask),
       .i_zs_depth_rd_en        (zs_depth_rd_en),
-      .i_late_depth_rd_en      ('0),
       .o_zs_depth_rd_grant     (zs_depth_rd_grant),
       .i_zs_depth_rd_addr      (zs_depth_rd_addr),
       .o_zs_depth_rd_data      (zs_depth_rd_data),
@@ -179,7 +178,6 @@ module tb_tile_buffer;
       .i_zs_depth_wr_data      (zs_depth_wr_data),
       .i_zs_depth_wr_mask      (zs_depth_wr_mask),
       .i_zs_stencil_rd_en      (zs_stencil_rd_en),
-      .i_late_stencil_rd_en    ('0),
       .o_zs_stencil_rd_grant   (zs_stencil_rd_grant),
       .i_zs_stencil_rd_addr    (zs_stencil_rd_addr),
       .o_zs_stencil_rd_data    (zs_stencil_rd_data),
@@ -227,7 +225,6 @@ module tb_tile_buffer;
   bit        cleared        [      KINDS] [LANES] [COLOR_LANE_WORDS];
   int        bank_slots_log2[      BANKS];
   int        slot_copy      [      BANKS] [   16];
-  bit        prefer_store   [      KINDS] [LANES] [           BANKS];
   layout_t   layout         [PASS_COPIES];
 
   function automatic ram_word_t pattern(int kind, int addr);
@@ -297,7 +294,7 @@ module tb_tile_buffer;
   int        cleared_reads = 0;
   int        store_denied = 0;
   int        load_denied = 0;
-  int        turns = 0;
+  int        mirror_reads = 0;
   int        clears = 0;
   bit        disjoint;
   int        disjoint_writes [KINDS];
@@ -316,12 +313,8 @@ module tb_tile_buffer;
         same_part = part(kind, request.a_rd_addr) == part(kind, request.b_rd_addr);
         expect_a_rd_grant[kind][lane] = request.a_rd;
         expect_b_rd_grant[kind][lane] = request.b_rd;
-        if (request.a_rd && request.b_rd && same_part) begin
-          int bank;
-          bank = request.a_rd_addr >> BANK_BITS[kind];
-          if (kind == COLOR || !prefer_store[kind][lane][bank]) expect_b_rd_grant[kind][lane] = 0;
-          else expect_a_rd_grant[kind][lane] = 0;
-        end
+        // Depth and stencil store reads take their mirror, so only colour reads meet
+        if (request.a_rd && request.b_rd && same_part && (kind == COLOR)) expect_b_rd_grant[kind][lane] = 0;
         expect_b_wr_grant[kind][lane] = request.b_wr
             && !(request.a_wr && (part(kind, request.a_wr_addr) == part(kind, request.b_wr_addr)));
       end
@@ -369,10 +362,7 @@ module tb_tile_buffer;
         if (request.b_wr && !expect_b_wr_grant[kind][lane]) load_denied++;
         if (request.a_rd && request.b_rd && (kind != COLOR)
             && (part(kind, request.a_rd_addr) == part(kind, request.b_rd_addr))) begin
-          int bank;
-          bank = request.a_rd_addr >> BANK_BITS[kind];
-          prefer_store[kind][lane][bank] = !prefer_store[kind][lane][bank];
-          turns++;
+          mirror_reads++;
         end
       end
     end
@@ -558,7 +548,6 @@ module tb_tile_buffer;
     for (int kind = 0; kind < KINDS; kind++) begin
       for (int lane = 0; lane < LANES; lane++) begin
         for (int word = 0; word < COLOR_LANE_WORDS; word++) cleared[kind][lane][word] = 0;
-        for (int bank = 0; bank < BANKS; bank++) prefer_store[kind][lane][bank] = 0;
         check_a[kind][lane] = 0;
         check_b[kind][lane] = 0;
       end
@@ -683,8 +672,8 @@ module tb_tile_buffer;
     $display("[tile_buffer] %0d reads checked, %0d of them of cleared words, %0d clears",
              reads_checked, cleared_reads, clears);
     $display(
-        "[tile_buffer] store reads waited %0d times, load writes waited %0d times, %0d shared-port turns",
-        store_denied, load_denied, turns);
+        "[tile_buffer] store reads waited %0d times, load writes waited %0d times, %0d depth or stencil store reads beside a test read of their RAM",
+        store_denied, load_denied, mirror_reads);
     if (cleared_reads == 0) report_error("no cleared word was read");
     if (disjoint) begin
       $display("[tile_buffer] writes of one word on consecutive clocks with disjoint bytes: colour %0d, depth %0d, stencil %0d",
@@ -696,7 +685,7 @@ module tb_tile_buffer;
           report_error($sformatf("no disjoint write pair of kind %0d behind a cleared word", kind));
       end
     end
-    if ((store_denied == 0) || (load_denied == 0) || (turns == 0))
+    if ((store_denied == 0) || (load_denied == 0) || (mirror_reads == 0))
       report_error("no port conflict was reached");
     if (errors == 0) begin
       $display("TEST PASSED");

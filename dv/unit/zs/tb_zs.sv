@@ -67,8 +67,6 @@ module tb_zs;
       /* verilator lint_off PINCONNECTEMPTY */
       // This bench drives early tests only
       .o_survivors          (),
-      .o_late_depth_rd_en   (),
-      .o_late_stencil_rd_en (),
       /* verilator lint_on PINCONNECTEMPTY */
       .o_zs_depth_rd_en     (depth_rd_en),
       .i_zs_depth_rd_grant  (depth_rd_grant),

@@ -37,8 +37,6 @@ module tb_zs_late;
   logic          [      LANES-1:0]       beat_valid;
   retire_beat_t  [      LANES-1:0]       beat;
   quad_mask_t    [      LANES-1:0]       survivors;
-  logic          [      LANES-1:0]       late_depth_rd_en;
-  logic          [      LANES-1:0]       late_stencil_rd_en;
   logic          [      LANES-1:0]       depth_rd_en;
   depth_addr_t   [      LANES-1:0]       depth_rd_addr;
   ram_word_t     [      LANES-1:0]       depth_rd_data;
@@ -76,8 +74,6 @@ module tb_zs_late;
       .i_retire_beat_valid  (beat_valid),
       .i_retire_beat        (beat),
       .o_survivors          (survivors),
-      .o_late_depth_rd_en   (late_depth_rd_en),
-      .o_late_stencil_rd_en (late_stencil_rd_en),
       .o_zs_depth_rd_en     (depth_rd_en),
       .i_zs_depth_rd_grant  (depth_rd_en),
       .o_zs_depth_rd_addr   (depth_rd_addr),
