@@ -130,7 +130,9 @@ Clock          Late lane (beat in clock 0)
 
 Blend computes beside the late test and, in its write stage (clock 5 of the beat), drops the bytes of every sample that is not in ``o_survivors``. A beat of a quad that is not late sees all survivors. The order unit adds 3 clocks, so a late quad reaches the tile buffer 8 clocks after its return.
 
-The late lane holds the ports in the clock of its read and in the clock three later, because the early lane writes two clocks after its own read and a late write lands five clocks after the late read. Two tests at one quad position must be at least five clocks apart, since a read is merged only with the write of its own clock. Blend relies on the same spacing for colour, and both units assert it.
+The late lane holds the ports in the clock of its read and in the clock three later, because the early lane writes two clocks after its own read and a late write lands five clocks after the late read. Two tests at one quad position whose masks meet must be at least five clocks apart, since a read is merged only with the write of its own clock. Tests whose masks are disjoint may follow each other in consecutive beat clocks. The depth and stencil RAMs have a write enable per byte, and a test writes only the depth and stencil bytes of its covered samples, so the bytes of other samples that it read before an earlier test's write landed are never written back. The same holds for the stencil byte of a D24S8 sample in the depth word and for the D32F_S8X24 stencil RAM, where four samples share each 32 bits of a word. Blend follows the same rule for colour (see Blend), and both units assert it.
+
+The pending count stays per position, whatever the masks of the quads. An early quad is therefore demoted behind every pending late quad at its position, also one that shares none of its samples, and the count falls once per late quad in whatever order the quads of the position retire. Late quads of one position with disjoint masks report on ``hiz_update`` in consecutive beat clocks, each with its own samples.
 
 A late 4x quad has two depth words, one for pixels 0 and 1 and one for pixels 2 and 3. The late lane tests the first word in the beat's own clock and the second one clock later, each through the table above, which the quad's interval of two leaves free. Blend's first colour word meets the first half's survivors and its later words meet the whole quad's, one clock behind. The kept mask is written from the second half, so a late 4x quad reaches the tile buffer 9 clocks after its return.
 
@@ -242,7 +244,7 @@ Within a slot, a lane's quads of the tile are numbered in raster order of the la
 
 Each colour bank of a lane is built from 16 part RAMs, one per smallest slot (32 words), and every part has its own read and write port. A slot of a larger footprint takes several whole parts, so no two slots share a part. Requests of one clock meet only when they address the same part, and there retire has priority over store reads and load writes. A slot that is being stored or loaded has no quad in flight, so its colour store reads and load writes are granted in every clock in which they are made, however busy the other slots of the bank are. The parts are 1R1W arrays of 32 words in 32-bit write groups.
 
-A depth or stencil bank is one RAM. There early depth and store reads take turns when both are made in one clock, so a store read waits at most one clock, and load writes wait for early depth writes. The late test has priority over both: ``i_late_depth_rd_en`` and ``i_late_stencil_rd_en`` mark a read of the shared ``zs`` port that store must not take. Because the depth and stencil reads of a D32F_S8X24 store can be granted in different clocks, the store assembles each 8-byte pixel from two captures, the depth capture writing bytes 0 to 3 and the stencil capture byte 4.
+A depth or stencil bank is one RAM and a mirror of it. Every write goes to both, the early and late tests read the RAM and the store reads the mirror, so a depth or stencil store read is granted in every clock in which it is made, however many tests the other slots of the bank run. A shared port could not give that, because a late test cannot wait and quads can retire in a bank without pause. Parts per slot, as colour has, would also separate the store from the tests, but a part of the smallest slot holds 8 depth words and 2 stencil words per lane, which would be built of flops at far more area than the 40 KB of mirror macros. Load writes wait for early and late depth writes to the same RAM. The store assembles each 8-byte D32F_S8X24 pixel from two captures, the depth capture writing bytes 0 to 3 and the stencil capture byte 4.
 
 Blend
 -----
@@ -263,6 +265,22 @@ Clock  R32F path (word read in clock 0)
 
 The path takes a whole word per clock, although a blended R32F beat holds the lane for twice its words, because a half-word path would write the last samples of a 4x beat 11 clocks after its return.
 
+Beats at one position
+^^^^^^^^^^^^^^^^^^^^^
+
+Quads whose sample masks are disjoint can retire in either order, so their beats can reach blend back to back. Blend writes only the samples of the beat's mask (less the samples that the late test killed), and every format keeps each sample in whole 32-bit write groups of the colour parts, one group for the 32-bit formats and two for RGBA16F. A word that a beat read before an earlier beat's write landed is therefore written back only in the groups of its own samples. Only beats whose masks meet need the forwarding distance:
+
+=====================================================================  ============================================
+Two beats at one position (copy, slot and quad coordinates)             Least distance from the first to the second
+=====================================================================  ============================================
+Masks disjoint, any targets, early or late                              The interval of the first beat
+Masks meet, different targets, not both first beats of late quads       The interval of the first beat
+Masks meet, same target                                                 5 clocks
+Masks meet, both first beats of late quads                              5 clocks
+=====================================================================  ============================================
+
+The interval of a late 4x beat already includes the clock of its second depth word. The masks are the beats' masks as the order unit sends them, so a check on the dispatched masks of the quads is stricter and also holds. ``a_same_bytes`` in ``bkn_blend`` and the spacing assertions of ``bkn_zs_late`` check the rule on the bytes and samples that meet. The latency does not change: the colour write comes five clocks after the beat and the late test's last depth write six clocks after it.
+
 Resolve and store
 -----------------
 
@@ -282,7 +300,7 @@ The store starts a finished slot only once its clear or load has completed (``sl
 Store start
 ^^^^^^^^^^^
 
-Because colour store reads are never refused (see Tile buffer), the time from a slot's last retire beat to its first burst request depends only on the shapes involved. It is 2 clocks to ``slot_done``, 6 to settle, up to one burst of an older slot still being read by the engine, the first burst's own reads, 1 clock of capture, 6 of averaging and 2 to queue the request. Engines start no burst of an older slot while a finished slot settles, so the older burst overlaps the settling clocks.
+Because store reads of colour, depth and stencil are never refused (see Tile buffer), the time from a slot's last retire beat to its first burst request depends only on the shapes involved. It is 2 clocks to ``slot_done``, 6 to settle, up to one burst of an older slot still being read by the engine, the first burst's own reads, 1 clock of capture, 6 of averaging and 2 to queue the request. Engines start no burst of an older slot while a finished slot settles, so the older burst overlaps the settling clocks.
 
 The first burst of a slot is the one that an engine takes from the queue of fresh slots. Its beats and address go into the engine's urgent queues (room for four bursts), and the engine presents an urgent request ahead of its queued requests of older slots. A request already presented stays until the memory port takes it, and the beats leave in the order in which the requests were taken, which a one-bit queue per engine records. The urgent path is what keeps the start bound when stores fall behind rendering: the engine reads up to 16 beats ahead of the memory port, and without it the first burst of a new tile would queue behind them. A burst reads for beats x steps clocks, which is 4 for a 32-pixel RGBA8 row at 1x. A row of more than four beats is cut into two bursts, so no burst reads for more than 8 clocks (4 beats of two words per lane, as for RGBA16F at 4x). The unit figures are in the README.
 
