@@ -185,6 +185,8 @@ module bkn_regs
     endcase
   end
 
+  // Load the response in the setup phase and clear it after the access phase, so that PRDATA
+  // and PSLVERR come straight from flops and are 0 outside the access phase
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       prdata_r   <= '0;
@@ -194,6 +196,9 @@ module bkn_regs
       prdata_r   <= (defined && !i_pwrite) ? read_value : '0;
       pslverr_r  <= !defined || (i_pwrite && (!writable || refused));
       write_ok_r <= i_pwrite && defined && writable && !refused;
+    end else begin
+      prdata_r  <= '0;
+      pslverr_r <= 1'b0;
     end
   end
 
@@ -207,8 +212,8 @@ module bkn_regs
   end
 
   assign o_pready  = pready_r;
-  assign o_prdata  = access ? prdata_r : '0;
-  assign o_pslverr = access && pslverr_r;
+  assign o_prdata  = prdata_r;
+  assign o_pslverr = pslverr_r;
 
   // Apply a write at the end of its access phase
   logic write;
