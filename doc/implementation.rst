@@ -258,7 +258,11 @@ and these copies with their read selection make up most of its cells.
 32 ``bkn_depth_sum`` instances linked in. It passes between flops, and its
 failing paths run from the hierarchical Z reject input (``i_hiz_reject``)
 through the unit to the deal output (``o_hiz_deal``), 145 cells deep, against
-30% of the period at each port. The path must be registered before hierarchical Z drives the input, which is tied off in ``bkn_top`` today.
+30% of the period at each port. That run predates the registered answer: the
+rasterizer now takes ``i_hiz_reject`` straight into a register and computes the
+deal from registers one clock later, so no path runs from the input to the
+output. The table row is the result of the earlier run, and the unit has not
+been synthesized again since.
 
 ``bkn_zs`` has no result. With only its ``bkn_depth_sum`` instances kept, ABC
 ran for more than 19 minutes on the rest and the run was stopped, because it

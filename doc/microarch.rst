@@ -67,7 +67,7 @@ Channel             Producer                 Consumer                  Payload  
 ``retire_beat``     quad_order               blend, zs                 ``retire_beat_t``   Pulse per lane, from the retire pipeline
 ``survivors``       zs                       blend                     ``quad_mask_t``     Level per lane. Samples of the beat in blend's write stage that passed the late test
 ``slot_done``       quad_order               tile_sched, then store    ``tile_slot_t``     Pulse. Every quad of the slot has retired and the tile end has passed
-``slot_free``       resolve_store            tile_sched                ``tile_slot_t``     Pulse. The slot's store has been issued and read out of the buffer
+``slot_free``       resolve_store            tile_sched, hiz           ``tile_slot_t``     Pulse. The slot's store has been issued and read out of the buffer
 ``pass_stored``     resolve_store            cmdq                      ``copy_t``          Pulse. Every store of the pass copy is acknowledged
 ``slot_ready``      tile_load                zs, resolve_store         32-bit mask         Level. Slot prepared (cleared or loaded)
 ==================  =======================  ========================  ==================  ===================================Pass state reaches the units as levels: ``o_bin_pass`` (``pass_t``) with ``o_bin_valid`` and ``o_bin_copy`` for the binning side, and ``o_rnd_pass[2]`` with ``o_rnd_valid[2]`` for the two rendering copies. A unit takes the copy named by the work it holds and never a live register.
@@ -82,7 +82,7 @@ Payload conventions
 - The pool fields of ``domain_t`` and ``release_t`` count 512-byte pool units from ``pool_base``, and an end is exclusive. Releases come in domain order. The list writer takes ``i_bin_pass`` at the first beat of a pass and holds ``o_bin_hits_ready`` low after the pass's end token until ``o_bin_done``.
 - A ``retire_beat`` carries the quad's tag, its first and last beat flags, the ``late`` flag and, on the first beat, the shader's depth and discard bits. Its mask is the dispatched mask less the discarded pixels, and the order unit keeps that mask for the quad's later beats. For a late quad the depth unit runs the late test on the first beat, keeps the passing mask per lane and tag, and applies it to the later beats, so blend writes only samples that passed. ``retire.late`` lets the depth unit count the late quads still pending at each position.
 - ``domain.segment`` marks a frame-binning domain that pool exhaustion ended. Its ``large_x0`` to ``large_y1`` give the union of the tile boxes of the domain's large primitives, inclusive, and the box is empty when ``large_x0`` is greater than ``large_x1``. A job with ``segment_final`` low stores every sample of every target and of depth-stencil unresolved to scratch and writes no target. A job with ``loaded`` high fills its slot from scratch instead of from the clear value or the target.
-- ``prim_sequence`` counts primitive tokens from 0 after reset and wraps. The rasterizer holds a quad until its token's handshake has completed in an earlier clock, so dispatch always sees a primitive's token before its quads. A tile token carries the sequence of the last token issued before it. The rasterizer is never more than 15 tokens ahead of the tokens that dispatch has taken, so at most 240 primitives are open at once. When the rasterizer issues a token, every lane that gets no quad with it, and whose last item carries a sequence 64 or more below the token's, receives a marker (``PAIR_MARKER``, no samples) carrying the token's sequence, so consecutive items on a lane differ by at most 64.
+- ``prim_sequence`` counts primitive tokens from 0 after reset and wraps. The rasterizer holds a quad while its token is still in the rasterizer's token queue, so dispatch always sees a primitive's token before its quads. A tile token carries the sequence of the last token issued before it. The rasterizer is never more than 15 tokens ahead of the tokens that dispatch has taken, so at most 240 primitives are open at once. A lane can trail the taken tokens by up to those 240, so the rasterizer decides a quad's release from the number of queued tokens and not from the sign of the 8-bit distance. When the rasterizer issues a token, every lane that gets no quad with it, and whose last item carries a sequence 64 or more below the token's, receives a marker (``PAIR_MARKER``, no samples) carrying the token's sequence, so consecutive items on a lane differ by at most 64.
 
 Memory clients
 ^^^^^^^^^^^^^^
@@ -96,7 +96,7 @@ List reader and rasterizer
 
 The list reader groups the entries of a tile that share a record block and reads each group as one burst per run of slots, plus the ID beats it needs: beat 14 for slots 0 to 7, beat 15 for slots 8 to 13. A run that reaches slot 13 brings beat 15 (and beat 14) along, and a beat the group does not need is dropped on arrival. Each group therefore costs at least two bursts unless its run reaches slot 13, so scattered triangles are bound by the 64 reads outstanding on the two managers.
 
-The rasterizer walks each pair in windows 16 pixels wide and 16, 8 or 4 rows tall (1x, 2x, 4x), one window per clock. A triangle window asks hierarchical Z which 8x8 blocks of the tile reject it in the clock it enters the cover stage (``hiz_query``), and its coverage waits ``HIZ_LATENCY`` clocks for the answer. Samples in rejected blocks are cleared before the window is dealt to the lane queues, and the lane queues and the token queue are ``HIZ_LATENCY - 1`` entries deeper to keep one window per clock. Windows that are held for the answer are not yet counted in ``hiz_deal``, so hierarchical Z reads its counts again just before it answers and takes the quads of the window being dealt from the deal itself (see Hierarchical Z).
+The rasterizer walks each pair in windows 16 pixels wide and 16, 8 or 4 rows tall (1x, 2x, 4x), one window per clock. A window starts on a block column (a multiple of 8 pixels), and at 1x also on a block row, so it touches at most two block columns and two block rows. Windows of 8 and 4 rows start on the pair's first quad row, because they touch at most two block rows from any quad row, and a start on a block row would add a row of windows. Within a 16-pixel tile this start adds no window. In a 32-pixel tile it can add a window column or row to a pair, which costs rate only where windows and not lanes bound it. A triangle window asks hierarchical Z which 8x8 blocks of the tile reject it in the clock it enters the cover stage (``hiz_query``), and its coverage waits ``HIZ_LATENCY`` clocks for the answer. The answer is registered with the window on arrival, and the samples in rejected blocks are cleared in the next clock, when the window is dealt to the lane queues and ``hiz_deal`` reports the quads that each lane takes. The lane queues and the token queue are ``HIZ_LATENCY`` entries deeper to keep one window per clock. Windows that are held for the answer are not yet counted in ``hiz_deal``, so hierarchical Z reads its counts again just before it answers and counts the two windows that are answered but not yet dealt from their covered and rejected blocks (see Hierarchical Z).
 
 Incremental render
 ------------------
@@ -148,9 +148,9 @@ Fresh flags              128        The block still holds the start range of its
 Busy counts              128        Quads that can still move the block's range, 10 bits
 =======================  =========  ===========================================================================
 
-The depth unit reports every quad whose test wrote depth on ``hiz_update``: the early lane in its compute stage on the quad's last word, and the late lane in its test clock. The two reports never meet in one clock, because they share the lane's depth write port. The lane reduces the written samples to a range in two clocks and then reads the block's quad ranges. A write that covers every sample of the quad replaces the quad's range, and a partial one widens it. The quad ranges and the lane's block range are written four clocks after the report, and a read that misses the two writes before it takes them by forwarding. The prep handshake of a slot marks its blocks fresh in every lane. A fresh block reads as the copy's clear depth, converted as a shader depth, or after a load as the range from 0 to the largest value of the format. For D32F that is all ones, because loaded depth is not clamped.
+The depth unit reports every quad whose test wrote depth on ``hiz_update``: the early lane in its compute stage on the quad's last word, and the late lane in its test clock. The two reports never meet in one clock, because they share the lane's depth write port. The lane reduces the written samples to a range in two clocks and then reads the block's quad ranges. A write that covers every sample of the quad replaces the quad's range, and a partial one widens it. The quad ranges and the lane's block range are written four clocks after the report, and a read that misses the two writes before it takes them by forwarding. Reset and the free of a slot (``slot_free``, once the store has read the tile out) mark the slot's blocks fresh in every lane. A query reads a fresh block as the start range of its own tile: the clear depth of its pass copy, converted as a shader depth, or for a loaded tile the range from 0 to the largest value of the format. For D32F that is all ones, because loaded depth is not clamped. A write into a fresh block starts from the range that the slot's prep handshake recorded. A bank takes a new layout only once all its slots are free, so all its blocks are fresh then.
 
-A lane's busy count of a block rises by the quads that the lane takes from a window (``hiz_deal``) when the window's state writes depth, and falls when the early lane passes such a quad (``hiz_release``). It also rises for every quad that leaves the early lane late, whatever its state (``hiz_raise``), and falls when the depth unit lowers that quad's pending count (``hiz_lower``), six clocks after its retire. Falls take effect four clocks after their report, in the clock in which the range write of the same quad lands, so a block whose counts read zero already holds every write reported before. The counts are read in clock 1 with the block ranges, and again in clock 5, because the windows that were between query and deal in clock 1 have been dealt since. The window one stage ahead is dealt in clock 5 itself, so its quads are taken from the deal. A window that was rejected deals no quad and leaves its blocks free, so consecutive triangles over one block are each rejected. Quads dealt after clock 1 cannot have their range writes land before clock 5, so the ranges read in clock 1 hold for them.
+A lane's busy count of a block rises by the quads that the lane takes from a window (``hiz_deal``, one clock after the answer) when the window's state writes depth, and falls when the early lane passes such a quad (``hiz_release``). It also rises for every quad that leaves the early lane late, whatever its state (``hiz_raise``), and falls when the depth unit lowers that quad's pending count (``hiz_lower``), six clocks after its retire. Falls take effect four clocks after their report, in the clock in which the range write of the same quad lands, so a block whose counts read zero already holds every write reported before. The counts are read in clock 1 with the block ranges, and again in clock 5, because the windows that were between query and deal in clock 1 have been dealt since. The window one stage ahead (answered, dealt next clock) and the window two stages ahead (being dealt) are not in the counts yet. A window deals quads to exactly the blocks where it covers a sample and that it did not reject, so the unit takes these two windows' quads from their ``covered`` bits and their answers. A window that was rejected deals no quad and leaves its blocks free, so consecutive triangles over one block are each rejected. Quads dealt after clock 1 cannot have their range writes land before clock 5, so the ranges read in clock 1 hold for them.
 
 =====  ===========================================================================================
 Clock  Query (window in clock 0)
@@ -159,13 +159,14 @@ Clock  Query (window in clock 0)
 1      Blocks of the window, busy counts and fresh flags, block range reads, corners of the sample boxes
 2      Union of the four lanes' ranges, depth sums start
 3, 4   Depth sums
-5      Busy counts and the deal of the window ahead, bound against range, reject registered
-6      Answer, quads dealt and counted, PERF_HIZ_REJECTS step
+5      Busy counts and the covered blocks of the two windows ahead, bound against range, reject registered
+6      Answer, PERF_HIZ_REJECTS step
+7      Quads dealt (the rasterizer's registered answer) and counted
 =====  ===========================================================================================
 
-A window starts on any quad of the tile, so it touches up to three block columns and, at 1x, three block rows. The unit tests the blocks of its first two columns and rows, which fall in different parity classes. A block in a third column or row is never rejected from that window, so its samples there are always dealt, and the specification's rule that a reject is required does not hold for them. Quads are counted in every block that the window touches.
+The rasterizer starts every window on a block column, and at 1x on a block row, so a window touches at most two block columns and two block rows, which fall in different parity classes. The unit tests every block that the window touches, one per class.
 
-A tested block is rejected when all of the following hold: the pass has a depth attachment and ``hiz_off`` clear, the slot is prepared (``slot_ready``), the state has depth enabled with LESS, LEQUAL, GREATER or GEQUAL and no shader depth, no stencil operation of the triangle's facing can write (stencil disabled, a write mask of 0, or KEEP for all three operations), the depth plane is finite, the block is not busy, and the triangle's bound fails against the whole range. The bound is the depth interpolation at the corner of the block's sample box where the plane is lowest (LESS, LEQUAL) or highest (GREATER, GEQUAL), picked by the signs of the gradients. The box spans the block's pixel centres, widened by 64 at 2x and 96 at 4x in 1/256 pixel. The fused sum and the clamp are monotonic, so no sample of the block lies beyond the bound. A state with shader depth is never rejected, because its plane does not give its depth.
+A tested block is rejected when all of the following hold: the pass has a depth attachment and ``hiz_off`` clear, the state has depth enabled with LESS, LEQUAL, GREATER or GEQUAL and no shader depth, no stencil operation of the triangle's facing can write (stencil disabled, a write mask of 0, or KEEP for all three operations), the depth plane is finite, the block is not busy, and the triangle's bound fails against the whole range. The bound is the depth interpolation at the corner of the block's sample box where the plane is lowest (LESS, LEQUAL) or highest (GREATER, GEQUAL), picked by the signs of the gradients. The box spans the block's pixel centres, widened by 64 at 2x and 96 at 4x in 1/256 pixel. The fused sum and the clamp are monotonic, so no sample of the block lies beyond the bound. A state with shader depth is never rejected, because its plane does not give its depth. A window is tested whether or not its tile's clear or load has finished, because no quad of the tile writes depth before then, and the specification requires the reject from the tile's start.
 
 A rejected block counts in PERF_HIZ_REJECTS when the window has covered samples in it (``hiz_query.covered``) and the block has not been counted for the same pair before. The record of counted blocks starts again with the first window of each pair (``hiz_query.first``), because a block spans several windows.
 

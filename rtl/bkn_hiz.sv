@@ -24,7 +24,8 @@ module bkn_hiz
     // Only the slot, copy and load flag of a prepared job matter
     input  tile_job_t                     i_prep,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic         [ TILE_SLOTS-1:0] i_slot_ready,
+    input  logic                          i_slot_free_valid,
+    input  tile_slot_t                    i_slot_free,
     input  logic         [      LANES-1:0] i_update_valid,
     input  update_t      [      LANES-1:0] i_update,
     input  logic         [      LANES-1:0] i_release_valid,
@@ -41,6 +42,7 @@ module bkn_hiz
   localparam int unsigned SUM_LATENCY = 3;
   localparam int unsigned FIRST_SUM_STAGE = 2;
   localparam int unsigned ANSWER_STAGE = HIZ_LATENCY;
+  localparam int unsigned DEAL_STAGE = HIZ_LATENCY + 1;
   localparam int unsigned OFFSET_WIDTH = bkn_raster_pkg::DEPTH_OFFSET_WIDTH;
 
   if (FIRST_SUM_STAGE + SUM_LATENCY + 1 != HIZ_LATENCY) begin : g_latency_check
@@ -107,14 +109,14 @@ module bkn_hiz
 
   // Remember how each slot was prepared
   logic                        prep_take;
-  logic   [              2:0]  prep_slots_log2;
+  logic   [              2:0]  free_slots_log2;
   logic   [ TILE_SLOTS-1:0]    slot_loaded_r;
   copy_t  [ TILE_SLOTS-1:0]    slot_copy_r;
   range_t [ TILE_SLOTS-1:0]    start;
-  logic   [BLOCK_COUNT-1:0]    prep_blocks;
+  logic   [BLOCK_COUNT-1:0]    free_blocks;
 
-  assign prep_take   = i_prep_valid && i_prep_ready;
-  assign prep_slots_log2 = layout_r[i_prep.copy].slots_log2;
+  assign prep_take       = i_prep_valid && i_prep_ready;
+  assign free_slots_log2 = layout_r[slot_copy_r[i_slot_free]].slots_log2;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -134,12 +136,15 @@ module bkn_hiz
     for (int block = 0; block < BLOCK_COUNT; block++) begin
       logic [BANK_BLOCK_BITS-1:0] in_bank;
       in_bank = BANK_BLOCK_BITS'(block);
-      prep_blocks[block] = (1'(block >> BANK_BLOCK_BITS) == i_prep.slot[TILE_SLOT_WIDTH-1])
-          && (4'(in_bank >> (3'(BANK_BLOCK_BITS) - prep_slots_log2)) == i_prep.slot[3:0]);
+      free_blocks[block] = (1'(block >> BANK_BLOCK_BITS) == i_slot_free[TILE_SLOT_WIDTH-1])
+          && (4'(in_bank >> (3'(BANK_BLOCK_BITS) - free_slots_log2)) == i_slot_free[3:0]);
     end
   end
 
-  // Lane ranges, and the blocks whose ranges still hold their slot's start value
+  // Lane ranges, and the blocks that no depth write has reached since their slot was freed. A
+  // query reads such a block as the start range of its own tile, so a block can be rejected
+  // before its tile's clear or load has finished, while no quad can write it yet. A bank changes
+  // its layout only once every slot of it is free, so then all its blocks are fresh.
   logic        [LANES-1:0][BLOCK_COUNT-1:0] fresh_r;
   logic        [LANES-1:0]                  write_valid;
   block_t      [LANES-1:0]                  write_block;
@@ -165,11 +170,11 @@ module bkn_hiz
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fresh_r <= '0;
+      fresh_r <= '1;
     end else begin
       for (int lane = 0; lane < LANES; lane++) begin
         for (int block = 0; block < BLOCK_COUNT; block++) begin
-          if (prep_take && prep_blocks[block]) begin
+          if (i_slot_free_valid && free_blocks[block]) begin
             fresh_r[lane][block] <= 1'b1;
           end else if (write_valid[lane] && (write_block[lane] == block_t'(block))) begin
             fresh_r[lane][block] <= 1'b0;
@@ -293,13 +298,13 @@ module bkn_hiz
   end
 
   // Older windows that were accepted and not yet dealt
-  logic         [ANSWER_STAGE:FIRST_SUM_STAGE] stage_valid_r;
-  window_info_t [ANSWER_STAGE:FIRST_SUM_STAGE] stage_info_r;
+  logic         [DEAL_STAGE:FIRST_SUM_STAGE] stage_valid_r;
+  window_info_t [DEAL_STAGE:FIRST_SUM_STAGE] stage_info_r;
 
   always_comb begin
     s1_info.enable = (s1_depth_format != DEPTH_NONE) && !s1_hiz_off
         && state.depth_enable && s1_func_ok && !state.writes_depth && s1_stencil_quiet
-        && i_slot_ready[s1_r.job.slot] && s1_planes_finite;
+        && s1_planes_finite;
     s1_info.writes = (s1_depth_format != DEPTH_NONE) && state.depth_enable
         && state.depth_write;
     s1_info.first = s1_r.first;
@@ -376,7 +381,8 @@ module bkn_hiz
       sum_dx_r <= s1_dx;
       sum_dy_r <= s1_dy;
       fresh_hit_r <= s1_fresh;
-      start_r <= start[s1_r.job.slot];
+      start_r <= start_range(i_rnd_pass[s1_r.job.copy].desc.depth_load || s1_r.job.loaded,
+                             s1_depth_format, clear_r[s1_r.job.copy]);
     end
   end
 
@@ -421,12 +427,12 @@ module bkn_hiz
     if (!i_rst_n) begin
       stage_valid_r <= '0;
     end else begin
-      stage_valid_r <= {stage_valid_r[ANSWER_STAGE-1:FIRST_SUM_STAGE], s1_valid_r};
+      stage_valid_r <= {stage_valid_r[DEAL_STAGE-1:FIRST_SUM_STAGE], s1_valid_r};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    stage_info_r <= {stage_info_r[ANSWER_STAGE-1:FIRST_SUM_STAGE], s1_info};
+    stage_info_r <= {stage_info_r[DEAL_STAGE-1:FIRST_SUM_STAGE], s1_info};
     range_r <= {range_r[ANSWER_STAGE-2:FIRST_SUM_STAGE+1], gathered};
     int_mode_r <= {int_mode_r[SUM_LATENCY-2:0], sum_int_mode_r};
   end
@@ -444,24 +450,34 @@ module bkn_hiz
   assign test_info  = stage_info_r[ANSWER_STAGE-1];
   assign test_range = range_r[ANSWER_STAGE-1];
 
-  // Look at the busy counts again, because windows that were between stages 2 and 6 in clock 1
-  // have been dealt since, and the window ahead is being dealt now. Its quads are in the deal,
-  // and a window that was rejected there deals none.
+  // Answers of the windows between answer and deal
+  hiz_blocks_t reject_r;
+  hiz_blocks_t deal_reject_r;
+  hiz_blocks_t [DEAL_STAGE:ANSWER_STAGE] stage_reject;
+
+  assign stage_reject[ANSWER_STAGE] = reject_r;
+  assign stage_reject[DEAL_STAGE] = deal_reject_r;
+
+  // Look at the busy counts again, because windows that were between stages 2 and 7 in clock 1
+  // have been dealt since. The rasterizer deals a window one clock after its answer, so the two
+  // windows ahead are not yet counted. A window deals quads to exactly the blocks where it covers
+  // samples and that it did not reject.
   logic [CLASSES-1:0] test_busy;
 
   always_comb begin
     for (int c = 0; c < CLASSES; c++) begin
       logic counted;
-      logic dealt;
       counted = test_info.busy[c];
-      dealt = 1'b0;
       for (int lane = 0; lane < LANES; lane++) begin
         counted = counted || (busy_r[lane][test_info.block[c]] != '0);
-        dealt = dealt || (i_hiz_deal_valid[lane]
-            && (i_hiz_deal[lane].quads[test_info.tile_block_index[c]] != '0));
       end
-      test_busy[c] = counted || (answer_valid && answer_info.writes
-          && (answer_info.slot == test_info.slot) && dealt);
+      for (int stage = ANSWER_STAGE; stage <= DEAL_STAGE; stage++) begin
+        counted = counted || (stage_valid_r[stage] && stage_info_r[stage].writes
+            && (stage_info_r[stage].slot == test_info.slot)
+            && stage_info_r[stage].covered[test_info.tile_block_index[c]]
+            && !stage_reject[stage][test_info.tile_block_index[c]]);
+      end
+      test_busy[c] = counted;
     end
   end
 
@@ -484,8 +500,7 @@ module bkn_hiz
     end
   end
 
-  // Stage 6: answer, and count the quads that the lanes take
-  hiz_blocks_t  reject_r;
+  // Stage 6: answer
   hiz_blocks_t  counted_r;
   hiz_blocks_t  counted_before;
   hiz_blocks_t  counted_now;
@@ -493,8 +508,10 @@ module bkn_hiz
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       reject_r <= '0;
+      deal_reject_r <= '0;
     end else begin
       reject_r <= reject;
+      deal_reject_r <= reject_r;
     end
   end
 
@@ -515,9 +532,17 @@ module bkn_hiz
     end
   end
 
-  // Find each block's place in the answered tile, for the quads dealt there
-  logic [BLOCK_COUNT-1:0]      answer_blocks;
-  logic [BLOCK_COUNT-1:0][3:0] answer_index;
+  // Stage 7: count the quads that the lanes take. Find each block's place in the dealt tile.
+  logic                        deal_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The deal needs the slot, its layout and the blocks that the window covers
+  window_info_t                deal_info;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [BLOCK_COUNT-1:0]      deal_blocks;
+  logic [BLOCK_COUNT-1:0][3:0] deal_index;
+
+  assign deal_valid = stage_valid_r[DEAL_STAGE];
+  assign deal_info  = stage_info_r[DEAL_STAGE];
 
   always_comb begin
     for (int block = 0; block < BLOCK_COUNT; block++) begin
@@ -525,12 +550,12 @@ module bkn_hiz
       logic [BANK_BLOCK_BITS-1:0] in_slot;
       logic [2:0]                 shift;
       in_bank = BANK_BLOCK_BITS'(block);
-      shift = 3'(BANK_BLOCK_BITS) - answer_info.slots_log2;
+      shift = 3'(BANK_BLOCK_BITS) - deal_info.slots_log2;
       in_slot = in_bank & ((BANK_BLOCK_BITS'(1) << shift) - BANK_BLOCK_BITS'(1));
-      answer_blocks[block] = (1'(block >> BANK_BLOCK_BITS) == answer_info.slot[TILE_SLOT_WIDTH-1])
-          && (4'(in_bank >> shift) == answer_info.slot[3:0])
-          && (in_slot < (answer_info.narrow ? BANK_BLOCK_BITS'(8) : BANK_BLOCK_BITS'(16)));
-      answer_index[block] = answer_info.narrow ? {in_slot[2:1], 1'b0, in_slot[0]} : in_slot[3:0];
+      deal_blocks[block] = (1'(block >> BANK_BLOCK_BITS) == deal_info.slot[TILE_SLOT_WIDTH-1])
+          && (4'(in_bank >> shift) == deal_info.slot[3:0])
+          && (in_slot < (deal_info.narrow ? BANK_BLOCK_BITS'(8) : BANK_BLOCK_BITS'(16)));
+      deal_index[block] = deal_info.narrow ? {in_slot[2:1], 1'b0, in_slot[0]} : in_slot[3:0];
     end
   end
 
@@ -544,9 +569,8 @@ module bkn_hiz
           busy_t step_up;
           busy_t step_down;
           step_up = '0;
-          if (answer_valid && i_hiz_deal_valid[lane] && answer_info.writes
-              && answer_blocks[block]) begin
-            step_up = step_up + busy_t'(i_hiz_deal[lane].quads[answer_index[block]]);
+          if (deal_valid && i_hiz_deal_valid[lane] && deal_info.writes && deal_blocks[block]) begin
+            step_up = step_up + busy_t'(i_hiz_deal[lane].quads[deal_index[block]]);
           end
           if (raise_valid_r[lane] && (raise_block_r[lane] == block_t'(block))) begin
             step_up = step_up + busy_t'(1);
@@ -571,7 +595,7 @@ module bkn_hiz
   for (genvar lane = 0; lane < LANES; lane++) begin : g_check
     a_deal_answered :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_hiz_deal_valid[lane] |-> answer_valid && (i_hiz_deal[lane].slot == answer_info.slot));
+        i_hiz_deal_valid[lane] |-> deal_valid && (i_hiz_deal[lane].slot == deal_info.slot));
 
     // Counts neither wrap nor fall below zero
     a_busy_bound :
@@ -591,6 +615,22 @@ module bkn_hiz
         raise_valid_r[lane] |-> busy_r[lane][raise_block_r[lane]] != '1);
   end
 
+  // Windows start on a block column, and at 1x on a block row, so every block of a window is tested
+  hiz_blocks_t s1_tested_blocks;
+
+  always_comb begin
+    s1_tested_blocks = '0;
+    for (int c = 0; c < CLASSES; c++) begin
+      if (s1_info.tested[c]) s1_tested_blocks[s1_info.tile_block_index[c]] = 1'b1;
+    end
+  end
+
+  a_window_tested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s1_valid_r |-> (s1_info.area & ~s1_tested_blocks) == '0)
+  else $error("bkn_hiz: window at %0d,%0d touches blocks %04h, tests %04h", s1_r.window_x,
+              s1_r.window_y, s1_info.area, s1_tested_blocks);
+
   // The sums run in step with the windows
   a_sum_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -601,12 +641,29 @@ module bkn_hiz
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (reject_r & ~(answer_valid ? answer_info.area : '0)) == '0);
 
+  // A window deals to every block that it covers and did not reject, as the busy test assumes
+  hiz_blocks_t dealt_blocks;
+
+  always_comb begin
+    dealt_blocks = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int block = 0; block < 16; block++) begin
+        if (i_hiz_deal_valid[lane] && (i_hiz_deal[lane].quads[block] != '0)) dealt_blocks[block] = 1'b1;
+      end
+    end
+  end
+
+  a_deal_covered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      deal_valid |-> (deal_info.covered & ~deal_reject_r & ~dealt_blocks) == '0);
+
   // Quads are dealt only to blocks of the window
   for (genvar lane = 0; lane < LANES; lane++) begin : g_deal_area
     for (genvar block = 0; block < 16; block++) begin : g_block
       a_deal_area :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          i_hiz_deal_valid[lane] && (i_hiz_deal[lane].quads[block] != '0) |-> answer_info.area[block]);
+          i_hiz_deal_valid[lane] && (i_hiz_deal[lane].quads[block] != '0)
+          |-> deal_info.area[block] && deal_info.covered[block] && !deal_reject_r[block]);
     end
   end
 

@@ -29,15 +29,20 @@ module bkn_raster
     input  pass_t        [PASS_COPIES-1:0] i_rnd_pass
 );
 
-  // Queues grow by the windows held for the hierarchical-Z answer, so the rate stays the same
-  localparam int unsigned QUEUE_DEPTH = LANE_QUEUE_DEPTH + HIZ_LATENCY - 1;
-  localparam int unsigned TOKEN_QUEUE_DEPTH = TOKEN_DEPTH + HIZ_LATENCY - 1;
+  // Queues grow by the windows held for the hierarchical-Z answer and its register, so the rate
+  // stays the same
+  localparam int unsigned QUEUE_DEPTH = LANE_QUEUE_DEPTH + HIZ_LATENCY;
+  localparam int unsigned TOKEN_QUEUE_DEPTH = TOKEN_DEPTH + HIZ_LATENCY;
   localparam int unsigned QUEUE_COUNT_WIDTH = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned TOKEN_COUNT_WIDTH = $clog2(TOKEN_QUEUE_DEPTH + 1);
-  localparam int unsigned HELD_WIDTH = $clog2(HIZ_LATENCY + 1);
+  localparam int unsigned HELD_WIDTH = $clog2(HIZ_LATENCY + 2);
 
   if (HIZ_LATENCY < 1) begin : g_latency_check
     $error("bkn_raster: HIZ_LATENCY must be at least 1");
+  end
+
+  if (TOKEN_QUEUE_DEPTH >= TOKEN_AHEAD_LIMIT) begin : g_token_check
+    $error("bkn_raster: the token queue must hold fewer than TOKEN_AHEAD_LIMIT tokens");
   end
 
   // Walk windows while every queue has room for the windows in flight
@@ -158,6 +163,7 @@ module bkn_raster
         .o_entry_pop        (entry_pop),
         .i_entry            (entry),
         .i_tokens_sent      (tokens_sent_r),
+        .i_tokens_queued    (8'(token_count)),
         .o_raster_quad_valid(o_raster_quad_valid[lane]),
         .i_raster_quad_ready(i_raster_quad_ready[lane]),
         .o_raster_quad      (o_raster_quad[lane])

@@ -5,7 +5,7 @@ module bkn_raster_cover
   import bkn_raster_pkg::*;
 #(
     parameter int unsigned HIZ_LATENCY = 2,
-    localparam int unsigned HELD_WIDTH = $clog2(HIZ_LATENCY + 1)
+    localparam int unsigned HELD_WIDTH = $clog2(HIZ_LATENCY + 2)
 ) (
     input  logic                    i_clk,
     input  logic                    i_rst_n,
@@ -80,7 +80,6 @@ module bkn_raster_cover
   logic  [HIZ_LATENCY-1:0] held_valid_r;
   held_t                   held_r       [HIZ_LATENCY];
   held_t                   held_in;
-  held_t                   answered;
 
   always_comb begin
     held_in.info = i_window.info;
@@ -106,48 +105,52 @@ module bkn_raster_cover
     end
   end
 
-  assign o_held = HELD_WIDTH'($countones(held_valid_r));
-  assign answered = held_r[HIZ_LATENCY-1];
+  // Register the answer with its window, so that no logic lies between the reject input and the deal
+  logic        answer_valid_r;
+  held_t       answered_r;
+  hiz_blocks_t reject_r;
 
-  // Drop the samples of rejected blocks
-  logic                                           answer_valid;
-  pair_info_t                                     answer_info;
-  logic                                           answer_first;
-  logic       [WINDOW_COLUMNS-1:0][ROW_TERMS-1:0] kept;
-
-  assign answer_valid = held_valid_r[HIZ_LATENCY-1];
-  assign answer_info  = answered.info;
-  assign answer_first = answered.first;
-
-  always_comb begin
-    for (int i = 0; i < WINDOW_COLUMNS; i++) begin
-      for (int rs = 0; rs < ROW_TERMS; rs++) begin
-        logic [1:0] block_x;
-        logic [1:0] block_y;
-        block_x = 2'((5'(answered.window_x) + 5'(i)) >> 3);
-        block_y = 2'((5'(answered.window_y) + 5'(term_row(answered.info.samples, 4'(rs)))) >> 3);
-        kept[i][rs] = answered.covered[i][rs] && !i_hiz_reject[{block_y, block_x}];
-      end
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      answer_valid_r <= 1'b0;
+      reject_r <= '0;
+    end else begin
+      answer_valid_r <= held_valid_r[HIZ_LATENCY-1];
+      reject_r <= held_valid_r[HIZ_LATENCY-1] ? i_hiz_reject : '0;
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (held_valid_r[HIZ_LATENCY-1]) answered_r <= held_r[HIZ_LATENCY-1];
+  end
+
+  assign o_held = HELD_WIDTH'($countones(held_valid_r)) + HELD_WIDTH'(answer_valid_r);
+
   // Deal the quads out to the lanes by position class. Lane bit
   // n * 4 * samples + pixel * samples + sample belongs to slot n.
-  logic [LANES-1:0][LANE_BITS-1:0] lane_coverage;
-  logic [LANES-1:0]                column_odd;
-  logic [LANES-1:0]                row_odd;
-  logic [LANES-1:0]                lane_nonempty;
-  logic [      3:0]                quad_x;
-  logic [      3:0]                quad_y;
+  pair_info_t                                  answer_info;
+  logic                                        answer_first;
+  logic       [LANES-1:0][LANE_BITS-1:0]       lane_covered;
+  logic       [LANES-1:0][LANE_BITS-1:0]       lane_coverage;
+  logic       [LANES-1:0]                      column_odd;
+  logic       [LANES-1:0]                      row_odd;
+  logic       [LANES-1:0]                      lane_nonempty;
+  logic       [LANES-1:0][LANE_SLOTS-1:0]      slot_kept;
+  logic       [LANES-1:0][LANE_SLOTS-1:0][1:0] slot_block_x;
+  logic       [LANES-1:0][LANE_SLOTS-1:0][1:0] slot_block_y;
+  logic       [      3:0]                      quad_x;
+  logic       [      3:0]                      quad_y;
 
-  assign quad_x = answered.window_x[4:1];
-  assign quad_y = answered.window_y[4:1];
+  assign answer_info = answered_r.info;
+  assign answer_first = answered_r.first;
+  assign quad_x = answered_r.window_x[4:1];
+  assign quad_y = answered_r.window_y[4:1];
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       column_odd[lane] = lane[0] ^ quad_x[0];
       row_odd[lane] = lane[1] ^ quad_y[0];
-      lane_coverage[lane] = '0;
+      lane_covered[lane] = '0;
       for (int n = 0; n < LANE_SLOTS; n++) begin
         for (int p = 0; p < 4; p++) begin
           int column;
@@ -158,24 +161,61 @@ module bkn_raster_cover
             SAMPLES_2: begin
               for (int s = 0; s < 2; s++) begin
                 if (n < 8 && row < 8) begin
-                  lane_coverage[lane][8*n+2*p+s] = kept[column][2*row+s];
+                  lane_covered[lane][8*n+2*p+s] = answered_r.covered[column][2*row+s];
                 end
               end
             end
             SAMPLES_4: begin
               for (int s = 0; s < 4; s++) begin
                 if (n < 4 && row < 4) begin
-                  lane_coverage[lane][16*n+4*p+s] = kept[column][4*row+s];
+                  lane_covered[lane][16*n+4*p+s] = answered_r.covered[column][4*row+s];
                 end
               end
             end
             default: begin
-              if (row < 16) lane_coverage[lane][4*n+p] = kept[column][row];
+              if (row < 16) lane_covered[lane][4*n+p] = answered_r.covered[column][row];
             end
           endcase
         end
       end
-      lane_nonempty[lane] = (lane_coverage[lane] != '0);
+    end
+  end
+
+  // Drop the quads of rejected blocks. A quad lies in one block, so a slot is kept or dropped whole.
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int n = 0; n < LANE_SLOTS; n++) begin
+        slot_block_x[lane][n] = 2'((4'(quad_x) + 4'(column_odd[lane]) + 4'(2 * (n % 4))) >> 2);
+        slot_block_y[lane][n] = 2'((4'(quad_y) + 4'(row_odd[lane]) + 4'(2 * (n / 4))) >> 2);
+        slot_kept[lane][n] = !reject_r[{slot_block_y[lane][n], slot_block_x[lane][n]}];
+      end
+      for (int b = 0; b < LANE_BITS; b++) begin
+        logic [3:0] slot;
+        case (answer_info.samples)
+          SAMPLES_2: slot = 4'(b / 8);
+          SAMPLES_4: slot = 4'(b / 16);
+          default:   slot = 4'(b / 4);
+        endcase
+        lane_coverage[lane][b] = lane_covered[lane][b] && slot_kept[lane][slot];
+      end
+    end
+  end
+
+  // Find the quads that each lane takes
+  logic [LANES-1:0][LANE_SLOTS-1:0] slot_covered;
+  logic [LANES-1:0][LANE_SLOTS-1:0] slot_taken;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int n = 0; n < LANE_SLOTS; n++) begin
+        case (answer_info.samples)
+          SAMPLES_2: slot_covered[lane][n] = (n < 8) && (lane_covered[lane][8*(n%8)+:8] != '0);
+          SAMPLES_4: slot_covered[lane][n] = (n < 4) && (lane_covered[lane][16*(n%4)+:16] != '0);
+          default:   slot_covered[lane][n] = (lane_covered[lane][4*n+:4] != '0);
+        endcase
+      end
+      slot_taken[lane] = slot_covered[lane] & slot_kept[lane];
+      lane_nonempty[lane] = (slot_taken[lane] != '0);
     end
   end
 
@@ -198,7 +238,7 @@ module bkn_raster_cover
       tokened_r <= 1'b0;
       sequence_r <= '0;
       pair_sequence_r <= '0;
-    end else if (answer_valid && triangle) begin
+    end else if (answer_valid_r && triangle) begin
       tokened_r <= answer_first ? any_quad : (tokened_r || any_quad);
       if (need_token) begin
         sequence_r <= sequence_r + 8'd1;
@@ -216,8 +256,8 @@ module bkn_raster_cover
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      item_push[lane] = answer_valid && (!triangle || lane_nonempty[lane]);
-      marker_push[lane] = answer_valid && need_token && !item_push[lane]
+      item_push[lane] = answer_valid_r && (!triangle || lane_nonempty[lane]);
+      marker_push[lane] = answer_valid_r && need_token && !item_push[lane]
           && (8'(sequence_r - lane_sequence_r[lane]) >= 8'(MARKER_SPAN));
     end
   end
@@ -238,21 +278,15 @@ module bkn_raster_cover
       o_hiz_deal_valid[lane] = item_push[lane] && triangle;
       o_hiz_deal[lane].copy = answer_info.job.copy;
       o_hiz_deal[lane].slot = answer_info.job.slot;
-      o_hiz_deal[lane].quads = '0;
-      for (int n = 0; n < LANE_SLOTS; n++) begin
-        logic [1:0] block_x;
-        logic [1:0] block_y;
-        logic       quad_covered;
-        block_x = 2'((4'(quad_x) + 4'(column_odd[lane]) + 4'(2 * (n % 4))) >> 2);
-        block_y = 2'((4'(quad_y) + 4'(row_odd[lane]) + 4'(2 * (n / 4))) >> 2);
-        case (answer_info.samples)
-          SAMPLES_2: quad_covered = (n < 8) && (lane_coverage[lane][8*n+:8] != '0);
-          SAMPLES_4: quad_covered = (n < 4) && (lane_coverage[lane][16*n+:16] != '0);
-          default:   quad_covered = (lane_coverage[lane][4*n+:4] != '0);
-        endcase
-        if (quad_covered) begin
-          o_hiz_deal[lane].quads[{block_y, block_x}] = o_hiz_deal[lane].quads[{block_y, block_x}] + 1'b1;
+      for (int block = 0; block < HIZ_BLOCKS; block++) begin
+        logic [HIZ_DEAL_WIDTH-1:0] count;
+        count = '0;
+        for (int n = 0; n < LANE_SLOTS; n++) begin
+          if (slot_taken[lane][n] && ({slot_block_y[lane][n], slot_block_x[lane][n]} == 4'(block))) begin
+            count = count + 1'b1;
+          end
         end
+        o_hiz_deal[lane].quads[block] = count;
       end
     end
   end
@@ -277,7 +311,7 @@ module bkn_raster_cover
       o_lane_entry[lane].front = answer_info.planes.front;
       o_lane_entry[lane].late = answer_info.late;
     end
-    o_token_push = answer_valid && need_token;
+    o_token_push = answer_valid_r && need_token;
     o_token.prim_sequence = sequence_r;
     o_token.planes = answer_info.planes;
   end

@@ -12,6 +12,7 @@ module bkn_raster_lane
     output logic               o_entry_pop,
     input  lane_entry_t        i_entry,
     input  logic         [7:0] i_tokens_sent,
+    input  logic         [7:0] i_tokens_queued,
     output logic               o_raster_quad_valid,
     input  logic               i_raster_quad_ready,
     output raster_quad_t       o_raster_quad
@@ -336,12 +337,13 @@ module bkn_raster_lane
       .o_count     (output_count)
   );
 
-  // Hold a quad back until its primitive token has been taken, so that
-  // dispatch never meets a quad before the planes of its primitive
+  // Hold a quad back while its primitive token waits in the token queue, so that dispatch never
+  // meets a quad before the planes of its primitive. Dispatch keeps up to 240 tokens open, so a
+  // lane can trail the token count by far more than half the sequence range.
   logic [7:0] sequence_distance;
 
   assign sequence_distance = quad_head.prim_sequence - i_tokens_sent;
-  assign released = (quad_head.kind != PAIR_TRIANGLE) || sequence_distance[7];
+  assign released = (quad_head.kind != PAIR_TRIANGLE) || (sequence_distance >= i_tokens_queued);
   assign o_raster_quad_valid = head_valid && released;
   assign o_raster_quad = quad_head;
 
@@ -371,11 +373,14 @@ module bkn_raster_lane
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       output_push && arrive.kind == PAIR_TRIANGLE |-> arrive.mask != '0);
 
-  // Held quads stay within modular reach of the token count
+  // A quad waits for a queued token or trails the token count by at most 256 - TOKEN_AHEAD_LIMIT
   a_sequence_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       head_valid && quad_head.kind == PAIR_TRIANGLE
-      |-> sequence_distance < 8'd16 || sequence_distance > 8'd192);
+      |-> sequence_distance < i_tokens_queued || sequence_distance >= 8'(TOKEN_AHEAD_LIMIT))
+  else $error("bkn_raster_lane: quad of token %0d, %0d tokens sent and %0d queued",
+              quad_head.prim_sequence, i_tokens_sent, i_tokens_queued);
+
 `endif
 
 endmodule

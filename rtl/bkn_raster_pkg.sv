@@ -47,6 +47,10 @@ package bkn_raster_pkg;
   // Idle lane markers, in primitive tokens
   localparam int unsigned MARKER_SPAN = 64;
 
+  // Primitive tokens told apart by their 8-bit sequence: up to TOKEN_AHEAD_LIMIT - 1 issued and
+  // not yet taken by dispatch, and up to 256 - TOKEN_AHEAD_LIMIT taken and still open there
+  localparam int unsigned TOKEN_AHEAD_LIMIT = 16;
+
   // Depth interpolation
   localparam int unsigned DEPTH_UNITS = 8;
   localparam int unsigned DEPTH_OFFSET_WIDTH = 15;
@@ -156,6 +160,21 @@ package bkn_raster_pkg;
       default:   return 3'd4;
     endcase
   endfunction
+
+  // First window of a pair. Windows start on a block column, and at 1x on a block row, so that
+  // a window touches at most two block columns and rows and hierarchical Z tests every block of
+  // it. Windows of 8 and 4 rows start on any quad row, because a block boundary start would add
+  // a window row there, and they touch at most two block rows either way.
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The low bits of the box corner do not move the window
+  function automatic logic [4:0] window_start_x(logic [5:0] box_x0);
+    return {box_x0[4:3], 3'd0};
+  endfunction
+
+  function automatic logic [4:0] window_start_y(samples_e samples, logic [5:0] box_y0);
+    return (samples == SAMPLES_1) ? {box_y0[4:3], 3'd0} : {box_y0[4:1], 1'b0};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Window row and sample of row term rs
   function automatic logic [3:0] term_row(samples_e samples, logic [3:0] term);

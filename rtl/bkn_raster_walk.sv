@@ -112,8 +112,9 @@ module bkn_raster_walk
         product_in[k].column_multiple[m] = multiple_t'(x) * multiple_t'(2 * m + 1);
         product_in[k].row_multiple[m] = multiple_t'(y) * multiple_t'(2 * m + 1);
       end
-      product_in[k].offset_x = offset_product_t'(x) * offset_product_t'({i_setup.box_x0[4:1], 1'b0});
-      product_in[k].offset_y = offset_product_t'(y) * offset_product_t'({i_setup.box_y0[4:1], 1'b0});
+      product_in[k].offset_x = offset_product_t'(x) * offset_product_t'(window_start_x(i_setup.box_x0));
+      product_in[k].offset_y = offset_product_t'(y) *
+          offset_product_t'(window_start_y(samples, i_setup.box_y0));
       for (int s = 0; s < 4; s++) begin
         product_in[k].sample_x[s] = sample_product_t'(x) *
             sample_product_t'(sample_offset_x(samples, 2'(s)));
@@ -229,8 +230,8 @@ module bkn_raster_walk
           window_value_r[k] <= constant_r[k].origin;
           row_value_r[k] <= constant_r[k].origin;
         end
-        window_x_r <= {constant_pair_r.box_x0[4:1], 1'b0};
-        window_y_r <= {constant_pair_r.box_y0[4:1], 1'b0};
+        window_x_r <= window_start_x(constant_pair_r.box_x0);
+        window_y_r <= window_start_y(constant_pair_r.info.samples, constant_pair_r.box_y0);
         first_r <= 1'b1;
       end
     end else if (issue) begin
@@ -241,7 +242,7 @@ module bkn_raster_walk
           window_value_r[k] <= window_value_r[k] + (wide_t'(walk_r[k].step_x) <<< 12);
         end
       end else begin
-        window_x_r <= {walk_pair_r.box_x0[4:1], 1'b0};
+        window_x_r <= window_start_x(walk_pair_r.box_x0);
         window_y_r <= window_y_r + 5'(rows);
         for (int k = 0; k < EDGES; k++) begin
           wide_t next_row;

@@ -28,7 +28,8 @@ module tb_hiz;
   bkn_raster_pkg::hiz_deal_t [LANES-1:0]  deal;
   logic                                   prep_valid;
   tile_job_t                              prep;
-  logic                 [ TILE_SLOTS-1:0] slot_ready;
+  logic                                   slot_free_valid;
+  tile_slot_t                             slot_free;
   logic                 [      LANES-1:0] update_valid;
   bkn_hiz_pkg::update_t [      LANES-1:0] update;
   logic                 [      LANES-1:0] release_valid;
@@ -53,7 +54,8 @@ module tb_hiz;
       .i_prep_valid       (prep_valid),
       .i_prep_ready       (1'b1),
       .i_prep             (prep),
-      .i_slot_ready       (slot_ready),
+      .i_slot_free_valid  (slot_free_valid),
+      .i_slot_free        (slot_free),
       .i_update_valid     (update_valid),
       .i_update           (update),
       .i_release_valid    (release_valid),
@@ -97,11 +99,12 @@ module tb_hiz;
   int              last_event[4][4];
   int              last_window[4][4];
   int              slot;
-  bit              ready;
+  bit              tile_loaded;
 
   // Scheduled events per lane and clock
   typedef struct {
     bit              valid;
+    bit              foreign;
     int              qx;
     int              qy;
     bit [15:0]       written;
@@ -174,11 +177,15 @@ module tb_hiz;
   endfunction
 
   // Block numbering of the update and count channels: slots split a bank's 64 blocks evenly
-  function automatic bkn_hiz_pkg::block_t block_number(int block_x, int block_y);
+  function automatic bkn_hiz_pkg::block_t slot_block_number(int in_slot, int block_x, int block_y);
     int share;
     share = 64 / int'(slots);
-    return bkn_hiz_pkg::block_t'((slot / 16) * 64 + (slot % 16) * share
+    return bkn_hiz_pkg::block_t'((in_slot / 16) * 64 + (in_slot % 16) * share
                                  + block_y * int'(width / 8) + block_x);
+  endfunction
+
+  function automatic bkn_hiz_pkg::block_t block_number(int block_x, int block_y);
+    return slot_block_number(slot, block_x, block_y);
   endfunction
 
   function automatic longint unsigned max_depth();
@@ -261,7 +268,7 @@ module tb_hiz;
     return at;
   endfunction
 
-  // Schedule the life of one dealt quad
+  // Schedule the life of one quad dealt in the next clock
   task automatic schedule_quad(int qx, int qy, state_t state);
     int  lane;
     bit  late;
@@ -271,7 +278,7 @@ module tb_hiz;
     counted = writes(state);
     late = state.writes_depth || state.may_discard || rng.chance(10);
     if (counted) inflight[qx/4][qy/4]++;
-    at = int'(cycle) + rng.range(1, 3);
+    at = int'(cycle) + 1 + rng.range(1, 3);
     if (late) begin
       at = free_place(RAISE, lane, at);
       places[RAISE][at%HORIZON][lane] = '{1, counted, qx, qy};
@@ -292,6 +299,7 @@ module tb_hiz;
     if (counted && rng.chance(85)) begin
       write_event_t write;
       write.valid = 1;
+      write.foreign = 0;
       write.qx = qx;
       write.qy = qy;
       write.written = 0;
@@ -313,6 +321,66 @@ module tb_hiz;
     if (at > last_scheduled) last_scheduled = at;
   endtask
 
+  // Write quads in two or three parts with disjoint samples on consecutive clocks of their lane,
+  // as quads of one position that retire back to back do, sometimes with a write to the same
+  // block of another slot between them
+  task automatic schedule_disjoint_writes();
+    for (int n = 0; n < 12; n++) begin
+      int        qx;
+      int        qy;
+      int        lane;
+      int        parts;
+      int        at;
+      int        span;
+      bit [15:0] part_mask[3];
+      bit        between[3];
+      qx = rng.range(0, int'(width) / 2 - 1);
+      qy = rng.range(0, int'(height) / 2 - 1);
+      lane = (qx % 2) + 2 * (qy % 2);
+      parts = (samples == 1) ? 2 : rng.range(2, 3);
+      part_mask = '{0, 0, 0};
+      begin
+        int order[$];
+        for (int p = 0; p < 4; p++) begin
+          for (int sample = 0; sample < int'(samples); sample++) order.push_back(4 * p + sample);
+        end
+        order.shuffle();
+        foreach (order[i]) part_mask[i%parts][order[i]] = 1;
+      end
+      for (int k = 0; k < parts; k++) between[k] = rng.chance(30);
+
+      // Find a run of free clocks on the lane
+      span = 0;
+      for (int k = 0; k < parts; k++) span += between[k] ? 2 : 1;
+      at = int'(cycle) + 2;
+      forever begin
+        bit free = 1;
+        for (int i = 0; i < span; i++) if (updates[(at+i)%HORIZON][lane].valid) free = 0;
+        if (free) break;
+        at++;
+      end
+      for (int k = 0; k < parts; k++) begin
+        write_event_t write;
+        write.valid = 1;
+        write.foreign = 0;
+        write.qx = qx;
+        write.qy = qy;
+        write.written = part_mask[k];
+        for (int i = 0; i < 16; i++) begin
+          write.depth[i] = d24 ? longint'(rng.below(32'h0100_0000)) : longint'(rng.below(32'h3F80_0001));
+        end
+        updates[at%HORIZON][lane] = write;
+        at++;
+        if (between[k]) begin
+          write.foreign = 1;
+          updates[at%HORIZON][lane] = write;
+          at++;
+        end
+      end
+      if (at > last_scheduled) last_scheduled = at;
+    end
+  endtask
+
   // Apply this clock's events to the model and drive them
   task automatic drive_events();
     int index;
@@ -329,35 +397,37 @@ module tb_hiz;
         longint unsigned      low;
         longint unsigned      high;
         write = updates[index][lane];
-        full = 1;
-        low = max_depth();
-        high = 0;
-        for (int p = 0; p < 4; p++) begin
-          for (int s = 0; s < int'(samples); s++) begin
-            int px;
-            int py;
-            px = 2 * write.qx + p % 2;
-            py = 2 * write.qy + p / 2;
-            if (write.written[4*p+s]) begin
-              truth[px][py][s] = write.depth[4*p+s];
-              if (write.depth[4*p+s] < low) low = write.depth[4*p+s];
-              if (write.depth[4*p+s] > high) high = write.depth[4*p+s];
-            end else begin
-              full = 0;
+        full = !write.foreign;
+        if (!write.foreign) begin
+          low = max_depth();
+          high = 0;
+          for (int p = 0; p < 4; p++) begin
+            for (int s = 0; s < int'(samples); s++) begin
+              int px;
+              int py;
+              px = 2 * write.qx + p % 2;
+              py = 2 * write.qy + p / 2;
+              if (write.written[4*p+s]) begin
+                truth[px][py][s] = write.depth[4*p+s];
+                if (write.depth[4*p+s] < low) low = write.depth[4*p+s];
+                if (write.depth[4*p+s] > high) high = write.depth[4*p+s];
+              end else begin
+                full = 0;
+              end
             end
           end
+          if (full) begin
+            quad_low[write.qx][write.qy]  = low;
+            quad_high[write.qx][write.qy] = high;
+          end else begin
+            if (low < quad_low[write.qx][write.qy]) quad_low[write.qx][write.qy] = low;
+            if (high > quad_high[write.qx][write.qy]) quad_high[write.qx][write.qy] = high;
+          end
+          last_event[write.qx/4][write.qy/4] = int'(cycle);
         end
-        if (full) begin
-          quad_low[write.qx][write.qy]  = low;
-          quad_high[write.qx][write.qy] = high;
-        end else begin
-          if (low < quad_low[write.qx][write.qy]) quad_low[write.qx][write.qy] = low;
-          if (high > quad_high[write.qx][write.qy]) quad_high[write.qx][write.qy] = high;
-        end
-        last_event[write.qx/4][write.qy/4] = int'(cycle);
         data = '0;
-        data.slot = tile_slot_t'(slot);
-        data.block = block_number(write.qx / 4, write.qy / 4);
+        data.slot = tile_slot_t'(write.foreign ? slot ^ 16 : slot);
+        data.block = slot_block_number(int'(data.slot), write.qx / 4, write.qy / 4);
         data.quad = {1'(write.qy / 2), 1'(write.qx / 2)};
         data.full = full;
         data.narrow = (width == 16);
@@ -399,12 +469,18 @@ module tb_hiz;
     end
   endtask
 
-  // Check the answer of the query made LATENCY clocks ago and deal its quads
+  // Check the answer of the query made LATENCY clocks ago, and deal its quads one clock later
+  // as the rasterizer does
+  bkn_raster_pkg::hiz_deal_t [LANES-1:0] deal_next;
+  logic                      [LANES-1:0] deal_next_valid;
+
   task automatic answer();
     pending_t p;
     state_t   state;
     p = pending[LATENCY];
-    deal_valid <= '0;
+    deal_valid <= deal_next_valid;
+    deal <= deal_next;
+    deal_next_valid = '0;
     if (!p.valid) begin
       if (reject != '0) fail("reject without a query");
       if (perf_rejects != 0) fail("rejects counted without a query");
@@ -460,26 +536,31 @@ module tb_hiz;
         if (!p.covered[block] || reject[block]) continue;
         dealt_here = 0;
         rows = (samples == 4) ? 4 : (samples == 2) ? 8 : 16;
-        for (int qy = 4 * block_y; qy < 4 * block_y + 4; qy++) begin
-          for (int qx = 4 * block_x; qx < 4 * block_x + 4; qx++) begin
-            if (2 * qx < p.window_x || 2 * qx >= p.window_x + 16 || 2 * qy < p.window_y
-                || 2 * qy >= p.window_y + rows) begin
-              continue;
-            end
-            if (rng.chance(60)) begin
-              int lane;
-              lane = (qx % 2) + 2 * (qy % 2);
-              dealt[lane].quads[block] = dealt[lane].quads[block] + 1;
-              any[lane] = 1;
-              dealt_here = 1;
-              schedule_quad(qx, qy, state);
+
+        // Deal some quads of the block inside the window, and at least one, because a block with
+        // covered samples holds a covered quad
+        for (int pick = 0; pick < 2 && !dealt_here; pick++) begin
+          for (int qy = 4 * block_y; qy < 4 * block_y + 4; qy++) begin
+            for (int qx = 4 * block_x; qx < 4 * block_x + 4; qx++) begin
+              if (2 * qx < p.window_x || 2 * qx >= p.window_x + 16 || 2 * qy < p.window_y
+                  || 2 * qy >= p.window_y + rows) begin
+                continue;
+              end
+              if ((pick == 0) ? rng.chance(60) : !dealt_here) begin
+                int lane;
+                lane = (qx % 2) + 2 * (qy % 2);
+                dealt[lane].quads[block] = dealt[lane].quads[block] + 1;
+                any[lane] = 1;
+                dealt_here = 1;
+                schedule_quad(qx, qy, state);
+              end
             end
           end
         end
-        if (writes(state) && dealt_here) last_window[block_x][block_y] = int'(cycle);
+        if (writes(state) && dealt_here) last_window[block_x][block_y] = int'(cycle) + 1;
       end
-      deal_valid <= any;
-      deal <= dealt;
+      deal_next_valid = any;
+      deal_next = dealt;
     end
   endtask
 
@@ -509,11 +590,14 @@ module tb_hiz;
     q = '0;
     p = '0;
     rows = (samples == 4) ? 4 : (samples == 2) ? 8 : 16;
-    p.window_x = 2 * rng.range(0, int'(width) / 2 - 1);
-    p.window_y = 2 * rng.range(0, int'(height) / 2 - 1);
+    // Windows start on a block column, and at 1x on a block row, as the rasterizer walks them
+    p.window_x = 8 * rng.range(0, int'(width) / 8 - 1);
+    p.window_y = (samples == 1) ? 8 * rng.range(0, int'(height) / 8 - 1)
+        : 2 * rng.range(0, int'(height) / 2 - 1);
     p.state_id = rng.range(0, STATES_USED - 1);
     state = states[p.state_id];
     q.job.slot = tile_slot_t'(slot);
+    q.job.loaded = tile_loaded;
     q.first = 1'b1;
     q.window_x = 5'(p.window_x);
     q.window_y = 5'(p.window_y);
@@ -526,11 +610,9 @@ module tb_hiz;
       q.depth_b = gradient();
     end
 
-    // Blocks of the window inside the tile, some of them with covered samples. A window starts
-    // on any quad, and rejection is required only in its first two block columns and rows.
+    // Blocks of the window inside the tile, some of them with covered samples
     for (int block_y = p.window_y / 8; block_y <= (p.window_y + rows - 1) / 8; block_y++) begin
       for (int block_x = p.window_x / 8; block_x <= (p.window_x + 15) / 8; block_x++) begin
-        bit  outer;
         int  bit_index;
         bit  quiet;
         bit  fails;
@@ -539,10 +621,9 @@ module tb_hiz;
         longint unsigned bound;
         if (block_x * 8 >= int'(width) || block_y * 8 >= int'(height)) continue;
         bit_index = 4 * block_y + block_x;
-        outer = (block_x >= p.window_x / 8 + 2) || (block_y >= p.window_y / 8 + 2);
         p.area[bit_index] = 1;
         if (rng.chance(80)) p.covered[bit_index] = 1;
-        if (!ready || !rejectable(state, q.front)) continue;
+        if (!rejectable(state, q.front)) continue;
 
         // Quads that can still write, and older windows over the block still waiting for answers
         if (inflight[block_x][block_y] != 0 || raised_counted[block_x][block_y] != 0) begin
@@ -576,7 +657,7 @@ module tb_hiz;
           fail($sformatf("model range [%0h, %0h] of block %0d,%0d misses a stored depth", low, high,
                          block_x, block_y));
         end
-        if (quiet && fails && !outer) p.expected[bit_index] = 1;
+        if (quiet && fails) p.expected[bit_index] = 1;
       end
     end
     q.covered = p.covered;
@@ -673,7 +754,7 @@ module tb_hiz;
     prep <= '0;
     prep.slot <= tile_slot_t'(slot);
     prep.loaded <= loaded;
-    ready = 0;
+    tile_loaded = loaded;
   endtask
 
   // One clock of traffic
@@ -686,6 +767,14 @@ module tb_hiz;
     if (rng.chance(percent)) make_query();
     tick();
     prep_valid <= 1'b0;
+    slot_free_valid <= 1'b0;
+  endtask
+
+  // Free a slot, as the store does when it has read the tile out
+  task automatic free_slot(int freed);
+    slot_free_valid <= 1'b1;
+    slot_free <= tile_slot_t'(freed);
+    run_clock(0);
   endtask
 
   // Wait until every scheduled event and answer is done
@@ -703,7 +792,7 @@ module tb_hiz;
     release_valid <= '0;
     raise_valid <= '0;
     lower_valid <= '0;
-    slot_ready <= '0;
+    slot_free_valid <= 1'b0;
     for (int i = 0; i < HORIZON; i++) begin
       for (int lane = 0; lane < LANES; lane++) begin
         updates[i][lane].valid = 0;
@@ -713,6 +802,7 @@ module tb_hiz;
       end
     end
     for (int i = 0; i <= LATENCY; i++) pending[i] = '0;
+    deal_next_valid = '0;
     inflight = '{default: 0};
     raised = '{default: 0};
     raised_counted = '{default: 0};
@@ -755,7 +845,8 @@ module tb_hiz;
     query_valid = 1'b0;
     deal_valid = '0;
     prep_valid = 1'b0;
-    slot_ready = '0;
+    slot_free_valid = 1'b0;
+    slot_free = '0;
     update_valid = '0;
     release_valid = '0;
     raise_valid = '0;
@@ -765,6 +856,8 @@ module tb_hiz;
     raised = '{default: 0};
     raised_counted = '{default: 0};
     for (int i = 0; i <= LATENCY; i++) pending[i] = '0;
+    deal_next_valid = '0;
+    deal_next = '0;
     repeat (4) tick();
     i_rst_n <= 1'b1;
     tick();
@@ -773,12 +866,8 @@ module tb_hiz;
     for (int tile = 0; tile < int'(tiles); tile++) begin
       prepare_tile();
 
-      // A few queries before the slot is ready must not reject. The unit reads slot_ready one
-      // clock after a query, so the last clock before the slot is ready carries none.
+      // Queries right after the prep, before a clear or load would finish, reject as any other
       for (int i = 0; i < 8; i++) run_clock(int'(query_percent));
-      run_clock(0);
-      ready = 1;
-      slot_ready[slot] <= 1'b1;
 
       // Busy traffic, then windows one at a time on settled ranges, twice
       for (int round = 0; round < 2; round++) begin
@@ -788,6 +877,9 @@ module tb_hiz;
         end
         if (reset_mode && tile % 4 == 3) break;
         drain();
+        schedule_disjoint_writes();
+        drain();
+        free_slot(slot ^ 16);
         for (int probe = 0; probe < 40; probe++) begin
           run_clock(100);
           drain();
@@ -806,7 +898,7 @@ module tb_hiz;
           if (inflight[bx][by] != 0 || raised[bx][by] != 0) fail("quads left in flight at tile end");
         end
       end
-      slot_ready[slot] <= 1'b0;
+      free_slot(slot);
       if (tile % 5 == 4) begin
         $display("cycle %0d: %0d tiles, %0d queries, %0d blocks rejected, %0d required", cycle,
                  tile + 1, queries, rejected, required);

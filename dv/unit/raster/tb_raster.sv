@@ -1304,7 +1304,7 @@ module tb_raster;
   endtask
 
   // Throughput on triangles of one area over a square region
-  task automatic run_perf(int samples, int area, int region, int layers);
+  task automatic run_perf(int samples, int tile, int area, int region, int layers);
     int  triangles;
     int  pairs_before;
     int  quads_before;
@@ -1312,7 +1312,7 @@ module tb_raster;
     real quads_per_clock;
     real target;
     int  cycles;
-    b.full_config(0, samples, 0, 1, region, region);
+    b.full_config(0, samples, tile, 1, region, region);
     apply_config(0);
     send_states(0);
     triangles = layers * region * region / area;
@@ -1349,11 +1349,11 @@ module tb_raster;
       end
       b.add_triangle(x, y, z);
     end
-    b.bin_scene(0, 0, 0, region / 16 - 1, region / 16 - 1);
+    b.bin_scene(0, 0, 0, region / ((tile == 0) ? 16 : 32) - 1, region / ((tile == 2) ? 32 : 16) - 1);
     $display(
-        "perf: %0dx, %0d-pixel triangles, %0d triangles, %0d pairs, region %0dx%0d, 16x16 tiles, depth complexity %0d, ready always high",
+        "perf: %0dx, %0d-pixel triangles, %0d triangles, %0d pairs, region %0dx%0d, %0dx%0d tiles, depth complexity %0d, ready always high",
         raster_model::samples_per_pixel(samples), area, triangles, b.pair_count - pairs_before,
-        region, region, layers);
+        region, region, (tile == 0) ? 16 : 32, (tile == 2) ? 32 : 16, layers);
     first_accept_cycle = -1;
     quads_before = b.quads_seen;
     pixels_before = b.pixels_seen;
@@ -1693,10 +1693,10 @@ module tb_raster;
         ready_percent = 100;
         token_ready_percent = 100;
         vary_traffic = 0;
-        run_perf(samples_arg < 0 ? 0 : samples_arg, 16, 128, 4);
-        run_perf(samples_arg < 0 ? 0 : samples_arg, 64, 128, 4);
-        run_perf(samples_arg < 0 ? 0 : samples_arg, 256, 256, 4);
-        run_perf(samples_arg < 0 ? 0 : samples_arg, 1024, 256, 4);
+        run_perf(samples_arg < 0 ? 0 : samples_arg, tile_arg < 0 ? 0 : tile_arg, 16, 128, 4);
+        run_perf(samples_arg < 0 ? 0 : samples_arg, tile_arg < 0 ? 0 : tile_arg, 64, 128, 4);
+        run_perf(samples_arg < 0 ? 0 : samples_arg, tile_arg < 0 ? 0 : tile_arg, 256, 256, 4);
+        run_perf(samples_arg < 0 ? 0 : samples_arg, tile_arg < 0 ? 0 : tile_arg, 1024, 256, 4);
       end
       default:  b.fail({"unknown scene ", scene_name});
     endcase

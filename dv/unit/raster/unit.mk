@@ -54,3 +54,8 @@ UNIT_TESTS += raster_hiz_reject
 raster_hiz_reject_TOP   := tb_raster
 raster_hiz_reject_FILES := $(RASTER_FILES)
 raster_hiz_reject_ARGS  := +seed_name=hiz_blocks_rejected +scene=random +pairs=3000 +hiz_reject=30
+
+UNIT_TESTS += raster_perf_1x_32x32
+raster_perf_1x_32x32_TOP   := tb_raster
+raster_perf_1x_32x32_FILES := $(RASTER_FILES)
+raster_perf_1x_32x32_ARGS  := +seed_name=rate_one_sample_wide_tiles +scene=perf +samples=0 +tile=2
