@@ -255,8 +255,8 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - Three scenes, each with ``hiz_off`` 0 and then 1, every image bit for bit: a full-area occluder at 0.2 (ALWAYS) and 400 LESS triangles behind it, at least one block rejected with hierarchical Z on; review case R2-2 on every 8x8 block of a 64 x 64 area (block at 0.2, an ALWAYS quad at 0.9 with depth write, early on even blocks and late with shader depth on odd ones, then a LESS quad at 0.5); the occluder with LESS triangles behind it whose stencil operations write, where no block may be rejected. PERF_HIZ_REJECTS is printed per pass and must not rise with ``hiz_off`` set
      - passes
    * - top_hiz_bounds
-     - Rejections per pass against what the specification makes certain, on a 64 x 64 area with 16x16 tiles, every pass with ``hiz_off`` 0 and then 1 and every image bit for bit. Steps 0 to 15: the depth clear value is the occluder (0.25 for LESS and LEQUAL, 0.75 for GREATER and GEQUAL), at 1x and 4x with D24S8 and D32F_S8X24. 48 triangles of constant depth fail against it (LESS and GREATER also at exactly the clear value, the second function with stencil on and every stencil operation KEEP), then 8 ALWAYS triangles draw. PERF_HIZ_REJECTS must rise by exactly the (triangle, 8x8 block) pairs in which a triangle covers a sample, computed in the testbench from the edge functions of the specification. Steps 16 to 19: an ALWAYS quad at 0.9 with depth write (late with a discarding shader on every other block at 1x) and then a LESS quad at 0.5 on the same samples over every block (review case R2-2), then NEVER, EQUAL, NOTEQUAL, ALWAYS and a LESS state whose depth-fail operation writes stencil, where no block may be rejected. Steps 20 to 23: a full-area occluder drawn first and 150 triangles behind it, at least one block rejected and at most the pairs in which those triangles cover a sample. Steps 24 to 27: depth loaded from a buffer of noise (the full range), 48 triangles at the end of the range that fail against every value (LESS at 1.0 with D24S8 at 1x, GREATER at 0 with D32F_S8X24 at 4x), counted exactly, then 16 that test without writing depth and can never be rejected
-     - fails, listed (hierarchical Z not built: 0 where 110 to 153 blocks are required per pass; every image matches and the steps that must reject nothing pass)
+     - Rejections per pass against what the specification makes certain, on a 64 x 64 area with 16x16 tiles, every pass with ``hiz_off`` 0 and then 1 and every image bit for bit. Steps 0 to 15: the depth clear value is the occluder (0.25 for LESS and LEQUAL, 0.75 for GREATER and GEQUAL), at 1x and 4x with D24S8 and D32F_S8X24. 48 triangles of constant depth fail against it (LESS and GREATER also at exactly the clear value, the second function with stencil on and every stencil operation KEEP), then 8 ALWAYS triangles draw. PERF_HIZ_REJECTS must rise by exactly the (triangle, 8x8 block) pairs in which a triangle covers a sample, computed in the testbench from the edge functions of the specification. Steps 16 to 19: an ALWAYS quad at 0.9 with depth write (late with a discarding shader on every other block at 1x) and then a LESS quad at 0.5 on the same samples over every block (review case R2-2), then NEVER, EQUAL, NOTEQUAL, ALWAYS and a LESS state whose depth-fail operation writes stencil, where no block may be rejected. Steps 20 to 23: a full-area occluder drawn first and 150 triangles behind it, at least one block rejected and at most the pairs in which those triangles cover a sample. Steps 24 to 27: depth loaded from a buffer of noise (the full range), 48 triangles at the end of the range that fail against every value (LESS at 1.0 with D24S8 at 1x, GREATER at 0 with D32F_S8X24 at 4x), counted exactly, then 16 that test without writing depth and can never be rejected. Steps 28 to 35 repeat the scene of steps 0 to 15 on 32-pixel-wide tiles (32x32 at 1x with D24S8, 32x16 at 4x with D32F_S8X24, 32x32 at 2x with D24S8 and at 1x with D32F_S8X24), where a triangle's box that starts inside a block reaches a third block column and, at 1x, a third block row from its first quad, counted exactly
+     - fails, listed (steps 20, 24 and 26 rejected fewer blocks than required; steps 28 to 35 not yet run to the end)
    * - top_retire_latency
      - Retire latency of the specification's Return timing and parking: 300 random triangles on a 128 x 128 area with one early state (depth ALWAYS with write) and one late state (shader depth), shader at 16 to 256 clocks, then 1 to 40 clocks, at 1x, then 16 to 256 clocks at 2x, then with four RGBA8 targets at 1x, then the early state alone at 4x (two colour words per beat), returns in random order. Every quad that found no earlier quad pending at its position at dispatch must have its last beat written to the tile buffer within 10 clocks of its last return. The worst and mean figures are printed for early and late quads
      - passes (worst 8 cycles for early and late quads at 1x and 2x, 9 at 4x, 12,972 quads measured)
@@ -287,6 +287,9 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
    * - top_pass_change
      - A 4x pass followed by a 1x RGBA8 pass (interval 1) submitted while the first has quads in flight, in three rounds: a one-tile 4x RGBA8 pass (interval 2), a 128 x 96 one, and a one-tile 4x RGBA16F pass (interval 4). Both images are checked
      - fails, listed. The one-tile passes have 400 triangles, so that they still render while the 1x pass is binned and its lists are read. Rounds 0 and 1 reach the case with 51 and 135 quads in flight. In round 2 the one-tile RGBA16F pass takes about 207,000 cycles to accept its stream and the 1x pass after it stops making progress (watchdog)
+   * - top_hiz_pass_change
+     - Two passes submitted back to back with new modes, the second rendering while the first stores: a 4x D32F_S8X24 pass of 32x16 tiles with GREATER and GEQUAL behind a clear value of 0.75, then a 1x D24S8 pass of 16x16 tiles with LESS and LEQUAL behind 0.25, each with 120 flat triangles behind the clear value and 24 drawn over it, on 64 x 64. Three rounds: hierarchical Z on in both passes, off in the second, off in the first. Both images are checked against the model, the second pass's first dispatch must come before the first pass's last store burst, and PERF_HIZ_REJECTS must rise by exactly the covered (triangle, block) pairs of the passes with hierarchical Z on
+     - not yet run to the end, listed
 
 Measured figures
 ^^^^^^^^^^^^^^^^
@@ -489,10 +492,10 @@ Design review findings
 Hierarchical Z testbench
 ------------------------
 
-The unit testbench of ``bkn_hiz`` (``dv/unit/hiz``) plays the rasterizer and the depth unit around it. It keeps the stored depth of every sample of the tile, the quad ranges as the specification defines them and the quads in flight per block, and prepares each tile's slot by a clear or a load. Dealt quads pass the early test or go late with random delays, and their depth writes cover all or some samples of a quad. Each tile runs busy traffic and then windows one at a time on settled ranges. Every answer is checked as follows:
+The unit testbench of ``bkn_hiz`` (``dv/unit/hiz``) plays the rasterizer and the depth unit around it. It deals a window's quads one clock after the answer, as the rasterizer does, and frees each tile's slot at its end. It keeps the stored depth of every sample of the tile, the quad ranges as the specification defines them and the quads in flight per block, and prepares each tile's slot by a clear or a load. Dealt quads pass the early test or go late with random delays, and their depth writes cover all or some samples of a quad. Each tile runs busy traffic, then quads written in two or three parts with disjoint samples on consecutive clocks of their lane (as quads of one position that retire back to back), some with a write to the same block of another slot between the parts, and then windows one at a time on settled ranges. Windows start on a block column, and at 1x on a block row, as the rasterizer walks them. Every answer is checked as follows:
 
 - A rejected block has no quad of a depth-writing state in flight, counting the quads that older windows still waiting for their answer deal there, and every sample of the block fails the depth test against its stored depth. The sample depths come from the reference model's depth interpolation.
-- Where nothing has touched the block from 12 clocks before the window to its answer, a block in the first two block columns and rows of the window is rejected exactly when the plane at the corners of its sample box fails against the block's range. Windows start on any quad of the tile.
+- Where nothing has touched the block from 12 clocks before the window to its answer, every block of the window is rejected exactly when the plane at the corners of its sample box fails against the block's range.
 - PERF_HIZ_REJECTS steps by the rejected blocks that hold covered samples.
 
 ==============  ==========================================================================  =======
@@ -524,7 +527,6 @@ The testbench takes these readings where the specification leaves room:
 - PERF_TRIANGLES counts every accepted beat without ``marker``, including the beats of a cancelled pass. PERF_TILES must equal the tiles of a completed pass plus its unresolved scratch stores, each counted by the AW handshake at the first byte of a tile's scratch area. PERF_BUSY_CLOCKS must cover at least the span from the first AW handshake of a pass to its last response, and at most the clocks of the event.
 - Hierarchical Z must reject at least one block in the simplest case, a full-area occluder at 0.2 drawn first and LESS triangles behind it, where the specification requires rejection. The count is not predicted exactly.
 - Where no quad has been sent into a block since its clear, a triangle of constant depth that fails against the clear value must be rejected in every block in which it covers a sample. PERF_HIZ_REJECTS counts a rejected block once per triangle and tile, and only where the triangle covers a sample, so the count of such a pass is exact. Predictions use triangles of constant depth only, so that the triangle's depth over a block does not depend on the block's sample box.
-- A block in the third block column or row of a rasterizer window is not required to be rejected from that window (see the README's known issues).
 - A quad reaches the tile buffer in the clock of its last colour write on the lane's colour write port (``dut.color_wr_en``, the ``color_wr_en`` net of the microarchitecture document). Each colour write of a lane belongs to the oldest retire beat of that lane (``dut.retire_beat``) not yet written, which holds in top_retire_latency because every beat there has the same interval and no late test removes samples (no discard, depth ALWAYS). A beat writes the words of its interval that hold a sample of its mask, which at 4x are the first word for pixels 0 and 1 and the second for pixels 2 and 3 (the tile buffer layout of the microarchitecture document). The quad is written with its last beat's last word. A quad is pending at its position from its dispatch handshake until that write, and a write in the clock of a dispatch handshake ends the pending state first.
 - ERROR_INFO names the manager and response of the first SLVERR or DECERR handshake seen at the ports, and the stream code of its ID.
 - In strip binning a strip whose lists and records need U pool units ends at least ceil(U / P) - 1 segments, where P is the pool's units, because a segment of the strip holds fewer than P of them. U counts the chunks of the strip's tile lists and large list (four per unit) and the record blocks of its distinct primitives.

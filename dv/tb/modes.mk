@@ -120,3 +120,11 @@ top_pass_change_FILES = $(TB_TOP_FILES)
 top_pass_change_ARGS := +test=pass_change +seed_name=pass_change_intervals
 top_pass_change_EXTRA = $(TB_MODEL_EXTRA)
 test-top_pass_change: $(BUILD)/model/libbkn_model.a
+
+# Modes: new modes while the previous pass stores, hierarchical Z on or off in each pass
+TOP_TESTS += top_hiz_pass_change
+top_hiz_pass_change_TOP := tb_top
+top_hiz_pass_change_FILES = $(TB_TOP_FILES)
+top_hiz_pass_change_ARGS := +test=hiz_pass_change +seed_name=hiz_mode_change
+top_hiz_pass_change_EXTRA = $(TB_MODEL_EXTRA)
+test-top_hiz_pass_change: $(BUILD)/model/libbkn_model.a

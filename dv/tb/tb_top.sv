@@ -364,6 +364,43 @@ module tb_top;
     end
   end
 
+  // Progress of a long pass change: stream, quads in flight and parking credits in use
+  longint unsigned progress_next = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && test_name == "pass_change" && watchdog.cycle >= progress_next) begin
+      progress_next = watchdog.cycle + 20000;
+      note("pass_change", $sformatf(
+           "cycle %0d: %0d beats taken, %0d passes ended, %0d quads in flight, %0d parking credits in use, last progress at %0d",
+           watchdog.cycle, beats_accepted, last_beats_accepted, shader.in_flight(),
+           dut.u_quad_dispatch.credits_r, watchdog.last_progress));
+      note("pass_change", $sformatf(
+           "  ready/valid: job %b/%b prep %b/%b pair %b/%b setup %b/%b token %b/%b raster %b/%b depth %b/%b dispatch %b/%b, slots ready %h",
+           dut.job_valid, dut.job_ready, dut.prep_valid, dut.prep_ready, dut.pair_valid,
+           dut.pair_ready, dut.setup_valid, dut.setup_ready, dut.prim_token_valid,
+           dut.prim_token_ready, dut.raster_quad_valid, dut.raster_quad_ready,
+           dut.zs_quad_valid, dut.zs_quad_ready, quad_valid, quad_ready, dut.slot_ready));
+    end
+  end
+
+  // Widest distance by which a quad that the rasterizer offers trails the primitive tokens
+  // that dispatch has taken
+  logic [7:0] raster_tokens_taken = '0;
+  int unsigned raster_widest_lag = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      raster_tokens_taken = '0;
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (dut.raster_quad_valid[lane] && dut.raster_quad[lane].kind == PAIR_TRIANGLE &&
+            8'(raster_tokens_taken - dut.raster_quad[lane].prim_sequence) > raster_widest_lag)
+          raster_widest_lag = 8'(raster_tokens_taken - dut.raster_quad[lane].prim_sequence);
+      end
+      if (dut.prim_token_valid && dut.prim_token_ready) raster_tokens_taken++;
+    end
+  end
+
   // Passes submitted back to back, each with its own regions and a primitive ID field
   localparam int unsigned GROUP_PASSES = 3;
   pass_config_t group_pass[GROUP_PASSES];
@@ -1040,12 +1077,16 @@ module tb_top;
         // Pairs of steps, hierarchical Z on and then off: the clear value as occluder for LESS and
         // LEQUAL or GREATER and GEQUAL at 1x and 4x in both depth formats, then the functions and
         // stencil states that must never reject, then occluders drawn first, then loaded depth
+        // Setups 14 to 17 repeat the first scene on 32x32 and 32x16 tiles, where boxes that
+        // start inside a block make a window reach its tile's third block column and row
         int unsigned setup = step / 2;
+        bit wide = (setup >= 14);
         bit far = (setup < 8 || setup >= 10) && setup % 2;
-        if (step > 27) return 0;
-        plan_defaults(64, 64, 0, (setup < 8) ? ((setup / 2) % 2 + 1) : (setup % 2 + 1));
-        plan_pass.samples = ((setup < 8 && setup >= 4) || setup == 9 || setup == 10 || setup == 13) ?
-            2 : 0;
+        if (step > 35) return 0;
+        plan_defaults(64, 64, wide ? ((setup == 15) ? 1 : 2) : 0,
+                      (setup < 8) ? ((setup / 2) % 2 + 1) : (setup % 2 + 1));
+        plan_pass.samples = ((setup < 8 && setup >= 4) || setup == 9 || setup == 10 || setup == 13
+                             || setup == 15) ? 2 : (setup == 16) ? 1 : 0;
         mode_builder::finish_layout(plan_pass);
         plan_pass.hiz_off = step % 2;
         plan_pass.depth_clear = far ? SPEC_FAR : SPEC_CLEAR_NEAR;
@@ -1054,7 +1095,7 @@ module tb_top;
         spec_hiz_states(far);
         shader.latency_min = 64;
         shader.latency_max = 256;
-        if (setup < 8) begin
+        if (setup < 8 || wide) begin
           spec_flat_triangles(48, far, 1);
           spec_flat_triangles(8, far, 0);
         end else if (setup < 10) begin
@@ -1617,6 +1658,9 @@ module tb_top;
         end
         if (name == "order_credits") begin
           int unsigned short_at = PARK_CREDITS - plan_pass.targets;
+          note("order", $sformatf(
+               "widest lag of a rasterized quad behind the tokens that dispatch has taken: %0d (up to 240 allowed)",
+               raster_widest_lag));
           note("order", $sformatf(
                "first stall: %0d credits in use with %0d of %0d quads dispatched, %0d target(s)",
                order_monitor.first_quiet_credits,
@@ -2837,6 +2881,7 @@ module tb_top;
     int unsigned least = spec_predicted_blocks;
     int unsigned most = spec_predicted_blocks;
     string scene = (setup < 8) ? "clear value as occluder, flat triangles behind it" :
+        (setup >= 14) ? "clear value as occluder, flat triangles behind it, 32-pixel-wide tiles" :
         (setup < 10) ? "ALWAYS quads then LESS ones over every block, NEVER, EQUAL, NOTEQUAL, stencil writes" :
         (setup < 12) ? "occluder drawn first, flat triangles behind it" :
         "depth loaded, flat triangles at the far end of the range, then ones that write nothing";
@@ -3539,6 +3584,58 @@ module tb_top;
                 group_beats[index]);
   endfunction
 
+  // A pass of a group with the clear value as occluder and flat triangles behind it, and the
+  // blocks that the specification makes hierarchical Z reject
+  int unsigned group_rejects[GROUP_PASSES];
+
+  function automatic void group_hiz_member(int unsigned index, int unsigned tile_size,
+                                           int unsigned depth_format, int unsigned samples,
+                                           bit far, bit hiz_off);
+    plan_defaults(64, 64, tile_size, depth_format);
+    plan_pass.samples = samples;
+    mode_builder::finish_layout(plan_pass);
+    plan_pass.hiz_off = hiz_off;
+    plan_pass.depth_clear = far ? SPEC_FAR : SPEC_CLEAR_NEAR;
+    spec_predicted_blocks = 0;
+    spec_touched_blocks = 0;
+    spec_hiz_states(far);
+    spec_flat_triangles(120, far, 1);
+    spec_flat_triangles(24, far, 0);
+    plan_beats[$].tlast = 1;
+    group_pass[index] = plan_pass;
+    group_states[index] = plan_states;
+    group_beats[index] = plan_beats;
+    group_rejects[index] = hiz_off ? 0 : spec_predicted_blocks;
+  endfunction
+
+  // First dispatch and last store burst of each pass of a group, to show that a pass renders
+  // while the one before it stores
+  longint unsigned group_first_dispatch[GROUP_PASSES];
+  longint unsigned group_last_store[GROUP_PASSES];
+
+  always @(posedge clk) begin
+    if (rst_n && group_active) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (quad_valid[lane] && quad_ready[lane]) begin
+          int unsigned index = shader.planes[quad[lane].prim_slot].prim_id[27:24];
+          if (index < group_size && group_first_dispatch[index] == 0)
+            group_first_dispatch[index] = cycle;
+        end
+      end
+      for (int m = 0; m < 2; m++) begin
+        if (awvalid[m] && awready[m] && awid[m] == AXI_ID_STORE) begin
+          for (int k = 0; k < int'(group_size); k++) begin
+            if ((awaddr[m] >= group_pass[k].target_base[0] &&
+                 awaddr[m] < group_pass[k].target_base[0] + 40'h0010_0000) ||
+                (awaddr[m] >= group_pass[k].depth_base &&
+                 awaddr[m] < group_pass[k].depth_base + 40'h0010_0000))
+              group_last_store[k] = cycle;
+          end
+        end
+      end
+    end
+  end
+
   // Passes of each round of a group test; returns 0 when there are no more rounds
   function automatic bit group_prepare(string name, int unsigned round);
     case (name)
@@ -3572,6 +3669,17 @@ module tb_top;
           for (int t = 0; t < 4; t++) group_pass[1].target_format[t] = t;
           group_pass[1].target_pitch[2] = 128 * 8;
         end
+      end
+      "hiz_pass_change": begin
+        // Two passes back to back with new tile size, sample count and depth format, the second
+        // rendering while the first stores: hierarchical Z on in both, then off in the second,
+        // then off in the first
+        if (round > 2) return 0;
+        group_size = 2;
+        group_hiz_member(0, 1, 2, 2, 1, round == 2);
+        group_hiz_member(1, 0, 1, 0, 0, round == 1);
+        shader.latency_min = 64;
+        shader.latency_max = 256;
       end
       "pass_overlap": begin
         if (round > 0) return 0;
@@ -3677,6 +3785,46 @@ module tb_top;
       note(name, $sformatf("round %0d: %0d passes back to back", round, group_size));
       submit_group();
       finish_group(lasts, done_before, name == "pass_overlap");
+      round++;
+    end
+  endtask
+
+  // Passes with new modes back to back, hierarchical Z on or off in each: every image from the
+  // model, and PERF_HIZ_REJECTS rising by the blocks that the specification makes certain
+  task automatic test_hiz_pass_change();
+    int unsigned round = 0;
+    logic [11:0] address = SPEC_PERF_BASE + 12'(4 * PERF_HIZ_REJECTS);
+    setup_ring();
+    while (group_prepare(
+        "hiz_pass_change", round
+    )) begin
+      int unsigned lasts = last_beats_accepted + group_size;
+      int unsigned expected = 0;
+      logic [31:0] done_before;
+      logic [31:0] earlier;
+      logic [31:0] later;
+      register_read(REG_PASS_DONE_COUNT, done_before);
+      register_read(address, earlier);
+      for (int k = 0; k < int'(group_size); k++) begin
+        group_first_dispatch[k] = 0;
+        group_last_store[k] = 0;
+        expected += group_rejects[k];
+      end
+      note("hiz", $sformatf(
+           "round %0d: 4x D32F_S8X24 32x16 (hierarchical Z %0s), then 1x D24S8 16x16 (hierarchical Z %0s)",
+           round, group_pass[0].hiz_off ? "off" : "on", group_pass[1].hiz_off ? "off" : "on"));
+      submit_group();
+      finish_group(lasts, done_before, 0);
+      register_read(address, later);
+      note("hiz", $sformatf(
+           "round %0d: second pass's first dispatch at cycle %0d, first pass's last store burst at cycle %0d; PERF_HIZ_REJECTS rose by %0d, expected %0d (%0d and %0d)",
+           round, group_first_dispatch[1], group_last_store[0], later - earlier, expected,
+           group_rejects[0], group_rejects[1]));
+      if (group_first_dispatch[1] == 0 || group_first_dispatch[1] >= group_last_store[0])
+        fail("hiz", "case not reached: the second pass did not dispatch while the first stored");
+      if (later - earlier != expected)
+        fail("hiz", $sformatf("round %0d: %0d blocks rejected, expected %0d", round,
+             later - earlier, expected));
       round++;
     end
   endtask
@@ -3967,7 +4115,8 @@ module tb_top;
       test_abort();
     end else if (test_name == "reset_modes") begin
       test_reset_modes();
-    end else if (test_name == "pass_change") begin
+    end else if (test_name == "hiz_pass_change") begin
+      test_hiz_pass_change();    end else if (test_name == "pass_change") begin
       test_pass_change();
     end else if (test_name == "regs_counters") begin
       test_spec_regs();
