@@ -23,7 +23,7 @@ Every C file of the model is compiled with ``cc -O2 -std=c11 -ffp-contract=off -
    * - ``model_softfloat``
      - ``check_softfloat.py`` against a shared object of the model: every FP16 and FP32 operation, the UNORM conversions, the depth conversions, the fused sums, the plane setup, blend in every format and resolve in every format, compared bit for bit with softfloatpy and with exact fractions
    * - ``model_selftest``
-     - ``model_selftest.c``: directed cases worked by hand (shared edges, a fan on a tile corner, a triangle at the coordinate limits, slivers, strips, culls, the descriptor check, blend and resolve)
+     - ``model_selftest.c``: directed cases worked by hand (shared edges, a fan on a tile corner, a triangle at the coordinate limits, slivers, strips, culls, the descriptor check, linear and blocked loads and stores, blend and resolve)
    * - ``model_dpi``
      - ``tb_model_dpi.sv`` under Verilator: every DPI-C entry point on two small passes, and the test shader written in SystemVerilog against the C one
 
@@ -79,7 +79,7 @@ Rendering
 
 Each binned triangle is rendered as soon as it is binned, over every sample of its pixel box inside the clip rectangle of its strip. This equals rendering tile by tile in submission order, because every operation on a sample depends only on earlier triangles at that sample. The depth plane value ``c`` is recomputed for the origin of each tile, as the specification requires. For each covered pixel the test shader is evaluated once per target. A state with ``may_discard`` drops every sample of a pixel whose discard bit is set before any test. The depth and stencil tests then run per sample in the order of the Arithmetic section, and each surviving sample is blended into every target.
 
-The model keeps every sample of every target and of depth and stencil for the whole render area, so a 2048 x 2048 pass at 4x with four RGBA16F targets needs about 620 MB. At ``bkn_model_finish_pass`` (or ``bkn_dpi_finish_pass``) it resolves each target with a store end action and writes it, and depth-stencil sample 0, into its own memory image at the addresses of the target and depth layouts. Targets and depth with a load start action are read from that memory image when the pass begins, so the testbench must write into the model every byte that it preloads into its memory model.
+The model keeps every sample of every target and of depth and stencil for the whole render area, so a 2048 x 2048 pass at 4x with four RGBA16F targets needs about 620 MB. At ``bkn_model_finish_pass`` (or ``bkn_dpi_finish_pass``) it resolves each target with a store end action and writes it, and depth-stencil sample 0, into its own memory image at the addresses of the target and depth layouts. Each target and the depth buffer is addressed by its own layout bit, linear or blocked, through one function (``bkn_surface_address``) that loads and stores share, and the pitch check takes the width of a blocked surface rounded up to 16 pixels. Targets and depth with a load start action are read from that memory image when the pass begins, so the testbench must write into the model every byte that it preloads into its memory model.
 
 Test shader
 -----------
@@ -218,10 +218,10 @@ These results are from the checks above as last run:
      - 961,632 cases in 36 checks, 20,000 or more random cases each, plus directed and exhaustive ones (every UNORM value, every FP16 value to UNORM)
      - PASS
    * - ``model_selftest``
-     - 5,560 checks in 11 directed cases
+     - 5,572 checks in 12 directed cases
      - PASS
    * - ``model_dpi``
      - 40 checks on two passes, 2,000 shader evaluations
      - PASS
 
-The fused sums were compared with softfloat's f128 in 13,241 FP32 and 15,325 integer cases whose f128 additions were exact, and with exact fractions in all 40,040. The checker and the self-test were run once with faults put into the model by hand (ties rounded up, no subnormal floor, a lost carry, a flipped fill rule, a strict tile test, a wrong pixel box, a lost facing flip, a lost stencil pass operation, a lost strip advance), and each fault was reported. The blend and resolve checks use a second implementation of the Arithmetic section written in Python on softfloatpy operations, with random factors, equations (the undefined encodings included), write masks, constants and NaN, infinite and subnormal inputs. They were run once against a model with a wrong 4x FP16 resolve scale, a wrong R32F destination alpha, a lost SRC_ALPHA_SATURATE and a swapped minimum, and reported each. Ties in the UNORM and D24 conversions could not be told apart from rounding half up, because the only exact ties, 0.5 x (2^n - 1), round up either way.
+The fused sums were compared with softfloat's f128 in 13,241 FP32 and 15,325 integer cases whose f128 additions were exact, and with exact fractions in all 40,040. The checker and the self-test were run once with faults put into the model by hand (ties rounded up, no subnormal floor, a lost carry, a flipped fill rule, a strict tile test, a wrong pixel box, a lost facing flip, a lost stencil pass operation, a lost strip advance, a blocked surface addressed as linear), and each fault was reported. The blend and resolve checks use a second implementation of the Arithmetic section written in Python on softfloatpy operations, with random factors, equations (the undefined encodings included), write masks, constants and NaN, infinite and subnormal inputs. They were run once against a model with a wrong 4x FP16 resolve scale, a wrong R32F destination alpha, a lost SRC_ALPHA_SATURATE and a swapped minimum, and reported each. Ties in the UNORM and D24 conversions could not be told apart from rounding half up, because the only exact ties, 0.5 x (2^n - 1), round up either way.

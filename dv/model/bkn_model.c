@@ -226,6 +226,22 @@ static uint64_t round_up(uint64_t value, uint64_t unit)
   return (value + unit - 1) / unit * unit;
 }
 
+/* Target and depth layouts */
+
+uint64_t bkn_surface_address(uint64_t base, uint32_t pitch, uint32_t layout, uint32_t bytes,
+                             uint32_t x, uint32_t y)
+{
+  if (layout == BKN_LAYOUT_LINEAR) return base + (uint64_t)y * pitch + (uint64_t)x * bytes;
+  return base + (uint64_t)(y / 16) * 16 * pitch + (uint64_t)(x / 16) * 256 * bytes +
+         (uint64_t)(y % 16) * 16 * bytes + (uint64_t)(x % 16) * bytes;
+}
+
+/* A blocked surface needs whole 16-pixel blocks in a row */
+uint32_t bkn_least_pitch(uint32_t width, uint32_t layout, uint32_t bytes)
+{
+  return (uint32_t)(layout == BKN_LAYOUT_LINEAR ? width : round_up(width, 16)) * bytes;
+}
+
 /* Descriptor and state record */
 
 uint32_t bkn_decode_desc(const uint32_t words[BKN_DESC_WORDS], bkn_desc *desc)
@@ -262,6 +278,7 @@ uint32_t bkn_decode_desc(const uint32_t words[BKN_DESC_WORDS], bkn_desc *desc)
   desc->scratch_bytes = words[16];
   desc->depth_base = address_of(words, 17);
   desc->depth_pitch = field(words[19], 0, 24);
+  desc->depth_layout = field(words[19], 24, 1);
   desc->depth_clear = words[20];
   desc->stencil_clear = field(words[21], 0, 8);
   desc->pass_id = words[22];
@@ -270,6 +287,7 @@ uint32_t bkn_decode_desc(const uint32_t words[BKN_DESC_WORDS], bkn_desc *desc)
     entry->base = address_of(words, 24 + 4 * target);
     entry->format = field(words[25 + 4 * target], 8, 2);
     entry->pitch = field(words[26 + 4 * target], 0, 24);
+    entry->layout = field(words[26 + 4 * target], 24, 1);
     entry->clear = words[40 + 2 * target];
     if (entry->format == BKN_FORMAT_RGBA16F) entry->clear |= (uint64_t)words[41 + 2 * target] << 32;
   }
@@ -314,12 +332,14 @@ uint32_t bkn_decode_desc(const uint32_t words[BKN_DESC_WORDS], bkn_desc *desc)
   for (uint32_t target = 0; target < desc->targets; target++) {
     const bkn_target_desc *entry = &desc->target[target];
     if (entry->base % 256) reasons |= BKN_DESC_ALIGNMENT;
-    if (entry->pitch % 256 || entry->pitch < desc->width * bkn_format_bytes(entry->format)) reasons |= BKN_DESC_PITCH;
+    if (entry->pitch % 256 || entry->pitch < bkn_least_pitch(desc->width, entry->layout, bkn_format_bytes(entry->format)))
+      reasons |= BKN_DESC_PITCH;
   }
   if (desc->depth_format != BKN_DEPTH_NONE) {
     uint32_t depth_bytes = desc->depth_format == BKN_DEPTH_D24S8 ? 4u : 8u;
     if (desc->depth_base % 256) reasons |= BKN_DESC_ALIGNMENT;
-    if (desc->depth_pitch % 256 || desc->depth_pitch < desc->width * depth_bytes) reasons |= BKN_DESC_PITCH;
+    if (desc->depth_pitch % 256 || desc->depth_pitch < bkn_least_pitch(desc->width, desc->depth_layout, depth_bytes))
+      reasons |= BKN_DESC_PITCH;
   }
   if (desc->pool_bytes % 512 || desc->pool_bytes < 8192) reasons |= BKN_DESC_POOL;
   if (desc->color_footprint > 65536) reasons |= BKN_DESC_COLOR_FOOTPRINT;
@@ -541,7 +561,7 @@ static void init_samples(bkn_model *model)
       for (uint32_t x = 0; x < desc->width; x++) {
         uint64_t value = entry->clear;
         if ((desc->color_load >> target) & 1u) {
-          uint64_t address = entry->base + (uint64_t)y * entry->pitch + (uint64_t)x * bytes;
+          uint64_t address = bkn_surface_address(entry->base, entry->pitch, entry->layout, bytes, x, y);
           value = memory_read32(&model->memory, address);
           if (bytes == 8) value |= (uint64_t)memory_read32(&model->memory, address + 4) << 32;
         }
@@ -560,7 +580,7 @@ static void init_samples(bkn_model *model)
       uint32_t depth = bkn_depth_of_clear(desc->depth_format, desc->depth_clear);
       uint32_t stencil = desc->stencil_clear;
       if (desc->depth_load) {
-        uint64_t address = desc->depth_base + (uint64_t)y * desc->depth_pitch + (uint64_t)x * depth_bytes;
+        uint64_t address = bkn_surface_address(desc->depth_base, desc->depth_pitch, desc->depth_layout, depth_bytes, x, y);
         uint32_t low = memory_read32(&model->memory, address);
         if (desc->depth_format == BKN_DEPTH_D24S8) {
           depth = low & 0xFFFFFFu;
@@ -937,7 +957,7 @@ static void store_pass(bkn_model *model)
     for (uint32_t y = 0; y < desc->height; y++) {
       for (uint32_t x = 0; x < desc->width; x++) {
         uint64_t value = bkn_model_pixel(model, (int)target, (int)x, (int)y);
-        uint64_t address = entry->base + (uint64_t)y * entry->pitch + (uint64_t)x * bytes;
+        uint64_t address = bkn_surface_address(entry->base, entry->pitch, entry->layout, bytes, x, y);
         memory_write32(&model->memory, address, (uint32_t)value);
         if (bytes == 8) memory_write32(&model->memory, address + 4, (uint32_t)(value >> 32));
       }
@@ -949,10 +969,10 @@ static void store_pass(bkn_model *model)
     for (uint32_t x = 0; x < desc->width; x++) {
       size_t index = sample_index(desc, x, y, 0);
       if (desc->depth_format == BKN_DEPTH_D24S8) {
-        uint64_t address = desc->depth_base + (uint64_t)y * desc->depth_pitch + 4ull * x;
+        uint64_t address = bkn_surface_address(desc->depth_base, desc->depth_pitch, desc->depth_layout, 4, x, y);
         memory_write32(&model->memory, address, (model->depth[index] & 0xFFFFFFu) | ((uint32_t)model->stencil[index] << 24));
       } else {
-        uint64_t address = desc->depth_base + (uint64_t)y * desc->depth_pitch + 8ull * x;
+        uint64_t address = bkn_surface_address(desc->depth_base, desc->depth_pitch, desc->depth_layout, 8, x, y);
         memory_write32(&model->memory, address, model->depth[index]);
         memory_write32(&model->memory, address + 4, model->stencil[index]);
       }

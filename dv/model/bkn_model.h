@@ -36,6 +36,7 @@ enum {
 
 enum { BKN_FORMAT_RGBA8, BKN_FORMAT_RGB10A2, BKN_FORMAT_RGBA16F, BKN_FORMAT_R32F };
 enum { BKN_DEPTH_NONE, BKN_DEPTH_D24S8, BKN_DEPTH_D32F_S8 };
+enum { BKN_LAYOUT_LINEAR, BKN_LAYOUT_BLOCKED };
 enum { BKN_CULL_NONE, BKN_CULL_FRONT, BKN_CULL_BACK };
 
 enum {
@@ -124,6 +125,7 @@ typedef struct {
   uint64_t base;
   uint32_t format;
   uint32_t pitch;
+  uint32_t layout;
   uint64_t clear;
 } bkn_target_desc;
 
@@ -156,6 +158,7 @@ typedef struct {
   uint32_t scratch_bytes;
   uint64_t depth_base;
   uint32_t depth_pitch;
+  uint32_t depth_layout;
   uint32_t depth_clear;
   uint32_t stencil_clear;
   uint32_t pass_id;
@@ -208,6 +211,9 @@ uint64_t bkn_blend(uint32_t format, const bkn_blend_state *blend, const uint32_t
                    uint64_t source, uint64_t destination);
 uint64_t bkn_resolve(uint32_t format, uint32_t samples, const uint64_t *values);
 uint32_t bkn_format_bytes(uint32_t format);
+uint64_t bkn_surface_address(uint64_t base, uint32_t pitch, uint32_t layout, uint32_t bytes,
+                             uint32_t x, uint32_t y);
+uint32_t bkn_least_pitch(uint32_t width, uint32_t layout, uint32_t bytes);
 uint32_t bkn_depth_of_clear(uint32_t depth_format, uint32_t value);
 
 /* Descriptor and state record decoding */

@@ -593,6 +593,100 @@ static void test_descriptor_check(bkn_model *model)
   bkn_model_finish_pass(model);
 }
 
+/* Loaded and stored surfaces of both layouts, addressed by hand */
+static uint64_t hand_address(uint64_t base, uint32_t pitch, int blocked, uint32_t bytes, uint32_t x, uint32_t y)
+{
+  if (!blocked) return base + y * pitch + x * bytes;
+  uint64_t block_row = base + (uint64_t)(y >> 4) * (pitch << 4);
+  return block_row + (x >> 4) * (bytes << 8) + (((y & 15u) << 4) + (x & 15u)) * bytes;
+}
+
+static void test_layouts(bkn_model *model)
+{
+  static const struct {
+    uint32_t format;
+    uint32_t depth_format;
+    int target_blocked;
+    int depth_blocked;
+  } cases[] = {
+      {BKN_FORMAT_RGBA16F, BKN_DEPTH_D32F_S8, 1, 1},
+      {BKN_FORMAT_RGBA8, BKN_DEPTH_D24S8, 1, 0},
+      {BKN_FORMAT_R32F, BKN_DEPTH_D24S8, 0, 1},
+  };
+  const uint32_t width = 40, height = 20, area_rows = 32;
+
+  printf("layouts: linear and blocked loads and stores of targets and depth\n");
+  for (size_t index = 0; index < sizeof(cases) / sizeof(cases[0]); index++) {
+    pass_setup setup;
+    setup_pass(&setup, width, height, 0, 0, cases[index].depth_format, cases[index].format);
+    setup.desc[4] = 1u | (1u << 16);
+    setup.desc[19] |= (uint32_t)cases[index].depth_blocked << 24;
+    setup.desc[26] |= (uint32_t)cases[index].target_blocked << 24;
+    uint64_t target_base = setup.desc[24], depth_base = setup.desc[17];
+    uint32_t target_pitch = setup.desc[26] & 0xFFFFFFu, depth_pitch = setup.desc[19] & 0xFFFFFFu;
+    uint32_t bytes = bkn_format_bytes(cases[index].format);
+    uint32_t depth_bytes = cases[index].depth_format == BKN_DEPTH_D24S8 ? 4u : 8u;
+    bkn_model_reset(model);
+
+    /* Fill every block row with a sentinel, then the loaded pixels */
+    for (uint32_t offset = 0; offset < area_rows * target_pitch; offset += 4)
+      bkn_model_write32(model, target_base + offset, 0xA5A5A5A5u ^ offset);
+    for (uint32_t offset = 0; offset < area_rows * depth_pitch; offset += 4)
+      bkn_model_write32(model, depth_base + offset, 0x5A5A5A5Au ^ offset);
+    for (uint32_t y = 0; y < height; y++) {
+      for (uint32_t x = 0; x < width; x++) {
+        uint64_t color = hand_address(target_base, target_pitch, cases[index].target_blocked, bytes, x, y);
+        uint64_t depth = hand_address(depth_base, depth_pitch, cases[index].depth_blocked, depth_bytes, x, y);
+        for (uint32_t word = 0; word < bytes / 4; word++)
+          bkn_model_write32(model, color + 4 * word, 0x3C000000u + (y << 12) + (x << 4) + word);
+        bkn_model_write32(model, depth, 0x3E000000u + (y << 8) + x);
+        if (depth_bytes == 8) bkn_model_write32(model, depth + 4, 0x55u ^ x);
+      }
+    }
+
+    CHECK(bkn_model_begin_pass(model, setup.desc, setup.states) == 0, "case %zu: descriptor refused", index);
+    push_marker(model, BEAT_LAST);
+    bkn_model_finish_pass(model);
+
+    /* The loaded values come back at the same addresses, and the block padding keeps its sentinel */
+    int wrong_loaded = 0, wrong_stored = 0, wrong_padding = 0;
+    for (uint32_t y = 0; y < area_rows; y++) {
+      for (uint32_t x = 0; x < target_pitch / bytes; x++) {
+        uint64_t color = hand_address(target_base, target_pitch, cases[index].target_blocked, bytes, x, y);
+        int inside = x < width && y < height;
+        if (!cases[index].target_blocked && y >= height) continue;
+        for (uint32_t word = 0; word < bytes / 4; word++) {
+          uint32_t seen = bkn_model_read32(model, color + 4 * word);
+          uint32_t expected = inside ? 0x3C000000u + (y << 12) + (x << 4) + word
+                                     : 0xA5A5A5A5u ^ (uint32_t)(color + 4 * word - target_base);
+          if (seen != expected) {
+            if (inside) wrong_stored++;
+            else wrong_padding++;
+          }
+        }
+      }
+    }
+    for (uint32_t y = 0; y < height; y++) {
+      for (uint32_t x = 0; x < width; x++) {
+        uint64_t depth = hand_address(depth_base, depth_pitch, cases[index].depth_blocked, depth_bytes, x, y);
+        uint32_t expected = 0x3E000000u + (y << 8) + x;
+        uint32_t stencil = depth_bytes == 8 ? (0x55u ^ x) : (expected >> 24);
+        if (cases[index].depth_format == BKN_DEPTH_D24S8) expected &= 0xFFFFFFu;
+        if (bkn_model_sample_depth(model, (int)x, (int)y, 0) != expected ||
+            bkn_model_sample_stencil(model, (int)x, (int)y, 0) != stencil)
+          wrong_loaded++;
+        if (bkn_model_read32(model, depth) != 0x3E000000u + (y << 8) + x) wrong_stored++;
+        uint64_t color = 0x3C000000u + (y << 12) + (x << 4);
+        if (bytes == 8) color |= (color + 1) << 32;
+        if (bkn_model_sample_color(model, 0, (int)x, (int)y, 0) != color) wrong_loaded++;
+      }
+    }
+    CHECK(wrong_loaded == 0, "case %zu: %d samples loaded wrongly", index, wrong_loaded);
+    CHECK(wrong_stored == 0, "case %zu: %d words stored at the wrong address or value", index, wrong_stored);
+    CHECK(wrong_padding == 0, "case %zu: %d words outside the render area written", index, wrong_padding);
+  }
+}
+
 /* Pixel operations, by hand */
 static void test_pixel_ops(void)
 {
@@ -693,6 +787,7 @@ int main(void)
   test_strips(model);
   test_culls(model);
   test_descriptor_check(model);
+  test_layouts(model);
   bkn_model_destroy(model);
 
   printf("%d checks, %d failed\n", checks, failures);

@@ -32,8 +32,8 @@ package bkn_tb_pass_pkg;
 
     // Noise in every byte of a buffer, so that each stored word must be written
     static function void preload_noise(random_source random, addr_t base, int unsigned pitch,
-                                       int unsigned height);
-      for (int unsigned offset = 0; offset < pitch * height; offset += 4)
+                                       int unsigned height, bit blocked = 0);
+      for (int unsigned offset = 0; offset < surface_bytes(pitch, height, blocked); offset += 4)
       preload32(base + addr_t'(offset), random.next());
     endfunction
 
@@ -68,6 +68,7 @@ package bkn_tb_pass_pkg;
       pass.scratch_base = SCRATCH_BASE;
       pass.depth_base = DEPTH_BASE;
       pass.depth_pitch = (width * ((depth_format == 2) ? 8 : 4) + 255) / 256 * 256;
+      pass.depth_layout = 0;
       pass.depth_clear = 32'h3f80_0000;
       pass.stencil_clear = 8'h00;
       pass.pass_id = pass_id;
@@ -75,6 +76,7 @@ package bkn_tb_pass_pkg;
         pass.target_base[t]   = TARGET_BASE + TARGET_STRIDE * t;
         pass.target_format[t] = 0;
         pass.target_pitch[t]  = (width * 4 + 255) / 256 * 256;
+        pass.target_layout[t] = 0;
         pass.target_clear[t]  = 64'h0000_0000_8040_2010;
       end
       pass.header_bytes  = header_area_bytes(pass);
@@ -105,10 +107,11 @@ package bkn_tb_pass_pkg;
       // Buffers that are neither loaded nor stored are left alone
       for (int t = 0; t < pass.targets; t++) begin
         if (pass.color_load[t] || !pass.color_discard[t])
-          preload_noise(random, pass.target_base[t], pass.target_pitch[t], pass.height);
+          preload_noise(random, pass.target_base[t], pass.target_pitch[t], pass.height,
+                        pass.target_layout[t]);
       end
       if (pass.depth_format != 0 && (pass.depth_load || !pass.depth_discard))
-        preload_noise(random, pass.depth_base, pass.depth_pitch, pass.height);
+        preload_noise(random, pass.depth_base, pass.depth_pitch, pass.height, pass.depth_layout);
     endfunction
 
     static function void describe(pass_config_t pass);
@@ -160,6 +163,18 @@ package bkn_tb_pass_pkg;
       pass.depth_pitch   = (pass.width * ((pass.depth_format == 2) ? 8 : 4) + 255) / 256 * 256;
       pass.header_bytes  = header_area_bytes(pass);
       pass.scratch_bytes = scratch_area_bytes(pass);
+    endfunction
+
+    // Layout of each target (a bit per target) and of depth, with the least pitches they allow
+    static function void set_layouts(ref pass_config_t pass, input logic [3:0] targets_blocked,
+                                     input bit depth_blocked);
+      for (int t = 0; t < MAX_TARGETS; t++) begin
+        pass.target_layout[t] = targets_blocked[t];
+        pass.target_pitch[t] = surface_pitch(pass.width, format_bytes_of(pass.target_format[t]),
+                                             targets_blocked[t]);
+      end
+      pass.depth_layout = depth_blocked;
+      pass.depth_pitch = surface_pitch(pass.width, (pass.depth_format == 2) ? 8 : 4, depth_blocked);
     endfunction
 
     static function bit fits(pass_config_t pass);

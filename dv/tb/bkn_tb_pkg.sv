@@ -449,11 +449,13 @@ package bkn_tb_pkg;
     int unsigned scratch_bytes;
     addr_t       depth_base;
     int unsigned depth_pitch;
+    bit          depth_layout;
     logic [31:0] depth_clear;
     logic [7:0]  stencil_clear;
     logic [31:0] pass_id;
     addr_t       target_base[MAX_TARGETS];
     int unsigned target_pitch[MAX_TARGETS];
+    bit          target_layout[MAX_TARGETS];
     int unsigned target_format[MAX_TARGETS];
     logic [63:0] target_clear[MAX_TARGETS];
   } pass_config_t;
@@ -484,6 +486,37 @@ package bkn_tb_pkg;
 
   function automatic int unsigned depth_bytes_of(pass_config_t pass);
     return (pass.depth_format == 2) ? 8 : ((pass.depth_format == 1) ? 4 : 0);
+  endfunction
+
+  // Bytes of a surface from its base, whole 16-row blocks for the blocked layout
+  function automatic int unsigned surface_bytes(int unsigned pitch, int unsigned height, bit blocked);
+    return pitch * (blocked ? (height + 15) / 16 * 16 : height);
+  endfunction
+
+  // Least legal pitch, rounded up to 256 bytes
+  function automatic int unsigned surface_pitch(int unsigned width, int unsigned bytes_per_pixel,
+                                                bit blocked);
+    int unsigned pixels = blocked ? (width + 15) / 16 * 16 : width;
+    return (pixels * bytes_per_pixel + 255) / 256 * 256;
+  endfunction
+
+  // Pixel of a byte offset into a surface
+  function automatic void surface_pixel(int unsigned offset, int unsigned pitch,
+                                        int unsigned bytes_per_pixel, bit blocked,
+                                        output int unsigned x, output int unsigned y);
+    int unsigned block_row;
+    int unsigned block;
+    int unsigned pixel_index;
+    if (!blocked) begin
+      y = offset / pitch;
+      x = (offset % pitch) / bytes_per_pixel;
+      return;
+    end
+    block_row = offset / (16 * pitch);
+    block = (offset % (16 * pitch)) / (256 * bytes_per_pixel);
+    pixel_index = (offset % (256 * bytes_per_pixel)) / bytes_per_pixel;
+    y = 16 * block_row + pixel_index / 16;
+    x = 16 * block + pixel_index % 16;
   endfunction
 
   function automatic int unsigned color_footprint_of(pass_config_t pass);
@@ -579,6 +612,7 @@ package bkn_tb_pkg;
       words[17] = pass.depth_base[31:0];
       words[18][7:0] = pass.depth_base[39:32];
       words[19][23:0] = 24'(pass.depth_pitch);
+      words[19][24] = pass.depth_layout;
       words[20] = pass.depth_clear;
       words[21][7:0] = pass.stencil_clear;
       words[22] = pass.pass_id;
@@ -587,6 +621,7 @@ package bkn_tb_pkg;
         words[25+4*t][7:0] = pass.target_base[t][39:32];
         words[25+4*t][9:8] = 2'(pass.target_format[t]);
         words[26+4*t][23:0] = 24'(pass.target_pitch[t]);
+        words[26+4*t][24] = pass.target_layout[t];
         words[40+2*t] = pass.target_clear[t][31:0];
         words[41+2*t] = pass.target_clear[t][63:32];
       end

@@ -238,28 +238,31 @@ package bkn_tb_scoreboard_pkg;
     // Every word of a buffer, inside the render area or not, against the model's image
     static function void check_buffer(string what, addr_t base, int unsigned pitch,
                                       int unsigned height, int unsigned bytes_per_pixel,
-                                      int unsigned tile_width, int unsigned tile_height);
+                                      int unsigned tile_width, int unsigned tile_height,
+                                      bit blocked = 0);
       int unsigned tile_mismatches[int unsigned];
       string tiles = "";
-      for (int y = 0; y < height; y++) begin
-        for (int offset = 0; offset < pitch; offset += 4) begin
-          addr_t address = base + addr_t'(y * pitch + offset);
-          logic [31:0] seen = memory_read32(address);
-          logic [31:0] expected = bkn_dpi_mem_read32(longint'(address));
-          words_checked++;
-          if (seen !== expected) begin
-            int unsigned tile = (y / tile_height) * 1024 + offset / bytes_per_pixel / tile_width;
-            tile_mismatches[tile] = tile_mismatches.exists(tile) ? tile_mismatches[tile] + 1 : 1;
-            mismatch($sformatf(
-                     "%s pixel (%0d, %0d) word %0d: 0x%08h, expected 0x%08h",
-                     what,
-                     offset / bytes_per_pixel,
-                     y,
-                     (offset % bytes_per_pixel) / 4,
-                     seen,
-                     expected
-                     ));
-          end
+      for (int unsigned offset = 0; offset < surface_bytes(pitch, height, blocked); offset += 4) begin
+        addr_t address = base + addr_t'(offset);
+        logic [31:0] seen = memory_read32(address);
+        logic [31:0] expected = bkn_dpi_mem_read32(longint'(address));
+        words_checked++;
+        if (seen !== expected) begin
+          int unsigned x;
+          int unsigned y;
+          int unsigned tile;
+          surface_pixel(offset, pitch, bytes_per_pixel, blocked, x, y);
+          tile = (y / tile_height) * 1024 + x / tile_width;
+          tile_mismatches[tile] = tile_mismatches.exists(tile) ? tile_mismatches[tile] + 1 : 1;
+          mismatch($sformatf(
+                   "%s pixel (%0d, %0d) word %0d: 0x%08h, expected 0x%08h",
+                   what,
+                   x,
+                   y,
+                   (offset % bytes_per_pixel) / 4,
+                   seen,
+                   expected
+                   ));
         end
       end
 
@@ -282,11 +285,11 @@ package bkn_tb_scoreboard_pkg;
         if (pass.color_load[t] || !pass.color_discard[t])
           check_buffer($sformatf("target %0d", t), pass.target_base[t], pass.target_pitch[t],
                        pass.height, format_bytes_of(pass.target_format[t]), tile_width_of(pass),
-                       tile_height_of(pass));
+                       tile_height_of(pass), pass.target_layout[t]);
       end
       if (pass.depth_format != 0 && (pass.depth_load || !pass.depth_discard))
         check_buffer("depth", pass.depth_base, pass.depth_pitch, pass.height, depth_bytes_of(pass),
-                     tile_width_of(pass), tile_height_of(pass));
+                     tile_width_of(pass), tile_height_of(pass), pass.depth_layout);
       note("scoreboard", $sformatf(
            "images: %0d words checked, %0d mismatches", words_checked, mismatches));
       if (words_checked == 0) fail("scoreboard", "no image word checked");

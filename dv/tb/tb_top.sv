@@ -412,20 +412,15 @@ module tb_top;
       for (int m = 0; m < 2; m++) begin
         if (awvalid[m] && awid[m] == AXI_ID_STORE && awaddr[m] >= current_pass.target_base[0]) begin
           automatic addr_t offset = awaddr[m] - current_pass.target_base[0];
-          if (offset < addr_t'(current_pass.target_pitch[0] * current_pass.height)) begin
-            automatic int unsigned y = offset / current_pass.target_pitch[0];
-            automatic
-            int unsigned
-            x = (offset % current_pass.target_pitch[0]) / format_bytes_of(
-                current_pass.target_format[0]
-            );
-            automatic
-            int unsigned
-            key = (y / tile_height_of(
-                current_pass
-            )) * 1024 + x / tile_width_of(
-                current_pass
-            );
+          if (offset < addr_t'(surface_bytes(current_pass.target_pitch[0], current_pass.height,
+                                             current_pass.target_layout[0]))) begin
+            automatic int unsigned x;
+            automatic int unsigned y;
+            automatic int unsigned key;
+            surface_pixel(32'(offset), current_pass.target_pitch[0],
+                          format_bytes_of(current_pass.target_format[0]),
+                          current_pass.target_layout[0], x, y);
+            key = (y / tile_height_of(current_pass)) * 1024 + x / tile_width_of(current_pass);
             if (!tile_first_store.exists(key)) tile_first_store[key] = cycle;
           end
         end
@@ -2045,19 +2040,21 @@ module tb_top;
     for (int t = 0; t < current_pass.targets && !found; t++) begin
       if (address >= current_pass.target_base[t] &&
           address < current_pass.target_base[t] +
-                    addr_t'(current_pass.target_pitch[t] * current_pass.height)) begin
-        addr_t offset = address - current_pass.target_base[t];
-        y = offset / current_pass.target_pitch[t];
-        x = (offset % current_pass.target_pitch[t]) / format_bytes_of(current_pass.target_format[t]);
+                    addr_t'(surface_bytes(current_pass.target_pitch[t], current_pass.height,
+                                          current_pass.target_layout[t]))) begin
+        surface_pixel(32'(address - current_pass.target_base[t]), current_pass.target_pitch[t],
+                      format_bytes_of(current_pass.target_format[t]),
+                      current_pass.target_layout[t], x, y);
         found = 1;
       end
     end
     if (!found && current_pass.depth_format != 0 && address >= current_pass.depth_base &&
-        address < current_pass.depth_base + addr_t'(current_pass.depth_pitch * current_pass.height))
+        address < current_pass.depth_base + addr_t'(surface_bytes(current_pass.depth_pitch,
+                                                                   current_pass.height,
+                                                                   current_pass.depth_layout)))
     begin
-      addr_t offset = address - current_pass.depth_base;
-      y = offset / current_pass.depth_pitch;
-      x = (offset % current_pass.depth_pitch) / depth_bytes_of(current_pass);
+      surface_pixel(32'(address - current_pass.depth_base), current_pass.depth_pitch,
+                    depth_bytes_of(current_pass), current_pass.depth_layout, x, y);
       found = 1;
     end
     if (!found) return -1;
@@ -2941,14 +2938,15 @@ module tb_top;
     bytes_per_pixel = 0;
     if (id != AXI_ID_STORE) return -1;
     for (int t = 0; t < current_pass.targets; t++) begin
-      addr_t size = addr_t'(current_pass.target_pitch[t]) * addr_t'(current_pass.height);
+      addr_t size = addr_t'(surface_bytes(current_pass.target_pitch[t], current_pass.height,
+                                          current_pass.target_layout[t]));
       if (address >= current_pass.target_base[t] && address < current_pass.target_base[t] + size)
       begin
-        int unsigned offset = 32'(address - current_pass.target_base[t]);
-        int unsigned y = offset / current_pass.target_pitch[t];
         int unsigned x;
+        int unsigned y;
         bytes_per_pixel = format_bytes_of(current_pass.target_format[t]);
-        x = (offset % current_pass.target_pitch[t]) / bytes_per_pixel;
+        surface_pixel(32'(address - current_pass.target_base[t]), current_pass.target_pitch[t],
+                      bytes_per_pixel, current_pass.target_layout[t], x, y);
         return t * 65536 + (y / tile_height_of(current_pass)) * 256 + x / tile_width_of(current_pass);
       end
     end
