@@ -100,20 +100,18 @@ if [ "$(cat "$out/digest" 2>/dev/null)" != "$digest" ]; then
 fi
 
 echo "[$name] running (seed $seed_name = $seed)"
-started=$(date +%s)
 limit=${VTEST_TIMEOUT:-600}
 # shellcheck disable=SC2086
 timeout "$limit" "$out/Vsim" +verilator+rand+reset+2 +verilator+seed+$seed $args >"$log" 2>&1
 rc=$?
-seconds=$(($(date +%s) - started))
 last=$(grep -E '^(TEST PASSED|TEST FAILED)' "$log" | tail -n 1)
 if [ $rc -eq 0 ] && [ "$last" = "TEST PASSED" ]; then
   echo "PASS" >"$root/build/results/$name.result"
-  echo "[$name] PASS in $seconds s"
+  echo "[$name] PASS"
   exit 0
 fi
 [ $rc -eq 124 ] && echo "TEST FAILED: wall-clock time-out after ${limit}s" >>"$log"
 tail -n 20 "$log"
 echo "FAIL" >"$root/build/results/$name.result"
-echo "[$name] FAIL in $seconds s (rc $rc)"
+echo "[$name] FAIL (rc $rc)"
 exit 1
