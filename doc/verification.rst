@@ -85,7 +85,7 @@ Coordinates are pixels with at most eight fractional bits (``-32768`` to ``32767
 Checking a pass
 ^^^^^^^^^^^^^^^
 
-A test step writes the descriptor into the ring and the state table into memory, fills every target and depth buffer with noise, mirrors all of it into the model's memory image and opens the pass in the model. Every beat that the block accepts is passed to the model in the same clock. Once binning writes have stopped and all are acknowledged, the scoreboard follows each tile header, chunk pointer and list entry in memory and compares every entry's primitive ID and 32-byte record with the model's list. It also checks that no chunk serves two lists, that no pool unit holds both chunks and records, and that each list ends with a null pointer. After PASS_DONE it compares every word of every target and depth buffer with the model's image, over the whole pitch, so a write outside the render area is caught too.
+A test step writes the descriptor into the ring and the state table into memory, fills every target and depth buffer with noise, mirrors all of it into the model's memory image and opens the pass in the model. Every beat that the block accepts is passed to the model in the same clock. Once binning writes have stopped and all are acknowledged, the scoreboard follows each tile header, chunk pointer and list entry in memory and compares every entry's primitive ID and 32-byte record with the model's list. It also checks that no chunk serves two lists, that no pool unit holds both chunks and records, and that each list ends with a null pointer. After PASS_DONE it compares every word of every target and depth buffer with the model's image, over the whole pitch and, for a blocked surface, over whole rows of 16x16-pixel blocks, so a write outside the render area is caught too.
 
 Tests
 -----

@@ -3939,6 +3939,9 @@ module tb_top;
       fail("reset", "reset checks did not run");
   endtask
 
+  `include "tb_top_layout.svh"
+  `include "tb_top_strip.svh"
+
   initial begin
     int unsigned step = 0;
     random = new({seed_name(), "/test"});
@@ -3974,6 +3977,10 @@ module tb_top;
       test_spec_steps(test_name);
     end else if (test_name == "abort_bus") begin
       test_spec_abort();
+    end else if (verify_test(test_name)) begin
+      verify_steps(test_name);
+    end else if (strip_test(test_name)) begin
+      strip_steps(test_name);
     end else begin
       bit rendered = 1;
       setup_ring();

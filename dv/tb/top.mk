@@ -6,7 +6,7 @@ TB_MODEL_EXTRA := -Idv/model $(TB_MODEL_LIBRARY)
 
 TB_COMPONENTS := $(TB_DIR)/bkn_tb_pkg.sv $(TB_DIR)/bkn_tb_watchdog.sv
 
-TB_TOP_FILES := -f rtl/bkn_top.f $(TB_COMPONENTS) $(TB_DIR)/bkn_tb_model_pkg.sv \
+TB_TOP_FILES := -f rtl/bkn_top.f -I$(TB_DIR) $(TB_COMPONENTS) $(TB_DIR)/bkn_tb_model_pkg.sv \
   $(TB_DIR)/bkn_tb_scene_pkg.sv $(TB_DIR)/bkn_tb_scoreboard_pkg.sv $(TB_DIR)/bkn_tb_pass_pkg.sv \
   $(TB_DIR)/bkn_tb_axi_mem.sv \
   $(TB_DIR)/bkn_tb_vertex.sv $(TB_DIR)/bkn_tb_shader.sv $(TB_DIR)/bkn_tb_order_monitor.sv \

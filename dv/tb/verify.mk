@@ -29,3 +29,38 @@ $(eval $(call bin_top_test,top_incremental_strip,incremental_strip,strip_exhaust
 
 # Late depth and stencil tests at 4x, discarding and depth-writing shaders, both depth formats
 $(eval $(call bin_top_test,top_late_msaa,late_msaa,late_tests_4x))
+
+# Linear layouts: every colour format as target 0 beside a second format, both depth formats,
+# loads and stores, 1x to 4x
+$(eval $(call bin_top_test,top_layout_linear,layout_linear,layouts_linear))
+
+# The same passes with blocked targets and depth, target 1 linear on odd steps
+$(eval $(call bin_top_test,top_layout_blocked,layout_blocked,layouts_blocked))
+
+# Incremental render with blocked and with linear targets and depth, loads from both layouts
+$(eval $(call bin_top_test,top_layout_incremental,layout_incremental,layouts_incremental))
+$(eval $(call bin_top_test,top_layout_incremental_linear,layout_incremental_linear,layouts_incremental))
+
+# Raster rate scenes: blocked colour stored, depth discarded, shader 64 to 256 cycles, memory 100
+$(eval $(call bin_top_test,top_raster_mesh_16x16,raster_mesh_16x16,raster_mesh_16x16))
+$(eval $(call bin_top_test,top_raster_mesh_32x32,raster_mesh_32x32,raster_mesh_32x32))
+$(eval $(call bin_top_test,top_raster_random_16x16,raster_random_16x16,raster_random_16x16))
+$(eval $(call bin_top_test,top_raster_random_32x32,raster_random_32x32,raster_random_32x32))
+$(eval $(call bin_top_test,top_raster_mixed,raster_mixed,raster_throughput))
+$(eval $(call bin_top_test,top_raster_mixed_2x,raster_mixed_2x,raster_throughput_2x))
+$(eval $(call bin_top_test,top_raster_mixed_4x,raster_mixed_4x,raster_throughput_4x))
+
+# 60-tile strips at each tile size with one to four tile rows, 100-clock memory, loads and stores
+$(eval $(call bin_top_test,top_strip_sizes,strip_sizes,strip_sizes))
+
+# Every tile of a strip ends with a partly filled chunk, alone and behind a full chunk
+$(eval $(call bin_top_test,top_strip_partial,strip_partial,strip_partial_chunks))
+
+# A strip end held until a manager has 12 store bursts outstanding; store start beside it
+$(eval $(call bin_top_test,top_strip_store_flush,strip_store_flush,strip_end_under_stores))
+
+# A strip end and a tile's last retire on one clock, strip latency and store start in one run
+$(eval $(call bin_top_test,top_strip_retire_end,strip_retire_end,strip_end_at_retire))
+
+# Store start of a depth-only pass with late quads in the other slots of the bank
+$(eval $(call bin_top_test,top_store_start_depth,store_start_depth,depth_only_store))
