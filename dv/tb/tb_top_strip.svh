@@ -245,14 +245,35 @@
     vertex.push(strip_held_beat);
   endtask
 
-  // Release the held quad, then send the end of strip 1 after the given clocks
+  // Release the held quad, then send the end of strip 1 after the given clocks. The stores of
+  // the empty tiles of strip 0 finish first, so that the store start bound applies.
   task automatic strip_release(int unsigned delay);
-    while (shader.quads_dispatched == 0 || vertex.pending.size() != 0) @(posedge clk);
-    repeat (200) @(posedge clk);
+    int unsigned quiet = 0;
+    while (shader.quads_dispatched == 0 || vertex.pending.size() != 0 || quiet < 200) begin
+      @(posedge clk);
+      quiet = (strip_store_open[0] == 0 && strip_store_open[1] == 0) ? quiet + 1 : 0;
+    end
     shader.hold = 0;
     repeat (delay) @(posedge clk);
     vertex.push(strip_held_beat);
   endtask
+
+  // Store start of the watched tile, from the later of its last retire and its tile end
+  function automatic void strip_watch_store_start();
+    longint unsigned start;
+    if (!spec_first_store.exists(strip_watch_tile) || !spec_tile_end.exists(strip_watch_tile)) begin
+      fail("strip", "tile (5, 0) has no store burst or no tile end");
+      return;
+    end
+    start = spec_tile_end[strip_watch_tile];
+    if (spec_tile_retire.exists(strip_watch_tile) && spec_tile_retire[strip_watch_tile] > start)
+      start = spec_tile_retire[strip_watch_tile];
+    note("strip", $sformatf("tile (5, 0): first store burst %0d cycles after its last retire, against 40",
+         longint'(spec_first_store[strip_watch_tile]) - longint'(start)));
+    if (spec_first_store[strip_watch_tile] > start + 40)
+      fail("strip", $sformatf("tile (5, 0) started its store %0d cycles after its last retire, above 40",
+           spec_first_store[strip_watch_tile] - start));
+  endfunction
 
   task automatic strip_steps(string name);
     int unsigned step = 0;
@@ -282,8 +303,7 @@
           fail("strip", $sformatf("%0d store bursts granted on a manager that had %0d outstanding in strip binning",
                strip_over_cap, STRIP_STORE_PLACES));
       end
-      if (name == "strip_store_flush" || name == "strip_retire_end" || name == "store_start_depth")
-        measure("retire_store");
+      if (name == "strip_store_flush" || name == "store_start_depth") measure("retire_store");
       if (name == "strip_store_flush" && strip_store_at_end < STRIP_STORE_PLACES)
         fail("strip", $sformatf("%0d store bursts outstanding at the held end_of_strip, expected %0d",
              strip_store_at_end, STRIP_STORE_PLACES));
@@ -294,6 +314,7 @@
              step, delay, strip_watch_tile_retire, strip_end_clock, offset));
         if (strip_watch_tile_retire == 0) fail("strip", "tile (5, 0) retired no quad");
         if (offset == 0) coincided++;
+        strip_watch_store_start();
 
         // Move the next round's end toward the retire
         if (offset > 0 && offset < 60) delay += int'(offset);
