@@ -287,6 +287,39 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
    * - top_pass_change
      - A 4x pass followed by a 1x RGBA8 pass (interval 1) submitted while the first has quads in flight, in three rounds: a one-tile 4x RGBA8 pass (interval 2), a 128 x 96 one, and a one-tile 4x RGBA16F pass (interval 4). Both images are checked
      - fails, listed. The one-tile passes have 400 triangles, so that they still render while the 1x pass is binned and its lists are read. Rounds 0 and 1 reach the case with 51 and 135 quads in flight. In round 2 the one-tile RGBA16F pass takes about 207,000 cycles to accept its stream and the 1x pass after it stops making progress (watchdog)
+   * - top_layout_linear
+     - Eight passes of 88 x 72 pixels, so that the last block row and column are partial, with two targets of different formats. Target 0 takes each of the four formats with D24S8 and again with D32F_S8X24, at 1x, 2x and 4x and every tile size. Each pass loads one target and clears the other, and loads depth in half of them, over preloaded noise. Every surface is stored and compared bit for bit, linear layouts
+     - @LAYOUT_LINEAR@
+   * - top_layout_blocked
+     - The passes of top_layout_linear with target 0 and depth blocked, target 1 linear on odd steps and depth linear on every fourth, so that both layouts meet in one pass. Noise is preloaded and compared over whole block rows, so a write into the padding of a partial block is caught
+     - @LAYOUT_BLOCKED@
+   * - top_layout_incremental, top_layout_incremental_linear
+     - Incremental render on an 8,192-byte pool with a large primitive first and 700 small triangles: 1x 16x16 RGBA8 and RGBA16F with D24S8, then 2x 32x32 RGB10A2 and R32F with D32F_S8X24 loaded. Blocked targets and depth (the second target linear in the second pass), and the same passes all linear. Scratch keeps its own layout. At least one segment must end, and each image matches the unbroken pass bit for bit
+     - @LAYOUT_INCREMENTAL@
+   * - top_raster_mesh_16x16, top_raster_mesh_32x32
+     - Raster rate on a 256 x 256 area covered once by a mesh in mesh order (squares split on a diagonal, row by row) of 16-, 64-, 256- and 1,024-pixel triangles, then the 256-pixel mesh with linear targets. 1x, RGBA8 blocked and stored, D24S8 discarded, shader 64 to 256 clocks out of order, memory 100 clocks. Each step checks its image and 13.6 pixels per clock
+     - @RASTER_MESH@
+   * - top_raster_random_16x16, top_raster_random_32x32
+     - As the mesh tests with right triangles of 16, 64, 256 and 1,024 pixels at random places and orientations, twice as many as cover the area once (depth complexity 2)
+     - @RASTER_RANDOM@
+   * - top_raster_mixed, top_raster_mixed_2x, top_raster_mixed_4x
+     - The scene of top_raster_rate (1,500 triangles of 16 to 1,024 pixels on 512 x 512, 32x32 tiles) under the conditions of the mesh tests, at 1x, 2x and 4x. top_raster_mixed adds the pass with linear targets. 13.6 pixels per clock at 1x and 2x, 6.8 at 4x
+     - @RASTER_MIXED@
+   * - top_strip_sizes_16x16, top_strip_sizes_32x16, top_strip_sizes_32x32
+     - 60-tile strips of one to four tile rows per strip at one tile size per test, three strips, three triangles in every tile, target and depth loaded and stored, memory 100 clocks. Every strip's lists within 320 clocks of its end-of-strip beat, and in strip binning no store burst granted on a manager that has 12 store bursts outstanding
+     - @STRIP_SIZES@
+   * - top_strip_partial
+     - Two 60-tile strips whose every tile ends with a partly filled chunk, alone (1 to 30 entries) and behind a full chunk (32 to 60 entries). Bounds as top_strip_sizes_16x16
+     - @STRIP_PARTIAL@
+   * - top_strip_store_flush
+     - Three 60-tile strips with two RGBA16F targets and D32F_S8X24, linear and then blocked. The last end-of-strip beat is held until a manager has 12 store bursts outstanding, so that the flush meets every write place that stores may hold. Strip latency, the store cap, and the store start of every tile against 40 clocks
+     - @STRIP_STORE_FLUSH@
+   * - top_strip_retire_end
+     - A quad in tile (5, 0) of strip 0 held in the shader model, then released a set number of clocks before the end-of-strip beat of a 60-tile strip 1, after the stores of the empty tiles have drained. Each of eight rounds moves the end toward the tile's last retire, at least one round must put both on one clock, and every round checks the strip latency of both strips and the store start of tile (5, 0) against 40 clocks
+     - @STRIP_RETIRE_END@
+   * - top_store_start_depth
+     - Depth-only passes (target discarded, depth stored), 16x16 D24S8 and 32x32 D32F_S8X24, 20-clock memory, with a late-tested state (``may_discard``) on about half the triangles, so late quads retire in the other slots of the bank while tiles finish. Store start of every tile against 40 clocks
+     - @STORE_START_DEPTH@
 
 Measured figures
 ^^^^^^^^^^^^^^^^
@@ -342,6 +375,12 @@ The tests print these, each with its conditions. The README lists the figures me
    * - Resolve rate
      - One target of each format, 2x and 4x, 16x16 tiles, 20-clock memory always ready, rows on alternate managers
      - 8 pixels per clock
+   * - Raster rate scenes
+     - Mesh and depth complexity 2 scenes per triangle size at 16x16 and 32x32 tiles, and the mixed scene at 1x, 2x and 4x, with blocked targets stored and depth discarded, and one linear figure per tile size
+     - 13.6 pixels per clock at 1x and 2x, 6.8 at 4x, four per quad. Covered samples per clock, parking and stall counters printed beside it
+   * - Store bursts outstanding in strip binning
+     - Write bursts of ID 10 on each manager from the AW to the B handshake, during strip-binning passes
+     - 12 on each manager
    * - Return to store start, two tiles on one clock
      - Two 32x32 tiles whose only quads return on one clock, 20-clock memory
      - 50 clocks for each tile
@@ -349,6 +388,10 @@ The tests print these, each with its conditions. The README lists the figures me
 Retire latency and store start cannot be told apart at the ports. top_retire_store therefore takes the store start of the specification's Tile store timing: the first store burst of a tile (AWVALID of ID 10 to any target or the depth buffer) minus the later of the tile's last retire and the clock in which its tile end reaches the order unit. The tile end is seen on the ``issue`` channel of the microarchitecture document, through ``dut.issue_valid`` and ``dut.issue`` (kind ``PAIR_TILE_END``, tile coordinates of its job), and the last of the tile's four lanes counts. A quad's retire is taken as 7 clocks after the order unit's retire notice (``dut.retire_valid``, ``dut.retire``), which is the specification's 10 clocks from the return for a quad that was not parked, because its last beat enters the retire stage 3 clocks after the return. Parked quads count the same way, so every stored tile is measured, also one whose last quad to retire returned before an unparked quad that returned last. The 50 clocks from the last return are checked on the tiles whose last retire is that of their last returned quad, which was not parked.
 
 The resolve rate is taken from the write data on both AXI ports. Each write burst of ID 10 into a colour target is attributed to its tile, and each tile's window runs from its first to its last write beat. The store writes many tiles interleaved, so the windows are merged, and the rate is the number of stored pixels (strobed bytes divided by the bytes per pixel) over the cycles inside at least one window. The mean number of tiles storing at once is printed beside it. The target pitch is an odd multiple of 256 bytes, so consecutive rows alternate between the managers. No internal channel is observed.
+
+The raster scenes measure from the first to the last dispatch handshake. Open tiles are not visible at the ports, so the tests print instead the mean number of tiles that have quads at the shader array, counted by tag from the dispatch to the last returned beat. The credits come from the performance counters: PERF_PARKED over the pass, as a share of the quads, and PERF_CREDIT_STALLS as a share of the measured clocks. Beside them the tests count the clocks in which no lane offers a quad and the clocks in which a manager has 16 writes outstanding. A scene below its target names the first of these that holds: credit stalls in 20% of the clocks or more (parking credits), 16 writes outstanding in 30% or more (write places, which the tile stores fill), no quad offered in 30% or more (nothing to dispatch, whose cause the counters do not resolve).
+
+The strip tests reuse the strip latency measure of top_strip_latency and, for the held end-of-strip beat, read the lists after PASS_DONE, because the last strip's flush then comes late. For each strip they print the last list write to be acknowledged (its ID, address and area), which names the write that a late strip waited for.
 
 Cover points
 ------------

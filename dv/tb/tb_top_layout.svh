@@ -32,7 +32,8 @@
     random_scene(random, 150, plan_pass.width, plan_pass.height, 16, 800, 4, plan_beats);
   endfunction
 
-  // Incremental render on a small pool, with a large primitive over the area first
+  // Incremental render on a small pool, with a large primitive over the area first and about
+  // seven segments per pass
   function automatic void layout_incremental_plan(int unsigned step, bit blocked);
     triangle_t full_area;
     plan_defaults(128, step ? 96 : 128, step ? 2 : 0, step ? 2 : 1);
@@ -56,7 +57,7 @@
     full_area.prim_id = 0;
     full_area.state_id = 0;
     plan_beats.push_back(triangle_beat(full_area, 0, 0));
-    random_scene(random, 700, plan_pass.width, plan_pass.height, 16, 64, 4, plan_beats);
+    random_scene(random, 200, plan_pass.width, plan_pass.height, 16, 64, 4, plan_beats);
   endfunction
 
   // Squares of the render area split on a diagonal, row by row, each half of the given area

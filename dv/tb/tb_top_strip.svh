@@ -2,7 +2,8 @@
 
   function automatic bit strip_test(string name);
     case (name)
-      "strip_sizes", "strip_partial", "strip_store_flush", "strip_retire_end", "store_start_depth":
+      "strip_sizes_16x16", "strip_sizes_32x16", "strip_sizes_32x32", "strip_partial",
+          "strip_store_flush", "strip_retire_end", "store_start_depth":
         return 1;
       default: return 0;
     endcase
@@ -132,10 +133,11 @@
 
   function automatic bit strip_prepare(string name, int unsigned step);
     case (name)
-      "strip_sizes": begin
-        // Tile sizes by step / 4, one to four tile rows per strip by step % 4
-        if (step > 11) return 0;
-        strip_plan(step / 4, step % 4 + 1, 3);
+      "strip_sizes_16x16", "strip_sizes_32x16", "strip_sizes_32x32": begin
+        // One to four tile rows per strip
+        if (step > 3) return 0;
+        strip_plan((name == "strip_sizes_16x16") ? 0 : (name == "strip_sizes_32x16") ? 1 : 2,
+                   step + 1, 3);
         strip_frame(3, 1);
       end
       "strip_partial": begin

@@ -50,8 +50,10 @@ $(eval $(call bin_top_test,top_raster_mixed,raster_mixed,raster_throughput))
 $(eval $(call bin_top_test,top_raster_mixed_2x,raster_mixed_2x,raster_throughput_2x))
 $(eval $(call bin_top_test,top_raster_mixed_4x,raster_mixed_4x,raster_throughput_4x))
 
-# 60-tile strips at each tile size with one to four tile rows, 100-clock memory, loads and stores
-$(eval $(call bin_top_test,top_strip_sizes,strip_sizes,strip_sizes))
+# 60-tile strips of one to four tile rows at each tile size, 100-clock memory, loads and stores
+$(eval $(call bin_top_test,top_strip_sizes_16x16,strip_sizes_16x16,strip_sizes_16x16))
+$(eval $(call bin_top_test,top_strip_sizes_32x16,strip_sizes_32x16,strip_sizes_32x16))
+$(eval $(call bin_top_test,top_strip_sizes_32x32,strip_sizes_32x32,strip_sizes_32x32))
 
 # Every tile of a strip ends with a partly filled chunk, alone and behind a full chunk
 $(eval $(call bin_top_test,top_strip_partial,strip_partial,strip_partial_chunks))
