@@ -251,9 +251,11 @@
   // the empty tiles of strip 0 finish first, so that the store start bound applies.
   task automatic strip_release(int unsigned delay);
     int unsigned quiet = 0;
-    while (shader.quads_dispatched == 0 || vertex.pending.size() != 0 || quiet < 200) begin
+    while (shader.quads_dispatched == 0 || vertex.pending.size() != 0 ||
+           spec_first_store.size() < 59 || quiet < 200) begin
       @(posedge clk);
-      quiet = (strip_store_open[0] == 0 && strip_store_open[1] == 0) ? quiet + 1 : 0;
+      quiet = (spec_first_store.size() >= 59 && strip_store_open[0] == 0 &&
+               strip_store_open[1] == 0) ? quiet + 1 : 0;
     end
     shader.hold = 0;
     repeat (delay) @(posedge clk);
