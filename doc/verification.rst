@@ -289,37 +289,37 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - fails, listed. The one-tile passes have 400 triangles, so that they still render while the 1x pass is binned and its lists are read. Rounds 0 and 1 reach the case with 51 and 135 quads in flight. In round 2 the one-tile RGBA16F pass takes about 207,000 cycles to accept its stream and the 1x pass after it stops making progress (watchdog)
    * - top_layout_linear
      - Eight passes of 88 x 72 pixels, so that the last block row and column are partial, with two targets of different formats. Target 0 takes each of the four formats with D24S8 and again with D32F_S8X24, at 1x, 2x and 4x and every tile size. Each pass loads one target and clears the other, and loads depth in half of them, over preloaded noise. Every surface is stored and compared bit for bit, linear layouts
-     - @LAYOUT_LINEAR@
+     - passes
    * - top_layout_blocked
      - The passes of top_layout_linear with target 0 and depth blocked, target 1 linear on odd steps and depth linear on every fourth, so that both layouts meet in one pass. Noise is preloaded and compared over whole block rows, so a write into the padding of a partial block is caught
-     - @LAYOUT_BLOCKED@
+     - fails, listed (blocked surfaces written at linear addresses until the blocked store and load are in)
    * - top_layout_incremental, top_layout_incremental_linear
      - Incremental render on an 8,192-byte pool with a large primitive first and 700 small triangles: 1x 16x16 RGBA8 and RGBA16F with D24S8, then 2x 32x32 RGB10A2 and R32F with D32F_S8X24 loaded. Blocked targets and depth (the second target linear in the second pass), and the same passes all linear. Scratch keeps its own layout. At least one segment must end, and each image matches the unbroken pass bit for bit
-     - @LAYOUT_INCREMENTAL@
+     - top_layout_incremental_linear passes (6 and 1 segments). top_layout_incremental fails, listed, as top_layout_blocked
    * - top_raster_mesh_16x16, top_raster_mesh_32x32
      - Raster rate on a 256 x 256 area covered once by a mesh in mesh order (squares split on a diagonal, row by row) of 16-, 64-, 256- and 1,024-pixel triangles, then the 256-pixel mesh with linear targets. 1x, RGBA8 blocked and stored, D24S8 discarded, shader 64 to 256 clocks out of order, memory 100 clocks. Each step checks its image and 13.6 pixels per clock
-     - @RASTER_MESH@
+     - fail, listed (16x16: 7.22, 6.56, 5.46, 4.88 and 5.63 linear; 32x32: 7.60, 8.72, 8.01, 6.37 and 8.05 linear)
    * - top_raster_random_16x16, top_raster_random_32x32
      - As the mesh tests with right triangles of 16, 64, 256 and 1,024 pixels at random places and orientations, twice as many as cover the area once (depth complexity 2)
-     - @RASTER_RANDOM@
+     - fail, listed (16x16: 3.62, 5.09, 5.48, 5.44; 32x32: 5.00, 7.39, 7.77, 8.75)
    * - top_raster_mixed, top_raster_mixed_2x, top_raster_mixed_4x
      - The scene of top_raster_rate (1,500 triangles of 16 to 1,024 pixels on 512 x 512, 32x32 tiles) under the conditions of the mesh tests, at 1x, 2x and 4x. top_raster_mixed adds the pass with linear targets. 13.6 pixels per clock at 1x and 2x, 6.8 at 4x
-     - @RASTER_MIXED@
+     - fail, listed (3.53 and 3.25 linear at 1x, 3.13 at 2x, 1.36 at 4x)
    * - top_strip_sizes_16x16, top_strip_sizes_32x16, top_strip_sizes_32x32
      - 60-tile strips of one to four tile rows per strip at one tile size per test, three strips, three triangles in every tile, target and depth loaded and stored, memory 100 clocks. Every strip's lists within 320 clocks of its end-of-strip beat, and in strip binning no store burst granted on a manager that has 12 store bursts outstanding
-     - @STRIP_SIZES@
+     - fail, listed (worst 321 cycles with 2 and 4 rows, 307 with 1 and 3, at every tile size; 16 store bursts outstanding)
    * - top_strip_partial
      - Two 60-tile strips whose every tile ends with a partly filled chunk, alone (1 to 30 entries) and behind a full chunk (32 to 60 entries). Bounds as top_strip_sizes_16x16
-     - @STRIP_PARTIAL@
+     - fails, listed (worst 286 and 299 cycles; 16 store bursts outstanding)
    * - top_strip_store_flush
      - Three 60-tile strips with two RGBA16F targets and D32F_S8X24, linear and then blocked. The last end-of-strip beat is held until a manager has 12 store bursts outstanding, so that the flush meets every write place that stores may hold. Strip latency, the store cap, and the store start of every tile against 40 clocks
-     - @STRIP_STORE_FLUSH@
+     - fails, listed (linear: 319 cycles, store start 25, 16 store bursts outstanding)
    * - top_strip_retire_end
      - A quad in tile (5, 0) of strip 0 held in the shader model, then released a set number of clocks before the end-of-strip beat of a 60-tile strip 1, after the stores of the empty tiles have drained. Each of eight rounds moves the end toward the tile's last retire, at least one round must put both on one clock, and every round checks the strip latency of both strips and the store start of tile (5, 0) against 40 clocks
-     - @STRIP_RETIRE_END@
+     - fails, listed (strip 0 at 525 cycles, store start 13, one clock met in 7 of 8 rounds)
    * - top_store_start_depth
      - Depth-only passes (target discarded, depth stored), 16x16 D24S8 and 32x32 D32F_S8X24, 20-clock memory, with a late-tested state (``may_discard``) on about half the triangles, so late quads retire in the other slots of the bank while tiles finish. Store start of every tile against 40 clocks
-     - @STORE_START_DEPTH@
+     - passes (worst 23 and 26 cycles)
 
 Measured figures
 ^^^^^^^^^^^^^^^^
