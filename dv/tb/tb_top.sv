@@ -3977,8 +3977,8 @@ module tb_top;
       test_spec_steps(test_name);
     end else if (test_name == "abort_bus") begin
       test_spec_abort();
-    end else if (verify_test(test_name)) begin
-      verify_steps(test_name);
+    end else if (scene_test(test_name)) begin
+      scene_steps(test_name);
     end else if (strip_test(test_name)) begin
       strip_steps(test_name);
     end else begin

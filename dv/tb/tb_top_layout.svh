@@ -1,7 +1,7 @@
 // Layout and raster scene tests of tb_top
 
-  // Names that verify_steps runs
-  function automatic bit verify_test(string name);
+  // Names that scene_steps runs
+  function automatic bit scene_test(string name);
     case (name)
       "layout_linear", "layout_blocked", "layout_incremental", "layout_incremental_linear",
           "raster_mesh_16x16", "raster_mesh_32x32", "raster_random_16x16", "raster_random_32x32",
@@ -104,7 +104,7 @@
                             tile_width_of(plan_pass), tile_height_of(plan_pass), size, size);
   endfunction
 
-  function automatic bit verify_prepare(string name, int unsigned step);
+  function automatic bit scene_prepare(string name, int unsigned step);
     case (name)
       "layout_linear", "layout_blocked": begin
         if (step > 7) return 0;
@@ -254,14 +254,14 @@
   endtask
 
   // Steps of a layout or raster scene test, each image exact against the model
-  task automatic verify_steps(string name);
+  task automatic scene_steps(string name);
     int unsigned step = 0;
     watchdog.max_cycles = name.substr(0, 5) == "raster" ? 8_000_000 : 3_000_000;
 
     // Every step reports its figures and image, so the test stops only at many more errors
     error_limit = 400;
     setup_ring();
-    while (verify_prepare(name, step)) begin
+    while (scene_prepare(name, step)) begin
       logic [31:0] segments_before;
       logic [31:0] segments_after;
       logic [31:0] earlier[3];
