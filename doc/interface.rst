@@ -365,7 +365,7 @@ A header area holds the large-primitive list's header at byte 0, 24 bytes of 0, 
 Target and depth layouts
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
-Each target and the depth buffer has its own layout bit. A linear surface has pixel (x, y) at base + y x pitch + x x bytes per pixel. A blocked surface is a grid of 16x16-pixel blocks in raster order, each block contiguous with its pixels in row-major order, and a row of blocks takes 16 pitches. Pixel (x, y) of a blocked surface is at base + (y / 16) x 16 x pitch + (x / 16) x 256 x bytes per pixel + (y mod 16) x 16 x bytes per pixel + (x mod 16) x bytes per pixel, with integer division. Every tile size is a whole number of blocks, so a tile of a blocked surface is stored in full 8-beat bursts. In either layout only pixels inside the render area are written, and a byte outside it has its write strobe low. RGBA8 packs R in bits [7:0] to A in [31:24]. RGB10A2 packs R in [9:0], G in [19:10], B in [29:20] and A in [31:30]. RGBA16F packs four FP16 values with R in [15:0]. R32F is one FP32 value. A stored target holds the resolved pixel. A loaded target gives every sample of a pixel the stored value.
+Each target and the depth buffer has its own layout bit. A linear surface has pixel (x, y) at base + y x pitch + x x bytes per pixel. A blocked surface is a grid of 16x16-pixel blocks in raster order, each block contiguous with its pixels in row-major order, and a row of blocks takes 16 pitches. Pixel (x, y) of a blocked surface is at base + (y / 16) x 16 x pitch + (x / 16) x 256 x bytes per pixel + (y mod 16) x 16 x bytes per pixel + (x mod 16) x bytes per pixel, with integer division. Every tile size is a whole number of blocks, so a tile of a blocked surface is stored in full 8-beat bursts. Each burst is one 256-byte granule: four rows of a block for a 4-byte format, two rows for an 8-byte one. A granule that holds no pixel of the render area is neither written nor read. Loads of a blocked surface read whole granules in the same way. A store burst of a linear surface holds part of one tile row and at most four beats, so a row of more than four beats is written as two bursts, the first of four beats. A load burst of a linear surface reads one tile row. In either layout only pixels inside the render area are written, and a byte outside it has its write strobe low. RGBA8 packs R in bits [7:0] to A in [31:24]. RGB10A2 packs R in [9:0], G in [19:10], B in [29:20] and A in [31:30]. RGBA16F packs four FP16 values with R in [15:0]. R32F is one FP32 value. A stored target holds the resolved pixel. A loaded target gives every sample of a pixel the stored value.
 
 The depth buffer has ``depth_pitch`` and ``depth_layout``. D24S8 is 4 bytes per pixel: depth in [23:0], stencil in [31:24]. D32F_S8X24 is 8 bytes: FP32 depth in the low word, stencil in bits [39:32], 0 above. A stored depth buffer holds sample 0 of each pixel. A loaded one gives every sample the stored values, without a clamp.
 
@@ -454,9 +454,25 @@ The shader array may return a quad from the clock after its dispatch handshake o
 Tile store timing
 -----------------
 
-A tile's store starts when its last quad has retired. Its first write burst is presented on the AW channel of a manager (AWVALID) within 40 clocks of the later of the tile's last retire and its tile end (see the note below). A quad retires when its last beat reaches the tile buffer. A quad that was not parked does so within 10 clocks of its last return beat, so when it is the tile's last quad to retire the burst follows that beat within 50 clocks. A parked quad retires within the bound of Return timing and parking. The 40 clocks hold when at most two tiles finish in the same clock, no burst of another write stream is waiting at the memory port, no flush write is in flight and the memory takes every W beat when it is presented.
+A tile's store starts when its last quad has retired. Its first write burst is presented on the AW channel of a manager (AWVALID) within 40 clocks of the later of the tile's last retire and its tile end (see the note below). A quad retires when its last beat reaches the tile buffer. A quad that was not parked does so within 10 clocks of its last return beat, so when it is the tile's last quad to retire the burst follows that beat within 50 clocks. A parked quad retires within the bound of Return timing and parking. The 40 clocks hold when at most two tiles finish in the same clock, no binning write is waiting at the memory port and the memory takes every W beat when it is presented. A flush write does not delay them, because a tile's first burst is granted beside a waiting flush write while fewer than two first store bursts of its manager are unanswered.
 
-The first burst of a tile passes every burst of older tiles that the store has read but not yet presented, and a manager grants a tile store only while at most one tile store burst granted there is still waiting for its last W beat. From the last retire to AWVALID it takes at most 38 clocks when no depth or stencil read waits. The slot's completion comes 3 clocks before its last write lands, and the slot then waits 6 clocks. An older burst that the store engine started before the completion holds it for at most 2 clocks more. The tile's first burst reads for up to 8 clocks, then takes 1 clock of capture, 6 of averaging and 2 to queue its request. At the memory port up to three bursts of at most four beats each can go ahead of it on its manager (one still sending data, one already presented by its own engine and one of the other engine), which takes up to 14 clocks, and AWVALID follows its grant by 1 clock. The colour targets are stored before depth, so the tile's first burst is a colour burst unless every target is discarded. Depth and stencil reads share one RAM per bank and lane with the depth tests of the tiles that render in that bank. There a store read takes turns with early tests, so a first burst that reads depth can take up to 8 clocks longer, and a late test read delays it for as long as late quads retire in the bank, for which no bound is given. A stored row of more than four beats (RGBA16F and D32F_S8X24 at a tile width of 32) is written as two bursts, the first of four beats.
+The first burst of a tile passes every burst of older tiles that the store has read but not yet presented, and its request carries the ``urgent`` flag. A manager grants an urgent store burst ahead of every other store burst waiting for it, and grants any other store burst only while at most 8 beats of store bursts granted there are still to be sent. A store request that the memory port has not taken yet stays presented, so an urgent burst can also wait for one older burst of its own engine. The sum below counts from the last retire to AWVALID when no depth or stencil read waits.
+
+==========================================================  ======
+Step                                                        Clocks
+==========================================================  ======
+Last retire to the slot's completion                        2
+Settling of the last blend writes                           6
+Rest of an older burst that the engine started before       2
+Reads of the tile's first burst                             8
+Capture, averaging and queueing of the request              9
+Older burst of its own engine at the port                   9
+Urgent burst of the other engine granted first              1
+Grant to AWVALID                                            1
+Total                                                       38
+==========================================================  ======
+
+A burst reads for its beats times its words per lane and beat, one word per lane and clock. That is at most 8 clocks for every burst of a linear surface, whose store bursts have at most four beats (see Target and depth layouts). A blocked surface is stored in whole granules of 8 beats. Such a burst reads for 16 clocks when its beats take two words per lane (a 4-byte format at 2x or 4x, and RGBA16F at 4x), so with a blocked surface of that kind the store can start up to 16 clocks later than the sum. The colour targets are stored before depth, so the tile's first burst is a colour burst unless every target is discarded. Depth and stencil reads share one RAM per bank and lane with the depth tests of the tiles that render in that bank. There a store read takes turns with early tests, so a first burst that reads depth can take up to 8 clocks longer, and a late test read delays it for as long as late quads retire in the bank, for which no bound is given. The store also starts no burst of a pass copy while 64 bursts of that copy wait for their acknowledgement, and the sum assumes fewer.
 
 Note that a tile ends only when the rasterizer has finished its last triangle. When the last triangles of a tile send no quad to the shader array (their quads are killed by the early depth test or cover no sample), the 40 clocks count from the later of the last retire and the tile's end reaching the order unit (Baikonur-TBR microarchitecture, "Tile buffer").
 

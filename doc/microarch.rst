@@ -260,7 +260,13 @@ The path takes a whole word per clock, although a blended R32F beat holds the la
 Resolve and store
 -----------------
 
-A finished slot waits six clocks after ``slot_done`` so that its last blend writes have landed, and then joins the store. Two engines write it out, engine 0 on lanes 0 and 1 and engine 1 on lanes 2 and 3, so each takes the tile rows whose quads lie on its lanes (rows 4k to 4k+1 and 4k+2 to 4k+3). An engine works one row burst at a time. It reads the row's words from its two lanes, one word per lane and clock, assembles each 32-byte beat, and requests the burst once all its beats are queued. Each engine has its own request and data channel into the memory port. A newly finished slot is taken ahead of the rows of older slots, so two slots that finish in one clock start at once, one on each engine.
+A finished slot waits six clocks after ``slot_done`` so that its last blend writes have landed, and then joins the store. Two engines write it out, each with its own request and data channel into the memory port. An engine works one burst at a time. Every beat of a burst takes its pixels from one tile row or two neighbouring rows, whose quads lie on lanes 0 and 1 or on lanes 2 and 3, so the engine reads the words of each beat from one pair of lanes, one word per lane and clock, assembles the 32-byte beat, and requests the burst once all its beats are queued. A newly finished slot is taken ahead of the bursts of older slots, so two slots that finish in one clock start at once, one on each engine.
+
+Bursts of a linear surface are tile rows, and the engines take them in pairs of rows: engine 0 rows 4k and 4k+1, engine 1 rows 4k+2 and 4k+3, so each engine stays on its own pair of lanes. A burst of a blocked surface is one granule, four rows of a 16-pixel block column for a 4-byte format and two rows for an 8-byte one. The engines take the granule rows of a slot in turn, engine 0 the even ones and engine 1 the odd ones, and a tile 32 pixels wide gives each granule row two bursts, one per block column. A 4-byte granule reads lanes 0 and 1 for its first four beats and lanes 2 and 3 for the rest. Each engine therefore reads the pair of its current beat through a crossbar in front of the tile buffer's store ports. When both engines want one pair, the engine that owns the pair reads and the other waits, and ownership passes to the other engine when the owner starts its next burst. The engines then fall out of step by half a granule and read both pairs at once.
+
+A burst's address is its surface base plus row times pitch, with the multiply split over two stages. For a blocked granule the row is the first row of its block row, and the base is advanced by 256 x bytes per pixel for each block column and by 16 x bytes per pixel for each row inside the block.
+
+The store counts the bursts of each pass copy from their start to their acknowledgement, and a copy's pass is stored once its count is zero after its last job. No burst of a copy starts while 64 of its bursts are unacknowledged (``OUTSTANDING``), so the count stays within its width whatever the memory answers. With write places taken for a whole memory round trip the limit can be reached, and then the engines wait for acknowledgements, which they would otherwise wait for at the memory port.
 
 Every captured colour word passes through ``bkn_resolve_store_average``, which adds sample pairs and then pairs of pairs with the shared FP16 and FP32 adders, scales by 0.5 or 0.25 with the shared multipliers and makes NaN canonical. It places each pixel's average where that pixel's sample 0 was, so the beat assembly takes the same bytes for every format. UNORM channels are summed and rounded in the assembly itself. Every word, floating-point or not, spends ``RESOLVE_LATENCY`` (6) clocks in this pipeline, so captures of different shapes never overtake each other.
 
@@ -276,9 +282,9 @@ The store starts a finished slot only once its clear or load has completed (``sl
 Store start
 ^^^^^^^^^^^
 
-Because colour store reads are never refused (see Tile buffer), the time from a slot's last retire beat to its first burst request depends only on the shapes involved. It is 2 clocks to ``slot_done``, 6 to settle, up to one burst of an older slot still being read by the engine, the first burst's own reads, 1 clock of capture, 6 of averaging and 2 to queue the request. Engines start no burst of an older slot while a finished slot settles, so the older burst overlaps the settling clocks.
+Because colour store reads are never refused by the tile buffer (see Tile buffer), and the engines of a linear surface never want the same pair of lanes, the time from a slot's last retire beat to its first burst request depends only on the shapes involved. It is 2 clocks to ``slot_done``, 6 to settle, up to one burst of an older slot still being read by the engine, the first burst's own reads, 1 clock of capture, 6 of averaging and 2 to queue the request. Engines start no burst of an older slot while a finished slot settles, so the older burst overlaps the settling clocks.
 
-The first burst of a slot is the one that an engine takes from the queue of fresh slots. Its beats and address go into the engine's urgent queues (room for four bursts), and the engine presents an urgent request ahead of its queued requests of older slots. A request already presented stays until the memory port takes it, and the beats leave in the order in which the requests were taken, which a one-bit queue per engine records. The urgent path is what keeps the start bound when stores fall behind rendering: the engine reads up to 16 beats ahead of the memory port, and without it the first burst of a new tile would queue behind them. A burst reads for beats x steps clocks, which is 4 for a 32-pixel RGBA8 row at 1x. A row of more than four beats is cut into two bursts, so no burst reads for more than 8 clocks (4 beats of two words per lane, as for RGBA16F at 4x). The unit figures are in the README.
+The first burst of a slot is the one that an engine takes from the queue of fresh slots. Its beats and address go into the engine's urgent queues (room for four requests and 16 beats), and the engine presents an urgent request ahead of its queued requests of older slots, with the request's ``urgent`` flag set so that the memory port grants it ahead of older store bursts. A request already presented stays until the memory port takes it, and the beats leave in the order in which the requests were taken, which a one-bit queue per engine records. The urgent path is what keeps the start bound when stores fall behind rendering: the engine reads up to 16 beats ahead of the memory port, and without it the first burst of a new tile would queue behind them. A burst reads for beats x steps clocks, which is 4 for a 32-pixel RGBA8 row at 1x. A linear row of more than four beats is cut into two bursts, so no linear burst reads for more than 8 clocks (4 beats of two words per lane, as for RGBA16F at 4x). A blocked granule reads for 8 clocks, or for 16 when its beats take two words per lane. The unit figures are in the README.
 
 Performance counters
 --------------------

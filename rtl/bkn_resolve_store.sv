@@ -72,10 +72,15 @@ module bkn_resolve_store
     logic       half;
   } position_t;
 
-  // Row of the tile for the k-th row of an engine: pairs of rows alternate between engines
-  function automatic logic [4:0] row_of(logic [3:0] index, logic engine);
-    return {index[3:1], engine, index[0]};
+  // First tile row of the k-th burst row of an engine. Linear rows alternate between the engines
+  // in pairs, and blocked granule rows one by one, so a granule is read by one engine alone
+  function automatic logic [6:0] row_of(logic [3:0] index, logic engine, logic blocked,
+                                        logic narrow);
+    if (!blocked) return {2'b00, index[3:1], engine, index[0]};
+    if (narrow) return {index, engine, 2'b00};
+    return {1'b0, index, engine, 1'b0};
   endfunction
+
 
   function automatic logic [2:0] first_surface(logic [SURFACES-1:0] surfaces, logic [2:0] after);
     for (int surface = 0; surface < SURFACES; surface++) begin
@@ -186,6 +191,7 @@ module bkn_resolve_store
   pass_t                      ready_pass;
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [SURFACES-1:0] ready_surfaces;
+  logic        [ ENGINES-1:0][SURFACES-1:0] ready_engine_surfaces;
   logic        [         5:0] ready_rows;
   logic        [         5:0] ready_height;
   logic        [        12:0] rows_left;
@@ -206,13 +212,20 @@ module bkn_resolve_store
     end
     ready_surfaces[SURFACE_DEPTH] = (ready_pass.desc.depth_format != DEPTH_NONE)
         && (!ready_pass.desc.depth_discard || !ready_job.segment_final);
+    // An engine takes the surfaces in which it has a first row
     for (int engine = 0; engine < ENGINES; engine++) begin
-      ready_position[engine].surface = first_surface(ready_surfaces, 3'd0);
+      for (int surface = 0; surface < SURFACES; surface++) begin
+        logic blocked;
+        blocked = ready_job.segment_final && surface_blocked(ready_pass, 3'(surface));
+        ready_engine_surfaces[engine][surface] = ready_surfaces[surface] && (row_of(
+            4'd0, 1'(engine), blocked, surface_narrow(ready_pass, 3'(surface))
+        ) < 7'(ready_rows));
+      end
+      ready_position[engine].surface = first_surface(ready_engine_surfaces[engine], 3'd0);
       ready_position[engine].row = '0;
       ready_position[engine].sample = '0;
       ready_position[engine].half = 1'b0;
-      ready_position[engine].done = (ready_surfaces == '0) ||
-          (6'(row_of(4'd0, 1'(engine))) >= ready_rows);
+      ready_position[engine].done = (ready_engine_surfaces[engine] == '0);
     end
   end
 
@@ -275,7 +288,7 @@ module bkn_resolve_store
   // Positions of every slot
   position_t   [TILE_SLOT_COUNT-1:0][ ENGINES-1:0] position_r;
   logic        [TILE_SLOT_COUNT-1:0][         5:0] rows_r;
-  logic        [TILE_SLOT_COUNT-1:0][SURFACES-1:0] surfaces_r;
+  logic        [TILE_SLOT_COUNT-1:0][ ENGINES-1:0][SURFACES-1:0] surfaces_r;
 
   // Pick the next burst of each engine: a fresh slot first, then the engine's oldest slot
   logic        [        ENGINES-1:0]               engine_free;
@@ -288,16 +301,28 @@ module bkn_resolve_store
   position_t   [        ENGINES-1:0]               next_position;
   burst_t      [        ENGINES-1:0]               pick_burst;
   logic        [        ENGINES-1:0]               pick_split;
+  logic        [        ENGINES-1:0]               pick_blocked;
+  logic        [        ENGINES-1:0]               pick_narrow;
   logic        [        ENGINES-1:0]               engine_busy;
   tile_slot_t  [        ENGINES-1:0]               engine_slot;
+
+  copy_t       [        ENGINES-1:0]               pick_copy;
 
   // While a finished slot settles, engines wait for it rather than start a burst of an older slot
   logic                                            settling;
 
+  // Room of each copy's burst count for one and for two more starts
+  logic        [    PASS_COPIES-1:0]               pending_room_one_r;
+  logic        [    PASS_COPIES-1:0]               pending_room_two_r;
+
   assign settling = done_valid || (settle_valid_r[SETTLE-2:0] != '0);
 
   always_comb begin
-    fresh_taken = '0;
+    logic  started_any;
+    copy_t started_copy;
+    started_any  = 1'b0;
+    started_copy = '0;
+    fresh_taken  = '0;
     for (int engine = 0; engine < ENGINES; engine++) begin
       slot_index_t fresh_slot;
       slot_index_t order_slot;
@@ -308,8 +333,15 @@ module bkn_resolve_store
       pick_valid[engine] = pick_fresh[engine]
           || (!settling && order_valid[engine] && !position_r[order_slot][engine].done);
       pick_position[engine] = position_r[pick_slot[engine]][engine];
+      pick_copy[engine] = job_r[pick_slot[engine]].copy;
       start[engine] = pick_valid[engine]
-          && (pick_fresh[engine] ? engine_free_first[engine] : engine_free[engine]);
+          && (pick_fresh[engine] ? engine_free_first[engine] : engine_free[engine])
+          && ((started_any && (started_copy == pick_copy[engine]))
+              ? pending_room_two_r[pick_copy[engine]] : pending_room_one_r[pick_copy[engine]]);
+      if (start[engine]) begin
+        started_any  = 1'b1;
+        started_copy = pick_copy[engine];
+      end
       if (start[engine] && pick_fresh[engine]) fresh_taken = fresh_taken + 2'd1;
       order_pop[engine] = order_valid[engine] && position_r[order_slot][engine].done;
     end
@@ -330,16 +362,16 @@ module bkn_resolve_store
       next_position[engine].half = 1'b0;
       if (pick_split[engine] && !pick_position[engine].half) begin
         next_position[engine].half = 1'b1;
-      end else if (6'(row_of(
-              pick_position[engine].row + 4'd1, 1'(engine)
-          )) < rows_r[pick_slot[engine]] && (pick_position[engine].row != 4'd15)) begin
+      end else if ((row_of(
+              pick_position[engine].row + 4'd1, 1'(engine), pick_blocked[engine], pick_narrow[engine]
+          ) < 7'(rows_r[pick_slot[engine]])) && (pick_position[engine].row != 4'd15)) begin
         next_position[engine].row = pick_position[engine].row + 4'd1;
       end else if (pick_position[engine].sample != last_sample) begin
         next_position[engine].row = '0;
         next_position[engine].sample = pick_position[engine].sample + 2'd1;
       end else begin
-        surface =
-            first_surface(surfaces_r[pick_slot[engine]], pick_position[engine].surface + 3'd1);
+        surface = first_surface(surfaces_r[pick_slot[engine]][engine],
+                                pick_position[engine].surface + 3'd1);
         next_position[engine].row = '0;
         next_position[engine].sample = '0;
         next_position[engine].surface = surface;
@@ -365,13 +397,16 @@ module bkn_resolve_store
       logic          [12:0] columns_left;
       logic          [ 4:0] row;
       logic          [ 5:0] columns;
+      logic          [PIXEL_COORD_WIDTH-1:0] block_column;
       job = job_r[pick_slot[engine]];
       pass = i_rnd_pass[job.copy];
       layout = layout_r[job.copy];
       surface = pick_position[engine].surface;
       depth = (surface == 3'(SURFACE_DEPTH));
       format = pass.desc.target[surface[1:0]].format;
-      row = row_of(pick_position[engine].row, 1'(engine));
+      pick_blocked[engine] = job.segment_final && surface_blocked(pass, surface);
+      pick_narrow[engine] = surface_narrow(pass, surface);
+      row = 5'(row_of(pick_position[engine].row, 1'(engine), pick_blocked[engine], pick_narrow[engine]));
       columns = 6'd1 << layout.tile_width_log2;
       columns_left = pass.desc.width - (13'(job.tile_x) << layout.tile_width_log2);
       width = (columns_left < 13'(columns)) ? 6'(columns_left) : columns;
@@ -421,13 +456,117 @@ module bkn_resolve_store
         pick_burst[engine].shape.first_beat = 3'd4;
         pick_burst[engine].shape.beats_m1 = pick_burst[engine].shape.beats_m1 - 3'd4;
       end
+      pick_burst[engine].shape.blocked = pick_blocked[engine];
+      pick_burst[engine].shape.rows = rows_r[pick_slot[engine]];
+
+      // A blocked granule is one full burst. A tile 32 pixels wide has two block columns, taken
+      // one after the other as the halves of a position
+      block_column = '0;
+      if (pick_blocked[engine]) begin
+        block_column = PIXEL_COORD_WIDTH'((13'(job.tile_x) << (layout.tile_width_log2 - 3'd4))
+            + 13'(pick_position[engine].half));
+        pick_split[engine] = (layout.tile_width_log2 == 3'd5) && (width > 6'd16);
+        pick_burst[engine].shape.beats_m1 = 3'd7;
+        pick_burst[engine].shape.first_beat = 3'(pick_position[engine].half) << (bytes_log2 - 2'd1);
+        pick_burst[engine].offset = (depth ? pass.desc.depth_base : pass.desc.target[surface[1:0]].base)
+            + blocked_offset(block_column, row, bytes_log2);
+        pick_burst[engine].row_abs = PIXEL_COORD_WIDTH'((13'(job.tile_y) << layout.tile_height_log2)
+            + 13'({row[4], 4'd0}));
+      end
       pick_burst[engine].shape.color_base = color_word(layout, job.slot, surface[1:0], 6'd0, 2'd0);
       pick_burst[engine].shape.depth_base = depth_word(layout, job.slot, 6'd0, 2'd0);
       pick_burst[engine].shape.stencil_base = stencil_word(layout, job.slot, 6'd0);
     end
   end
 
-  // Engines, each on one pair of lanes and one channel of the memory port
+  // Read ports of the engines. Each beat reads one pair of lanes, lanes 0 and 1 or 2 and 3, so
+  // an engine takes the pair of its current beat and the tile buffer's store ports of that pair.
+  // When both engines want one pair, its owner reads and the other waits. The owner keeps the pair
+  // until it starts its next burst, so the engines fall out of step and then read both pairs.
+  localparam int unsigned PAIR = 2;
+  localparam int unsigned PAIRS = LANES / PAIR;
+
+  logic          [ENGINES-1:0]           engine_pair;
+  logic          [ENGINES-1:0]           engine_pair_r;
+  logic          [ENGINES-1:0]           engine_wants;
+  logic          [  PAIRS-1:0]           pair_owner_r;
+  logic          [  PAIRS-1:0]           pair_taken;
+  logic          [  PAIRS-1:0]           pair_engine;
+  logic          [ENGINES-1:0][PAIR-1:0] engine_color_rd_en;
+  logic          [ENGINES-1:0][PAIR-1:0] engine_color_rd_grant;
+  color_addr_t   [ENGINES-1:0][PAIR-1:0] engine_color_rd_addr;
+  ram_word_t     [ENGINES-1:0][PAIR-1:0] engine_color_rd_data;
+  logic          [ENGINES-1:0][PAIR-1:0] engine_depth_rd_en;
+  logic          [ENGINES-1:0][PAIR-1:0] engine_depth_rd_grant;
+  depth_addr_t   [ENGINES-1:0][PAIR-1:0] engine_depth_rd_addr;
+  ram_word_t     [ENGINES-1:0][PAIR-1:0] engine_depth_rd_data;
+  logic          [ENGINES-1:0][PAIR-1:0] engine_stencil_rd_en;
+  logic          [ENGINES-1:0][PAIR-1:0] engine_stencil_rd_grant;
+  stencil_addr_t [ENGINES-1:0][PAIR-1:0] engine_stencil_rd_addr;
+  ram_word_t     [ENGINES-1:0][PAIR-1:0] engine_stencil_rd_data;
+
+  // Pick the reader of each pair
+  always_comb begin
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      engine_wants[engine] = (engine_color_rd_en[engine] != '0) || (engine_depth_rd_en[engine] != '0)
+          || (engine_stencil_rd_en[engine] != '0);
+    end
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      logic [ENGINES-1:0] wanting;
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        wanting[engine] = engine_wants[engine] && (engine_pair[engine] == 1'(pair));
+      end
+      pair_taken[pair] = (wanting != '0);
+      pair_engine[pair] = wanting[pair_owner_r[pair]] ? pair_owner_r[pair] : wanting[1];
+    end
+  end
+
+  // Route the requests of each pair's reader to the lanes, and grants and data back
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic engine;
+      engine = pair_engine[lane/PAIR];
+      o_store_color_rd_en[lane] = pair_taken[lane/PAIR] && engine_color_rd_en[engine][lane%PAIR];
+      o_store_color_rd_addr[lane] = engine_color_rd_addr[engine][lane%PAIR];
+      o_store_depth_rd_en[lane] = pair_taken[lane/PAIR] && engine_depth_rd_en[engine][lane%PAIR];
+      o_store_depth_rd_addr[lane] = engine_depth_rd_addr[engine][lane%PAIR];
+      o_store_stencil_rd_en[lane] = pair_taken[lane/PAIR] && engine_stencil_rd_en[engine][lane%PAIR];
+      o_store_stencil_rd_addr[lane] = engine_stencil_rd_addr[engine][lane%PAIR];
+    end
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      for (int lane = 0; lane < PAIR; lane++) begin
+        logic       reading;
+        logic [1:0] physical;
+        logic [1:0] captured;
+        physical = {engine_pair[engine], 1'(lane)};
+        captured = {engine_pair_r[engine], 1'(lane)};
+        reading = pair_taken[engine_pair[engine]] && (pair_engine[engine_pair[engine]] == 1'(engine));
+        engine_color_rd_grant[engine][lane] = reading && i_store_color_rd_grant[physical];
+        engine_depth_rd_grant[engine][lane] = reading && i_store_depth_rd_grant[physical];
+        engine_stencil_rd_grant[engine][lane] = reading && i_store_stencil_rd_grant[physical];
+        engine_color_rd_data[engine][lane] = i_store_color_rd_data[captured];
+        engine_depth_rd_data[engine][lane] = i_store_depth_rd_data[captured];
+        engine_stencil_rd_data[engine][lane] = i_store_stencil_rd_data[captured];
+      end
+    end
+  end
+
+  // Pass a pair on when its owner starts a burst
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pair_owner_r <= '0;
+    end else begin
+      for (int pair = 0; pair < PAIRS; pair++) begin
+        if (start[pair_owner_r[pair]]) pair_owner_r[pair] <= !pair_owner_r[pair];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    engine_pair_r <= engine_pair;
+  end
+
+  // Engines, each on one channel of the memory port
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
     bkn_resolve_store_engine #(
         .BEAT_DEPTH(BEAT_DEPTH)
@@ -441,19 +580,20 @@ module bkn_resolve_store
         .i_first           (pick_fresh[engine]),
         .o_busy            (engine_busy[engine]),
         .o_slot            (engine_slot[engine]),
+        .o_pair            (engine_pair[engine]),
         .i_start_slot      (tile_slot_t'(pick_slot[engine])),
-        .o_color_rd_en     (o_store_color_rd_en[2*engine+:2]),
-        .i_color_rd_grant  (i_store_color_rd_grant[2*engine+:2]),
-        .o_color_rd_addr   (o_store_color_rd_addr[2*engine+:2]),
-        .i_color_rd_data   (i_store_color_rd_data[2*engine+:2]),
-        .o_depth_rd_en     (o_store_depth_rd_en[2*engine+:2]),
-        .i_depth_rd_grant  (i_store_depth_rd_grant[2*engine+:2]),
-        .o_depth_rd_addr   (o_store_depth_rd_addr[2*engine+:2]),
-        .i_depth_rd_data   (i_store_depth_rd_data[2*engine+:2]),
-        .o_stencil_rd_en   (o_store_stencil_rd_en[2*engine+:2]),
-        .i_stencil_rd_grant(i_store_stencil_rd_grant[2*engine+:2]),
-        .o_stencil_rd_addr (o_store_stencil_rd_addr[2*engine+:2]),
-        .i_stencil_rd_data (i_store_stencil_rd_data[2*engine+:2]),
+        .o_color_rd_en     (engine_color_rd_en[engine]),
+        .i_color_rd_grant  (engine_color_rd_grant[engine]),
+        .o_color_rd_addr   (engine_color_rd_addr[engine]),
+        .i_color_rd_data   (engine_color_rd_data[engine]),
+        .o_depth_rd_en     (engine_depth_rd_en[engine]),
+        .i_depth_rd_grant  (engine_depth_rd_grant[engine]),
+        .o_depth_rd_addr   (engine_depth_rd_addr[engine]),
+        .i_depth_rd_data   (engine_depth_rd_data[engine]),
+        .o_stencil_rd_en   (engine_stencil_rd_en[engine]),
+        .i_stencil_rd_grant(engine_stencil_rd_grant[engine]),
+        .o_stencil_rd_addr (engine_stencil_rd_addr[engine]),
+        .i_stencil_rd_data (engine_stencil_rd_data[engine]),
         .o_req_valid       (o_store_wr_req_valid[engine]),
         .i_req_ready       (i_store_wr_req_ready[engine]),
         .o_req             (o_store_wr_req[engine]),
@@ -478,7 +618,7 @@ module bkn_resolve_store
     if (ready) begin
       position_r[ready_slot] <= ready_position;
       rows_r[ready_slot] <= ready_rows;
-      surfaces_r[ready_slot] <= ready_surfaces;
+      surfaces_r[ready_slot] <= ready_engine_surfaces;
     end
     for (int engine = 0; engine < ENGINES; engine++) begin
       if (start[engine]) position_r[pick_slot[engine]][engine] <= next_position[engine];
@@ -558,19 +698,41 @@ module bkn_resolve_store
   assign o_pass_stored_valid = (stored != '0);
   assign o_pass_stored = stored[0] ? copy_t'(0) : copy_t'(1);
 
+  // Stop starting bursts of a copy once OUTSTANDING of them wait for their acknowledgement, so
+  // that the count never wraps whatever the memory takes ahead of its responses
+  logic [PASS_COPIES-1:0][PENDING_WIDTH-1:0] pending_nxt;
+
+  always_comb begin
+    for (int copy = 0; copy < PASS_COPIES; copy++) begin
+      logic [1:0] started;
+      started = '0;
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        if (start[engine] && (pick_copy[engine] == copy_t'(copy))) started = started + 2'd1;
+      end
+      pending_nxt[copy] = pending_r[copy] + PENDING_WIDTH'(started)
+          - PENDING_WIDTH'(i_store_wr_ack_valid && (i_store_wr_ack_tag[0] == 1'(copy)));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_room_one_r <= '1;
+      pending_room_two_r <= '1;
+    end else begin
+      for (int copy = 0; copy < PASS_COPIES; copy++) begin
+        pending_room_one_r[copy] <= pending_nxt[copy] < PENDING_WIDTH'(OUTSTANDING);
+        pending_room_two_r[copy] <= pending_nxt[copy] < PENDING_WIDTH'(OUTSTANDING - 1);
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pending_r  <= '0;
       end_seen_r <= '0;
     end else begin
       for (int copy = 0; copy < PASS_COPIES; copy++) begin
-        logic [1:0] started;
-        started = '0;
-        for (int engine = 0; engine < ENGINES; engine++) begin
-          if (start[engine] && (pick_burst[engine].copy == copy_t'(copy))) started = started + 2'd1;
-        end
-        pending_r[copy] <= pending_r[copy] + PENDING_WIDTH'(started)
-            - PENDING_WIDTH'(i_store_wr_ack_valid && (i_store_wr_ack_tag[0] == 1'(copy)));
+        pending_r[copy] <= pending_nxt[copy];
         if (i_store_end_valid && (i_store_end == copy_t'(copy))) end_seen_r[copy] <= 1'b1;
         else if (o_pass_stored_valid && (o_pass_stored == copy_t'(copy))) end_seen_r[copy] <= 1'b0;
       end

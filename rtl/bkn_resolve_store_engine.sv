@@ -21,6 +21,7 @@ module bkn_resolve_store_engine
     input  logic                     i_first,
     output logic                     o_busy,
     output tile_slot_t               o_slot,
+    output logic                     o_pair,
     input  tile_slot_t               i_start_slot,
     output logic          [PAIR-1:0] o_color_rd_en,
     input  logic          [PAIR-1:0] i_color_rd_grant,
@@ -46,6 +47,7 @@ module bkn_resolve_store_engine
     shape_t     shape;
     logic       first;
     logic [2:0] beat;
+    logic [2:0] burst_beat;
     logic [1:0] step;
   } capture_t;
 
@@ -97,7 +99,7 @@ module bkn_resolve_store_engine
 
   assign idle = i_rst_n && (!busy_r || finishing);
   assign o_free = idle && (credit_r >= CREDIT_WIDTH'(AXI_MAX_BEATS)) && address_room;
-  assign o_free_first = idle && (first_credit_r >= FIRST_CREDIT_WIDTH'(STORE_BURST_BEATS))
+  assign o_free_first = idle && (first_credit_r >= FIRST_CREDIT_WIDTH'(AXI_MAX_BEATS))
       && first_address_room;
   assign o_busy = busy_r;
   assign o_slot = slot_r;
@@ -139,15 +141,24 @@ module bkn_resolve_store_engine
     end
   end
 
-  // Word of each lane for the current step, at the beat's place in the row
-  logic [2:0] quad_row;
-  logic       pixel_row;
-  logic [2:0] column_beat;
+  // Word of each lane for the current step, at the beat's place in the tile. The beat's rows
+  // lie on lanes 0 and 1 or on lanes 2 and 3
+  beat_place_t place;
+  shape_t      place_shape;
+  logic [2:0]  quad_row;
+  logic        pixel_row;
+  logic [2:0]  column_beat;
 
-  assign column_beat = burst_r.shape.first_beat + beat_r;
+  assign place = beat_place(burst_r.shape, beat_r);
+  assign column_beat = place.column;
+  assign quad_row = 3'(place.row >> 2);
+  assign pixel_row = place.row[0];
+  assign o_pair = place.row[1];
 
-  assign quad_row  = 3'(burst_r.shape.row >> 2);
-  assign pixel_row = burst_r.shape.row[0];
+  always_comb begin
+    place_shape = burst_r.shape;
+    place_shape.row = place.row;
+  end
 
   always_comb begin
     for (int lane = 0; lane < PAIR; lane++) begin
@@ -209,15 +220,17 @@ module bkn_resolve_store_engine
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < PAIR; lane++) begin
       main_info_r[lane] <= '{
-          shape: burst_r.shape,
+          shape: place_shape,
           first: first_r,
           beat: column_beat,
+          burst_beat: beat_r,
           step: step_r[lane]
       };
       stencil_info_r[lane] <= '{
-          shape: burst_r.shape,
+          shape: place_shape,
           first: first_r,
           beat: column_beat,
+          burst_beat: beat_r,
           step: step_r[lane]
       };
     end
@@ -438,13 +451,14 @@ module bkn_resolve_store_engine
     logic [3:0] pixel_log2;
     logic [8:0] first_pixel;
     push_data.data = merged;
-    push_data.last = (current.beat == current.shape.first_beat + current.shape.beats_m1);
+    push_data.last = (current.burst_beat == current.shape.beats_m1);
     pixel_log2 = (current.shape.kind == STORE_NARROW) ? 4'd3 : 4'd2;
     first_pixel = 9'(current.beat) << pixel_log2;
     for (int index = 0; index < WORD_BYTES; index++) begin
       logic [8:0] pixel;
       pixel = first_pixel + 9'((current.shape.kind == STORE_NARROW) ? index / 4 : index / 8);
-      push_data.strb[index] = pixel < 9'(current.shape.width);
+      push_data.strb[index] = (pixel < 9'(current.shape.width))
+          && (6'(current.shape.row) < current.shape.rows);
     end
   end
 
@@ -570,9 +584,10 @@ module bkn_resolve_store_engine
     end
     product_low_r <= 36'(address_burst_r.row_abs) * 36'(address_burst_r.pitch[11:0]);
     product_high_r <= 36'(address_burst_r.row_abs) * 36'(address_burst_r.pitch[23:12]);
-    product_offset_r <= address_burst_r.offset + (addr_t'(address_burst_r.shape.first_beat) << 5);
+    product_offset_r <= address_burst_r.offset
+        + (address_burst_r.shape.blocked ? '0 : (addr_t'(address_burst_r.shape.first_beat) << 5));
     product_request_r.beats_m1 <= address_burst_r.shape.beats_m1;
-    product_request_r.urgent <= 1'b0;
+    product_request_r.urgent <= address_first_r;
     product_request_r.tag <= 8'({address_burst_r.shape.unresolved, address_burst_r.copy});
     product_request_r.addr <= '0;
     product_first_r <= address_first_r;

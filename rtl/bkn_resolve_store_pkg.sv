@@ -29,7 +29,9 @@ package bkn_resolve_store_pkg;
     logic [1:0]    samples_log2;
     logic [2:0]    tile_width_log2;
     logic [2:0]    tile_height_log2;
+    logic          blocked;
     logic [4:0]    row;
+    logic [5:0]    rows;
     logic [5:0]    width;
     logic [2:0]    first_beat;
     logic [2:0]    beats_m1;
@@ -55,6 +57,47 @@ package bkn_resolve_store_pkg;
       STORE_WIDE: return (shape.samples_log2 == 2'd2) ? 2'd2 : 2'd1;
       default: return 2'd1;
     endcase
+  endfunction
+
+  // Tile row and row beat of a burst beat. A row beat holds eight pixels of a 32-bit format and
+  // four of a 64-bit one. A blocked burst is one granule: four rows of a 16-pixel block column
+  // of a 32-bit format, or two rows of a 64-bit one
+  typedef struct packed {
+    logic [4:0] row;
+    logic [2:0] column;
+  } beat_place_t;
+
+  function automatic beat_place_t beat_place(shape_t shape, logic [2:0] beat);
+    beat_place_t place;
+    place.row = shape.row;
+    place.column = shape.first_beat + beat;
+    if (shape.blocked && (shape.kind == STORE_NARROW)) begin
+      place.row = shape.row + 5'(beat[2:1]);
+      place.column = shape.first_beat + 3'(beat[0]);
+    end else if (shape.blocked) begin
+      place.row = shape.row + 5'(beat[2]);
+      place.column = shape.first_beat + 3'(beat[1:0]);
+    end
+    return place;
+  endfunction
+
+  // Layout and pixel width of a surface of a pass
+  function automatic logic surface_blocked(pass_t pass, logic [2:0] surface);
+    if (surface == 3'(SURFACE_DEPTH)) return pass.desc.depth_layout == LAYOUT_BLOCKED;
+    return pass.desc.target[surface[1:0]].layout == LAYOUT_BLOCKED;
+  endfunction
+
+  function automatic logic surface_narrow(pass_t pass, logic [2:0] surface);
+    if (surface == 3'(SURFACE_DEPTH)) return pass.desc.depth_format != DEPTH_D32F_S8;
+    return !is_wide(pass.desc.target[surface[1:0]].format);
+  endfunction
+
+  // Offset of a blocked granule from its surface base, without the rows of whole blocks above
+  // it, which come from the pitch: block column, then rows inside the block
+  function automatic addr_t blocked_offset(logic [PIXEL_COORD_WIDTH-1:0] block_column,
+                                           logic [4:0] row, logic [1:0] bytes_log2);
+    return (addr_t'(block_column) << (4'd8 + 4'(bytes_log2)))
+        + (addr_t'(row[3:0]) << (4'd4 + 4'(bytes_log2)));
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */

@@ -79,6 +79,7 @@ module bkn_tile_load
   logic      [SURFACES-1:0] surfaces_r;
   logic      [         2:0] surface_r;
   logic      [         4:0] row_r;
+  logic                     column_r;
   logic      [         5:0] rows_r;
   logic      [         1:0] sample_r;
   logic      [         1:0] last_sample;
@@ -121,7 +122,19 @@ module bkn_tile_load
   assign job_layout = layout_r[job_r.copy];
   assign next_surface = first_surface(surfaces_r, surface_r + 3'd1);
   assign last_sample = job_r.loaded ? 2'((3'd1 << job_layout.samples_log2) - 3'd1) : 2'd0;
-  assign last_burst = (6'(row_r) + 6'd1 >= rows_r) && (sample_r == last_sample)
+  // A blocked surface is read in granules: rows of a block column, the block columns of a tile
+  // 32 pixels wide one after the other
+  logic       job_blocked;
+  logic       job_two_columns;
+  logic [5:0] job_next_row;
+  logic       job_row_next;
+
+  assign job_blocked = !job_r.loaded && surface_blocked(job_pass, surface_r);
+  assign job_two_columns = job_blocked && (job_layout.tile_width_log2 == 3'd5)
+      && (job_pass.desc.width - (13'(job_r.tile_x) << 5) > 13'd16);
+  assign job_next_row = 6'(row_r) + (!job_blocked ? 6'd1 : (surface_narrow(job_pass, surface_r) ? 6'd4 : 6'd2));
+  assign job_row_next = job_two_columns && !column_r;
+  assign last_burst = !job_row_next && (job_next_row >= rows_r) && (sample_r == last_sample)
       && (next_surface == 3'(SURFACES));
 
   // A load from scratch waits until the earlier segment's stores of its tile are acknowledged
@@ -150,12 +163,16 @@ module bkn_tile_load
       surfaces_r <= prep_surfaces;
       surface_r <= first_surface(prep_surfaces, 3'd0);
       row_r <= '0;
+      column_r <= 1'b0;
       sample_r <= '0;
       scratch_units_r <= scratch_units(i_prep.tile, prep_pass.derived.scratch_tile_stride);
       rows_r <= (prep_rows_left < 13'(prep_height)) ? 6'(prep_rows_left) : prep_height;
     end else if (generate_burst) begin
-      if (6'(row_r) + 6'd1 < rows_r) begin
-        row_r <= row_r + 5'd1;
+      column_r <= 1'b0;
+      if (job_row_next) begin
+        column_r <= 1'b1;
+      end else if (job_next_row < rows_r) begin
+        row_r <= 5'(job_next_row);
       end else if (sample_r != last_sample) begin
         row_r <= '0;
         sample_r <= sample_r + 2'd1;
@@ -182,6 +199,7 @@ module bkn_tile_load
     logic          [12:0] columns_left;
     logic          [ 5:0] columns;
     logic          [ 5:0] width;
+    logic          [PIXEL_COORD_WIDTH-1:0] block_column;
     depth = (surface_r == 3'(SURFACE_DEPTH));
     format = job_pass.desc.target[surface_r[1:0]].format;
     columns = 6'd1 << job_layout.tile_width_log2;
@@ -223,6 +241,19 @@ module bkn_tile_load
     generate_data.shape.width = width;
     generate_data.shape.first_beat = '0;
     generate_data.shape.beats_m1 = 3'(((9'(width) << bytes_log2) - 9'd1) >> 5);
+    generate_data.shape.blocked = job_blocked;
+    generate_data.shape.rows = rows_r;
+    block_column = '0;
+    if (job_blocked) begin
+      block_column = PIXEL_COORD_WIDTH'((13'(job_r.tile_x) << (job_layout.tile_width_log2 - 3'd4))
+          + 13'(column_r));
+      generate_data.shape.beats_m1 = 3'd7;
+      generate_data.shape.first_beat = 3'(column_r) << (bytes_log2 - 2'd1);
+      generate_data.offset = (depth ? job_pass.desc.depth_base : job_pass.desc.target[surface_r[1:0]].base)
+          + blocked_offset(block_column, row_r, bytes_log2);
+      generate_data.row_abs = PIXEL_COORD_WIDTH'((13'(job_r.tile_y) << job_layout.tile_height_log2)
+          + 13'({row_r[4], 4'd0}));
+    end
     generate_data.shape.color_base = color_word(job_layout, job_r.slot, surface_r[1:0], 6'd0, 2'd0);
     generate_data.shape.depth_base = depth_word(job_layout, job_r.slot, 6'd0, 2'd0);
     generate_data.shape.stencil_base = stencil_word(job_layout, job_r.slot, 6'd0);
@@ -325,7 +356,10 @@ module bkn_tile_load
   assign data_valid = i_rst_n && record_valid && i_load_rd_data_valid;
   assign steps = steps_of(record.shape);
   assign two_rams = (record.shape.kind == STORE_D32F);
-  assign lane_high = record.shape.row[1];
+  beat_place_t place;
+
+  assign place = beat_place(record.shape, beat_r);
+  assign lane_high = place.row[1];
 
   // Words, data and masks of one lane at its current step
   logic          [PAIR-1:0] main_en;
@@ -342,9 +376,9 @@ module bkn_tile_load
     logic [2:0] quad_row;
     logic       row;
     logic [8:0] first_pixel;
-    quad_row = 3'(record.shape.row >> 2);
-    row = record.shape.row[0];
-    first_pixel = 9'(beat_r) << ((record.shape.kind == STORE_NARROW) ? 3 : 2);
+    quad_row = 3'(place.row >> 2);
+    row = place.row[0];
+    first_pixel = 9'(place.column) << ((record.shape.kind == STORE_NARROW) ? 3 : 2);
     for (int lane = 0; lane < PAIR; lane++) begin
       logic       step;
       logic [2:0] column;
@@ -354,8 +388,9 @@ module bkn_tile_load
       step = step_r[lane][0];
       case (record.shape.kind)
         STORE_NARROW:
-        column = (record.shape.samples_log2 == 2'd0) ? {beat_r[1:0], 1'b0} : {beat_r[1:0], step};
-        default: column = beat_r;
+        column = (record.shape.samples_log2 == 2'd0) ? {place.column[1:0], 1'b0}
+            : {place.column[1:0], step};
+        default: column = place.column;
       endcase
       quad = lane_index(record.shape.tile_width_log2, column, quad_row);
       case ({
@@ -382,9 +417,9 @@ module bkn_tile_load
       for (int pixel = 0; pixel < NARROW_SLOTS; pixel++) begin
         pixel_source_t source;
         logic          in_area;
-        source = pixel_source(record.shape.kind, record.shape.samples_log2, row, beat_r[0],
+        source = pixel_source(record.shape.kind, record.shape.samples_log2, row, place.column[0],
                               1'(lane), step, 3'(pixel));
-        in_area = (first_pixel + 9'(pixel)) < 9'(record.shape.width);
+        in_area = ((first_pixel + 9'(pixel)) < 9'(record.shape.width)) && (6'(place.row) < record.shape.rows);
         for (int sample = 0; sample < 4; sample ++) begin
           int unsigned slot;
           int unsigned position;

@@ -338,6 +338,11 @@ module tb_resolve_store;
   byte unsigned memory  [longint];
   byte unsigned expected[longint];
   bit           written [longint];
+  bit           granule_start [longint];
+  int           granules_stored = 0;
+  // Formats stored blocked: the four colour formats, then D24S8 and D32F_S8X24
+  bit     [5:0] blocked_kinds = '0;
+  int           granules_loaded = 0;
 
   function automatic byte unsigned memory_byte(longint addr);
     if (memory.exists(addr)) return memory[addr];
@@ -347,6 +352,7 @@ module tb_resolve_store;
   // Memory timing
   int ready_percent = 75;
   int ack_delay_max = 30;
+  int ack_delay_min = 0;
   int load_delay_max = 40;
 
   // Store channels: requests, then data in request order per channel, acknowledgements later
@@ -362,6 +368,8 @@ module tb_resolve_store;
   int           ack_tags              [          $];
   write_burst_t ack_bursts            [          $];
   int           outstanding           [PASS_COPIES];
+  int           outstanding_worst = 0;
+  int           bursts_of_copy        [PASS_COPIES];
   int           store_beats = 0;
   int           store_pixels = 0;
   int           requests_accepted = 0;
@@ -422,7 +430,14 @@ module tb_resolve_store;
           if ((burst.addr % 256) + 32 * burst.beats > 256)
             report_error("store burst crosses 256 bytes");
           write_queue[channel].push_back(burst);
+          if (granule_start.exists(burst.addr)) begin
+            if (burst.beats != 8) report_error($sformatf("blocked store at %h in %0d beats", burst.addr, burst.beats));
+            granules_stored++;
+          end
           outstanding[burst.tag%PASS_COPIES]++;
+          bursts_of_copy[burst.tag%PASS_COPIES]++;
+          if (outstanding[burst.tag%PASS_COPIES] > outstanding_worst)
+            outstanding_worst = outstanding[burst.tag%PASS_COPIES];
           requests_accepted++;
           // A row of more than four beats is written as two bursts, the second from beat 4
           if (!tile_of_row.exists(burst.addr) && tile_of_row.exists(burst.addr - 128))
@@ -469,7 +484,8 @@ module tb_resolve_store;
             if (store_data[channel].last != (write_beat[channel] == write_queue[channel][0].beats))
               report_error("store last flag misplaced");
             if (write_beat[channel] == write_queue[channel][0].beats) begin
-              ack_times.push_back(cycle + 1 + longint'(random.below(ack_delay_max)));
+              ack_times.push_back(cycle + 1 + longint'(ack_delay_min)
+                                  + longint'(random.below(ack_delay_max)));
               ack_tags.push_back(write_queue[channel][0].tag);
               ack_bursts.push_back(write_queue[channel][0]);
               void'(write_queue[channel].pop_front());
@@ -488,6 +504,11 @@ module tb_resolve_store;
           report_error($sformatf(
                        "load burst at %h of %0d beats crosses 256 bytes", burst.addr, burst.beats));
         read_queue.push_back(burst);
+        if (in_blocked_surface(burst.addr)) begin
+          if ((burst.beats != 8) || (burst.addr % 256 != 0))
+            report_error($sformatf("blocked load at %h in %0d beats", burst.addr, burst.beats));
+          granules_loaded++;
+        end
         // A load never overlaps a store that is not yet acknowledged
         foreach (write_queue[channel, index]) begin
           if (overlaps(burst.addr, burst.beats, write_queue[channel][index].addr,
@@ -518,6 +539,8 @@ module tb_resolve_store;
   int       zs_read_percent;
   tb_random zs_random;
   tb_random channel_random;
+  tb_random layout_random;
+  int       blocked_percent;
 
   always @(negedge clk) begin
     if (zs_read_percent > 0) begin
@@ -623,17 +646,53 @@ module tb_resolve_store;
   endfunction
 
   // Memory address of a pixel of a surface (targets 0-3, depth 4)
-  function automatic longint pixel_addr(int copy, int surface, int x_abs, int y_abs);
-    pass_t pass;
-    pass = rnd_pass[copy];
-    if (surface == 4) begin
-      return longint'(pass.desc.depth_base) + longint'(y_abs) * longint'(pass.desc.depth_pitch)
-          + longint'(x_abs) * ((pass.desc.depth_format == DEPTH_D32F_S8) ? 8 : 4);
+  function automatic bit surface_is_blocked(int copy, int surface);
+    if (surface == 4) return rnd_pass[copy].desc.depth_layout == LAYOUT_BLOCKED;
+    return rnd_pass[copy].desc.target[surface].layout == LAYOUT_BLOCKED;
+  endfunction
+
+  function automatic int surface_bytes(int copy, int surface);
+    if (surface == 4) return (rnd_pass[copy].desc.depth_format == DEPTH_D32F_S8) ? 8 : 4;
+    return bytes_of(rnd_pass[copy].desc.target[surface].format);
+  endfunction
+
+  // Whether an address lies in a blocked target or depth buffer of a live copy
+  function automatic bit in_blocked_surface(longint addr);
+    for (int copy = 0; copy < PASS_COPIES; copy++) begin
+      if (!rnd_valid[copy]) continue;
+      for (int surface = 0; surface < 5; surface++) begin
+        longint base;
+        longint pitch;
+        if ((surface < 4) && (surface >= layout[copy].targets)) continue;
+        if ((surface == 4) && (rnd_pass[copy].desc.depth_format == DEPTH_NONE)) continue;
+        if (!surface_is_blocked(copy, surface)) continue;
+        base = (surface == 4) ? longint'(rnd_pass[copy].desc.depth_base)
+            : longint'(rnd_pass[copy].desc.target[surface].base);
+        pitch = (surface == 4) ? longint'(rnd_pass[copy].desc.depth_pitch)
+            : longint'(rnd_pass[copy].desc.target[surface].pitch);
+        if ((addr >= base) && (addr < base + 16 * pitch * ((longint'(rnd_pass[copy].desc.height) + 15) / 16)))
+          return 1;
+      end
     end
-    return longint'(pass.desc.target[surface].base) + longint'(y_abs) * longint'(pass.desc.target[surface].pitch)
-        + longint'(x_abs) * bytes_of(
-        pass.desc.target[surface].format
-    );
+    return 0;
+  endfunction
+
+  // A blocked surface holds 16x16-pixel blocks in raster order, each block's pixels in row-major
+  // order, and a row of blocks takes 16 pitches
+  function automatic longint pixel_addr(int copy, int surface, int x_abs, int y_abs);
+    pass_t  pass;
+    longint base;
+    longint pitch;
+    longint bytes;
+    pass = rnd_pass[copy];
+    base = (surface == 4) ? longint'(pass.desc.depth_base) : longint'(pass.desc.target[surface].base);
+    pitch = (surface == 4) ? longint'(pass.desc.depth_pitch) : longint'(pass.desc.target[surface].pitch);
+    bytes = longint'(surface_bytes(copy, surface));
+    if (surface_is_blocked(copy, surface)) begin
+      return base + longint'(y_abs / 16) * 16 * pitch + longint'(x_abs / 16) * 256 * bytes
+          + longint'(y_abs % 16) * 16 * bytes + longint'(x_abs % 16) * bytes;
+    end
+    return base + longint'(y_abs) * pitch + longint'(x_abs) * bytes;
   endfunction
 
   // Scratch address of one sample of a tile pixel: the tile's area, the surface, then sample rows
@@ -785,7 +844,20 @@ module tb_resolve_store;
         int y_abs;
         y_abs = tile_y * layout[copy].tile_height + y;
         if (y_abs >= int'(pass.desc.height)) continue;
-        tile_of_row[pixel_addr(copy, surface, tile_x*layout[copy].tile_width, y_abs)] = tile;
+        if (!surface_is_blocked(copy, surface)) begin
+          tile_of_row[pixel_addr(copy, surface, tile_x*layout[copy].tile_width, y_abs)] = tile;
+        end else if (y % (256 / 16 / surface_bytes(copy, surface)) == 0) begin
+          // One granule per block column: 256 bytes of whole block rows
+          for (int x = 0; x < layout[copy].tile_width; x += 16) begin
+            longint addr;
+            if (tile_x * layout[copy].tile_width + x >= int'(pass.desc.width)) continue;
+            addr = pixel_addr(copy, surface, tile_x * layout[copy].tile_width + x, y_abs);
+            tile_of_row[addr] = tile;
+            granule_start[addr] = 1;
+            blocked_kinds[(surface == 4) ? 3 + int'(pass.desc.depth_format)
+                          : int'(layout[copy].format[surface])] = 1;
+          end
+        end
         for (int x = 0; x < layout[copy].tile_width; x++) begin
           int x_abs;
           int lane;
@@ -1072,6 +1144,11 @@ module tb_resolve_store;
     while (color_footprint(pass) > 65536) pass.desc.targets_m1 = pass.desc.targets_m1 - 2'd1;
     // D32F_S8X24 takes eight bytes per sample, too many for the largest tiles at 4x
     if (slots_for(pass) == 0) pass.desc.depth_format = DEPTH_D24S8;
+    // Layouts come from their own generator, so seeds without blocked surfaces keep their scenes
+    for (int target = 0; target < 4; target++) begin
+      pass.desc.target[target].layout = surface_layout_e'(layout_random.chance(blocked_percent));
+    end
+    pass.desc.depth_layout = surface_layout_e'(layout_random.chance(blocked_percent));
     pass.desc.depth_base = addr_t'(64'h20_0000_0000 + 64'h100_0000 * copy + 64'h1_0000 * number);
     pass.desc.depth_pitch =
         24'(256 * ((int'(pass.desc.width) * 8 + 255) / 256 + random.range(0, 2)));
@@ -1092,11 +1169,13 @@ module tb_resolve_store;
     rnd_pass[copy] = pass;
     layout[copy] = layout_of(pass);
     $display(
-        "[resolve_store] pass %0d on copy %0d: %0dx%0d area, %0dx%0d tiles, %0d samples, %0d targets (%s %s %s %s), %s, %0d slots per bank",
+        "[resolve_store] pass %0d on copy %0d: %0dx%0d area, %0dx%0d tiles, %0d samples, %0d targets (%s %s %s %s), %s, %0d slots per bank, blocked %b%b%b%b depth %b",
         number, copy, pass.desc.width, pass.desc.height, layout[copy].tile_width,
         layout[copy].tile_height, layout[copy].samples, layout[copy].targets,
         layout[copy].format[0].name(), layout[copy].format[1].name(), layout[copy].format[2].name(),
-        layout[copy].format[3].name(), pass.desc.depth_format.name(), layout[copy].slots);
+        layout[copy].format[3].name(), pass.desc.depth_format.name(), layout[copy].slots,
+        pass.desc.target[0].layout, pass.desc.target[1].layout, pass.desc.target[2].layout,
+        pass.desc.target[3].layout, pass.desc.depth_layout);
   endfunction
 
   // Run one pass: prepare, render and store every tile, then wait for the pass to be stored
@@ -1321,6 +1400,7 @@ module tb_resolve_store;
     $display("[resolve_store] pass %0d: %0d stored bytes checked", number, bytes);
     expected.delete();
     written.delete();
+    granule_start.delete();
   endfunction
 
   initial begin
@@ -1338,6 +1418,8 @@ module tb_resolve_store;
     if (!$value$plusargs("zs_read_percent=%d", zs_read_percent)) zs_read_percent = 0;
     zs_random = new({seed_name, "_early_depth"});
     channel_random = new({seed_name, "_second_channel"});
+    layout_random = new({seed_name, "_layouts"});
+    if (!$value$plusargs("blocked_percent=%d", blocked_percent)) blocked_percent = 0;
     debug  = $test$plusargs("debug");
     $display("[resolve_store] seed %s, mode %s, %0d passes", seed_name, mode, passes_to_run);
     for (int lane = 0; lane < LANES; lane++) lane_free[lane] = 0;
@@ -1345,6 +1427,9 @@ module tb_resolve_store;
       ready_percent = 100;
       ack_delay_max = 5;
     end
+    for (int copy = 0; copy < PASS_COPIES; copy++) bursts_of_copy[copy] = 0;
+    if ($value$plusargs("ack_delay_min=%d", ack_delay_min))
+      $display("[resolve_store] every acknowledgement held back for at least %0d clocks", ack_delay_min);
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -1404,6 +1489,22 @@ module tb_resolve_store;
           store_beats, store_pixels, busy_cycles, real'(store_pixels) / 4.0 / real'(busy_cycles));
     end
     $display("[resolve_store] %0d load beats written to the tile buffer", load_beats);
+    if (blocked_percent > 0) begin
+      $display("[resolve_store] blocked surfaces: %0d granules stored, %0d granules loaded",
+               granules_stored, granules_loaded);
+      $display("[resolve_store] blocked RGBA8 %b, RGB10A2 %b, RGBA16F %b, R32F %b, D24S8 %b, D32F_S8X24 %b",
+               blocked_kinds[0], blocked_kinds[1], blocked_kinds[2], blocked_kinds[3], blocked_kinds[4],
+               blocked_kinds[5]);
+      if (granules_stored == 0) report_error("no blocked granule was stored");
+      if ($test$plusargs("blocked_every_format") && (blocked_kinds != '1))
+        report_error("a format was never stored blocked");
+      if ((load_percent > 0) && (granules_loaded == 0)) report_error("no blocked granule was loaded");
+    end
+    $display("[resolve_store] store bursts of copy 0 / 1: %0d / %0d, at most %0d of one copy unacknowledged",
+             bursts_of_copy[0], bursts_of_copy[1], outstanding_worst);
+    // Held responses must offer more bursts of each copy than a 7-bit count holds
+    if ((ack_delay_min > 0) && ((bursts_of_copy[0] <= 127) || (bursts_of_copy[1] <= 127)))
+      report_error("too few store bursts of one copy to pass a 7-bit count");
     if (segments) begin
       $display("[resolve_store] %0d scratch bytes stored and loaded back, loads waited %0d clocks for scratch stores",
                scratch_bytes, scratch_waits);
@@ -1418,7 +1519,9 @@ module tb_resolve_store;
     if (tiles_done == 0) report_error("no tile stored");
     if ((load_percent > 0) && (mode != "burst") && (load_beats == 0))
       report_error("no load happened");
-    if ((mode == "burst") && (start_worst_retire > 40)) begin
+    // Held responses stop the store once a copy has its most bursts unacknowledged, which the
+    // start figure excludes
+    if ((mode == "burst") && (ack_delay_min == 0) && (start_worst_retire > 40)) begin
       report_error($sformatf(
                    "a tile started its store %0d clocks after its last retire", start_worst_retire
                    ));

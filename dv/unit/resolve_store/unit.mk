@@ -11,7 +11,8 @@ RESOLVE_STORE_FILES := rtl/bkn_pkg.sv $(shell cat rtl/common.f) rtl/bkn_tile_buf
 RESOLVE_STORE_EXTRA = -Idv/model $(BUILD)/model/libbkn_model.a
 RESOLVE_STORE_TESTS := resolve_store_landing resolve_store_together resolve_store_reset tile_load_mixed \
   resolve_store_together_4x tile_load_landing resolve_store_fp resolve_store_together_fp resolve_store_segments \
-  resolve_store_d32f_contended tile_load_scratch
+  resolve_store_d32f_contended tile_load_scratch resolve_store_held_acks \
+  resolve_store_blocked resolve_store_blocked_mixed
 
 UNIT_TESTS += resolve_store_landing
 resolve_store_landing_TOP   := tb_resolve_store
@@ -72,6 +73,27 @@ tile_load_scratch_TOP   := tb_resolve_store
 tile_load_scratch_FILES := $(RESOLVE_STORE_FILES)
 tile_load_scratch_ARGS  := +seed_name=scratch_every_layout +mode=mixed +passes=24 +segments +fp_samples \
   +zs_read_percent=50
+
+# Responses held back for 3,000 clocks, so that each copy offers far more store bursts than a
+# 7-bit count holds while none is acknowledged
+UNIT_TESTS += resolve_store_held_acks
+resolve_store_held_acks_TOP   := tb_resolve_store
+resolve_store_held_acks_FILES := $(RESOLVE_STORE_FILES)
+resolve_store_held_acks_ARGS  := +seed_name=store_acks_held_back +mode=burst +passes=2 +ack_delay_min=3000
+
+# Blocked targets and depth buffers in every format, stored and loaded in whole granules
+UNIT_TESTS += resolve_store_blocked
+resolve_store_blocked_TOP   := tb_resolve_store
+resolve_store_blocked_FILES := $(RESOLVE_STORE_FILES)
+resolve_store_blocked_ARGS  := +seed_name=blocked_every_format +mode=mixed +passes=16 +fp_samples \
+  +blocked_percent=100 +blocked_every_format
+
+# Linear and blocked surfaces in one pass, with depth tests contending for the depth RAMs
+UNIT_TESTS += resolve_store_blocked_mixed
+resolve_store_blocked_mixed_TOP   := tb_resolve_store
+resolve_store_blocked_mixed_FILES := $(RESOLVE_STORE_FILES)
+resolve_store_blocked_mixed_ARGS  := +seed_name=blocked_beside_linear +mode=mixed +passes=12 +fp_samples \
+  +blocked_percent=50 +zs_read_percent=50
 
 $(foreach test,$(RESOLVE_STORE_TESTS),$(eval $(test)_EXTRA = $$(RESOLVE_STORE_EXTRA)))
 $(addprefix test-,$(RESOLVE_STORE_TESTS)): $(BUILD)/model/libbkn_model.a
