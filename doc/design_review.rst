@@ -156,3 +156,18 @@ Review of the throughput revision
      - latency bound
      - Each position keeps a bitmap of the retired tickets within 16 after its retire ticket, a quad is independent only inside that window, and a retire in turn moves the ticket over the whole run of retired tickets in its own clock.
      - Murphi models and their negative variants with a ticket that walks one step per clock (``make model``, ``make model-neg``), ``quad_order_case_retire_run_advance``, ``quad_order_r3_5``, ``quad_order_independent_run_4x``, ``quad_order_reverse_disjoint_4x`` (unit), ``top_order_disjoint`` (steps 2 and 3), ``top_order_reverse_masks``
+   * - R3-2
+     - Pass N+1 loads the target of pass N, so its loads wait for pass N's stores. Its tile Y opens among interleaved tiles and its first quad stalls the lane for lack of a ready slot, while pass N's last tile W has pairs queued behind Y. W never ends and Y never loads. A segment's tile that waits for the store of the same tile from the segment before loops the same way.
+     - deadlock
+     - A tile joins the rotation only once its slot is ready. Not built: tiles are not interleaved yet, so each tile's pairs still follow the previous tile's and the loop cannot form.
+     - ``top_pass_overlap`` and ``top_incremental`` cover the waits as built. No test of interleaved tiles exists.
+   * - R3-3
+     - Each store engine reads two lanes, which are two of the four pixel rows of a blocked granule, so it can build only 4-beat bursts. Re-split for 8-beat bursts, the store-start sum, which assumed at most three 4-beat bursts ahead at the port, grows to about 49 cycles against 40.
+     - throughput, latency
+     - Each engine takes whole granules, alternating by granule row, so every burst of a blocked surface is one full 8-beat granule. The urgent grant of a tile's first burst and the lead counted in beats are not built in the memory port, so the specification does not give the 40 cycles for a tile whose first burst is of a blocked surface.
+     - ``resolve_store_blocked``, ``resolve_store_blocked_mixed``, ``top_layout_blocked``, ``top_layout_incremental``. Store start with blocked surfaces is not measured.
+   * - R3-4
+     - At 2x, 16x16, RGBA8 and D24S8 there are 16 slots in all. At 13.6 px/clk a tile finishes every 19 cycles and holds its slot about 280 cycles more, so about 15 slots drain and one tile is open where 16 were assumed.
+     - throughput
+     - Colour and depth-stencil slots are allocated separately, and a tile frees its depth-stencil slot once its list has ended, no late quad is pending and its depth is stored or discarded. Not built.
+     - None yet.

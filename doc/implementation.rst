@@ -195,7 +195,40 @@ took ``bkn_quad_order`` past the memory limit.
 Results
 ^^^^^^^
 
-These figures come from ``make synth`` (``syn/synth.sh``) at the slow corner,
+The first table below was timed against port delays of half the period, as
+``syn/constraint.sdc`` now sets them. The later tables were timed against
+port delays of 30% of the period, which left 40% of the period unaccounted on
+a path between units, and have not been run again.
+
+=====================  =======  ======  =======  =======  =======  ======================================================  =======  ====
+Unit                   Cells    Macros  Area     Slack    Failing  Worst path                                              Between  Time
+                                                                                                                                    flops
+=====================  =======  ======  =======  =======  =======  ======================================================  =======  ====
+``bkn_regs``           6,202    0       809      +1072.8  0        ``i_paddr[2]`` to ``prdata_r[6]``                       +2601.9  40
+``bkn_bin_setup``      44,947   0       6,224    -255.8   2        ``i_abort[1]`` to ``o_bin_pass_end``                    +2008.4  143
+``bkn_tile_overlap``   107,735  0       14,256   +968.6   0        ``i_bin_pass[1190]`` to ``tiles_x3_r[9]``               +2020.7  362
+``bkn_tri_setup``      159,254  13      21,651   -348.4   55       ``i_pair[332]`` to ``u_plane_math.u_d1.u_add.sum_r``    +549.1   816
+``bkn_depth_sum``      16,098   0       1,781    -826.5   65       ``i_dy[14]`` to ``sticky_any_r``                        +1067.3  122
+``bkn_zs_lane``        92,934   2       12,565   -1181.5  41       ``i_layout[83]`` to ``o_hiz_raise_valid``               +1563.4  1465
+``bkn_zs_late``        179,625  5       22,795   -592.6   17       ``i_retire_beat[457]`` to ``o_depth_rd_addr[6]``        +407.5   1125
+=====================  =======  ======  =======  =======  =======  ======================================================  =======  ====
+
+``bkn_regs`` was run after its read data and error response were moved into
+flops (before that change it failed by 147 ps from ``i_psel`` to
+``o_pslverr``). The failing paths of ``bkn_bin_setup`` run from the abort
+input to two outputs without a register, and those of ``bkn_zs_lane`` from
+the layout input to the hierarchical-Z outputs. Such a path gets no time under
+the even split and must be registered. ``bkn_tri_setup`` fails from its pair
+input into the first adder of the plane arithmetic, which now has half the
+period instead of 70%. ``bkn_depth_sum`` fails alone only because its inputs
+come from flops inside the units that instantiate it. ``bkn_zs`` itself has no
+result: with its early and late lanes and its interpolators kept as separate
+netlists, the netlist was written, but the pre-placement buffering of the
+linked design (about 1.1 million instances) did not finish within the 40-minute
+limit. The units that the ordering, hierarchical-Z, retire and store changes
+touched have not been run again.
+
+The earlier figures below come from ``make synth`` (``syn/synth.sh``) at the slow corner,
 3,125 ps, before placement and after the pre-placement buffering. Slack is in
 ps and area in um2. Each unit's row gives its worst path, and the column
 "Between flops" the slack of its worst path that neither starts nor ends at a
@@ -306,4 +339,10 @@ Module             File list   Cells      Area um2     Setup       Hold        R
 of ``bkn_tile_overlap`` (82,460 cells) reached global routing with a setup
 slack of +955.7 ps and no hold violation after repair, and was stopped in
 detailed routing when it reached 17 GB. No larger unit has been laid out.
+
+``bkn_tile_load`` has 6,457 ports, which do not fit the die perimeter at 45%
+utilization, so it was run at ``CORE_UTILIZATION=10`` (27,467 instances,
+port delays of 30% of the period). It reached global routing with a setup
+slack of +11.4 ps and no hold violation, and detailed routing was ended at
+50% by the machine's memory limit (14 GB, with other builds running).
 
