@@ -70,7 +70,9 @@ Channel             Producer                 Consumer                  Payload  
 ``slot_free``       resolve_store            tile_sched, hiz           ``tile_slot_t``     Pulse. The slot's store has been issued and read out of the buffer
 ``pass_stored``     resolve_store            cmdq                      ``copy_t``          Pulse. Every store of the pass copy is acknowledged
 ``slot_ready``      tile_load                zs, resolve_store         32-bit mask         Level. Slot prepared (cleared or loaded)
-==================  =======================  ========================  ==================  ===================================Pass state reaches the units as levels: ``o_bin_pass`` (``pass_t``) with ``o_bin_valid`` and ``o_bin_copy`` for the binning side, and ``o_rnd_pass[2]`` with ``o_rnd_valid[2]`` for the two rendering copies. A unit takes the copy named by the work it holds and never a live register.
+==================  =======================  ========================  ==================  =================================================
+
+Pass state reaches the units as levels: ``o_bin_pass`` (``pass_t``) with ``o_bin_valid`` and ``o_bin_copy`` for the binning side, and ``o_rnd_pass[2]`` with ``o_rnd_valid[2]`` for the two rendering copies. A unit takes the copy named by the work it holds and never a live register.
 
 Payload conventions
 ^^^^^^^^^^^^^^^^^^^

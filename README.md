@@ -33,17 +33,21 @@ Working and tested at the top level, bit for bit against the C reference model:
 - Frame binning: culls (zero area, facing, scissor and render area, no sample in the box), tile box, conservative tile test, large-primitive list, record blocks, list chunks and tile headers in memory.
 - Strip binning at every tile size with 1 to 4 tile rows per strip, empty strips, an early TLAST, a large list per strip and beats after the last strip (`top_strip_bin`). A strip's headers are written only after every entry write of the strip has been issued.
 - Rendering with exact edge functions and the top-left rule, the fused FP32 depth interpolation, early depth and stencil with every function and operation, quads to the shader array with the primitive side channel, in-order retire, blending with every factor and equation, write masks, fast clear and tile store.
-- Quad parking: a quad that finds an earlier quad pending at its position takes parking credits and is parked in its lane until its predecessor has retired, dispatch stalls only when the credits run out, and woken quads retire within the specification's bound (`top_order_reverse` with 64 quads at one position returned newest first, `top_order_credits`, `top_order_wake_run`, `top_order_wake_interval`, `top_order_beat_parked`, `top_order_parked_bound`).
+- Quads of disjoint coverage: a quad whose sample mask misses the coverage of the 1 to 16 quads pending at its position takes no credit and retires as soon as its beats return, and a retire in turn passes the whole run of tickets retired early in the same clock (`top_order_disjoint`, `top_order_reverse_masks` with 64 quads at one position newest first, overlapping and disjoint, `top_order_mixed`, `top_retire_latency_independent`, `top_order_late_retire_independent`, and the order unit's tests of the review cases R3-1 and R3-5).
+- Quad parking: a quad that finds an earlier quad pending at its position and meets its coverage takes parking credits and is parked in its lane until its predecessor has retired, dispatch stalls only when the credits run out, and woken quads retire within the specification's bound (`top_order_reverse` with 64 quads at one position returned newest first, `top_order_credits`, `top_order_wake_run`, `top_order_wake_interval`, `top_order_beat_parked`, `top_order_parked_bound`).
 - The late depth and stencil test for states that discard or write depth, on the first beat of a quad, with the kept mask for its other beats, the late-Z pending count and the demotion of early quads behind a late one at 1x, 2x and 4x (`top_pass_discard`, `top_discard_d32f`, `top_order_discard`, `top_order_random`, `top_order_late_retire`, `top_order_two_target_stencil`, `top_late_msaa`). A tile whose every fragment is discarded is among them. Every quad with no earlier quad pending reaches the tile buffer within the specification's 10 cycles (`top_retire_latency`).
 - The register block with its performance counters checked pass by pass against counts made at the ports, through a frame, a strip, a rejected descriptor, pool exhaustion, a bus error and a return-rule abort (`top_regs_counters`). A tile's store starts within 40 cycles of its last retire under the review case R2-6 conditions (`top_retire_store_busy`).
 - 2x and 4x MSAA, every tile size and tile order, a triangle at the coordinate limits at every tile size and sample count, and slivers and fans on tile boundaries at 2x and 4x (`top_msaa_2x`, `top_msaa_4x`, `top_tile_sizes`, `top_tile_orders`, `top_limits_images`, `top_msaa_edges`).
 - Every colour format (RGBA8, RGB10A2, RGBA16F, R32F blended in FP32), up to four targets, FP16 and FP32 resolve, and D32F_S8X24 (`top_formats_color`, `top_targets_four`, `top_depth_d32f`).
+- A linear or blocked layout for each target and for depth. A blocked surface is stored and loaded in whole 256-byte granules of 8 beats, with linear and blocked surfaces mixed in one pass and in incremental render (`top_layout_linear`, `top_layout_blocked`, `top_layout_incremental_linear`, `resolve_store_blocked`, `resolve_store_blocked_mixed`).
+- Hierarchical Z: a minimum and maximum per 8x8 block of each tile slot, kept from per-quad ranges, rejects a block wherever the specification's conditions hold, at every depth function, both depth formats and every sample count, also in the third block column and row of a rasterizer window (`top_hiz`, `top_hiz_bounds`, counted exactly against the edge functions).
+- Store start within 40 cycles also for a pass whose every colour target is discarded, with late-tested quads in the bank, because depth and stencil store reads have their own copy of the RAM (`top_retire_store_depth`, `top_store_start_depth`). A store engine starts no burst of a pass copy while 64 of its bursts wait for their acknowledgement (`tile_load_scratch`, `resolve_store_held_acks`).
 - Passes with new modes back to back, one starting while the previous one stores (`top_pass_modes`), and loads and stores of a pass held behind the previous pass's stores when their target or depth regions overlap (`top_pass_overlap`).
 - Abort of every started pass by CTRL.ABORT in mid-binning, mid-render and mid-store and with two passes in flight, by SLVERR or DECERR on each stream kind of either manager, and by a return beat that breaks the interval or reserved-clock rule, each followed by a pass bit for bit (`top_abort`, `top_abort_bus`).
 - Incremental render: a segment ends when the pool runs out and binning resumes with the interrupted triangle's record written again, in frame and strip binning (`list_writer_exhaust`, 44 segments, `list_writer_exhaust_strip`, 85 segments), tiles are stored unresolved to scratch and loaded back (`resolve_store_segments`), and a segment renders only the tiles with entries in its headers and the tiles inside its large primitives' tile box (`tile_sched_segments`, `tile_sched_random`). At the top level, frame binning matches the unbroken pass bit for bit when the pool runs out inside a triangle's hits and among small triangles, at 1x and 4x with both depth formats and large primitives in the segments (`top_incremental`, `top_incremental_4x`, `top_incremental_4x_records`, `top_incremental_split`, `top_incremental_hits`), and strip binning ends a segment of a strip that alone exhausts the pool (`top_incremental_strip`).
 - Reset in mid-traffic in every mode, with an access in the first clock after reset (`top_reset_modes`, `top_reset_traffic`).
 
-Not built yet: hierarchical Z (the rasterizer has its reject hook, tied off).
+Not built yet, from the revision of the architecture for the raster rate and the strip latency: interleaved open tiles, separate colour and depth-stencil slots, the strip flush budget with the store place cap, two-part resolve reads, and the memory port's urgent grant of a tile's first store burst.
 
 ## Running
 
@@ -96,24 +100,21 @@ The software register header is `sw/include/bkn_regs.h`.
 | Layout of `bkn_depth_sum` on ASAP7 | 320 MHz | routed, 0 DRC, setup slack +48.8 ps, hold slack +50.8 ps, 15,881 cells | slow and fast corners | `make pnr PNR_TOP=bkn_depth_sum PNR_LIST=rtl/common.f` |
 | Layout of `bkn_regs` on ASAP7 | 320 MHz | routed, 0 DRC, 0 antenna violations, setup slack +956.1 ps, hold slack +35.6 ps, 6,201 cells, 777.8 um2 | slow and fast corners | `make pnr PNR_TOP=bkn_regs PNR_LIST=rtl/bkn_top.f` |
 | Layout of `bkn_tile_overlap` on ASAP7, up to global route | 320 MHz | setup slack +955.7 ps (fmax 461 MHz) after global route, no hold violation after repair, 82,460 cells; detailed routing was stopped at 17 GB | slow corner | `make pnr PNR_TOP=bkn_tile_overlap PNR_LIST=rtl/bkn_top.f` |
-| Timing of each unit before placement | 320 MHz | no failing endpoint: `bkn_list_reader` +1008 ps, `bkn_resolve_store` +113, `bkn_quad_order` +709, `bkn_blend` +234. Failing after a second run: `bkn_quad_dispatch` -356 ps (-7.2 between flops, 2,476 endpoints), `bkn_list_writer` -413 ps between flops (7,690 endpoints), `bkn_raster` -2,673 ps on the path from `i_hiz_reject` to `o_hiz_deal` (+631 between flops). No result for `bkn_zs`. Nine more units from an earlier run without pre-placement buffering, none failing (`bkn_tile_buffer` +255, `bkn_tri_setup` +143, `bkn_mem_port` +101 and six with more) | slow corner, full size, RAMs on macros, each unit alone, pre-placement buffering (`doc/implementation.rst`) | `make synth` |
+| Layout of `bkn_tile_load` on ASAP7, up to global route | 320 MHz | setup slack +11.4 ps, no hold violation after global route, 27,467 instances at 10% utilization (6,457 ports); detailed routing ended by the memory limit at 50% | slow and fast corners, port delays 30% | `CORE_UTILIZATION=10 make pnr PNR_TOP=bkn_tile_load PNR_LIST=rtl/bkn_top.f` |
+| Timing of each unit before placement, port delays of half the period | 320 MHz | passing: `bkn_regs` +1072.8 ps, `bkn_tile_overlap` +968.6; failing: `bkn_bin_setup` -255.8 (+2008.4 between flops), `bkn_tri_setup` -348.4 (+549.1), `bkn_zs_lane` -1181.5 (+1563.4), `bkn_zs_late` -592.6 (+407.5); no result for `bkn_zs`. Other units only from earlier runs with 30% port delays (`doc/implementation.rst`) | slow corner, full size, RAMs on macros, each unit alone, pre-placement buffering | `make synth` |
 
-The quad ordering protocol is model-checked in Murphi (`make model`); `doc/ordering_model.rst` gives the models, their sizes and the bound on parked quads. `make formal` proves, at a 4x4-pixel tile with 16 tags and 4 parking credits, that one lane of the order unit with its parking never flags or drops a legal return beat, retires quads per position in issue order with none lost or duplicated, sends every beat once and in its quad's turn, retires a quad without credits within 10 clocks and a parked quad within 272 clocks of its turn, and returns each quad's credits once, early by the give-back rule or with its retire (k-induction, `formal_order_lane` and `formal_order_lane_bound`). A cover task reaches parked quads retiring and an early give-back. That dispatch issues only what the lane proof assumes is checked to 24 clocks and in simulation. The pool allocator never hands out a unit twice (k-induction; the proof assumes that no segment ends). That every hit appears exactly once and in order in its tile's list is checked to a depth of 13 clocks and in simulation (`doc/formal.rst`).
+The quad ordering protocol, with quads of disjoint coverage, the pass of the retire ticket over a run of early retires and the early give-back of credits, is model-checked in Murphi (`make model`, and `make model-neg` for the variants that must fail, among them the review cases R3-1 and R3-5); `doc/ordering_model.rst` gives the models, what each leaves out and the bound on parked quads. `make formal` proves, at a 4x4-pixel tile with 2 tile slots, 16 tags and 4 parking credits, that one lane of the order unit with its parking never flags or drops a legal return beat, retires quads per position in issue order with none lost or duplicated, sends every beat once and in its quad's turn, retires a quad without credits within 10 clocks and a parked quad within 272 clocks of its turn, and returns each quad's credits once (k-induction, `formal_order_lane` and `formal_order_lane_bound`). These proofs leave out independent quads, which are checked to 16 clocks in the lane (`formal_order_lane_independent`) and to 17 clocks with dispatch (`formal_quad_order`), and in simulation. The lane's cover task reaches parked quads retiring, an early give-back and an early retire passed over. The pool allocator never hands out a unit twice (k-induction; the proof assumes that no segment ends). That every hit appears exactly once and in order in its tile's list is checked to a depth of 13 clocks and in simulation (`doc/formal.rst`).
 
 ## Known issues
 
 Every failing test is listed in `dv/known_failures.txt` with its reason; CI reports them as known failures and does not fail on them.
 
-- Raster rate at the top level is far below its target in every test (`top_raster_rate`, `top_raster_rate_2x`, `top_raster_rate_4x`, `top_raster_rate_16x16`, `top_raster_rate_32x32`). The scenes store colour and depth at 100-cycle memory, and the stores bound them: a 32x32 tile writes 64 bursts, each holding one of the 32 write places for about 106 cycles. With stores left out (a local run, not a test), the parking credits bind next at about 6.8 px/clock: a tile's quads leave in 30 to 50 clocks at the target rate, so a later quad at a position nearly always finds its predecessor in the shader and holds a credit far longer than 128 credits allow. Returning a quad's credits once its predecessor has retired, before any of its beats has returned, is built and leaves these figures unchanged: with stores left out it moved the 1x scene from 6.89 to 7.12 px/clock. Interleaving several open tiles, so that one position's quads are spaced beyond the shader latency, would change the architecture and is not done. Small scattered triangles are also bound by the list reader (a record burst and an ID burst per pair against 64 reads outstanding).
-- Hierarchical Z is not built (`top_hiz`, `top_hiz_bounds`), so no block is ever rejected and PERF_HIZ_REJECTS stays 0. The specification requires a rejection whenever its conditions hold. The rasterizer's reject hook exists and is tied off.
-- A 1x pass submitted while a one-tile 4x RGBA16F pass of 400 triangles renders stops making progress (`top_pass_change`, round 2, watchdog), and the 4x pass takes about 207,000 cycles to accept its stream. Whether the block or the testbench stalls is not analysed. Rounds 0 and 1 of the same test pass, with 51 and 135 quads of the 4x pass in flight at the 1x pass's first dispatch.
-- Store start: depth and stencil store reads share their RAM with the depth tests of the bank. A first burst that reads depth (every target discarded) can take 8 clocks longer while early tests run, and late tests delay it without a bound.
-- Resolve rate: 3.88 px/clock for RGBA16F at 4x, 5.01 at 2x and 7.10 to 7.49 for the 32-bit formats against 8 (`top_resolve_rate`). The store has one data channel per engine into the memory port, but it reads one word per lane and clock, which caps the 32-bit formats at 2x and 4x and RGBA16F at 2x at exactly 8 px/clock and RGBA16F at 4x at 4 px/clock.
-- Strip binning runs at 0.923 triangles/clock (`top_strip_rate_mesh`): write-backs under the strip dirty-line cap wait on the chunk-image RAM's one read port, and each strip's header walk holds the tail table. A strip's lists complete up to 458 cycles after its end against 320 while tiles load and store (`top_strip_latency`); the first strip, with no store running, already takes about 330.
-- The dispatch unit is not proved for every reachable state: that it issues only what the order lane proof assumes is bounded to 24 clocks and checked in simulation. The list contents of the list writer are bounded to 13 clocks, which reach no completed domain: with memory and renderer always ready the first domain completes at clock 17, and a bounded run to that depth did not finish in 900 s (`doc/formal.rst`).
-- Timing at 320 MHz before placement (`make synth`): `bkn_quad_dispatch` fails by 356 ps on paths from the shader array's ready inputs to the primitive reference counts, and by 7.2 ps between flops from the shadow ticket RAM to the reference counts (second run, after a quad was made to wait out the clock in which its planes hand over; the first run gave -377 and -66 ps). `bkn_list_writer` fails by 413 ps between flops, from the cache's retire valid flags to the write launcher's chunk tags (124 cells deep); its first run failed by 391 ps on the tail table writes, which are now staged one clock. `bkn_raster` fails by 2,673 ps on the combinational path from `i_hiz_reject` to `o_hiz_deal` and passes between flops. `bkn_zs` has no timing result: flattened apart from its depth interpolators it did not get through ABC within the time limit, and a run with its lanes kept as separate netlists was not finished. Nine units were timed only in an earlier run, before pre-placement buffering was added. A flat `bkn_top` does not fit the machine's memory, so the target runs unit by unit. The layout of `bkn_tile_overlap` was stopped in detailed routing for lack of memory; only `bkn_depth_sum` and `bkn_regs` have been laid out to the end. The RAM macros' collision rule (a read of the word being written returns the old word) is assumed, because their LIB states none.
+- Raster rate at the top level is far below its target in every scene (`top_raster_rate`, `top_raster_rate_2x`, `top_raster_rate_4x`, `top_raster_rate_16x16`, `top_raster_rate_32x32`, `top_raster_mesh_16x16`, `top_raster_mesh_32x32`, `top_raster_random_16x16`, `top_raster_random_32x32`, `top_raster_mixed`, `top_raster_mixed_2x`, `top_raster_mixed_4x`; figures in the table above and in `dv/known_failures.txt`). Quads of disjoint coverage no longer take credits, but one tile is still rendered at a time, so the quads of one position still follow each other within a shader latency: the performance counters show parking credits binding on small-triangle meshes and on random scenes, and the 16 write places of each manager binding on the others. Interleaved open tiles, separate colour and depth-stencil slots and a faster list reader are not built. The open tiles are not visible at the ports, so the tests print the tiles with quads at the shader array instead.
+- A 1x pass submitted while a one-tile 4x RGBA16F pass of 400 triangles renders stops on the watchdog (`top_pass_change`, round 2) with no quad in flight and all 128 parking credits in use, so dispatch waits for credits that are never given back. The leak is not found yet. Rounds 0 and 1 pass. `top_hiz_pass_change` matches every image and rejection count, but its second pass does not start dispatching while the first stores, so the case it is meant to test is not reached.
+- Strip binning runs at 0.923 triangles/clock (`top_strip_rate_mesh`) and a strip's lists complete up to 458 cycles after its end against 320 while tiles load and store (`top_strip_latency`). The strip flush budget of the architecture revision (headers beside the entries, the store place cap of 12 per manager, early write-back) is not built, so the strip tests that check the cap fail on it (`top_strip_sizes_16x16`, `top_strip_sizes_32x16`, `top_strip_sizes_32x32`, `top_strip_partial`, `top_strip_store_flush`), and with 2 and 4 tile rows per strip they also measure 321 cycles against 320. In `top_strip_retire_end` a strip whose last 32 tiles are empty gets the second granule of its header area written only with the next strip's flush, 525 cycles after its end.
+- Resolve rate: 3.89 px/clock for RGBA16F at 4x, 5.00 at 2x and 7.07 to 7.49 for the 32-bit formats against 8 (`top_resolve_rate`). The store reads one word per lane RAM and clock. Two-part reads are not built.
+- Store start for blocked surfaces: the first burst of a blocked 4-byte format at 2x or 4x, or of RGBA16F at 4x, reads for 16 clocks, and the memory port's urgent grant of a tile's first burst is not built, so the specification gives no 40-cycle bound for such a tile and it is not measured. Depth and stencil store reads have a copy of each depth-stencil RAM, which costs 80 register file macros.
+- The order lane proofs run at 2 tile slots (at 4 the proof ran out of its 900 s twice). Independent quads are checked by a bounded run only (16 clocks for the lane, 17 for dispatch and order), and the dispatch and order cover task no longer reaches all its points within its time limit (`formal_quad_order_cover`). The dispatch unit is not proved for every reachable state. The list contents of the list writer are bounded to 13 clocks, which reach no completed domain (`doc/formal.rst`).
+- Timing at 320 MHz before placement (`make synth`), now with port delays of half the period so that the two halves of a path between units add up to one period: `bkn_regs` (+1072.8 ps) and `bkn_tile_overlap` (+968.6) pass, `bkn_bin_setup` fails by 255.8 ps on paths from the abort input to two outputs, `bkn_tri_setup` by 348.4 ps from its pair input, `bkn_zs_lane` by 1,181.5 ps and `bkn_zs_late` by 592.6 ps on paths through the unit. `bkn_zs` has no result after three runs: with its lanes kept apart its netlist is written, but the pre-placement buffering of the linked design did not finish in 40 minutes. The units changed by the ordering, hierarchical Z, retire and store work have not been run again, and their earlier figures were taken with 30% port delays (`bkn_quad_dispatch` -356 ps, `bkn_list_writer` -413 ps between flops, `bkn_raster` -2,673 ps on the hierarchical-Z reject path, which is now registered). The layout of `bkn_tile_load` reached global routing with +11.4 ps setup slack and no hold violation and was ended in detailed routing by the memory limit; only `bkn_depth_sum` and `bkn_regs` have been laid out to the end. The RAM macros' collision rule (a read of the word being written returns the old word) is assumed, because their LIB states none.
 - The list writer's mutant rows M09, M13 and M15 survive: M09 weakens an elaboration check that no legal size trips, and M13 and M15 run a loop one step past a two-element array whose extra writes are dropped. They need an equivalence proof, so the list writer stays out of the CI mutant run.
-- `tile_load_scratch` (24 passes of scratch store and load across slot layouts) stops in its tenth pass on the store engine's assertion that at most 64 store bursts of one pass copy are between start and acknowledgement. The test was written against the store engine with one memory port channel and first run against the engine with two, and the cause is not analysed.
-- The early return of parking credits (a quad whose predecessor retired before any of its beats returned gives its credits back) is checked by the order unit's tests and by the lane proofs, but it is not in the Murphi models of the ordering protocol and has had no design review of its own.
-- Because `tile_load_scratch` fails, the mutant rows of `bkn_resolve_store` are left out of the CI mutant run, which runs a unit's rows only while all of its own tests pass.
 - Coverage and the SymbiYosys proofs are not run in CI.
