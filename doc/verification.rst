@@ -594,4 +594,4 @@ CI
 Mutants
 -------
 
-``dv/mutants/draw.py --count N`` draws N lines of the units that have a unit testbench, with ``shuf`` on a fixed random source, half of them control lines. It gives each line one fault from a fixed list (flip ``==`` and ``!=``, make a comparison strict or loose, swap ``&&`` and ``||``, invert an ``if``, add one to a sized constant, swap ``_nxt`` and ``_r`` on the right-hand side, drop a reset, swap ``+`` and ``-``, swap ``&`` and ``|``) and appends the rows to ``dv/mutants/mutants.tsv``, with the unit's first test as the catching test. Later draws only add rows. ``dv/mutants/run.sh [UNIT...]`` applies each row to a copy of the tree, runs its test and reports it killed, survived, not built or stale. A build error is not a kill, and a failing test, the cycle watchdog included, is. A row whose test column starts with ``waived:`` is not run, and at most two may be. The table has no rows yet.
+``dv/mutants/draw.py --count N`` draws N lines of the units that have a unit testbench, with ``shuf`` on a fixed random source, half of them control lines. It gives each line one fault from a fixed list (flip ``==`` and ``!=``, make a comparison strict or loose, swap ``&&`` and ``||``, invert an ``if``, add one to a sized constant, swap ``_nxt`` and ``_r`` on the right-hand side, drop a reset, swap ``+`` and ``-``, swap ``&`` and ``|``) and appends the rows to ``dv/mutants/mutants.tsv``, with the unit's first test as the catching test. Later draws only add rows. ``dv/mutants/run.sh [UNIT...]`` applies each row to a copy of the tree, runs its test and reports it killed, survived, not built or stale. A build error is not a kill, and a failing test, the cycle watchdog included, is. A row whose test column starts with ``waived:`` is not run, and at most two may be. The table holds 30 rows, each a deliberate test bug that is applied only to a copy of the tree, and two of them are waived. A row follows its line when the code above it moves and the line still reads as in the table.
