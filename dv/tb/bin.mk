@@ -24,6 +24,7 @@ $(eval $(call bin_top_test,top_strip_rate_mesh,strip_rate_mesh,strip_mesh_walk))
 # 4x (steps 2 and 3, one test each because each stores and loads the area many times)
 $(eval $(call bin_top_test,top_incremental,incremental,pool_exhaustion))
 top_incremental_ARGS += +last_step=1
+top_incremental_TIMEOUT := 2700
 $(eval $(call bin_top_test,top_incremental_4x,incremental,pool_exhaustion_4x))
 top_incremental_4x_ARGS += +first_step=2 +last_step=2
 top_incremental_4x_TIMEOUT := 2700

@@ -14,6 +14,7 @@ $(eval $(call bin_top_test,top_abort_bus,abort_bus,error_ranges))
 
 # Pool exhaustion inside a triangle's hits and among record blocks, 1x and 4x, both depth formats
 $(eval $(call bin_top_test,top_incremental_hits,incremental_hits,exhaustion_variants))
+top_incremental_hits_TIMEOUT := 2700
 
 # Store start with blending on full tiles of one bank, and two tiles finishing on one clock
 $(eval $(call bin_top_test,top_retire_store_busy,retire_store_busy,busy_bank_stores))

@@ -39,7 +39,7 @@ Working and tested at the top level, bit for bit against the C reference model:
 - The register block with its performance counters checked pass by pass against counts made at the ports, through a frame, a strip, a rejected descriptor, pool exhaustion, a bus error and a return-rule abort (`top_regs_counters`). A tile's store starts within 40 cycles of its last retire under the review case R2-6 conditions (`top_retire_store_busy`).
 - 2x and 4x MSAA, every tile size and tile order, a triangle at the coordinate limits at every tile size and sample count, and slivers and fans on tile boundaries at 2x and 4x (`top_msaa_2x`, `top_msaa_4x`, `top_tile_sizes`, `top_tile_orders`, `top_limits_images`, `top_msaa_edges`).
 - Every colour format (RGBA8, RGB10A2, RGBA16F, R32F blended in FP32), up to four targets, FP16 and FP32 resolve, and D32F_S8X24 (`top_formats_color`, `top_targets_four`, `top_depth_d32f`).
-- A linear or blocked layout for each target and for depth. A blocked surface is stored and loaded in whole 256-byte granules of 8 beats, with linear and blocked surfaces mixed in one pass and in incremental render (`top_layout_linear`, `top_layout_blocked`, `top_layout_incremental_linear`, `resolve_store_blocked`, `resolve_store_blocked_mixed`).
+- A linear or blocked layout for each target and for depth. A blocked surface is stored and loaded in whole 256-byte granules of 8 beats, with linear and blocked surfaces mixed in one pass and in incremental render (`top_layout_linear`, `top_layout_blocked`, `top_layout_incremental`, `top_layout_incremental_linear`, `resolve_store_blocked`, `resolve_store_blocked_mixed`).
 - Hierarchical Z: a minimum and maximum per 8x8 block of each tile slot, kept from per-quad ranges, rejects a block wherever the specification's conditions hold, at every depth function, both depth formats and every sample count, also in the third block column and row of a rasterizer window (`top_hiz`, `top_hiz_bounds`, counted exactly against the edge functions).
 - Store start within 40 cycles also for a pass whose every colour target is discarded, with late-tested quads in the bank, because depth and stencil store reads have their own copy of the RAM (`top_retire_store_depth`, `top_store_start_depth`). A store engine starts no burst of a pass copy while 64 of its bursts wait for their acknowledgement (`tile_load_scratch`, `resolve_store_held_acks`).
 - Passes with new modes back to back, one starting while the previous one stores (`top_pass_modes`), and loads and stores of a pass held behind the previous pass's stores when their target or depth regions overlap (`top_pass_overlap`).
