@@ -82,11 +82,11 @@ The software register header is `sw/include/bkn_regs.h`.
 | Rasterizer alone, 1x | 13.6 px/clock | 14.23 / 15.09 / 15.32 / 15.33 px/clock (4 per quad) | 16 / 64 / 256 / 1,024-pixel triangles, 16x16 tiles, ready always | `make test-raster_perf_1x` |
 | Rasterizer alone, 2x | 13.6 px/clock | 14.48 / 14.99 / 15.20 / 15.25 px/clock | as above | `make test-raster_perf_2x` |
 | Rasterizer alone, 4x | 6.8 px/clock | 9.22 / 8.70 / 8.30 / 8.05 px/clock | as above | `make test-raster_perf_4x` |
-| Raster rate at the top level, 1x | 13.6 px/clock | 2.12 px/clock (1.58 covered samples/clock) | 32x32 tiles, 16- to 1,024-pixel triangles, shader 64 to 256 cycles out of order, colour and depth stored, memory 100 cycles | `make test-top_raster_rate` |
-| Raster rate at the top level, 2x | 13.6 px/clock | 1.81 px/clock | as above at 2x | `make test-top_raster_rate_2x` |
-| Raster rate at the top level, 4x | 6.8 px/clock | 1.15 px/clock | as above at 4x | `make test-top_raster_rate_4x` |
-| Raster rate per triangle size, 32x32 tiles | 13.6 px/clock | 5.00 / 4.24 / 3.59 / 3.94 px/clock | right triangles of 16 / 64 / 256 / 1,024 pixels on 256 x 256 pixels | `make test-top_raster_rate_32x32` |
-| Raster rate per triangle size, 16x16 tiles | 13.6 px/clock | 3.17 / 2.85 / 2.53 / 2.44 px/clock | as above at 16x16 tiles | `make test-top_raster_rate_16x16` |
+| Raster rate at the top level, 1x | 13.6 px/clock | 2.21 px/clock (1.64 covered samples/clock) | 32x32 tiles, 16- to 1,024-pixel triangles, shader 64 to 256 cycles out of order, colour and depth stored, memory 100 cycles | `make test-top_raster_rate` |
+| Raster rate at the top level, 2x | 13.6 px/clock | 1.91 px/clock | as above at 2x | `make test-top_raster_rate_2x` |
+| Raster rate at the top level, 4x | 6.8 px/clock | 1.16 px/clock | as above at 4x | `make test-top_raster_rate_4x` |
+| Raster rate per triangle size, 32x32 tiles | 13.6 px/clock | 5.01 / 3.91 / 3.71 / 4.02 px/clock | right triangles of 16 / 64 / 256 / 1,024 pixels on 256 x 256 pixels | `make test-top_raster_rate_32x32` |
+| Raster rate per triangle size, 16x16 tiles | 13.6 px/clock | 2.90 / 2.85 / 2.73 / 2.47 px/clock | as above at 16x16 tiles | `make test-top_raster_rate_16x16` |
 | List reader | (feeds the rasterizer) | 0.632 triangle-tile pairs/clock, 0.99 read beats/clock | 16x16 tiles, mean list 138, memory 100 cycles | `make test-list_reader_rate` |
 | Return to retire beat, unparked quad, order unit | 3 of the 10 cycles | 3 cycles | 24,947 beats | `make test-quad_order_random` |
 | Return to tile buffer, unparked quad, top level | 10 cycles | worst 8 cycles for early quads (487) and for late quads (507), last return to last colour write | 256 x 256, 1x RGBA8, early and late states, random return order | `make test-top_order_late_retire` |
@@ -96,7 +96,7 @@ The software register header is `sw/include/bkn_regs.h`.
 | Store start | 40 cycles from the later of the last retire and the tile end at the order unit | worst 23, mean 16.2 cycles over 256 tiles (last return to first burst: worst 29 against 50) | random triangles, 16x16 tiles, memory 20 cycles | `make test-top_retire_store` |
 | Store start, two tiles on one clock | 50 cycles from the last return | worst 37 cycles | two 32x32 tiles, 1x and 4x RGBA8, 1x RGBA16F, memory 20 cycles | `make test-top_store_together` |
 | Store start, review case R2-6 | 40 cycles | worst 20 cycles, mean 15.2 over 64 tiles; two tiles on one clock while others render: worst 19 | full 16x16 tiles blended, four lanes busy, tiles of one bank rendering, memory 20 cycles | `make test-top_retire_store_busy` |
-| Resolve and store rate | 8 px/clock | 3.88 px/clock for RGBA16F at 4x, 5.01 at 2x, 7.10 to 7.49 for the 32-bit formats | every format at 2x and 4x, 16x16 tiles, memory 20 cycles | `make test-top_resolve_rate` |
+| Resolve and store rate | 8 px/clock | 3.89 px/clock for RGBA16F at 4x, 4.97 at 2x, 7.07 to 7.42 for the 32-bit formats | every format at 2x and 4x, 16x16 tiles, memory 20 cycles | `make test-top_resolve_rate` |
 | Layout of `bkn_depth_sum` on ASAP7 | 320 MHz | routed, 0 DRC, setup slack +48.8 ps, hold slack +50.8 ps, 15,881 cells | slow and fast corners | `make pnr PNR_TOP=bkn_depth_sum PNR_LIST=rtl/common.f` |
 | Layout of `bkn_regs` on ASAP7 | 320 MHz | routed, 0 DRC, 0 antenna violations, setup slack +956.1 ps, hold slack +35.6 ps, 6,201 cells, 777.8 um2 | slow and fast corners | `make pnr PNR_TOP=bkn_regs PNR_LIST=rtl/bkn_top.f` |
 | Layout of `bkn_tile_overlap` on ASAP7, up to global route | 320 MHz | setup slack +955.7 ps (fmax 461 MHz) after global route, no hold violation after repair, 82,460 cells; detailed routing was stopped at 17 GB | slow corner | `make pnr PNR_TOP=bkn_tile_overlap PNR_LIST=rtl/bkn_top.f` |
@@ -112,7 +112,7 @@ Every failing test is listed in `dv/known_failures.txt` with its reason; CI repo
 - Raster rate at the top level is far below its target in every scene (`top_raster_rate`, `top_raster_rate_2x`, `top_raster_rate_4x`, `top_raster_rate_16x16`, `top_raster_rate_32x32`, `top_raster_mesh_16x16`, `top_raster_mesh_32x32`, `top_raster_random_16x16`, `top_raster_random_32x32`, `top_raster_mixed`, `top_raster_mixed_2x`, `top_raster_mixed_4x`; figures in the table above and in `dv/known_failures.txt`). Quads of disjoint coverage no longer take credits, but one tile is still rendered at a time, so the quads of one position still follow each other within a shader latency: the performance counters show parking credits binding on small-triangle meshes and on random scenes, and the 16 write places of each manager binding on the others. Interleaved open tiles, separate colour and depth-stencil slots and a faster list reader are not built. The open tiles are not visible at the ports, so the tests print the tiles with quads at the shader array instead.
 - A 1x pass submitted while a one-tile 4x RGBA16F pass of 400 triangles renders stops on the watchdog (`top_pass_change`, round 2) with no quad in flight and all 128 parking credits in use, so dispatch waits for credits that are never given back. The leak is not found yet. Rounds 0 and 1 pass. `top_hiz_pass_change` matches every image and rejection count, but its second pass does not start dispatching while the first stores, so the case it is meant to test is not reached.
 - Strip binning runs at 0.923 triangles/clock (`top_strip_rate_mesh`) and a strip's lists complete up to 458 cycles after its end against 320 while tiles load and store (`top_strip_latency`). The strip flush budget of the architecture revision (headers beside the entries, the store place cap of 12 per manager, early write-back) is not built, so the strip tests that check the cap fail on it (`top_strip_sizes_16x16`, `top_strip_sizes_32x16`, `top_strip_sizes_32x32`, `top_strip_partial`, `top_strip_store_flush`), and with 2 and 4 tile rows per strip they also measure 321 cycles against 320. In `top_strip_retire_end` a strip whose last 32 tiles are empty gets the second granule of its header area written only with the next strip's flush, 525 cycles after its end.
-- Resolve rate: 3.89 px/clock for RGBA16F at 4x, 5.00 at 2x and 7.07 to 7.49 for the 32-bit formats against 8 (`top_resolve_rate`). The store reads one word per lane RAM and clock. Two-part reads are not built.
+- Resolve rate: 3.89 px/clock for RGBA16F at 4x, 4.97 at 2x and 7.07 to 7.42 for the 32-bit formats against 8 (`top_resolve_rate`). The store reads one word per lane RAM and clock. Two-part reads are not built.
 - Store start for blocked surfaces: the first burst of a blocked 4-byte format at 2x or 4x, or of RGBA16F at 4x, reads for 16 clocks, and the memory port's urgent grant of a tile's first burst is not built, so the specification gives no 40-cycle bound for such a tile and it is not measured. Depth and stencil store reads have a copy of each depth-stencil RAM, which costs 80 register file macros.
 - The order lane proofs run at 2 tile slots (at 4 the proof ran out of its 900 s twice). Independent quads are checked by a bounded run only (16 clocks for the lane, 17 for dispatch and order), and the dispatch and order cover task no longer reaches all its points within its time limit (`formal_quad_order_cover`). The dispatch unit is not proved for every reachable state. The list contents of the list writer are bounded to 13 clocks, which reach no completed domain (`doc/formal.rst`).
 - Timing at 320 MHz before placement (`make synth`), now with port delays of half the period so that the two halves of a path between units add up to one period: `bkn_regs` (+1072.8 ps) and `bkn_tile_overlap` (+968.6) pass, `bkn_bin_setup` fails by 255.8 ps on paths from the abort input to two outputs, `bkn_tri_setup` by 348.4 ps from its pair input, `bkn_zs_lane` by 1,181.5 ps and `bkn_zs_late` by 592.6 ps on paths through the unit. `bkn_zs` has no result after three runs: with its lanes kept apart its netlist is written, but the pre-placement buffering of the linked design did not finish in 40 minutes. The units changed by the ordering, hierarchical Z, retire and store work have not been run again, and their earlier figures were taken with 30% port delays (`bkn_quad_dispatch` -356 ps, `bkn_list_writer` -413 ps between flops, `bkn_raster` -2,673 ps on the hierarchical-Z reject path, which is now registered). The layout of `bkn_tile_load` reached global routing with +11.4 ps setup slack and no hold violation and was ended in detailed routing by the memory limit; only `bkn_depth_sum` and `bkn_regs` have been laid out to the end. The RAM macros' collision rule (a read of the word being written returns the old word) is assumed, because their LIB states none.
