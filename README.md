@@ -93,7 +93,8 @@ The software register header is `sw/include/bkn_regs.h`.
 | Return to tile buffer write, blend and late test alone | 10 cycles with the order unit's 3 | 5 cycles in blend, also for blended R32F; the late test's last depth write 6 cycles after the beat (the second depth word of a 4x quad), so 9 with the order unit | every format; late quads of one to four beats at 1x, 2x and 4x, D24S8 and D32F_S8X24, 2,000 quads per phase | `make test-blend_r32f`, `make test-zs_late_random` |
 | Retire latency at the top level, unparked quad | 10 cycles from the last return to the tile buffer | worst 8 cycles at 1x and 2x, early and late alike, and 9 at 4x (early only); 12,972 quads | one and four RGBA8 targets, D24S8, shader 1 to 256 cycles in random order, last return to the colour write of the quad's last beat | `make test-top_retire_latency` |
 | Parked quad, ready to retire pipeline | 64 x (p + 1) + 6 clocks | worst 23 clocks (one beat ahead), least slack 48 clocks | 1,775 parked beats in two steps | `make test-top_order_parked_bound` |
-| Store start | 40 cycles from the later of the last retire and the tile end at the order unit | worst 23, mean 16.2 cycles over 256 tiles (last return to first burst: worst 29 against 50) | random triangles, 16x16 tiles, memory 20 cycles | `make test-top_retire_store` |
+| Store start | 40 cycles from the later of the last retire and the tile end at the order unit | worst 24, mean 15.8 cycles over 256 tiles (last return to first burst: worst 30 against 50) | random triangles, 16x16 tiles, memory 20 cycles | `make test-top_retire_store` |
+| Store start, depth only | 40 cycles | worst 20 (D24S8) and 28 (D32F_S8X24) cycles, means 14.2 and 17.0, over 64 tiles each | every colour target discarded, depth stored, 16x16 tiles, memory 20 cycles | `make test-top_retire_store_depth` |
 | Store start, two tiles on one clock | 50 cycles from the last return | worst 37 cycles | two 32x32 tiles, 1x and 4x RGBA8, 1x RGBA16F, memory 20 cycles | `make test-top_store_together` |
 | Store start, review case R2-6 | 40 cycles | worst 20 cycles, mean 15.2 over 64 tiles; two tiles on one clock while others render: worst 19 | full 16x16 tiles blended, four lanes busy, tiles of one bank rendering, memory 20 cycles | `make test-top_retire_store_busy` |
 | Resolve and store rate | 8 px/clock | 3.89 px/clock for RGBA16F at 4x, 4.97 at 2x, 7.07 to 7.42 for the 32-bit formats | every format at 2x and 4x, 16x16 tiles, memory 20 cycles | `make test-top_resolve_rate` |
