@@ -207,16 +207,16 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - passes
    * - top_retire_latency_independent, top_order_late_retire_independent
      - top_retire_latency and top_order_late_retire with ``+check_independent``, which holds independent quads to the same 10 clocks
-     - fails, listed, until the order unit takes independent quads
+     - passes
    * - top_order_disjoint
      - Quads of disjoint coverage returned newest first, each image bit for bit: the four pixels of quad (5, 3) at 1x, the same at quads (5, 3) and (7, 3) of one lane, the sixteen samples of quad (5, 3) at 4x, those sixteen and then a quad on sample 0 (dependent, woken when the run of sixteen has retired), and review row R3-1 at 1x (A on pixel 0, B on pixel 1, C on both, returned B, C 20 clocks later, A 40 clocks after that). PERF_PARKED must rise by 0, 0, 0, 1 and 1, and every quad without credits reaches the tile buffer within 10 clocks of its last return
-     - fails, listed, until the order unit takes independent quads
+     - passes
    * - top_order_reverse_masks
      - 64 quads at quad (5, 3) returned newest first: all on pixel 0 at 1x, on the sixteen samples in turn at 4x, and on the four pixels in turn at 1x. PERF_PARKED must rise by 63, 48 and 60
-     - fails, listed, until the order unit takes independent quads
+     - passes
    * - top_order_mixed
      - 600 triangles over eight quad positions (single samples, pixel pairs, pixels, whole quads with neighbours) with four states (early, discard, shader depth, both), random stencil, four targets, random returns after 1 to 300 clocks, at 1x and 4x. Every image bit for bit, no quad ahead of an earlier one whose mask meets its own, PERF_PARKED at least the dependent quads that the monitor finds
-     - fails, listed (stops on the rasterizer's a_sequence_window assertion, as top_order_credits does since hierarchical Z was connected)
+     - passes
    * - top_order_two_target_stencil
      - Two targets, a state with ``may_discard``, depth LESS, stencil INCR_SAT on pass and INCR_WRAP on depth fail, 300 overlapping triangles returned newest first and at random. A second late test on the second beat changes the stencil image
      - passes
@@ -264,22 +264,22 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - passes
    * - top_regs_counters
      - An APB read in the first clock after reset, reset value and read-only access of every performance counter, 0x0B4 undefined, a RING_SIZE write of 0 refused. Then each interrupt source in turn (idle abort, frame pass, strip pass, rejected descriptor, pool exhaustion, SLVERR on a store, a return in the reserved clocks): its IRQ_STATUS bit set, ``o_irq`` low with every enable clear and high with that bit enabled, W1C clearing it, and PASS_DONE_COUNT, DESC_ERROR_COUNT, ABORT_COUNT, SEGMENT_COUNT, RING_HEAD, LAST_PASS_ID and ERROR_INFO. Over each event the increments of PERF_TRIANGLES, PERF_QUADS, PERF_SHADER_STALLS, PERF_STREAM_STALLS, PERF_READ_BEATS and PERF_WRITE_BEATS must equal what the testbench counts at the ports, PERF_CULLED and PERF_HITS what the model counts for a completed pass, PERF_TILES the tiles of a completed pass plus its scratch stores, and PERF_BUSY_CLOCKS must lie between the span of the pass's writes and the clocks of the event. PERF_PARKED is at most PERF_QUADS, and PERF_CREDIT_STALLS is 0 when no quad parked
-     - fails, listed (every pass up to the bus error matches, pool exhaustion included, then the abort on a return inside the interval of the one before waits without end)
+     - passes
    * - top_hiz
      - Three scenes, each with ``hiz_off`` 0 and then 1, every image bit for bit: a full-area occluder at 0.2 (ALWAYS) and 400 LESS triangles behind it, at least one block rejected with hierarchical Z on; review case R2-2 on every 8x8 block of a 64 x 64 area (block at 0.2, an ALWAYS quad at 0.9 with depth write, early on even blocks and late with shader depth on odd ones, then a LESS quad at 0.5); the occluder with LESS triangles behind it whose stencil operations write, where no block may be rejected. PERF_HIZ_REJECTS is printed per pass and must not rise with ``hiz_off`` set
      - passes
    * - top_hiz_bounds
      - Rejections per pass against what the specification makes certain, on a 64 x 64 area with 16x16 tiles, every pass with ``hiz_off`` 0 and then 1 and every image bit for bit. Steps 0 to 15: the depth clear value is the occluder (0.25 for LESS and LEQUAL, 0.75 for GREATER and GEQUAL), at 1x and 4x with D24S8 and D32F_S8X24. 48 triangles of constant depth fail against it (LESS and GREATER also at exactly the clear value, the second function with stencil on and every stencil operation KEEP), then 8 ALWAYS triangles draw. PERF_HIZ_REJECTS must rise by exactly the (triangle, 8x8 block) pairs in which a triangle covers a sample, computed in the testbench from the edge functions of the specification. Steps 16 to 19: an ALWAYS quad at 0.9 with depth write (late with a discarding shader on every other block at 1x) and then a LESS quad at 0.5 on the same samples over every block (review case R2-2), then NEVER, EQUAL, NOTEQUAL, ALWAYS and a LESS state whose depth-fail operation writes stencil, where no block may be rejected. Steps 20 to 23: a full-area occluder drawn first and 150 triangles behind it, at least one block rejected and at most the pairs in which those triangles cover a sample. Steps 24 to 27: depth loaded from a buffer of noise (the full range), 48 triangles at the end of the range that fail against every value (LESS at 1.0 with D24S8 at 1x, GREATER at 0 with D32F_S8X24 at 4x), counted exactly, then 16 that test without writing depth and can never be rejected. Steps 28 to 35 repeat the scene of steps 0 to 15 on 32-pixel-wide tiles (32x32 at 1x with D24S8, 32x16 at 4x with D32F_S8X24, 32x32 at 2x with D24S8 and at 1x with D32F_S8X24), where a triangle's box that starts inside a block reaches a third block column and, at 1x, a third block row from its first quad, counted exactly
-     - fails, listed (steps 20, 24 and 26 rejected fewer blocks than required; steps 28 to 35 not yet run to the end)
+     - passes
    * - top_retire_latency
      - Retire latency of the specification's Return timing and parking: 300 random triangles on a 128 x 128 area with one early state (depth ALWAYS with write) and one late state (shader depth), shader at 16 to 256 clocks, then 1 to 40 clocks, at 1x, then 16 to 256 clocks at 2x, then with four RGBA8 targets at 1x, then the early state alone at 4x (two colour words per beat), returns in random order. Every quad that found no earlier quad pending at its position at dispatch must have its last beat written to the tile buffer within 10 clocks of its last return. Independent quads are measured and printed apart, and top_retire_latency_independent (``+check_independent``) holds them to the same 10 clocks. The worst and mean figures are printed for early and late quads
      - passes (worst 8 cycles for early and late quads at 1x and 2x, 9 at 4x, 12,972 quads measured)
    * - top_late_msaa
      - Late depth and stencil tests at 4x on a 64 x 64 area, D24S8 and then D32F_S8X24: 300 random triangles with one early state and three late ones (discarding shader, depth-writing shader, both), LEQUAL or ALWAYS, random stencil, blending. The image bit for bit
-     - fails, listed (the first late 4x quad stops the simulation on an assertion of the depth unit)
+     - passes
    * - top_incremental_strip
      - Pool exhaustion in strip binning: 256 x 128 pixels, 16x16 tiles, strips of 4 tile rows (64 tiles), a pool of 8,192 bytes. Two squares over 60 tiles of every strip need a chunk per tile and a record block, more than the pool, between small triangles, and a triangle over the whole area goes to every strip's large list. 1x D24S8, then 4x D32F_S8X24, LEQUAL with stencil increments. The image bit for bit against the unbroken pass, and SEGMENT_COUNT at least the sum over the strips of the strip's pool units divided by the pool units, minus one
-     - fails, listed (the first step makes no progress once the pool runs out)
+     - passes
    * - top_abort_bus
      - Error responses chosen by address range: SLVERR on a tile store write of m0, DECERR on a list read of m0, SLVERR on a binning write of m1, DECERR on a depth load of m1. Then a return beat one clock after a beat of interval 2 (4x), and a return beat in the reserved clocks of a frame. Each round checks BUS_ERROR or PROTOCOL_ERROR, ABORT_DONE, ERROR_INFO built from the first error response seen at the ports, ABORT_COUNT, no tile store burst presented later than 8 clocks after the trigger, nothing outstanding at ABORT_DONE, ERROR_INFO cleared with BUS_ERROR, STATUS idle, then a following pass bit for bit
      - passes
@@ -303,13 +303,13 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - fails, listed. The one-tile passes have 400 triangles, so that they still render while the 1x pass is binned and its lists are read. Rounds 0 and 1 reach the case with 51 and 135 quads in flight. In round 2 the one-tile RGBA16F pass takes about 207,000 cycles to accept its stream and the 1x pass after it stops making progress (watchdog)
    * - top_hiz_pass_change
      - Two passes submitted back to back with new modes, the second rendering while the first stores: a 4x D32F_S8X24 pass of 32x16 tiles with GREATER and GEQUAL behind a clear value of 0.75, then a 1x D24S8 pass of 16x16 tiles with LESS and LEQUAL behind 0.25, each with 120 flat triangles behind the clear value and 24 drawn over it, on 64 x 64. Three rounds: hierarchical Z on in both passes, off in the second, off in the first. Both images are checked against the model, the second pass's first dispatch must come before the first pass's last store burst, and PERF_HIZ_REJECTS must rise by exactly the covered (triangle, block) pairs of the passes with hierarchical Z on
-     - not yet run to the end, listed
+     - fails, listed
    * - top_layout_linear
      - Eight passes of 88 x 72 pixels, so that the last block row and column are partial, with two targets of different formats. Target 0 takes each of the four formats with D24S8 and again with D32F_S8X24, at 1x, 2x and 4x and every tile size. Each pass loads one target and clears the other, and loads depth in half of them, over preloaded noise. Every surface is stored and compared bit for bit, linear layouts
      - passes
    * - top_layout_blocked
      - The passes of top_layout_linear with target 0 and depth blocked, target 1 linear on odd steps and depth linear on every fourth, so that both layouts meet in one pass. Noise is preloaded and compared over whole block rows, so a write into the padding of a partial block is caught
-     - fails, listed (blocked surfaces written at linear addresses until the blocked store and load are in)
+     - passes
    * - top_layout_incremental, top_layout_incremental_linear
      - Incremental render on an 8,192-byte pool with a large primitive first and 700 small triangles: 1x 16x16 RGBA8 and RGBA16F with D24S8, then 2x 32x32 RGB10A2 and R32F with D32F_S8X24 loaded. Blocked targets and depth (the second target linear in the second pass), and the same passes all linear. Scratch keeps its own layout. At least one segment must end, and each image matches the unbroken pass bit for bit
      - top_layout_incremental_linear passes (6 and 1 segments). top_layout_incremental fails, listed, as top_layout_blocked
@@ -590,6 +590,23 @@ CI
 --
 
 ``.ci/run`` installs what is missing, runs ``make lint``, ``make test`` and ``make elab``, then the mutants of every unit listed in ``dv/mutants/units.txt`` whose own tests all passed, and ends with one line ``N passed, N failed``. Lint and elaboration count as one check each, every test and check of ``make test`` as one, and every mutant as one, which passes when it is killed. Tests listed in ``dv/known_failures.txt`` are reported but do not fail the run.
+
+Each test prints its wall-clock time and limit, and the summary lists the ten slowest. The wall-clock limit is only a safety net, because the cycle watchdog of each testbench finds a hang: it is 1800 s by default and 2700 s for the four longest incremental-render tests, at least three times each test's time in the run below. The figures come from one ``.ci/run`` on eight cores, with lint and the shared build of the top-level simulator taking about 25 minutes before the first top-level test ran. Most of that is the C++ compile of the top-level test program, one coroutine of about 150,000 generated lines. Lint, build and tests took 53 minutes in all, over the 30-minute aim, and elaboration and mutants had not finished when this was written.
+
+============================  =======  =======
+Test                          Seconds  Limit
+============================  =======  =======
+top_incremental_4x            787      2700
+top_incremental_4x_records    762      2700
+top_incremental_hits          689      2700
+top_incremental               381      2700
+top_incremental_strip         378      1800
+top_incremental_split         316      1800
+top_strip_sizes_32x32         270      1800
+top_raster_random_16x16       186      1800
+tile_load_scratch             182      1800
+top_strip_retire_end          173      1800
+============================  =======  =======
 
 Mutants
 -------
