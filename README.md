@@ -118,4 +118,5 @@ Every failing test is listed in `dv/known_failures.txt` with its reason; CI repo
 - The order lane proofs run at 2 tile slots (at 4 the proof ran out of its 900 s twice). Independent quads are checked by a bounded run only (16 clocks for the lane, 17 for dispatch and order), and the dispatch and order cover task no longer reaches all its points within its time limit (`formal_quad_order_cover`). The dispatch unit is not proved for every reachable state. The list contents of the list writer are bounded to 13 clocks, which reach no completed domain (`doc/formal.rst`).
 - Timing at 320 MHz before placement (`make synth`), now with port delays of half the period so that the two halves of a path between units add up to one period: `bkn_regs` (+1072.8 ps) and `bkn_tile_overlap` (+968.6) pass, `bkn_bin_setup` fails by 255.8 ps on paths from the abort input to two outputs, `bkn_tri_setup` by 348.4 ps from its pair input, `bkn_zs_lane` by 1,181.5 ps and `bkn_zs_late` by 592.6 ps on paths through the unit. `bkn_zs` has no result after three runs: with its lanes kept apart its netlist is written, but the pre-placement buffering of the linked design did not finish in 40 minutes. The units changed by the ordering, hierarchical Z, retire and store work have not been run again, and their earlier figures were taken with 30% port delays (`bkn_quad_dispatch` -356 ps, `bkn_list_writer` -413 ps between flops, `bkn_raster` -2,673 ps on the hierarchical-Z reject path, which is now registered). The layout of `bkn_tile_load` reached global routing with +11.4 ps setup slack and no hold violation and was ended in detailed routing by the memory limit; only `bkn_depth_sum` and `bkn_regs` have been laid out to the end. The RAM macros' collision rule (a read of the word being written returns the old word) is assumed, because their LIB states none.
 - The list writer's mutant rows M09, M13 and M15 survive: M09 weakens an elaboration check that no legal size trips, and M13 and M15 run a loop one step past a two-element array whose extra writes are dropped. They need an equivalence proof, so the list writer stays out of the CI mutant run.
+- A run of `.ci/run` on eight cores takes over its 30-minute aim: 53 minutes to the end of the tests in the last run, of which about 20 are the C++ compile of the top-level test program (one coroutine of about 150,000 generated lines) and 13 the longest incremental-render test. The ten slowest tests are in `doc/verification.rst`.
 - Coverage and the SymbiYosys proofs are not run in CI.
