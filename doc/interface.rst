@@ -15,7 +15,7 @@ Port          Dir    Description
 ``i_rst_n``   in     Synchronous reset, active low.
 ============  =====  ==============================================================
 
-There is one clock domain, so a reset always resets the whole block. While ``i_rst_n`` is low at a rising edge, every valid and ready output of the block is low at the next edge and stays low until reset ends, ``o_irq`` is low, and every register returns to its reset value. Outstanding AXI transactions and quads in the shader array are forgotten, so the system must reset the memory and the shader array together with the block. The first cycle after reset is the clock period that follows the first rising edge at which ``i_rst_n`` is high. In it the block accepts an APB access (PREADY high), a stream beat (TREADY high, the beat is held until a pass exists) and AXI responses (BREADY and RREADY high), each completing at the edge that ends the cycle.
+There is one clock domain, so a reset always resets the whole block. While ``i_rst_n`` is low at a rising edge, every valid and ready output of the block is low at the next edge and stays low until reset ends, ``o_irq`` is low, and every register returns to its reset value. Outstanding AXI transactions and quads in the shader array are forgotten, so the system must reset the memory and the shader array together with the block. The first cycle after reset is the clock period that follows the first rising edge at which ``i_rst_n`` is high. A manager must hold ``i_psel`` low while ``i_rst_n`` is low, so the setup phase of the first APB access is the first cycle after reset, and its access phase in the next cycle completes with PREADY high and no wait state. In the first cycle after reset the block accepts a stream beat (TREADY high, the beat is held until a pass exists) and AXI responses (BREADY and RREADY high), each completing at the edge that ends the cycle.
 
 APB4 register port
 ------------------
