@@ -17,6 +17,17 @@ CHECKS     :=
 
 ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS)
 
+# Tests that share a simulator wait in make for the first of them to build it, so that no
+# test holds a job slot while another one builds its simulator
+space := $(subst ,, )
+build_key = $(subst =,.,$(subst :,.,$(subst $(space),.,$(strip $($(1)_TOP) $($(1)_FILES) $($(1)_EXTRA)))))
+$(foreach test,$(ALL_TESTS),$(if $(builder_$(call build_key,$(test))),,\
+  $(eval builder_$(call build_key,$(test)) := $(test))))
+$(foreach test,$(ALL_TESTS),$(eval test-$(test): | build-$(builder_$(call build_key,$(test)))))
+
+# The slowest tests start first, so that they end with the others
+TEST_ORDER := $(filter $(ALL_TESTS),$(SLOW_TESTS)) $(filter-out $(SLOW_TESTS),$(ALL_TESTS))
+
 .PHONY: all lint elab test model model-neg formal mutants synth pnr clean list-tests
 
 all: lint test elab
@@ -26,18 +37,26 @@ list-tests:
 
 # Run one simulation test
 test-%:
-	@VTEST_TIMEOUT=$($*_TIMEOUT) scripts/vtest.sh $* "$($*_TOP)" "$($*_FILES)" "$($*_ARGS)" "$($*_EXTRA)"
+	@VTEST_TIMEOUT=$($*_TIMEOUT) VTEST_PROGRAM_OPT=$($($*_TOP)_PROGRAM_OPT) \
+	  scripts/vtest.sh $* "$($*_TOP)" "$($*_FILES)" "$($*_ARGS)" "$($*_EXTRA)"
 
 # Build one test's simulator without running it
 build-%: $(BUILD)/model/libbkn_model.a
-	@VTEST_BUILD_ONLY=1 scripts/vtest.sh $* "$($*_TOP)" "$($*_FILES)" "$($*_ARGS)" "$($*_EXTRA)"
+	@VTEST_BUILD_ONLY=1 VTEST_PROGRAM_OPT=$($($*_TOP)_PROGRAM_OPT) \
+	  scripts/vtest.sh $* "$($*_TOP)" "$($*_FILES)" "$($*_ARGS)" "$($*_EXTRA)"
 
-# Build every simulator first, so that tests waiting for a shared build hold no job slot,
-# then run every test and check, and summarize
+# Run every test and check, each as soon as its simulator is built, and summarize. The unit
+# tests and checks run beside the top-level build and tests at a lower priority, so that they
+# take only the cores that the top level leaves idle. A unit build compiles with two jobs,
+# because several of them run at once.
 test:
 	@rm -rf $(BUILD)/results; mkdir -p $(BUILD)/results
-	-@$(MAKE) --no-print-directory -k -j$${JOBS:-4} $(addprefix build-,$(ALL_TESTS))
-	-@$(MAKE) --no-print-directory -k -j$${JOBS:-4} $(addprefix test-,$(ALL_TESTS)) $(addprefix check-,$(CHECKS))
+	-@$(MAKE) --no-print-directory $(BUILD)/model/libbkn_model.a
+	-@VTEST_BUILD_JOBS=$${VTEST_BUILD_JOBS:-$${JOBS:-4}} $(MAKE) --no-print-directory -k -j$${JOBS:-4} \
+	    $(addprefix test-,$(filter $(TOP_TESTS),$(TEST_ORDER))) & \
+	  VTEST_BUILD_JOBS=2 nice -n 10 $(MAKE) --no-print-directory -k -j$${JOBS:-4} \
+	    $(addprefix test-,$(filter $(UNIT_TESTS),$(TEST_ORDER))) $(addprefix check-,$(CHECKS)); \
+	  wait
 	@scripts/summarize.sh $(ALL_TESTS) $(CHECKS)
 
 lint:

@@ -37,12 +37,38 @@ sources() {
   done
 }
 
+# Compile the test program at its own optimization level, where the top's tests set one. It is
+# the longest coroutine of the top module's initial blocks and not on the simulation's hot path.
+# No precompiled header is made at its level, so it reads the plain header.
+program_rules() {
+  local sources=()
+  local file
+  make_rules=()
+  [ -n "$program_opt" ] || return 0
+  for file in "$out/V${top}___024root__"[0-9]*.cpp; do
+    case $file in *__Slow.cpp) ;; *) sources+=("$file") ;; esac
+  done
+  [ ${#sources[@]} -ne 0 ] || return 0
+  file=$(awk '/^VlCoroutine .*___eval_initial__TOP__Vtiming.*\{$/ { start = FNR }
+      /^}$/ && start { if (FNR - start > longest) { longest = FNR - start; name = FILENAME } start = 0 }
+      END { print name }' "${sources[@]}")
+  [ -n "$file" ] || return 0
+  file=$(basename "$file" .cpp)
+  make_rules=("--eval=$file.o: override CPPFLAGS += $program_opt"
+    "--eval=$file.o: override VK_PCH_I_FAST = -include V${top}__pch.h")
+  echo "[$name] compiling the test program ($file.cpp) at $program_opt"
+}
+
 cd "$root"
 key=$(printf '%s|%s|%s' "$top" "$files" "$extra" | cksum | cut -d' ' -f1)
 out=$root/build/test/shared/$key
 mkdir -p "$out"
+verilator_options=(--cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style
+  +define+BKN_ASSERT -x-initial unique -x-assign unique -CFLAGS -O1 -O2)
+program_opt=${VTEST_PROGRAM_OPT:-}
 # shellcheck disable=SC2046
-digest=$({ printf '%s|%s|%s\n' "$top" "$files" "$extra"; cat $(sources) 2>&1; } | cksum | cut -d' ' -f1)
+digest=$({ printf '%s|%s|%s|%s|%s\n' "$top" "$files" "$extra" "${verilator_options[*]}" "$program_opt"
+  cat $(sources) 2>&1; } | cksum | cut -d' ' -f1)
 
 # One test builds while the others with the same sources wait for it, and a build
 # that failed is not tried again for the same sources
@@ -73,13 +99,16 @@ elif [ "$(cat "$out/digest" 2>/dev/null)" != "$digest" ] || [ ! -x "$out/Vsim" ]
   done
   # Verilate first and compile in a second step, so that Verilator's memory is
   # freed before the C++ jobs start
+  build_start=$(date +%s)
   # shellcheck disable=SC2086
-  if verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      +define+BKN_ASSERT -x-initial unique -x-assign unique \
-      -CFLAGS "-O1" -O2 --top-module "$top" -Mdir "$out" -o Vsim \
+  if verilator "${verilator_options[@]}" --top-module "$top" -Mdir "$out" -o Vsim \
       $files $extra >"$out/build.log" 2>&1 &&
-      make -C "$out" -f "V$top.mk" -j "${VTEST_BUILD_JOBS:-4}" >>"$out/build.log" 2>&1; then
+      verilated=$(date +%s) &&
+      program_rules &&
+      make -C "$out" -f "V$top.mk" -j "${VTEST_BUILD_JOBS:-4}" "${make_rules[@]}" >>"$out/build.log" 2>&1; then
     echo "$digest" >"$out/digest"
+    echo "[$name] built top $top in $(($(date +%s) - build_start)) s" \
+      "(verilated in $((verilated - build_start)) s, ${VTEST_BUILD_JOBS:-4} compile jobs)"
   else
     echo "$digest" >"$out/failed"
   fi

@@ -2810,10 +2810,17 @@ module tb_top;
   // the register that each step is about read before and after it
   task automatic test_spec_steps(string name);
     int unsigned step = 0;
+    int unsigned last_step = '1;
+    int unsigned first_step = 0;
     logic [11:0] address = (name == "hiz" || name == "hiz_bounds") ?
         SPEC_PERF_BASE + 12'(4 * PERF_HIZ_REJECTS) : REG_SEGMENT_COUNT;
+    // Run a range of steps, so that the long steps run as tests of their own. The scenes of the
+    // steps before the first are drawn and dropped, so that each step gets its scene of a full run.
+    void'($value$plusargs("first_step=%d", first_step));
+    void'($value$plusargs("last_step=%d", last_step));
     setup_ring();
-    while (prepare(name, step)) begin
+    while (step < first_step && prepare(name, step)) step++;
+    while (step >= first_step && step <= last_step && prepare(name, step)) begin
       logic [31:0] earlier;
       logic [31:0] later;
       register_read(address, earlier);
@@ -2827,6 +2834,7 @@ module tb_top;
       else spec_segment_check(step, later - earlier);
       step++;
     end
+    if (step <= first_step) fail("test", $sformatf("no step %0d", first_step));
   endtask
 
   function automatic void spec_hiz_check(int unsigned step, logic [31:0] rejects);

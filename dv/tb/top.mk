@@ -6,6 +6,16 @@ TB_MODEL_EXTRA := -Idv/model $(TB_MODEL_LIBRARY)
 
 TB_COMPONENTS := $(TB_DIR)/bkn_tb_pkg.sv $(TB_DIR)/bkn_tb_watchdog.sv
 
+# Compile the test program of tb_top at -O0, because gcc takes over ten minutes on its one large
+# coroutine at -O1. The RTL model keeps -O1.
+tb_top_PROGRAM_OPT := -O0
+
+# Tests that make test starts first, slowest first
+SLOW_TESTS := top_incremental_4x top_incremental_4x_records top_incremental_hits_4x \
+  top_incremental top_incremental_strip top_incremental_split \
+  top_strip_sizes_32x32 top_raster_random_16x16 tile_load_scratch top_strip_retire_end \
+  top_strip_sizes_32x16 top_raster_rate_16x16 top_strip_sizes_16x16
+
 TB_TOP_FILES := -f rtl/bkn_top.f -I$(TB_DIR) $(TB_COMPONENTS) $(TB_DIR)/bkn_tb_model_pkg.sv \
   $(TB_DIR)/bkn_tb_scene_pkg.sv $(TB_DIR)/bkn_tb_scoreboard_pkg.sv $(TB_DIR)/bkn_tb_pass_pkg.sv \
   $(TB_DIR)/bkn_tb_axi_mem.sv \

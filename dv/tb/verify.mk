@@ -12,9 +12,16 @@ $(eval $(call bin_top_test,top_hiz,hiz,hiz_occluders))
 # SLVERR and DECERR on each manager by address range, and two return rule breaks
 $(eval $(call bin_top_test,top_abort_bus,abort_bus,error_ranges))
 
-# Pool exhaustion inside a triangle's hits and among record blocks, 1x and 4x, both depth formats
+# Pool exhaustion inside a triangle's hits and among record blocks, 1x and 4x, both depth formats:
+# inside a triangle at 1x (step 0) and at 4x (step 1), among record blocks (steps 2 and 3). Each
+# part draws the scenes of a full run, so they share one seed.
 $(eval $(call bin_top_test,top_incremental_hits,incremental_hits,exhaustion_variants))
-top_incremental_hits_TIMEOUT := 2700
+top_incremental_hits_ARGS += +last_step=0
+$(eval $(call bin_top_test,top_incremental_hits_4x,incremental_hits,exhaustion_variants))
+top_incremental_hits_4x_ARGS += +first_step=1 +last_step=1
+top_incremental_hits_4x_TIMEOUT := 2700
+$(eval $(call bin_top_test,top_incremental_hits_records,incremental_hits,exhaustion_variants))
+top_incremental_hits_records_ARGS += +first_step=2
 
 # Store start with blending on full tiles of one bank, and two tiles finishing on one clock
 $(eval $(call bin_top_test,top_retire_store_busy,retire_store_busy,busy_bank_stores))
