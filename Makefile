@@ -27,6 +27,7 @@ $(foreach test,$(ALL_TESTS),$(eval test-$(test): | build-$(builder_$(call build_
 
 # The slowest tests start first, so that they end with the others
 TEST_ORDER := $(filter $(ALL_TESTS),$(SLOW_TESTS)) $(filter-out $(SLOW_TESTS),$(ALL_TESTS))
+TB_TOP_TESTS := $(foreach test,$(TEST_ORDER),$(if $(filter tb_top,$($(test)_TOP)),$(test)))
 
 .PHONY: all lint elab test model model-neg formal mutants synth pnr clean list-tests
 
@@ -45,17 +46,17 @@ build-%: $(BUILD)/model/libbkn_model.a
 	@VTEST_BUILD_ONLY=1 VTEST_PROGRAM_OPT=$($($*_TOP)_PROGRAM_OPT) \
 	  scripts/vtest.sh $* "$($*_TOP)" "$($*_FILES)" "$($*_ARGS)" "$($*_EXTRA)"
 
-# Run every test and check, each as soon as its simulator is built, and summarize. The unit
-# tests and checks run beside the top-level build and tests at a lower priority, so that they
-# take only the cores that the top level leaves idle. A unit build compiles with two jobs,
-# because several of them run at once.
+# Run every test and check, each as soon as its simulator is built, and summarize. The other
+# tests and checks run beside the build and tests of tb_top at a lower priority, so that they
+# take only the cores that tb_top leaves idle, and leave the first build place to tb_top. Their
+# builds compile with two jobs each, because several of them run at once.
 test:
 	@rm -rf $(BUILD)/results; mkdir -p $(BUILD)/results
 	-@$(MAKE) --no-print-directory $(BUILD)/model/libbkn_model.a
 	-@VTEST_BUILD_JOBS=$${VTEST_BUILD_JOBS:-$${JOBS:-4}} $(MAKE) --no-print-directory -k -j$${JOBS:-4} \
-	    $(addprefix test-,$(filter $(TOP_TESTS),$(TEST_ORDER))) & \
-	  VTEST_BUILD_JOBS=2 nice -n 10 $(MAKE) --no-print-directory -k -j$${JOBS:-4} \
-	    $(addprefix test-,$(filter $(UNIT_TESTS),$(TEST_ORDER))) $(addprefix check-,$(CHECKS)); \
+	    $(addprefix test-,$(TB_TOP_TESTS)) & \
+	  VTEST_BUILD_JOBS=2 VTEST_FIRST_PLACE=2 nice -n 10 $(MAKE) --no-print-directory -k -j$${JOBS:-4} \
+	    $(addprefix test-,$(filter-out $(TB_TOP_TESTS),$(TEST_ORDER))) $(addprefix check-,$(CHECKS)); \
 	  wait
 	@scripts/summarize.sh $(ALL_TESTS) $(CHECKS)
 

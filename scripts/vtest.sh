@@ -87,11 +87,14 @@ elif [ "$(cat "$out/digest" 2>/dev/null)" != "$digest" ] || [ ! -x "$out/Vsim" ]
   # Hold one of a few build places, one per 5 GB of memory, because a top-level build
   # takes about 2 GB to verilate and over 1 GB per compile job
   # Set VTEST_PLACE_DIR to one folder for every work tree of a machine to share the places
+  # A build with VTEST_FIRST_PLACE=2 leaves the first place to the top-level build of make test
   places=${VTEST_BUILD_PLACES:-$(awk '/MemTotal/ { n = int($2 / 5242880); print (n < 1) ? 1 : n }' /proc/meminfo)}
+  first_place=${VTEST_FIRST_PLACE:-1}
+  [ "$first_place" -le "$places" ] || first_place=$places
   place_dir=${VTEST_PLACE_DIR:-$root/build/test}
   mkdir -p "$place_dir"
   while true; do
-    for place in $(seq 1 "$places"); do
+    for place in $(seq "$first_place" "$places"); do
       exec 8>"$place_dir/place.$place"
       flock -n 8 && break 2
     done
