@@ -283,9 +283,9 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
    * - top_abort_bus
      - Error responses chosen by address range: SLVERR on a tile store write of m0, DECERR on a list read of m0, SLVERR on a binning write of m1, DECERR on a depth load of m1. Then a return beat one clock after a beat of interval 2 (4x), and a return beat in the reserved clocks of a frame. Each round checks BUS_ERROR or PROTOCOL_ERROR, ABORT_DONE, ERROR_INFO built from the first error response seen at the ports, ABORT_COUNT, no tile store burst presented later than 8 clocks after the trigger, nothing outstanding at ABORT_DONE, ERROR_INFO cleared with BUS_ERROR, STATUS idle, then a following pass bit for bit
      - passes
-   * - top_incremental_hits
-     - Pool of 8,192 bytes. Chunks run out inside the hits of one triangle over about 130 tiles (1x D32F_S8X24, then 4x D24S8), and record blocks run out among 400 triangles on the corner of four tiles (1x D24S8, then 4x D32F_S8X24). A large primitive over the whole area opens every pass and another one closes it. Each image bit for bit against the model's unbroken pass, SEGMENT_COUNT between the pool units needed divided by the pool units, minus one, and the pool units needed, and at least one and at most SEGMENT_COUNT SEGMENT_DONE interrupts
-     - passes (6, 7, 3 and 3 segments, 386 s)
+   * - top_incremental_hits, top_incremental_hits_4x, top_incremental_hits_records
+     - Pool of 8,192 bytes. Chunks run out inside the hits of one triangle over about 130 tiles (1x D32F_S8X24 in step 0, then 4x D24S8 in step 1), and record blocks run out among 400 triangles on the corner of four tiles (1x D24S8, then 4x D32F_S8X24, steps 2 and 3). A large primitive over the whole area opens every pass and another one closes it. Each image bit for bit against the model's unbroken pass, SEGMENT_COUNT between the pool units needed divided by the pool units, minus one, and the pool units needed, and at least one and at most SEGMENT_COUNT SEGMENT_DONE interrupts. The three tests run step 0, step 1, and steps 2 and 3 with one seed, and each draws and drops the scenes of the steps before its first, so every step gets the scene of the full run
+     - pass (6, 7, 3 and 3 segments)
    * - top_raster_rate_2x, top_raster_rate_4x
      - The scene and conditions of top_raster_rate at 2x and 4x
      - fail, listed (1.73 and 1.16 px/clock)
@@ -589,9 +589,15 @@ The testbench takes these readings where the specification leaves room:
 CI
 --
 
-``.ci/run`` installs what is missing, runs ``make lint``, ``make test`` and ``make elab``, then the mutants of every unit listed in ``dv/mutants/units.txt`` whose own tests all passed, and ends with one line ``N passed, N failed``. Lint and elaboration count as one check each, every test and check of ``make test`` as one, and every mutant as one, which passes when it is killed. Tests listed in ``dv/known_failures.txt`` are reported but do not fail the run.
+``.ci/run`` installs what is missing and runs the checks of a landing. Lint (``make lint``) and then elaboration (``make elab``) run in the background at a lower priority, beside ``make test``. The mutants of every unit listed in ``dv/mutants/units.txt`` whose own tests all passed run after the tests. The run ends with one line ``N passed, N failed``. Lint and elaboration count as one check each, every test and check of ``make test`` as one, and every mutant as one, which passes when it is killed. Tests listed in ``dv/known_failures.txt`` are reported but do not fail the run.
 
-Each test prints its wall-clock time and limit, and the summary lists the ten slowest. The wall-clock limit is only a safety net, because the cycle watchdog of each testbench finds a hang: it is 1800 s by default and 2700 s for the four longest incremental-render tests, at least three times each test's time in the run below. The figures come from one ``.ci/run`` on eight cores, with lint and the shared build of the top-level simulator taking about 25 minutes before the first top-level test ran. Most of that is the C++ compile of the top-level test program, one coroutine of about 150,000 generated lines. Lint, build and tests took 53 minutes in all, over the 30-minute aim, and elaboration and mutants had not finished when this was written.
+``make test`` runs two makes side by side, each with ``JOBS`` job slots. The first builds the simulator of ``tb_top`` with ``JOBS`` compile jobs and runs its tests, the tests listed in ``SLOW_TESTS`` (``dv/tb/top.mk``) first and slowest first. The second runs every other test (unit tests and the self-tests of the testbench components) and the model checks at nice 10, so that they take only the cores that ``tb_top`` leaves idle. Its builds compile with two jobs each, because several run at once, and leave the first build place to the build of ``tb_top``. A test waits in make for the first test of its simulator to build it, so no test holds a job slot while a build runs elsewhere.
+
+The test program of ``tb_top`` (its initial block, with every task of the module inlined) becomes one coroutine of about 150,000 lines of C++. gcc takes over ten minutes on it at -O1 and about one minute at -O0. ``scripts/vtest.sh`` compiles the one generated file that holds it at the level given by ``tb_top_PROGRAM_OPT`` (-O0) and every other file at -O1, so the RTL model keeps its speed.
+
+Each test prints its wall-clock time and limit, and the summary lists the ten slowest and every test that used more than a third of its limit. The wall-clock limit is only a safety net, because the cycle watchdog of each testbench finds a hang. It is 1800 s by default and 2700 s for the longest incremental-render tests, at least three times each test's time in the run below. A test that runs past about eight minutes is split by step with ``+first_step`` and ``+last_step``: top_incremental runs as three tests, each 4x step alone with its own seed, and top_incremental_hits as three tests (step 0, step 1, steps 2 and 3) with one seed, where each part draws and drops the scenes of the steps before its first, so that every step keeps the scene of a full run. Steps that take several minutes on their own (top_incremental_4x and top_incremental_4x_records) set the shortest time a run can take after the top-level build.
+
+The table below gives the ten slowest tests of the last complete ``.ci/run``, on eight cores of a machine shared with other builds, before the changes above. Its lint, top-level build and tests took 53 minutes. Lint and the top-level build took about 25 of them before the first top-level test ran, and the C++ compile of the test program alone about 13. top_incremental_hits has since been split into three tests, whose steps took about 17%, 68% and 15% of its cycles in that run.
 
 ============================  =======  =======
 Test                          Seconds  Limit
@@ -607,6 +613,31 @@ top_raster_random_16x16       186      1800
 tile_load_scratch             182      1800
 top_strip_retire_end          173      1800
 ============================  =======  =======
+
+The changes were measured piece by piece on the shared machine, at a load of 20 to 45 on its eight cores, so every time below is an upper bound.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measurement
+     - How
+     - Result
+   * - Test program file (``Vtb_top___024root__2.cpp``) alone
+     - gcc with ``-ftime-report``, the flags of the build
+     - 59 s of CPU at -O0, against over 13 minutes at -O1 in the run above
+   * - Top-level build, test program at -O0
+     - ``make build-top_regs`` with two compile jobs
+     - 1,071 s wall, verilation 156 s of it, 19.2 minutes of CPU in all
+   * - Simulation speed
+     - ``top_bin_limits`` with one seed, the -O1 and the -O0 simulator of the same sources side by side
+     - 192 s and 134 s of CPU, both passing, so the test program at -O0 does not slow the tests
+   * - Split of top_incremental_hits
+     - ``make test-top_incremental_hits test-top_incremental_hits_4x test-top_incremental_hits_records``
+     - all pass, with the segment and pool unit counts of the full run in every step (780 s, 1,188 s and 687 s wall at a load of about 35)
+
+One ``.ci/run`` of the changes above, in a clean clone with an empty HOME on eight cores, started at a load of 35 to 45 from other builds and had not finished when this was written. Its top-level build waited about six minutes for a build place, because the self-tests and the unit builds had taken all four. Since then the self-tests run with the unit tests, and those builds leave the first place to the top-level build. The build then took 1,473 s (verilation 301 s of it) with eight compile jobs on the loaded machine, and the first top-level test started 31 minutes after the run began. Neither a run on an idle eight-core machine nor a run on two cores has been measured.
+
+An estimate from the CPU times above, for an idle machine, follows. The top-level build takes 19 minutes of CPU, 2.5 of them to verilate, the top-level tests about 124 (their times in the run before the changes, at most 13 minutes each), the unit tests about 14, and elaboration, lint and the mutants about 27. The unit builds are not measured and are the largest unknown. On eight cores the top-level path (build, then the tests spread over eight cores, then the mutants) comes to about 25 minutes. If the unit builds take 60 minutes of CPU, the run takes about 245 minutes of CPU in all, which is about 31 minutes on eight cores and 122 on two. These are estimates, and both limits are at risk until the unit builds or the top-level tests use less CPU.
 
 Mutants
 -------
