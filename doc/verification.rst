@@ -635,7 +635,7 @@ The changes were measured piece by piece on the shared machine, at a load of 20 
      - ``make test-top_incremental_hits test-top_incremental_hits_4x test-top_incremental_hits_records``
      - all pass, with the segment and pool unit counts of the full run in every step (780 s, 1,188 s and 687 s wall at a load of about 35)
 
-One ``.ci/run`` of the changes above, in a clean clone with an empty HOME on eight cores, started at a load of 35 to 45 from other builds and had not finished when this was written. Its top-level build waited about six minutes for a build place, because the self-tests and the unit builds had taken all four. Since then the self-tests run with the unit tests, and those builds leave the first place to the top-level build. The build then took 1,473 s (verilation 301 s of it) with eight compile jobs on the loaded machine, and the first top-level test started 31 minutes after the run began. Neither a run on an idle eight-core machine nor a run on two cores has been measured.
+One ``.ci/run`` of the changes above, in a clean clone with an empty HOME on eight cores, started at a load of 35 to 45 from other builds and had not finished when this was written. Its top-level build waited about six minutes for a build place, because the self-tests and the unit builds had taken all four. Since then the self-tests run with the unit tests, and those builds leave the first place to the top-level build. The build then took 1,473 s (verilation 301 s of it) with eight compile jobs on the loaded machine, and the first top-level test started 31 minutes after the run began. The run was stopped 38 minutes in, when the eight slowest top-level tests were running at about a fifth of a core each. Neither a run on an idle eight-core machine nor a run on two cores has been measured.
 
 An estimate from the CPU times above, for an idle machine, follows. The top-level build takes 19 minutes of CPU, 2.5 of them to verilate, the top-level tests about 124 (their times in the run before the changes, at most 13 minutes each), the unit tests about 14, and elaboration, lint and the mutants about 27. The unit builds are not measured and are the largest unknown. On eight cores the top-level path (build, then the tests spread over eight cores, then the mutants) comes to about 25 minutes. If the unit builds take 60 minutes of CPU, the run takes about 245 minutes of CPU in all, which is about 31 minutes on eight cores and 122 on two. These are estimates, and both limits are at risk until the unit builds or the top-level tests use less CPU.
 
