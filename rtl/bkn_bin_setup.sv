@@ -190,15 +190,23 @@ module bkn_bin_setup
   // Track reset release
   logic active_r;
   logic pipe_rst_n;
+  abort_t abort_r;
+
+  // Take the abort phases one clock late. Used straight from the port, cancel and clear reached
+  // the pass end and output valid in the same clock, which leaves no time for the unit behind.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r <= 1'b0;
+      abort_r  <= '0;
+    end else begin
+      active_r <= 1'b1;
+      abort_r  <= i_abort;
+    end
+  end
 
   // Clear the stages and the output on an abort; the input buffer and the pass state stay,
   // because the buffer can hold beats of a pass that has not started.
-  assign pipe_rst_n = i_rst_n && !i_abort.clear;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) active_r <= 1'b0;
-    else active_r <= 1'b1;
-  end
+  assign pipe_rst_n = i_rst_n && !abort_r.clear;
 
   // Buffer the stream
   beat_t in_beat, head;
@@ -288,8 +296,8 @@ module bkn_bin_setup
   assign tri_wanted = !head.user.marker && !tri_sent_r;
   assign strip_end_wanted = strip_mode_r && (head.user.end_of_strip || head.last) && strips_remain;
 
-  // Drop a running pass's beats from the clock in which cancel rises
-  assign dropping = (pass_state_r == PASS_DROP) || ((pass_state_r == PASS_RUN) && i_abort.cancel);
+  // Drop a running pass's beats from the clock after cancel rises
+  assign dropping = (pass_state_r == PASS_DROP) || ((pass_state_r == PASS_RUN) && abort_r.cancel);
 
   always_comb begin
     emit = 1'b0;
@@ -344,7 +352,7 @@ module bkn_bin_setup
       strip_top_r    <= '0;
       strip_last_r   <= '0;
       credit_r       <= '0;
-    end else if (i_abort.clear) begin
+    end else if (abort_r.clear) begin
       pass_state_r   <= pass_state_nxt;
       tri_sent_r     <= 1'b0;
       credit_r       <= '0;
