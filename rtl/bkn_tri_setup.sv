@@ -21,7 +21,7 @@ module bkn_tri_setup
   localparam int unsigned PLANE_LATENCY = 20;
 
   // Output buffer holds every pair in flight, so the pipeline never stalls
-  localparam int unsigned BUFFER_DEPTH = PLANE_LATENCY + 3;
+  localparam int unsigned BUFFER_DEPTH = PLANE_LATENCY + 4;
   localparam int unsigned COUNT_WIDTH = $clog2(BUFFER_DEPTH + 1);
 
   localparam int unsigned DELTA_WIDTH = COORD_WIDTH + 1;
@@ -78,6 +78,20 @@ module bkn_tri_setup
     end
   end
 
+  // Register the accepted pair. The plane arithmetic starts with a floating-point add, which
+  // does not fit in the half period that a pair input has left.
+  logic  take_r;
+  pair_t pair_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) take_r <= 1'b0;
+    else take_r <= accept;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) pair_r <= i_pair;
+  end
+
   // Keep the late flag of every rendering state
   logic [PASS_COPIES-1:0][STATES-1:0] late_r;
 
@@ -99,14 +113,14 @@ module bkn_tri_setup
   delta_t          tile_origin_x;
   delta_t          tile_origin_y;
 
-  assign pass = i_rnd_pass[i_pair.job.copy];
-  assign is_triangle = (i_pair.kind == PAIR_TRIANGLE);
-  assign state_index = (7'(i_pair.record.state_id) < pass.desc.state_count)
-      ? i_pair.record.state_id : '0;
+  assign pass = i_rnd_pass[pair_r.job.copy];
+  assign is_triangle = (pair_r.kind == PAIR_TRIANGLE);
+  assign state_index = (7'(pair_r.record.state_id) < pass.desc.state_count)
+      ? pair_r.record.state_id : '0;
   assign tile_width_log2 = pass.derived.tile_width_log2;
   assign tile_height_log2 = pass.derived.tile_height_log2;
-  assign tile_origin_x = delta_t'({i_pair.job.tile_x, 8'd0}) <<< tile_width_log2;
-  assign tile_origin_y = delta_t'({i_pair.job.tile_y, 8'd0}) <<< tile_height_log2;
+  assign tile_origin_x = delta_t'({pair_r.job.tile_x, 8'd0}) <<< tile_width_log2;
+  assign tile_origin_y = delta_t'({pair_r.job.tile_y, 8'd0}) <<< tile_height_log2;
 
   // Register the pair with its differences and bounds
   logic         valid_s1_r;
@@ -131,28 +145,28 @@ module bkn_tri_setup
   coord_t       vertex_x              [3];
   coord_t       vertex_y              [3];
 
-  assign vertex_x[0] = i_pair.record.v0.x;
-  assign vertex_y[0] = i_pair.record.v0.y;
-  assign vertex_x[1] = i_pair.record.v1.x;
-  assign vertex_y[1] = i_pair.record.v1.y;
-  assign vertex_x[2] = i_pair.record.v2.x;
-  assign vertex_y[2] = i_pair.record.v2.y;
+  assign vertex_x[0] = pair_r.record.v0.x;
+  assign vertex_y[0] = pair_r.record.v0.y;
+  assign vertex_x[1] = pair_r.record.v1.x;
+  assign vertex_y[1] = pair_r.record.v1.y;
+  assign vertex_x[2] = pair_r.record.v2.x;
+  assign vertex_y[2] = pair_r.record.v2.y;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_s1_r <= 1'b0;
     end else begin
-      valid_s1_r <= accept;
+      valid_s1_r <= take_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    side_s1_r.kind <= i_pair.kind;
-    side_s1_r.job <= i_pair.job;
-    side_s1_r.prim_id <= i_pair.prim_id;
-    side_s1_r.state_id <= i_pair.record.state_id;
-    side_s1_r.front <= i_pair.record.front;
-    side_s1_r.late <= late_r[i_pair.job.copy][state_index];
+    side_s1_r.kind <= pair_r.kind;
+    side_s1_r.job <= pair_r.job;
+    side_s1_r.prim_id <= pair_r.prim_id;
+    side_s1_r.state_id <= pair_r.record.state_id;
+    side_s1_r.front <= pair_r.record.front;
+    side_s1_r.late <= late_r[pair_r.job.copy][state_index];
     side_s1_r.x0 <= vertex_x[0];
     side_s1_r.y0 <= vertex_y[0];
     side_s1_r.x1 <= vertex_x[1];
@@ -371,11 +385,11 @@ module bkn_tri_setup
   ) u_plane_math (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_valid   (accept),
+      .i_valid   (take_r),
       .i_triangle(is_triangle),
-      .i_v0      (i_pair.record.v0),
-      .i_v1      (i_pair.record.v1),
-      .i_v2      (i_pair.record.v2),
+      .i_v0      (pair_r.record.v0),
+      .i_v1      (pair_r.record.v1),
+      .i_v2      (pair_r.record.v2),
       .i_tile_x0 (tile_origin_x),
       .i_tile_y0 (tile_origin_y),
       .i_d24     (pass.desc.depth_format == DEPTH_D24S8),
