@@ -145,10 +145,6 @@ module bkn_zs_late
       : STATE_ADDR_WIDTH'({i_retire_beat.copy, i_retire_beat.state_id});
   assign place_slot = second_valid_r ? second_slot_r : i_retire_beat.prim_slot;
 
-  assign o_depth_rd_en = i_rst_n && place_test;
-  assign o_depth_rd_addr = place.depth_addr;
-  assign o_stencil_rd_en = i_rst_n && place_test && place.float_depth;
-  assign o_stencil_rd_addr = place.stencil_addr;
 
   zs_state_t            state;
   fp32_t     [     2:0] planes;
@@ -180,7 +176,7 @@ module bkn_zs_late
       .i_wr_data(i_plane_wr_data)
   );
 
-  // First stage: words meet the write of the clock they were read in
+  // First stage: state and planes arrive
   logic                                    first_valid_r;
   carry_t                                  first_r;
   logic          [QUAD_MASK_WIDTH-1:0][31:0] first_shader;
@@ -215,8 +211,12 @@ module bkn_zs_late
     end
   end
 
-  assign depth_word = merge(i_depth_rd_data, 8'(first_r.depth_addr), depth_last_r);
-  assign stencil_word = merge(i_stencil_rd_data, 8'(first_r.stencil_addr), stencil_last_r);
+  // Read the words one clock after the beat, from the first stage. Read from the beat itself, the
+  // placement sat between two ports, and the words are not needed before the test anyway.
+  assign o_depth_rd_en = i_rst_n && first_valid_r && first_r.test;
+  assign o_depth_rd_addr = first_r.depth_addr;
+  assign o_stencil_rd_en = i_rst_n && first_valid_r && first_r.test && first_r.float_depth;
+  assign o_stencil_rd_addr = first_r.stencil_addr;
 
   // Convert the shader's depth, one value per pixel for each of its samples
   logic [3:0][31:0] pixel_depth;
@@ -285,8 +285,8 @@ module bkn_zs_late
   logic      [SUM_LATENCY-1:0]                        carry_valid_r;
   carry_t    [SUM_LATENCY-1:0]                        carry_r;
   zs_state_t [SUM_LATENCY-1:0]                        state_r;
-  ram_word_t [SUM_LATENCY-1:0]                        depth_held_r;
-  ram_word_t [SUM_LATENCY-1:0]                        stencil_held_r;
+  ram_word_t [SUM_LATENCY-2:0]                        depth_held_r;
+  ram_word_t [SUM_LATENCY-2:0]                        stencil_held_r;
   logic      [SUM_LATENCY-1:0][QUAD_MASK_WIDTH-1:0][31:0] shader_r;
 
   always_ff @(posedge i_clk) begin
@@ -297,11 +297,15 @@ module bkn_zs_late
     end
   end
 
+  // Merge the words with the write of the clock they were read in
+  assign depth_word = merge(i_depth_rd_data, 8'(carry_r[0].depth_addr), depth_last_r);
+  assign stencil_word = merge(i_stencil_rd_data, 8'(carry_r[0].stencil_addr), stencil_last_r);
+
   always_ff @(posedge i_clk) begin
     carry_r <= {carry_r[SUM_LATENCY-2:0], first_r};
     state_r <= {state_r[SUM_LATENCY-2:0], state};
-    depth_held_r <= {depth_held_r[SUM_LATENCY-2:0], depth_word};
-    stencil_held_r <= {stencil_held_r[SUM_LATENCY-2:0], stencil_word};
+    depth_held_r <= {depth_held_r[SUM_LATENCY-3:0], depth_word};
+    stencil_held_r <= {stencil_held_r[SUM_LATENCY-3:0], stencil_word};
     shader_r <= {shader_r[SUM_LATENCY-2:0], first_shader};
   end
 
@@ -366,8 +370,8 @@ module bkn_zs_late
       .i_depth       (incoming),
       .i_state       (test_state),
       .i_front       (test.front),
-      .i_depth_word  (depth_held_r[SUM_LATENCY-1]),
-      .i_stencil_word(stencil_held_r[SUM_LATENCY-1]),
+      .i_depth_word  (depth_held_r[SUM_LATENCY-2]),
+      .i_stencil_word(stencil_held_r[SUM_LATENCY-2]),
       .o_depth_word  (depth_result),
       .o_depth_mask  (depth_mask),
       .o_stencil_word(stencil_result),
