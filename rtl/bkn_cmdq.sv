@@ -289,9 +289,17 @@ module bkn_cmdq
   assign state_room = 4'd8 - 4'(state_addr_r[7:5]);
   assign state_req_beats = (state_req_left_r < 8'(state_room)) ? state_req_left_r[3:0] : state_room;
 
+  // Form the descriptor address a clock ahead. A fetch leaves the idle state one clock after the
+  // head moves, and the ring base is written only while the queue is off.
+  addr_t desc_addr_r;
+
+  always_ff @(posedge i_clk) begin
+    desc_addr_r <= i_ring_base + addr_t'({head_r, 8'd0});
+  end
+
   always_comb begin
     o_cmd_rd_req_valid = 1'b0;
-    o_cmd_rd_req.addr = i_ring_base + addr_t'({head_r, 8'd0});
+    o_cmd_rd_req.addr = desc_addr_r;
     o_cmd_rd_req.beats_m1 = 3'(DESC_BEATS - 1);
     if (fetch_r == FETCH_DESC_REQ) begin
       o_cmd_rd_req_valid = 1'b1;
