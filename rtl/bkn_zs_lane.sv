@@ -85,10 +85,27 @@ module bkn_zs_lane
   raster_quad_t                   in_quad_r;
   zs_state_t                      in_state;
   logic                           in_to_op;
+  logic                           offer_valid;
+  raster_quad_t                   offer;
+  logic                           take_ready;
 
-  assign accept = i_raster_quad_valid && o_raster_quad_ready;
-  assign o_raster_quad_ready = i_rst_n && (outstanding_r < COUNT_WIDTH'(OUT_DEPTH))
-      && (!in_valid_r || in_to_op);
+  // Take quads through a skid buffer. The input stage frees itself by the slot ready and the read
+  // grants of this clock, and that decision may not reach the rasterizer's ready in one clock.
+  bkn_skid #(
+      .WIDTH($bits(raster_quad_t))
+  ) u_in_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_raster_quad_valid),
+      .o_ready(o_raster_quad_ready),
+      .i_data (i_raster_quad),
+      .o_valid(offer_valid),
+      .i_ready(take_ready),
+      .o_data (offer)
+  );
+
+  assign take_ready = (outstanding_r < COUNT_WIDTH'(OUT_DEPTH)) && (!in_valid_r || in_to_op);
+  assign accept = offer_valid && take_ready;
 
   bkn_ram_1r1w #(
       .WIDTH($bits(zs_state_t)),
@@ -96,7 +113,7 @@ module bkn_zs_lane
   ) u_state (
       .i_clk    (i_clk),
       .i_rd_en  (accept),
-      .i_rd_addr(STATE_ADDR_WIDTH'({i_raster_quad.job.copy, i_raster_quad.state_id})),
+      .i_rd_addr(STATE_ADDR_WIDTH'({offer.job.copy, offer.state_id})),
       .o_rd_data(in_state),
       .i_wr_en  (i_state_wr_en),
       .i_wr_addr(i_state_wr_addr),
@@ -115,7 +132,7 @@ module bkn_zs_lane
 
   always_ff @(posedge i_clk) begin
     if (accept) begin
-      in_quad_r <= i_raster_quad;
+      in_quad_r <= offer;
     end
   end
 
@@ -126,7 +143,7 @@ module bkn_zs_lane
     if (!i_rst_n) begin
       slot_copy_r <= '0;
     end else if (accept) begin
-      slot_copy_r[i_raster_quad.job.slot] <= i_raster_quad.job.copy;
+      slot_copy_r[offer.job.slot] <= offer.job.copy;
     end
   end
 
@@ -209,11 +226,25 @@ module bkn_zs_lane
     end
   end
 
-  // Report late quads to hierarchical Z as the counts change
-  assign o_hiz_raise_valid = raise;
-  assign o_hiz_raise_block = bkn_hiz_pkg::quad_block(
-      i_layout[in_quad_r.job.copy], in_quad_r.job.slot, in_quad_r.qx, in_quad_r.qy
-  );
+  // Report late quads to hierarchical Z one clock after the count rises. The raise depends on the
+  // slot ready and read grants of its clock, so it is registered before it leaves the unit. A
+  // release of the same quad lands four clocks after its report, later than this raise.
+  logic                raise_valid_r;
+  bkn_hiz_pkg::block_t raise_block_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) raise_valid_r <= 1'b0;
+    else raise_valid_r <= raise;
+  end
+
+  always_ff @(posedge i_clk) begin
+    raise_block_r <= bkn_hiz_pkg::quad_block(
+        i_layout[in_quad_r.job.copy], in_quad_r.job.slot, in_quad_r.qx, in_quad_r.qy
+    );
+  end
+
+  assign o_hiz_raise_valid = raise_valid_r;
+  assign o_hiz_raise_block = raise_block_r;
   assign o_hiz_lower_valid = lower;
   assign o_hiz_lower_block = retire_block_r[RETIRE_DELAY-1];
 
