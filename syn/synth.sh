@@ -30,17 +30,36 @@ fi
 # Name the modules that a unit takes as separately synthesized netlists, each listed after the
 # modules that it keeps itself. Flattened, the 32 depth interpolators of bkn_raster gave ABC
 # about a million gates and did not finish in the time limit. bkn_zs did not finish with only
-# its interpolators kept, nor with its early lanes kept as well, so its late lanes are kept too.
-# The eight pixel datapaths of bkn_blend took Yosys past the memory limit. Every instance of a
+# its interpolators kept, nor with its early lanes kept as well, so it keeps its early and late
+# lanes, each with the interpolators inside. The eight pixel datapaths of bkn_blend took Yosys past the memory limit. Every instance of a
 # kept module has its default parameters, so one netlist serves them all.
 kept_modules() {
   case $1 in
     bkn_raster) echo bkn_depth_sum bkn_raster_lane ;;
-    bkn_zs) echo bkn_depth_sum bkn_zs_lane bkn_zs_late ;;
+    bkn_zs) echo bkn_zs_lane bkn_zs_late ;;
     bkn_zs_late) echo bkn_depth_sum ;;
     bkn_raster_lane) echo bkn_depth_sum ;;
     bkn_blend) echo bkn_blend_pixel bkn_blend_f32 ;;
   esac
+}
+
+# Name the units that take their kept modules as timing models instead of netlists. Linked flat,
+# bkn_zs came to 1.1 million instances, and its buffering did not finish in 40 minutes.
+modelled() {
+  case $1 in
+    bkn_zs) return 0 ;;
+  esac
+  return 1
+}
+
+# Name the modelled unit that takes a module as a timing model
+model_user() {
+  local user
+  for user in bkn_zs; do
+    case " $(kept_modules $user) " in
+      *" $1 "*) echo "$user" ;;
+    esac
+  done
 }
 
 # Synthesize and time one unit in its own flow directory
@@ -54,10 +73,20 @@ run_unit() {
   local report=$dir/reports/asap7/$unit/base/bkn_timing.txt
   local results=$dir/results/asap7/$unit/base
 
-  # Bring the netlists of the kept modules up to date first
+  # Write a timing model of a module that a modelled unit keeps
+  local model=
+  if [ -n "$(model_user "$unit")" ]; then
+    model=$results/${unit}_model.lib
+  fi
+
+  # Bring the netlists, or the timing models, of the kept modules up to date first
   local module
   local kept_netlists=()
+  local models=()
   for module in $kept; do
+    if modelled "$unit"; then
+      models+=("$work/$module/results/asap7/$module/base/${module}_model.lib")
+    fi
     if ! (run_unit "$module"); then
       echo "failed 0" >"$work/$module/status"
       return 1
@@ -72,8 +101,9 @@ run_unit() {
   local netlist=$results/1_2_yosys.v
   local sources=("$root"/rtl/"$unit"*.sv "$root"/rtl/*pkg.sv "$root"/rtl/common/*.sv "$root"/syn/config.mk
     "$root"/syn/constraint.sdc "$root"/syn/blackbox.tcl)
-  if [ -s "$report" ] &&
-      [ -z "$(find "${sources[@]}" "${kept_netlists[@]}" "$root"/syn/timing.tcl -newer "$report" 2>/dev/null |
+  if [ -s "$report" ] && { [ -z "$model" ] || [ -s "$model" ]; } &&
+      [ -z "$(find "${sources[@]}" "${kept_netlists[@]}" "${models[@]}" "$root"/syn/timing.tcl \
+        "$root"/syn/compose.tcl "$root"/syn/describe.tcl -newer "$report" 2>/dev/null |
         head -n 1)" ]; then
     echo "synth: $unit is up to date"
     return 0
@@ -90,12 +120,30 @@ run_unit() {
       return 1
     fi
   fi
-  # Time the unit together with the netlists of its kept modules
   rm -f "$report" "$results/1_2_linked.v"
+
+  # Time a modelled unit in OpenSTA against the models of its kept modules
+  if modelled "$unit"; then
+    local libs
+    libs=$("${flow[@]}" print-WC_LIB_FILES 2>/dev/null | sed -n 's/^WC_LIB_FILES: //p')
+    mkdir -p "$(dirname "$report")"
+    if ! BKN_LIBS="$libs ${models[*]}" BKN_MODEL_CELLS="$kept" BKN_NETLIST=$netlist \
+        BKN_SDC="$root/syn/constraint.sdc" BKN_REPORT=$report \
+        BKN_PATH_REPORT=$(dirname "$report")/bkn_worst_paths.txt DESIGN_NAME=$unit \
+        sta -no_init -no_splash -exit "$root/syn/compose.tcl" >"$dir/timing.log" 2>&1; then
+      echo "synth: $unit timing failed (log $dir/timing.log)"
+      return 1
+    fi
+    echo $((SECONDS - start)) >"$dir/seconds"
+    echo "synth: $unit done"
+    return 0
+  fi
+
+  # Time the unit together with the netlists of its kept modules
   if [ -n "$kept" ]; then
     cat "$netlist" "${kept_netlists[@]}" >"$results/1_2_linked.v"
   fi
-  if ! "${flow[@]}" run RUN_SCRIPT="$root/syn/timing.tcl" RUN_LOG_NAME_STEM=bkn_timing \
+  if ! BKN_TIMING_MODEL=$model "${flow[@]}" run RUN_SCRIPT="$root/syn/timing.tcl" RUN_LOG_NAME_STEM=bkn_timing \
       >"$dir/timing.log" 2>&1; then
     echo "synth: $unit timing failed (log $dir/timing.log)"
     return 1
@@ -103,7 +151,7 @@ run_unit() {
   echo $((SECONDS - start)) >"$dir/seconds"
   echo "synth: $unit done"
 }
-export -f run_unit kept_modules
+export -f run_unit kept_modules modelled model_user
 export root work files FLOW_HOME TMPDIR
 
 # Bound every unit in time and address space, so that a unit that cannot finish fails
@@ -131,7 +179,10 @@ export SYNTH_MEMORY=${SYNTH_MEMORY:-$((6 * 1024 * 1024 * 1024))}
 # Run one unit at a time unless told otherwise, because memory is shared
 echo "synth: units $units"
 echo "synth: logs and reports under $work, ${SYNTH_TIMEOUT} s and $((SYNTH_MEMORY >> 30)) GB per unit"
-printf '%s\n' $units | xargs -P "${SYNTH_JOBS:-1}" -I{} bash -c 'limit_unit {}'
+# Print only the summary of the last runs when asked
+if [ -z "${SYNTH_SUMMARY:-}" ]; then
+  printf '%s\n' $units | xargs -P "${SYNTH_JOBS:-1}" -I{} bash -c 'limit_unit {}'
+fi
 
 # Print what was measured, and fail where a unit has no report
 status=0

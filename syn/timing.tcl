@@ -34,28 +34,7 @@ proc block_of { name } {
   return top
 }
 
-# Describe one path end as slack, logic depth, start and end
-proc describe { path_end } {
-  set path [$path_end path]
-  set pins [$path pins]
-  set start_pin [[$path start_path] pin]
-  set end_pin [lindex $pins 0]
-
-  # Count the cells between the launching and the capturing cell
-  set stages [dict create]
-  foreach pin $pins {
-    if { ![$pin is_top_level_port] } {
-      dict set stages [get_full_name [$pin instance]] 1
-    }
-  }
-  foreach pin [list $start_pin $end_pin] {
-    if { ![$pin is_top_level_port] } {
-      dict unset stages [get_full_name [$pin instance]]
-    }
-  }
-  return [format "slack %.1f depth %d start %s end %s" [expr { [$path_end slack] * 1e12 }] \
-    [dict size $stages] [get_full_name $start_pin] [get_full_name $end_pin]]
-}
+source [file join [file dirname [info script]] describe.tcl]
 
 # Count cells, macros and area per block
 puts "bkn_timing: counting cells"
@@ -129,4 +108,12 @@ foreach path $worst {
   puts $report "endpoint $path"
 }
 close $report
+
+# Write a timing model of a module that a larger unit takes as a cell. It holds the module's port
+# arcs after the buffering above, and the paths inside the module stay with this report.
+if { [info exists ::env(BKN_TIMING_MODEL)] && $::env(BKN_TIMING_MODEL) != "" } {
+  puts "bkn_timing: writing the timing model"
+  write_timing_model -scene WC -library_name $::env(DESIGN_NAME)_model \
+    -cell_name $::env(DESIGN_NAME) $::env(BKN_TIMING_MODEL)
+}
 puts "bkn_timing: done"
