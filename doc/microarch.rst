@@ -116,23 +116,24 @@ Depth and stencil unit
 
 ``bkn_zs`` has one early lane (``bkn_zs_lane``) and one late lane (``bkn_zs_late``) per quad lane. Both apply the per-sample test of ``bkn_zs_word`` and share the lane's depth and stencil ports of the tile buffer.
 
-The early lane tests a quad before dispatch. A quad whose state has ``writes_depth`` or ``may_discard``, or that finds a late quad pending at its position, leaves untested with ``late`` set, and dispatch sends it late. The lane keeps a 9-bit pending count for each of its 512 quad positions (first depth word of the quad and, at 1x, the half of that word). The count rises when a late quad leaves the early lane's input stage and falls six clocks after the order unit's retire notice with ``late`` set, which is after the quad's depth write has reached the RAM. Without a depth attachment two positions can share a count, which only demotes more quads.
+The early lane tests a quad before dispatch. It takes quads from the rasterizer through a skid buffer, so its ready comes from a register and a quad spends one more clock before the input stage. A quad whose state has ``writes_depth`` or ``may_discard``, or that finds a late quad pending at its position, leaves untested with ``late`` set, and dispatch sends it late. The lane keeps a 9-bit pending count for each of its 512 quad positions (first depth word of the quad and, at 1x, the half of that word). The count rises when a late quad leaves the early lane's input stage and falls six clocks after the order unit's retire notice with ``late`` set, which is after the quad's depth write has reached the RAM. Without a depth attachment two positions can share a count, which only demotes more quads.
 
-The late lane takes the retire beats of its lane. On the first beat of a late quad it reads the depth word (and for D32F_S8X24 the stencil word), the state and the depth plane of the beat's primitive slot, interpolates the samples with eight ``bkn_depth_sum`` instances or converts the shader's depth, and tests in the fifth clock. The planes are written from the side channel handshake (``o_prim_valid`` and ``i_prim_ready``) into a RAM per lane indexed by primitive slot. The passing mask is kept per tag for the quad's later beats.
+The late lane takes the retire beats of its lane. On the first beat of a late quad it reads the state and the depth plane of the beat's primitive slot, and one clock later the depth word (and for D32F_S8X24 the stencil word), interpolates the samples with eight ``bkn_depth_sum`` instances or converts the shader's depth, and tests in the fifth clock. The planes are written from the side channel handshake (``o_prim_valid`` and ``i_prim_ready``) into a RAM per lane indexed by primitive slot. The passing mask is kept per tag for the quad's later beats.
 
 =============  =========================================================================================
 Clock          Late lane (beat in clock 0)
 =============  =========================================================================================
-0              Depth and stencil reads at retire priority, state, plane and kept-mask lookups
-1              Words merged with the write of clock 0, depth sums start, shader depth converted
-2, 3           Depth sums
+0              State, plane and kept-mask lookups
+1              Depth and stencil reads at retire priority, depth sums start, shader depth converted
+2              Words merged with the write of clock 1, depth sums
+3              Depth sums
 4              Test, kept mask written, depth and stencil writes registered
 5              Writes reach the RAM, ``o_survivors`` is shown to blend's write stage
 =============  =========================================================================================
 
 Blend computes beside the late test and, in its write stage (clock 5 of the beat), drops the bytes of every sample that is not in ``o_survivors``. A beat of a quad that is not late sees all survivors. The order unit adds 3 clocks, so a late quad reaches the tile buffer 8 clocks after its return.
 
-The late lane holds the ports in the clock of its read and in the clock three later, because the early lane writes two clocks after its own read and a late write lands five clocks after the late read. Two tests at one quad position whose masks meet must be at least five clocks apart, since a read is merged only with the write of its own clock. Tests whose masks are disjoint may follow each other in consecutive beat clocks. The depth and stencil RAMs have a write enable per byte, and a test writes only the depth and stencil bytes of its covered samples, so the bytes of other samples that it read before an earlier test's write landed are never written back. The same holds for the stencil byte of a D24S8 sample in the depth word and for the D32F_S8X24 stencil RAM, where four samples share each 32 bits of a word. Blend follows the same rule for colour (see Blend), and both units assert it.
+The late lane holds the ports in the clock of its read (clock 1) and in clock 3, because the early lane writes two clocks after its own read and a late write lands four clocks after the late read. The read is made from the registered beat so that no path runs from the retire beat input to the RAM address output in one clock. Two tests at one quad position whose masks meet must be at least five clocks apart, since a read is merged only with the write of its own clock. Tests whose masks are disjoint may follow each other in consecutive beat clocks. The depth and stencil RAMs have a write enable per byte, and a test writes only the depth and stencil bytes of its covered samples, so the bytes of other samples that it read before an earlier test's write landed are never written back. The same holds for the stencil byte of a D24S8 sample in the depth word and for the D32F_S8X24 stencil RAM, where four samples share each 32 bits of a word. Blend follows the same rule for colour (see Blend), and both units assert it.
 
 The pending count stays per position, whatever the masks of the quads. An early quad is therefore demoted behind every pending late quad at its position, also one that shares none of its samples, and the count falls once per late quad in whatever order the quads of the position retire. Late quads of one position with disjoint masks report on ``hiz_update`` in consecutive beat clocks, each with its own samples.
 
@@ -154,7 +155,7 @@ Busy counts              128        Quads that can still move the block's range,
 
 The depth unit reports every quad whose test wrote depth on ``hiz_update``: the early lane in its compute stage on the quad's last word, and the late lane in its test clock. The two reports never meet in one clock, because they share the lane's depth write port. The lane reduces the written samples to a range in two clocks and then reads the block's quad ranges. A write that covers every sample of the quad replaces the quad's range, and a partial one widens it. The quad ranges and the lane's block range are written four clocks after the report, and a read that misses the two writes before it takes them by forwarding. Reset and the free of a slot (``slot_free``, once the store has read the tile out) mark the slot's blocks fresh in every lane. A query reads a fresh block as the start range of its own tile: the clear depth of its pass copy, converted as a shader depth, or for a loaded tile the range from 0 to the largest value of the format. For D32F that is all ones, because loaded depth is not clamped. A write into a fresh block starts from the range that the slot's prep handshake recorded. A bank takes a new layout only once all its slots are free, so all its blocks are fresh then.
 
-A lane's busy count of a block rises by the quads that the lane takes from a window (``hiz_deal``, one clock after the answer) when the window's state writes depth, and falls when the early lane passes such a quad (``hiz_release``). It also rises for every quad that leaves the early lane late, whatever its state (``hiz_raise``), and falls when the depth unit lowers that quad's pending count (``hiz_lower``), six clocks after its retire. Falls take effect four clocks after their report, in the clock in which the range write of the same quad lands, so a block whose counts read zero already holds every write reported before. The counts are read in clock 1 with the block ranges, and again in clock 5, because the windows that were between query and deal in clock 1 have been dealt since. The window one stage ahead (answered, dealt next clock) and the window two stages ahead (being dealt) are not in the counts yet. A window deals quads to exactly the blocks where it covers a sample and that it did not reject, so the unit takes these two windows' quads from their ``covered`` bits and their answers. A window that was rejected deals no quad and leaves its blocks free, so consecutive triangles over one block are each rejected. Quads dealt after clock 1 cannot have their range writes land before clock 5, so the ranges read in clock 1 hold for them.
+A lane's busy count of a block rises by the quads that the lane takes from a window (``hiz_deal``, one clock after the answer) when the window's state writes depth, and falls when the early lane passes such a quad (``hiz_release``). It also rises for every quad that leaves the early lane late, whatever its state (``hiz_raise``, registered one clock after the quad leaves the lane's input stage), and falls when the depth unit lowers that quad's pending count (``hiz_lower``), six clocks after its retire. Falls take effect four clocks after their report, in the clock in which the range write of the same quad lands, so a block whose counts read zero already holds every write reported before. The counts are read in clock 1 with the block ranges, and again in clock 5, because the windows that were between query and deal in clock 1 have been dealt since. The window one stage ahead (answered, dealt next clock) and the window two stages ahead (being dealt) are not in the counts yet. A window deals quads to exactly the blocks where it covers a sample and that it did not reject, so the unit takes these two windows' quads from their ``covered`` bits and their answers. A window that was rejected deals no quad and leaves its blocks free, so consecutive triangles over one block are each rejected. Quads dealt after clock 1 cannot have their range writes land before clock 5, so the ranges read in clock 1 hold for them.
 
 =====  ===========================================================================================
 Clock  Query (window in clock 0)
@@ -185,7 +186,7 @@ In the first phase ``cancel`` is high. The work is stopped at the ports of the b
 Unit                         While ``cancel`` is high
 ===========================  ==========================================================================================
 ``bkn_cmdq``                 Starts no fetch. A fetch in progress takes the data of the requests already taken, issues no further state read, and is then consumed from the ring (RING_HEAD advances) and counted. The binning pass becomes a stream drop unless its TLAST is already in, and PASS_DONE is not raised
-``bkn_bin_setup``            Drops the running pass's beats up to its TLAST from the clock in which ``cancel`` rises, and emits nothing
+``bkn_bin_setup``            Drops the running pass's beats up to its TLAST from the clock after ``cancel`` rises, and emits nothing after that clock
 ``bkn_mem_port``             Grants no new request except the descriptor reads of the command queue. Every address already granted is issued, its W beats are sent and its response is taken
 ``bkn_quad_dispatch``        Takes and drops every quad and primitive token and starts no quad. A quad already in its output register still leaves and returns
 ``bkn_quad_order``           Takes every return and retires its quads as usual, but sends no beat to blend
@@ -195,7 +196,7 @@ A tile store burst can only start at a grant of the memory port, which follows t
 
 The sequencer moves to the second phase once the command queue has no descriptor read open, both managers have no transaction outstanding, no quad or planes valid is up and the order unit is quiet, and all of this has held for 16 clocks. The order unit's ``o_quiet`` stands for the quads in the shader array: it is high while the shader array owes no beat and the unit's intake holds none, counted from the dispatch handshake, which also writes the quad into the order unit.
 
-In the second phase ``clear`` is high for one clock and acts as a synchronous reset of every unit except the register block, the command queue and the input buffer and pass state of bin setup. Every pool pointer, tile slot, tag, primitive slot, credit, ticket and late-Z count therefore returns to its reset value, and the units that clear a table by a walk after reset (dispatch, order and the list writer's tail table) walk again and hold their inputs until done, as after ``i_rst_n``. In the same clock the command queue frees both rendering copies and reports the cancelled passes (the rendering copies that were valid and the fetches consumed during ``cancel``) to ABORT_COUNT, and ABORT_DONE is raised in the next clock. Bin setup keeps dropping the stream up to the TLAST of each cancelled pass, so a descriptor fetched after the abort binds to the right beats.
+In the second phase ``clear`` is high for one clock and acts as a synchronous reset of every unit except the register block, the command queue and the input buffer and pass state of bin setup. Bin setup takes ``abort_t`` through a register, so it starts dropping and clears its stages one clock after the other units. The tile overlap unit may take one item from it in the clock of ``clear``, and that item is reset with the tile overlap unit. Every pool pointer, tile slot, tag, primitive slot, credit, ticket and late-Z count therefore returns to its reset value, and the units that clear a table by a walk after reset (dispatch, order and the list writer's tail table) walk again and hold their inputs until done, as after ``i_rst_n``. In the same clock the command queue frees both rendering copies and reports the cancelled passes (the rendering copies that were valid and the fetches consumed during ``cancel``) to ABORT_COUNT, and ABORT_DONE is raised in the next clock. Bin setup keeps dropping the stream up to the TLAST of each cancelled pass, so a descriptor fetched after the abort binds to the right beats.
 
 A return beat that breaks a timing rule of the return channel goes through the order unit with an empty mask, so it writes nothing and its quad retires. A beat dropped for its tag or target order ends its quad when ``last`` is set. Either way the abort that the beat starts finds every returned quad accounted for.
 
