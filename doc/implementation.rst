@@ -82,7 +82,7 @@ RAM                                                    Count   Words x bits Macr
                                                                x 256
 ``u_mem_port`` read buffers                            6       16 or 64     32x46            1                60
                                                                x 258
-``u_tri_setup.u_geometry`` FIFO                        1       23 x 563     32x46            1                13
+``u_tri_setup.u_geometry`` FIFO                        1       24 x 563     32x46            1                13
 ``u_quad_dispatch`` issue and shadow tickets           8       2,048 x 9    128x64           4                32
 ``u_quad_order`` retire tickets                        4       2,048 x 9    128x64           4                16
 ``u_quad_order`` tag tables                            4       256 x 72     128x64           2                12
@@ -165,6 +165,28 @@ Every instance of a kept module must use the default parameters, because
 one netlist serves them all. ``bkn_tri_setup`` uses ``bkn_depth_sum`` with a
 wider offset, so there it stays flattened.
 
+``bkn_zs`` is timed against models of its lanes instead. Linked flat with its
+four early and four late lanes it came to about 1.1 million instances, and the
+pre-placement buffering did not finish in 40 minutes. ``bkn_zs_lane`` and
+``bkn_zs_late`` are therefore synthesized and timed alone, and after the
+buffering their timing step writes a timing model of the module with OpenSTA's
+``write_timing_model`` (``<module>_model.lib`` beside the netlist). A model
+holds the port arcs of its module: a setup time from every input that reaches
+a register, a delay from the clock to every output that comes from a
+register, and a delay from input to output where a path runs through without
+a register. ``syn/compose.tcl`` then reads the netlist of ``bkn_zs`` with
+the eight lanes as cells of these models and times it in OpenSTA, without
+buffering of its own, against the same constraints. Its row therefore covers
+every path that enters or leaves a lane, and the paths inside a lane are
+covered by the lane's own row. In that row the column of macros counts the
+model instances. The setup times of a model are single values that do not
+depend on the input slew, so a slow slew at a lane input is not seen there.
+
+``bkn_zs`` and its two lanes together take longer than the default limit of
+one unit. Run the lanes first (``syn/synth.sh bkn_zs_lane bkn_zs_late``), so
+that the run of ``bkn_zs`` finds their models current, or raise
+``SYNTH_TIMEOUT``.
+
 Run time
 ^^^^^^^^
 
@@ -195,10 +217,137 @@ took ``bkn_quad_order`` past the memory limit.
 Results
 ^^^^^^^
 
-The first table below was timed against port delays of half the period, as
-``syn/constraint.sdc`` now sets them. The later tables were timed against
-port delays of 30% of the period, which left 40% of the period unaccounted on
-a path between units, and have not been run again.
+The table below gives the units that were synthesized on this revision, each
+with ``syn/synth.sh <unit>`` (the per-unit form of ``make synth``) against
+port delays of half the period, as ``syn/constraint.sdc`` sets them. Slack is
+in ps and area in um2. The column "Between flops" gives the slack of the worst
+path that neither starts nor ends at a port, and Time the wall clock in seconds
+of the synthesis and timing. The machine was shared with simulation builds and
+a layout run and was loaded far beyond its eight cores, so the times are
+not comparable with those of the earlier tables.
+
+=====================  =======  ======  =======  =======  =======  ==============================================================  =======  ====
+Unit                   Cells    Macros  Area     Slack    Failing  Worst path                                                      Between  Time
+                                                                                                                                   flops
+=====================  =======  ======  =======  =======  =======  ==============================================================  =======  ====
+``bkn_cmdq_abort``     85       0       10       +1377.0  0        ``i_quad_valid[2]`` to ``settle_r[0]``                          +2802.4  94
+``bkn_cmdq``           29,767   0       3,802    -88.3    1        ``i_abort[1]`` to ``o_status[3]``                               +1944.4  501
+``bkn_bin_setup``      46,026   0       6,321    +836.2   0        ``i_bin_pass[1188]`` to ``clip_y1_r[14]``                       +2081.8  463
+``bkn_tile_sched``     20,334   8       4,844    -785.8   9        ``i_rnd_valid[0]`` to ``o_slot_done[1]``                        +1639.7  218
+``bkn_tile_load``      27,603   0       3,127    -438.5   3,085    ``i_load_rd_data[152]`` to ``o_load_color_wr_data[950]``        +1582.1  1695
+``bkn_mem_port``       56,995   60      13,861   -1298.9  129      ``i_bin_wr_req[8]`` to ``o_store_wr_req_ready[1]``              +1424.8  533
+``bkn_quad_dispatch``  90,407   56      26,790   -1736.1  2,505    ``i_abort[0]`` to ``o_zs_quad_ready[0]``                        +112.7   365
+``bkn_depth_sum``      16,098   0       1,781    -826.5   65       ``i_dy[14]`` to ``sticky_any_r``                                +1067.3  370
+``bkn_tri_setup``      161,147  13      21,935   +581.6   0        ``u_scale_delay.o_data[90]`` to ``u_plane_c.sticky_any_r``      +581.6   685
+``bkn_zs_late``        179,182  5       22,605   +302.0   0        ``g_unit[2].u_sum`` result to ``o_hiz_update[529]``             +430.2   872
+``bkn_zs_lane``        100,520  2       13,435   -785.4   33       ``i_zs_stencil_rd_data[197]`` to ``o_hiz_update[529]``          +1582.6  1896
+``bkn_zs``             10,891   8       145,027  -813.7   2,120    ``i_zs_stencil_rd_data[453]`` to ``o_hiz_update[1073]``         +1596.3  51
+``bkn_blend_pixel``    33,061   0       3,595    -611.7   128      ``i_color_equation[2]`` to ``encode_value_r[13]``               +963.7   403
+``bkn_blend_f32``      20,021   0       2,247    -182.7   36       ``u_sum.sum_r[16]`` to ``o_result[10]``                         +349.0   423
+``bkn_blend``          445,091  4       50,226   -1015.6  328      ``i_retire_beat_valid`` to ``o_color_rd_addr[8]``               +270.9   1579
+=====================  =======  ======  =======  =======  =======  ==============================================================  =======  ====
+
+``bkn_depth_sum`` fails alone only from its input ports. Inside ``bkn_raster``
+and ``bkn_zs_late`` its inputs come from flops of the unit, and the linked
+timing of those units covers its instances in context. ``bkn_blend_pixel``
+and ``bkn_blend_f32`` fail alone for the same reason, from equation inputs
+that come from blend's stage registers and into a result that blend
+registers.
+
+The wrappers of ``bkn_quad_dispatch``, ``bkn_zs_lane``, ``bkn_zs_late`` and
+``bkn_tri_setup`` were stopped from outside while Yosys was still running.
+Yosys finished and wrote the netlist, and the timing was then run by
+``syn/synth.sh``, so Time gives the timing step alone for these units.
+
+Three units of this area still fail:
+
+* ``bkn_zs_lane`` (-1181.5 before, -785.4 now, 33 endpoints, second run).
+  Its compute stage tests the word that the tile buffer returns and drives
+  ``o_hiz_update`` and ``o_hiz_release_block`` from the result in the same
+  clock. The change it needs registers the update and the release of both the
+  early and the late lane together, so that they keep their order and never
+  meet in one clock, and lets hierarchical Z count its four clocks from the
+  registered report.
+* ``bkn_blend`` (-1015.6, 328 endpoints, its first run at half the period).
+  The colour word is read in the clock in which the retire beat arrives, so
+  the beat input reaches the read address output in one clock. Registering
+  the beat moves the colour write, and with it the late lane's survivors, one
+  clock later, so a quad reaches the tile buffer one clock later (9 of the
+  specification's 10 cycles for an early quad, 10 for a late 4x quad), and the
+  rules of the order unit and the store that count from the colour write must
+  be checked again. This change was not made.
+* ``bkn_cmdq`` (-683.6 before, -88.3 now, one endpoint, second run).
+  STATUS.ABORTING is the OR of the two abort phases straight from the port. It needs a register
+  of its own in ``bkn_cmdq_abort``, set with the phase, so that it does not
+  lag ABORT_DONE.
+
+``bkn_zs`` was timed as described under Kept modules, against the models of
+``bkn_zs_lane`` and ``bkn_zs_late`` (``syn/synth.sh bkn_zs``). Its cells
+include the eight model instances, and its area includes theirs. Its 20 worst
+endpoints are the lane path above, from the tile buffer's read data through an
+early lane to the hierarchical-Z update, and the other failing endpoints were
+not listed one by one. Between flops it passes, from the layout registers of
+the unit into the lanes. Whether other paths fail behind those of the early
+lane was not measured.
+
+Every failing path of the previous revision in the units below ran from an
+input port straight to an output port, or started at a port with half the
+period already used. Each was registered or moved one stage in the RTL:
+
+=====================  ======================================================  ============================================================
+Unit                   Path that failed                                        Change
+=====================  ======================================================  ============================================================
+``bkn_bin_setup``      ``i_abort`` to ``o_bin_pass_end`` and                   ``abort_t`` is taken through a register, so bin setup drops
+                       ``o_bin_tri_valid`` (-255.8)                            and clears one clock after the other units
+``bkn_tri_setup``      ``i_pair`` into the first adder of the depth plane      The accepted pair is registered before setup starts, and the
+                       (-348.4)                                                output buffers hold one more pair (24)
+``bkn_zs_lane``        ``i_layout`` and the slot ready and grants to           The raise is registered, and quads enter through a
+                       ``o_hiz_raise_valid`` (-1181.5), and to the ready       ``bkn_skid`` buffer whose ready is a register
+``bkn_zs_late``        ``i_retire_beat`` to ``o_depth_rd_addr`` (-592.6)       The depth and stencil words are read one clock after the
+                                                                               beat, from the first stage, and the test keeps its clock
+``bkn_cmdq``           ``i_ring_base`` to ``o_cmd_rd_req`` (-683.6)            The descriptor address is formed in a register one clock
+                                                                               ahead of the request
+=====================  ======================================================  ============================================================
+
+The failing paths of the other units are port to port as well, and need the
+same kind of change in their RTL:
+
+=====================  ======================================================  ============================================================
+Unit                   Failing paths                                           Change needed
+=====================  ======================================================  ============================================================
+``bkn_tile_sched``     ``i_rnd_valid`` to the slot done and prep outputs       A register on ``i_rnd_valid`` in ``bkn_tile_sched_hold``, and
+                       (-785.8 to -336.5), ``i_domain`` to ``o_domain_ready``  a registered store end pulse
+                       (-176.1), ``i_store_job_ready`` to
+                       ``o_store_end_valid`` (-53.9)
+``bkn_mem_port``       A request valid to the readies of the other requests    A ``bkn_skid`` buffer on each request input, ``abort_t``
+                       (-1298.9 to -1134.9), ``i_abort`` to the write data     through a register, and a registered issued pulse
+                       readies and read data valids (-1181.4 to -174.2),
+                       ``i_m1_axi_awready`` to ``o_bin_wr_issued`` (-99.6)
+``bkn_tile_load``      ``i_load_rd_data`` to the colour and depth write data   The unpacked beat registered before the tile buffer write
+                       of the tile buffer (-438.5, 3,085 endpoints)            port
+``bkn_quad_dispatch``  ``i_abort`` to ``o_zs_quad_ready`` (-1736.1), to the    ``abort_t`` through a register at the unit input, and
+                       parking and stall counter pulses, and into the          registered counter pulses
+                       credit count (-556.9)
+=====================  ======================================================  ============================================================
+
+The following units were not synthesized on this revision, and their last
+results are those of the earlier tables:
+
+* ``bkn_raster`` and ``bkn_raster_lane``, whose hierarchical-Z reject input now
+  goes straight into a register, were not started for lack of time.
+* ``bkn_hiz`` was started, and its Yosys run ended in ABC without a netlist
+  after its wrapper was stopped from outside.
+* ``bkn_list_reader`` reached the limit of 2,400 s in ABC, and
+  ``bkn_resolve_store`` was stopped after it started, to leave the machine's
+  cores to the units above.
+* ``bkn_tile_buffer``, ``bkn_list_writer`` and ``bkn_quad_order`` were not
+  started.
+* ``bkn_regs`` and ``bkn_tile_overlap`` have not changed since their run at
+  half the period.
+
+The previous revision's results at half the period follow. Its rows of
+``bkn_regs`` and ``bkn_tile_overlap`` stand, because neither unit has changed
+since.
 
 =====================  =======  ======  =======  =======  =======  ======================================================  =======  ====
 Unit                   Cells    Macros  Area     Slack    Failing  Worst path                                              Between  Time
@@ -215,20 +364,9 @@ Unit                   Cells    Macros  Area     Slack    Failing  Worst path   
 
 ``bkn_regs`` was run after its read data and error response were moved into
 flops (before that change it failed by 147 ps from ``i_psel`` to
-``o_pslverr``). The failing paths of ``bkn_bin_setup`` run from the abort
-input to two outputs without a register, and those of ``bkn_zs_lane`` from
-the layout input to the hierarchical-Z outputs. Such a path gets no time under
-the even split and must be registered. ``bkn_tri_setup`` fails from its pair
-input into the first adder of the plane arithmetic, which now has half the
-period instead of 70%. ``bkn_depth_sum`` fails alone only because its inputs
-come from flops inside the units that instantiate it. ``bkn_zs`` itself has no
-result: with its early and late lanes and its interpolators kept as separate
-netlists, the netlist was written, but the pre-placement buffering of the
-linked design (about 1.1 million instances) did not finish within the 40-minute
-limit. The units that the ordering, hierarchical-Z, retire and store changes
-touched have not been run again.
+``o_pslverr``).
 
-The earlier figures below come from ``make synth`` (``syn/synth.sh``) at the slow corner,
+The earlier figures below come from ``make synth`` (``syn/synth.sh``) at port delays of 30% of the period, which left 40% of the period unaccounted on a path between units. They were taken at the slow corner,
 3,125 ps, before placement and after the pre-placement buffering. Slack is in
 ps and area in um2. Each unit's row gives its worst path, and the column
 "Between flops" the slack of its worst path that neither starts nor ends at a
