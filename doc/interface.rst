@@ -463,6 +463,8 @@ A free or independent quad reaches the tile buffer within 10 cycles of its last 
 
 A beat of a dependent quad that returns before its quad's turn is parked, and a beat whose quad has an earlier beat parked is parked behind it. In its turn a parked quad becomes ready, and its beats retire in target order. Each lane keeps one queue of ready parked beats, in the order in which their quads became ready. A ready beat with an interval of one clock starts in any clock in which no beat arrives on its lane and no earlier beat's interval is still running, and a longer one starts only inside the reserved clocks of a frame and must end with the frame. Blend reads a stored word when a beat enters and writes it at the end of the pipeline, and it writes only the samples that the beat covers. A beat of a dependent quad therefore enters the retire pipeline at least 5 clocks after the last earlier beat of the same position and target whose samples meet its own, and a ready parked beat waits for that. A beat of disjoint samples can enter right behind it. A free quad never meets this spacing, because its position has no quad pending, and an independent quad needs none, because its samples are disjoint from those of every earlier quad still in flight there. A ready parked beat enters the retire pipeline within 64 x (p + 1) + 6 clocks of becoming ready, which is its quad's turn, or its own return for a beat parked behind an earlier beat of a quad whose turn has come. Here p is the number of ready parked beats ahead of it in its lane at that time. The beat reaches the tile buffer 5 clocks after it enters. Of the 6 clocks, 3 are the spacing behind the last earlier beat whose samples meet its own. The ordering model document gives the proof.
 
+A quad that fails the early depth or stencil test, or that hierarchical Z rejects, is not dispatched and holds nothing back. A side channel beat whose quads on a lane all fail, or that has no quad there, is closed on that lane no later than when the lane reaches the 127th beat after it. A lane with nothing to dispatch therefore never reaches the 240 open beats of Primitive side channel, and never holds back the side channel or the other lanes, whatever the parking credits and the pending quads.
+
 The shader array may return a quad from the clock after its dispatch handshake on.
 
 Tile store timing

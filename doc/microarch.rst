@@ -60,7 +60,7 @@ Channel             Producer                 Consumer                  Payload  
 ``hiz_release``     zs                       hiz                       ``block_t``         Pulse per lane. The early lane has passed a quad of a depth-writing state
 ``hiz_raise``       zs                       hiz                       ``block_t``         Pulse per lane. A quad left the early lane late
 ``hiz_lower``       zs                       hiz                       ``block_t``         Pulse per lane. A late quad's pending count fell
-``zs_quad``         zs                       quad_dispatch             ``zs_quad_t``       Per lane, after the early test. Killed quads are not forwarded
+``zs_quad``         zs                       quad_dispatch             ``zs_quad_t``       Per lane, after the early test. Killed quads are not forwarded, except as markers
 ``issue``           quad_dispatch            quad_order                ``issue_t``         Pulse per lane. Written into the tag table at dispatch
 ``retire``          quad_order               quad_dispatch, zs         ``retire_t``        Pulse per lane. Frees the tag, credits and primitive reference
 ``credit_return``   quad_order               quad_dispatch             ``credit_count_t``  Level per lane. Credits given back this clock by quads that can no longer park
@@ -84,7 +84,7 @@ Payload conventions
 - The pool fields of ``domain_t`` and ``release_t`` count 512-byte pool units from ``pool_base``, and an end is exclusive. Releases come in domain order. The list writer takes ``i_bin_pass`` at the first beat of a pass and holds ``o_bin_hits_ready`` low after the pass's end token until ``o_bin_done``.
 - A ``retire_beat`` carries the quad's tag, its first and last beat flags, the ``late`` flag and, on the first beat, the shader's depth and discard bits. Its mask is the dispatched mask less the discarded pixels, and the order unit keeps that mask for the quad's later beats. For a late quad the depth unit runs the late test on the first beat, keeps the passing mask per lane and tag, and applies it to the later beats, so blend writes only samples that passed. ``retire.late`` lets the depth unit count the late quads still pending at each position.
 - ``domain.segment`` marks a frame-binning domain that pool exhaustion ended. Its ``large_x0`` to ``large_y1`` give the union of the tile boxes of the domain's large primitives, inclusive, and the box is empty when ``large_x0`` is greater than ``large_x1``. A job with ``segment_final`` low stores every sample of every target and of depth-stencil unresolved to scratch and writes no target. A job with ``loaded`` high fills its slot from scratch instead of from the clear value or the target.
-- ``prim_sequence`` counts primitive tokens from 0 after reset and wraps. The rasterizer holds a quad while its token is still in the rasterizer's token queue, so dispatch always sees a primitive's token before its quads. A tile token carries the sequence of the last token issued before it. The rasterizer is never more than 15 tokens ahead of the tokens that dispatch has taken, so at most 240 primitives are open at once. A lane can trail the taken tokens by up to those 240, so the rasterizer decides a quad's release from the number of queued tokens and not from the sign of the 8-bit distance. When the rasterizer issues a token, every lane that gets no quad with it, and whose last item carries a sequence 64 or more below the token's, receives a marker (``PAIR_MARKER``, no samples) carrying the token's sequence, so consecutive items on a lane differ by at most 64.
+- ``prim_sequence`` counts primitive tokens from 0 after reset and wraps. The rasterizer holds a quad while its token is still in the rasterizer's token queue, so dispatch always sees a primitive's token before its quads. A tile token carries the sequence of the last token issued before it. The rasterizer is never more than 15 tokens ahead of the tokens that dispatch has taken, so at most 240 primitives are open at once. A lane can trail the taken tokens by up to those 240, so the rasterizer decides a quad's release from the number of queued tokens and not from the sign of the 8-bit distance. When the rasterizer issues a token, every lane that gets no quad with it, and whose last item carries a sequence 64 or more below the token's, receives a marker (``PAIR_MARKER``, no samples) carrying the token's sequence, so consecutive items on a lane differ by at most 64. The early depth and stencil lane drops a quad whose samples all fail, unless the last item it sent on carries a sequence 64 or more below the quad's. It then sends the quad on as a marker with the quad's sequence. Consecutive items at dispatch therefore differ by at most 127, and a lane whose quads all fail the early test still closes its tokens well inside the 240.
 
 Memory clients
 ^^^^^^^^^^^^^^

@@ -501,16 +501,31 @@ module bkn_zs_lane
   end
 
   // Forward surviving quads and every tile token
-  logic     push;
-  logic     push_ready;
-  zs_quad_t push_data;
+  logic       push;
+  logic       push_ready;
+  zs_quad_t   push_data;
+  logic       marker;
+  logic [7:0] sent_sequence_r;
 
+  // Send a failed quad on as a marker once the lane has sent nothing for MARKER_SPAN tokens.
+  // Dispatch closes a lane's old tokens only from the items that reach it, so a lane whose quads
+  // all fail the early test would otherwise hold back every later token.
+  assign marker = (compute_r.quad.kind == PAIR_TRIANGLE) && (result_mask == '0)
+      && (8'(compute_r.quad.prim_sequence - sent_sequence_r) >= 8'(bkn_raster_pkg::MARKER_SPAN));
   assign push = compute_valid_r && compute_r.last_word
-      && ((compute_r.quad.kind != PAIR_TRIANGLE) || (result_mask != '0));
+      && ((compute_r.quad.kind != PAIR_TRIANGLE) || (result_mask != '0) || marker);
   assign drop = compute_valid_r && compute_r.last_word && !push;
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sent_sequence_r <= '0;
+    end else if (push) begin
+      sent_sequence_r <= compute_r.quad.prim_sequence;
+    end
+  end
+
   always_comb begin
-    push_data.kind = compute_r.quad.kind;
+    push_data.kind = marker ? PAIR_MARKER : compute_r.quad.kind;
     push_data.job = compute_r.quad.job;
     push_data.qx = compute_r.quad.qx;
     push_data.qy = compute_r.quad.qy;

@@ -95,6 +95,9 @@ module tb_zs;
   int           ready_percent;
   int           raster_percent;
   int           positions_used;
+  int           prims_max;
+  int           fail_run;
+  int           expect_markers;
   longint       max_cycles;
 
   // Tile buffer model, byte arrays per lane
@@ -128,6 +131,8 @@ module tb_zs;
   item_t     lane_items           [     LANES] [$];
   zs_quad_t  expected             [     LANES] [$];
   int        expected_tile        [     LANES] [$];
+  logic      [7:0] sent_sequence  [     LANES];
+  int        markers;
   tile_t     tiles                [int];
   int        tiles_made;
   int        tiles_finished;
@@ -264,6 +269,15 @@ module tb_zs;
         state.back.reference  = 8'(rng.range(0, 3));
         states[copy][index]   = state;
       end
+
+      // Keep the last state failing every early test, for runs of failed quads
+      if (fail_run != 0) begin
+        state_t never;
+        never = '0;
+        never.depth_enable = 1'b1;
+        never.depth_func = FUNC_NEVER;
+        states[copy][STATES_USED-1] = never;
+      end
     end
   endtask
 
@@ -394,6 +408,10 @@ module tb_zs;
       front = rng.chance(50);
       late  = rng.chance(8);
       count = rng.range(1, 6);
+      if (prim >= 8 && prim < 8 + fail_run) begin
+        state = STATES_USED - 1;
+        late  = 1'b0;
+      end
       for (int index = 0; index < count; index++) begin
         item_t item;
         int    pick;
@@ -465,6 +483,7 @@ module tb_zs;
     result.late = quad.late;
     if (quad.kind != PAIR_TRIANGLE) begin
       if (quad.kind == PAIR_TILE_END) tiles[item.tile].lanes_out++;
+      sent_sequence[lane] = quad.prim_sequence;
       expected[lane].push_back(result);
       expected_tile[lane].push_back(item.tile);
       return;
@@ -542,10 +561,14 @@ module tb_zs;
       end
     end
     tiles[item.tile].quads_left--;
+    // Expect a marker in place of a failed quad when the lane has sent nothing for a marker span
     if (result.mask == '0) begin
       quads_killed++;
-      return;
+      if (8'(quad.prim_sequence - sent_sequence[lane]) < 8'(bkn_raster_pkg::MARKER_SPAN)) return;
+      result.kind = PAIR_MARKER;
+      markers++;
     end
+    sent_sequence[lane] = quad.prim_sequence;
     expected[lane].push_back(result);
     expected_tile[lane].push_back(item.tile);
   endtask
@@ -744,7 +767,7 @@ module tb_zs;
             && rng.chance(
                 20
             )) begin
-          make_tile(slot, copy, rng.range(1, 40));
+          make_tile(slot, copy, rng.range(1, prims_max));
         end
         continue;
       end
@@ -815,8 +838,8 @@ module tb_zs;
       end
     end
     $display(
-        "[%s] %0d tiles in %0d cycles: %0d quads in, %0d out, %0d killed, %0d late; %0d samples tested, %0d killed",
-        label, tiles_wanted, cycle - start, quads_in, quads_out, quads_killed, quads_late,
+        "[%s] %0d tiles in %0d cycles: %0d quads in, %0d out, %0d killed (%0d sent on as markers), %0d late; %0d samples tested, %0d killed",
+        label, tiles_wanted, cycle - start, quads_in, quads_out, quads_killed, markers, quads_late,
         samples_tested, samples_killed);
     $display(
         "[%s] %0.2f quads per clock over four lanes (grant %0d%%, ready %0d%%, raster valid %0d%%)",
@@ -848,6 +871,7 @@ module tb_zs;
       expected[lane].delete();
       expected_tile[lane].delete();
       pending_key[lane].delete();
+      sent_sequence[lane] = '0;
     end
     tiles.delete();
     for (int slot = 0; slot < TILE_SLOTS; slot++) slot_tile[slot] = -1;
@@ -863,6 +887,9 @@ module tb_zs;
     if (!$value$plusargs("ready_percent=%d", ready_percent)) ready_percent = 80;
     if (!$value$plusargs("raster_percent=%d", raster_percent)) raster_percent = 80;
     if (!$value$plusargs("positions=%d", positions_used)) positions_used = 6;
+    if (!$value$plusargs("prims_max=%d", prims_max)) prims_max = 40;
+    if (!$value$plusargs("expect_markers=%d", expect_markers)) expect_markers = 0;
+    if (!$value$plusargs("fail_run=%d", fail_run)) fail_run = 0;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2000000;
     rng = new(seed_name);
     $display("depth and stencil test, mode %s, seed %s", mode, seed_name);
@@ -883,6 +910,7 @@ module tb_zs;
     for (int lane = 0; lane < LANES; lane++) begin
       last_write_addr[lane]  = -1;
       last_write_cycle[lane] = 0;
+      sent_sequence[lane]    = '0;
     end
 
     make_states();
@@ -933,6 +961,9 @@ module tb_zs;
         reads_granted, depth_writes, stencil_writes, same_word_backtoback);
     if (same_word_backtoback == 0 && mode != "reset")
       fail("no back-to-back writes to one word, forwarding untested");
+    $display("%0d failed quads sent on as markers", markers);
+    if (markers < expect_markers)
+      fail($sformatf("%0d markers, expected at least %0d", markers, expect_markers));
     $display("TEST PASSED");
     $finish;
   end

@@ -31,6 +31,14 @@ zs_rate_FILES := $(ZS_FILES)
 zs_rate_ARGS  := +seed_name=zs_full_rate +mode=random +tiles=40 +positions=64 +grant_percent=100 \
   +ready_percent=100 +raster_percent=100
 
+# Tiles of up to 250 primitives with a run of 200 that fail every early test, so that failed
+# quads go on as markers
+UNIT_TESTS += zs_markers
+zs_markers_TOP   := tb_zs
+zs_markers_FILES := $(ZS_FILES)
+zs_markers_ARGS  := +seed_name=zs_long_tiles +mode=random +tiles=12 +positions=2 +prims_max=250 \
+  +fail_run=200 +expect_markers=4
+
 ZS_LATE_FILES := $(ZS_FILES:dv/unit/zs/tb_zs.sv=dv/unit/zs/tb_zs_late.sv)
 ZS_LATE_EXTRA = -Idv/model $(BUILD)/model/libbkn_model.a
 
