@@ -17,9 +17,10 @@ module tb_quad_order;
   localparam int unsigned SPACING_HOLD = 3;
 
   // Idle lane markers as the rasterizer makes them: a lane gets a marker with a token that is
-  // MARKER_SPAN after its last item, and the marker can lead the token channel by no more than
-  // the rasterizer's token queue
-  localparam int MARKER_SPAN = 64;
+  // marker_span after its last item, and the marker can lead the token channel by no more than
+  // the rasterizer's token queue. The span is 64 from the rasterizer and up to 127 behind the
+  // early test, which sends failed quads on as markers.
+  int marker_span = 64;
   localparam int MARKER_LEAD = 4;
 
   // Clock, reset and the two units
@@ -450,7 +451,7 @@ module tb_quad_order;
           used[(positions[index]%64%2)+2*(positions[index]/64%2)] = 1;
         end
         for (int lane = 0; lane < LANES; lane++) begin
-          if (!used[lane] && head.prim - lane_last[lane] >= MARKER_SPAN) begin
+          if (!used[lane] && head.prim - lane_last[lane] >= marker_span) begin
             item_t marker;
             marker = new_item(PAIR_MARKER, tile, copy, slot, tile_x, tile_y);
             marker.prim = head.prim;
@@ -458,7 +459,7 @@ module tb_quad_order;
             lane_items[lane].push_back(marker);
             markers_made++;
           end
-          if (used[lane] || head.prim - lane_last[lane] >= MARKER_SPAN) lane_last[lane] = head.prim;
+          if (used[lane] || head.prim - lane_last[lane] >= marker_span) lane_last[lane] = head.prim;
         end
       end
       for (int index = 0; index < count; index++) begin
@@ -1471,6 +1472,7 @@ module tb_quad_order;
     if (!$value$plusargs("expect_independent=%d", expect_independent)) expect_independent = 0;
     if (!$value$plusargs("expect_parked_min=%d", expect_parked_min)) expect_parked_min = -1;
     if (!$value$plusargs("expect_parked_max=%d", expect_parked_max)) expect_parked_max = -1;
+    if (!$value$plusargs("marker_span=%d", marker_span)) marker_span = 64;
     rng = new(seed_name);
     $display("quad order test, mode %s, seed %s, %0d tags, %0d primitive slots, latency %0d to %0d",
              mode, seed_name, TB_TAGS, TB_PRIM_SLOTS, latency_min, latency_max);
@@ -1582,7 +1584,8 @@ module tb_quad_order;
         make_tile(0, 1, 300, 3, 3, 1'b0, 4'hF, 3);
         tile_target = 1;
         run_traffic("idle_lane");
-        $display("[idle_lane] 300 primitives, %0d idle lane markers in the stimulus", markers_made);
+        $display("[idle_lane] 300 primitives, %0d idle lane markers in the stimulus, %0d tokens apart",
+                 markers_made, marker_span);
         if (markers_made == 0) fail("no idle lane markers in the stimulus");
       end
       "abort": begin

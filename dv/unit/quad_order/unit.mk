@@ -50,6 +50,13 @@ quad_order_idle_lane_TOP   := tb_quad_order
 quad_order_idle_lane_FILES := $(QUAD_ORDER_FILES)
 quad_order_idle_lane_ARGS  := +seed_name=order_idle_lane +mode=idle_lane +max_cycles=200000
 
+# An idle lane with markers as far apart as the early test can leave them
+UNIT_TESTS += quad_order_idle_lane_wide
+quad_order_idle_lane_wide_TOP   := tb_quad_order
+quad_order_idle_lane_wide_FILES := $(QUAD_ORDER_FILES)
+quad_order_idle_lane_wide_ARGS  := +seed_name=order_idle_lane_wide +mode=idle_lane +marker_span=127 \
+  +max_cycles=200000
+
 UNIT_TESTS += quad_order_reverse_one
 quad_order_reverse_one_TOP   := tb_quad_order
 quad_order_reverse_one_FILES := $(QUAD_ORDER_FILES)
