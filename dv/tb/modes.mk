@@ -128,3 +128,11 @@ top_hiz_pass_change_FILES = $(TB_TOP_FILES)
 top_hiz_pass_change_ARGS := +test=hiz_pass_change +seed_name=hiz_mode_change
 top_hiz_pass_change_EXTRA = $(TB_MODEL_EXTRA)
 test-top_hiz_pass_change: $(BUILD)/model/libbkn_model.a
+
+# Modes: triangles that fail the early test on every lane for more tokens than dispatch keeps open
+TOP_TESTS += top_failed_lanes
+top_failed_lanes_TOP := tb_top
+top_failed_lanes_FILES = $(TB_TOP_FILES)
+top_failed_lanes_ARGS := +test=failed_lanes +seed_name=failed_lanes_near_clear
+top_failed_lanes_EXTRA = $(TB_MODEL_EXTRA)
+test-top_failed_lanes: $(BUILD)/model/libbkn_model.a

@@ -372,9 +372,11 @@ module tb_top;
     if (rst_n && test_name == "pass_change" && watchdog.cycle >= progress_next) begin
       progress_next = watchdog.cycle + 20000;
       note("pass_change", $sformatf(
-           "cycle %0d: %0d beats taken, %0d passes ended, %0d quads in flight, %0d parking credits in use, last progress at %0d",
+           "cycle %0d: %0d beats taken, %0d passes ended, %0d quads in flight, %0d parking credits in use, %0d tokens taken, lanes closed to %0d/%0d/%0d/%0d, last progress at %0d",
            watchdog.cycle, beats_accepted, last_beats_accepted, shader.in_flight(),
-           dut.u_quad_dispatch.credits_r, watchdog.last_progress));
+           PARK_CREDITS - int'(dut.u_quad_dispatch.credits_r), dut.u_quad_dispatch.tokens_r,
+           dut.u_quad_dispatch.closed_r[0], dut.u_quad_dispatch.closed_r[1],
+           dut.u_quad_dispatch.closed_r[2], dut.u_quad_dispatch.closed_r[3], watchdog.last_progress));
       note("pass_change", $sformatf(
            "  ready/valid: job %b/%b prep %b/%b pair %b/%b setup %b/%b token %b/%b raster %b/%b depth %b/%b dispatch %b/%b, slots ready %h",
            dut.job_valid, dut.job_ready, dut.prep_valid, dut.prep_ready, dut.pair_valid,
@@ -3310,10 +3312,12 @@ module tb_top;
       register_read(REG_PASS_DONE_COUNT, data);
       done_before = data;
       register_write(REG_IRQ_STATUS, 32'h7f);
+      change_figures_clear();
 
       // Submit each pass and stream it
       for (int p = 0; p < 2; p++) begin
         int lasts = last_beats_accepted + 1;
+        longint unsigned submitted = watchdog.cycle;
         current_pass = passes[p];
         if (pass_builder::load(passes[p], states[p], ring_tail, random) != 0)
           fail("pass_change", "the model refused a descriptor");
@@ -3329,6 +3333,8 @@ module tb_top;
         foreach (beats[p][i]) vertex.push(beats[p][i]);
         while (last_beats_accepted < lasts) @(posedge clk);
         void'(bkn_dpi_finish_pass());
+        note("pass_change", $sformatf("round %0d: pass %0d's %0d beats accepted %0d cycles after its ring tail write",
+             round, p, beats[p].size(), watchdog.cycle - submitted));
 
         // Learn the copy of the first pass from its quads in flight
         if (p == 0) begin
@@ -3386,6 +3392,13 @@ module tb_top;
         fail("pass_change", $sformatf(
              "LAST_PASS_ID 0x%0h, expected 0x%0h", data, passes[1].pass_id));
       passes_done += 2;
+      for (int p = 0; p < 2; p++) begin
+        int unsigned copy = (p == 0) ? old_copy : 1 - old_copy;
+        note("pass_change", $sformatf(
+             "round %0d: pass %0d issued %0d quads from cycle %0d to %0d, %0d of them with credits, %0d beats parked",
+             round, p, change_quads[copy], change_first[copy], change_last[copy],
+             change_dependent[copy], change_parked[copy]));
+      end
       for (int p = 0; p < 2; p++) void'(check_images(passes[p]));
     end
   endtask
@@ -3817,7 +3830,9 @@ module tb_top;
     if (rst_n && group_active) begin
       for (int lane = 0; lane < LANES; lane++) begin
         if (quad_valid[lane] && quad_ready[lane]) begin
-          int unsigned index = shader.planes[quad[lane].prim_slot].prim_id[27:24];
+          // Declare the index automatic, because an initializer of a static variable in an always
+          // block runs only once
+          automatic int unsigned index = shader.planes[quad[lane].prim_slot].prim_id[27:24];
           if (index < group_size && group_first_dispatch[index] == 0)
             group_first_dispatch[index] = cycle;
         end
@@ -4291,6 +4306,7 @@ module tb_top;
 
   `include "tb_top_layout.svh"
   `include "tb_top_strip.svh"
+  `include "tb_top_pass.svh"
 
   initial begin
     int unsigned step = 0;
@@ -4321,6 +4337,8 @@ module tb_top;
     end else if (test_name == "hiz_pass_change") begin
       test_hiz_pass_change();    end else if (test_name == "pass_change") begin
       test_pass_change();
+    end else if (test_name == "failed_lanes") begin
+      test_failed_lanes();
     end else if (test_name == "regs_counters") begin
       test_spec_regs();
     end else if (test_name == "hiz" || test_name == "incremental_hits" ||
