@@ -300,10 +300,13 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - passes
    * - top_pass_change
      - A 4x pass followed by a 1x RGBA8 pass (interval 1) submitted while the first has quads in flight, in three rounds: a one-tile 4x RGBA8 pass (interval 2), a 128 x 96 one, and a one-tile 4x RGBA16F pass (interval 4). Both images are checked
-     - fails, listed. The one-tile passes have 400 triangles, so that they still render while the 1x pass is binned and its lists are read. Rounds 0 and 1 reach the case with 51 and 135 quads in flight. In round 2 the one-tile RGBA16F pass takes about 207,000 cycles to accept its stream and the 1x pass after it stops making progress (watchdog)
+     - fails, listed. The one-tile passes have 400 triangles, so that they still render while the 1x pass is binned and its lists are read. Rounds 0 and 1 reach the case with 73 and 141 quads in flight. In round 0 the 4x pass takes its stream in 4,549 cycles and issues 2,486 quads, 1,972 of them with credits. In round 2 the RGBA16F pass takes its stream in 811 cycles, but hierarchical Z and the early test reject nearly all of its scene. It never has 8 quads in flight and completes before the 1x pass is submitted, so the case is not reached and the 1x pass takes copy 0. The test prints every stream time in cycles. The time stamps at the start of its lines count 10 per clock
    * - top_hiz_pass_change
      - Two passes submitted back to back with new modes, the second rendering while the first stores: a 4x D32F_S8X24 pass of 32x16 tiles with GREATER and GEQUAL behind a clear value of 0.75, then a 1x D24S8 pass of 16x16 tiles with LESS and LEQUAL behind 0.25, each with 120 flat triangles behind the clear value and 24 drawn over it, on 64 x 64. Three rounds: hierarchical Z on in both passes, off in the second, off in the first. Both images are checked against the model, the second pass's first dispatch must come before the first pass's last store burst, and PERF_HIZ_REJECTS must rise by exactly the covered (triangle, block) pairs of the passes with hierarchical Z on
-     - fails, listed
+     - passes. The second pass dispatches 548, 550 and 578 cycles before the first pass's last store burst, and PERF_HIZ_REJECTS rises by 623, 357 and 294 as predicted
+   * - top_failed_lanes
+     - One 16x16 tile at 1x behind a clear depth of 0.25 with hierarchical Z off: 300 triangles over the tile at 0.5 with LESS fail the early test on every lane, then two squares in front are drawn. This is more tokens than dispatch keeps open, so every lane must close them with no quad to dispatch (Return timing and parking). The image and lists are checked, no quad of the failing state may be dispatched, and no lane may trail the taken tokens by 240
+     - passes (92 quads dispatched, lanes at most 77 tokens behind)
    * - top_layout_linear
      - Eight passes of 88 x 72 pixels, so that the last block row and column are partial, with two targets of different formats. Target 0 takes each of the four formats with D24S8 and again with D32F_S8X24, at 1x, 2x and 4x and every tile size. Each pass loads one target and clears the other, and loads depth in half of them, over preloaded noise. Every surface is stored and compared bit for bit, linear layouts
      - passes
@@ -487,7 +490,7 @@ Corner cases of the requirements
    * - 64 quads at one position, returned in reverse order
      - top_order_reverse
    * - A pass changing modes while the previous one stores
-     - top_pass_modes, top_pass_overlap, top_pass_change
+     - top_pass_modes, top_pass_overlap, top_pass_change, top_hiz_pass_change
    * - A tile whose every fragment is discarded
      - top_pass_discard (one target), top_order_discard (two and four targets, stencil, shader depth), top_discard_d32f (2x, D32F_S8X24)
 
