@@ -470,7 +470,7 @@ Tile store timing
 
 A tile's store starts when its last quad has retired. Its first write burst is presented on the AW channel of a manager (AWVALID) within 40 clocks of the later of the tile's last retire and its tile end (see the note below). A quad retires when its last beat reaches the tile buffer. A quad that was not parked does so within 10 clocks of its last return beat, so when it is the tile's last quad to retire the burst follows that beat within 50 clocks. A parked quad retires within the bound of Return timing and parking. The 40 clocks hold when at most two tiles finish in the same clock, no binning write is waiting at the memory port and the memory takes every W beat when it is presented. A flush write does not delay them, because a tile's first burst is granted beside a waiting flush write while fewer than two first store bursts of its manager are unanswered.
 
-The first burst of a tile passes every burst of older tiles that the store has read but not yet presented, and a manager grants a tile store only while at most one tile store burst granted there is still waiting for its last W beat. For a linear surface, from the last retire to AWVALID it takes at most 38 clocks. The slot's completion comes 3 clocks before its last write lands, and the slot then waits 6 clocks. An older burst that the store engine started before the completion holds it for at most 2 clocks more. The tile's first burst reads for up to 8 clocks, then takes 1 clock of capture, 6 of averaging and 2 to queue its request. At the memory port up to three bursts of at most four beats each can go ahead of it on its manager (one still sending data, one already presented by its own engine and one of the other engine), which takes up to 14 clocks, and AWVALID follows its grant by 1 clock. Store reads of depth and stencil never wait for the depth tests, so the same sum holds when the tile's first burst reads depth, as in a pass whose every target is discarded. A stored row of more than four beats (RGBA16F and D32F_S8X24 at a tile width of 32) is written as two bursts, the first of four beats. A blocked surface is stored in whole granules of 8 beats (see Target and depth layouts). Such a burst reads for 16 clocks when its beats take two words per lane (a 4-byte format at 2x or 4x, and RGBA16F at 4x), and up to three such bursts can go ahead of the first burst at the memory port, so the 40 clocks are not given for a tile whose first burst is of a blocked surface. The store also starts no burst of a pass copy while 64 bursts of that copy wait for their acknowledgement, and the sum assumes fewer.
+The first burst of a tile passes every burst of older tiles that the store has read but not yet presented, and a manager grants a tile store only while at most one tile store burst granted there is still waiting for its last W beat. For a linear surface, from the last retire to AWVALID it takes at most 38 clocks. The slot's completion comes 3 clocks before its last write lands, and the slot then waits 6 clocks. An older burst that the store engine started before the completion holds it for at most 2 clocks more. The tile's first burst reads for up to 8 clocks, then takes 1 clock of capture, 6 of averaging and 2 to queue its request. At the memory port up to three bursts of at most four beats each can go ahead of it on its manager (one still sending data, one already presented by its own engine and one of the other engine), which takes up to 14 clocks, and AWVALID follows its grant by 1 clock. Store reads of depth and stencil never wait for the depth tests, so the same sum holds when the tile's first burst reads depth, as in a pass whose every target is discarded. A stored row of more than four beats (RGBA16F and D32F_S8X24 at a tile width of 32) is written as two bursts, the first of four beats. A blocked surface is stored in whole granules of 8 beats (see Target and depth layouts). A granule of a 4-byte format is read on both pairs of lanes at once, in at most 8 clocks. An 8-byte granule reads for up to 16 clocks when its beats take two words per lane (RGBA16F at 4x), and up to three such bursts can go ahead of the first burst at the memory port, so the 40 clocks are not given for a tile whose first burst is of a blocked surface. The store also starts no burst of a pass copy while 64 bursts of that copy wait for their acknowledgement, and the sum assumes fewer.
 
 Note that a tile ends only when the rasterizer has finished its last triangle. When the last triangles of a tile send no quad to the shader array (their quads are killed by the early depth test or cover no sample), the 40 clocks count from the later of the last retire and the tile's end reaching the order unit (Baikonur-TBR microarchitecture, "Tile buffer").
 

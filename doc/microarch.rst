@@ -247,6 +247,8 @@ Within a slot, a lane's quads of the tile are numbered in raster order of the la
 
 Each colour bank of a lane is built from 16 part RAMs, one per smallest slot (32 words), and every part has its own read and write port. A slot of a larger footprint takes several whole parts, so no two slots share a part. Requests of one clock meet only when they address the same part, and there retire has priority over store reads and load writes. A slot that is being stored or loaded has no quad in flight, so its colour store reads and load writes are granted in every clock in which they are made, however busy the other slots of the bank are. The parts are 1R1W arrays of 32 words in 32-bit write groups.
 
+Each lane has two colour store read ports. The second (``store_color2_rd``) is granted in a part that neither the retire read nor the first store read asks for in that clock, and it uses that part's own read port, so it adds no RAM. In a slot of two or more parts, word ``w`` of the slot lies in the part of the slot whose lowest index bit is w[0] xor w[1], and the part's word keeps the slot's own lowest part bit in place of w[0]. The two words of a store step pair (``w`` and ``w`` + 1, or ``w`` and ``w`` + 2) therefore lie in different parts and are read in one clock. The mapping depends on the bank's layout, which is taken only while every slot of the bank is free (see Passes in flight), so no stored word is read under another mapping. Slots of one part keep the plain mapping, and there both store ports read one part, so the second port is granted only when the two store reads are in different slots.
+
 A depth or stencil bank is one RAM and a mirror of it. Every write goes to both, the early and late tests read the RAM and the store reads the mirror, so a depth or stencil store read is granted in every clock in which it is made, however many tests the other slots of the bank run. A shared port could not give that, because a late test cannot wait and quads can retire in a bank without pause. Parts per slot, as colour has, would also separate the store from the tests, but a part of the smallest slot holds 8 depth words and 2 stencil words per lane, which would be built of flops at far more area than the 40 KB of mirror macros. Load writes wait for early and late depth writes to the same RAM. The store assembles each 8-byte D32F_S8X24 pixel from two captures, the depth capture writing bytes 0 to 3 and the stencil capture byte 4.
 
 Blend
@@ -287,9 +289,13 @@ The interval of a late 4x beat already includes the clock of its second depth wo
 Resolve and store
 -----------------
 
-A finished slot waits six clocks after ``slot_done`` so that its last blend writes have landed, and then joins the store. Two engines write it out, each with its own request and data channel into the memory port. An engine works one burst at a time. Every beat of a burst takes its pixels from one tile row or two neighbouring rows, whose quads lie on lanes 0 and 1 or on lanes 2 and 3, so the engine reads the words of each beat from one pair of lanes, one word per lane and clock, assembles the 32-byte beat, and requests the burst once all its beats are queued. A newly finished slot is taken ahead of the bursts of older slots, so two slots that finish in one clock start at once, one on each engine.
+A finished slot waits six clocks after ``slot_done`` so that its last blend writes have landed, and then joins the store. Two engines write it out, each with its own request and data channel into the memory port. An engine works one burst at a time. Every beat of a burst takes its pixels from one tile row or two neighbouring rows, whose quads lie on lanes 0 and 1 or on lanes 2 and 3, so the engine reads the words of each beat from one pair of lanes, assembles the 32-byte beat, and requests the burst once all its beats are queued. A newly finished slot is taken ahead of the bursts of older slots, so two slots that finish in one clock start at once, one on each engine.
 
-Bursts of a linear surface are tile rows, and the engines take them in pairs of rows: engine 0 rows 4k and 4k+1, engine 1 rows 4k+2 and 4k+3, so each engine stays on its own pair of lanes. A burst of a blocked surface is one granule, four rows of a 16-pixel block column for a 4-byte format and two rows for an 8-byte one. The engines take the granule rows of a slot in turn, engine 0 the even ones and engine 1 the odd ones, and a tile 32 pixels wide gives each granule row two bursts, one per block column. A 4-byte granule reads lanes 0 and 1 for its first four beats and lanes 2 and 3 for the rest. Each engine therefore reads the pair of its current beat through a crossbar in front of the tile buffer's store ports. When both engines want one pair, the engine that owns the pair reads and the other waits, and ownership passes to the other engine when the owner starts its next burst. The engines then fall out of step by half a granule and read both pairs at once.
+An engine has two halves, each with two readers, a beat assembly and its own beat queues. A granule of a 4-byte format has its first four beats on lanes 0 and 1 and its last four on lanes 2 and 3, so half 0 reads the first four and half 1 the last four at the same time, and the data channel sends the four beats of half 0 and then the four of half 1. Every other burst is read by half 0 alone, and when its beats take two words per lane, the readers of half 1 read the second word of each step pair on the second store port of the same lanes.
+
+Bursts of a linear surface are tile rows, and the engines take them in pairs of rows: engine 0 rows 4k and 4k+1, engine 1 rows 4k+2 and 4k+3, so each engine stays on its own pair of lanes. A burst of a blocked surface is one granule, four rows of a 16-pixel block column for a 4-byte format and two rows for an 8-byte one. The engines take the granule rows of a slot in turn, engine 0 the even ones and engine 1 the odd ones, and a tile 32 pixels wide gives each granule row two bursts, one per block column.
+
+The engines reach the tile buffer's store ports through a crossbar. On each pair of lanes, engine 0 takes the first colour store port whenever it reads there and engine 1 the second, and a port that no engine's first reads take serves a second word of a step pair. Where both engines read one part, which happens when they store the same slot of one part, engine 0 reads and engine 1 waits. Engine 1 then falls behind by a slot and reads the older slot beside engine 0, so two slots are read at once and the lanes give two words per clock. The depth and stencil store ports have one reader per pair, the engine that owns the pair first, and ownership passes to the other engine when the owner starts its next burst.
 
 A burst's address is its surface base plus row times pitch, with the multiply split over two stages. For a blocked granule the row is the first row of its block row, and the base is advanced by 256 x bytes per pixel for each block column and by 16 x bytes per pixel for each row inside the block.
 
@@ -311,7 +317,7 @@ Store start
 
 Because store reads of colour, depth and stencil are never refused (see Tile buffer), and the engines of a linear surface never want the same pair of lanes, the time from a slot's last retire beat to its first burst request depends only on the shapes involved. It is 2 clocks to ``slot_done``, 6 to settle, up to one burst of an older slot still being read by the engine, the first burst's own reads, 1 clock of capture, 6 of averaging and 2 to queue the request. Engines start no burst of an older slot while a finished slot settles, so the older burst overlaps the settling clocks.
 
-The first burst of a slot is the one that an engine takes from the queue of fresh slots. Its beats and address go into the engine's urgent queues (room for four requests and 16 beats), and the engine presents an urgent request ahead of its queued requests of older slots, with the request's ``urgent`` flag set so that the memory port grants it ahead of older store bursts. A request already presented stays until the memory port takes it, and the beats leave in the order in which the requests were taken, which a one-bit queue per engine records. The urgent path is what keeps the start bound when stores fall behind rendering: the engine reads up to 16 beats ahead of the memory port, and without it the first burst of a new tile would queue behind them. A burst reads for beats x steps clocks, which is 4 for a 32-pixel RGBA8 row at 1x. A linear row of more than four beats is cut into two bursts, so no linear burst reads for more than 8 clocks (4 beats of two words per lane, as for RGBA16F at 4x). A blocked granule reads for 8 clocks, or for 16 when its beats take two words per lane. The unit figures are in the README.
+The first burst of a slot is the one that an engine takes from the queue of fresh slots. Its beats and address go into the engine's urgent queues (room for four requests and 16 beats), and the engine presents an urgent request ahead of its queued requests of older slots, with the request's ``urgent`` flag set so that the memory port grants it ahead of older store bursts. A request already presented stays until the memory port takes it, and the beats leave in the order in which the requests were taken, which a one-bit queue per engine records. The urgent path is what keeps the start bound when stores fall behind rendering: the engine reads up to 16 beats ahead of the memory port, and without it the first burst of a new tile would queue behind them. A burst reads for beats x steps clocks, which is 4 for a 32-pixel RGBA8 row at 1x. A linear row of more than four beats is cut into two bursts, so no linear burst reads for more than 8 clocks (4 beats of two words per lane, as for RGBA16F at 4x). A granule of a 4-byte format reads its two halves at once, in 4 clocks, or in 8 when its beats take two words per lane. An 8-byte granule reads for 8 clocks, or for 16 when its beats take two words per lane and the second port is refused. The unit figures are in the README.
 
 Performance counters
 --------------------

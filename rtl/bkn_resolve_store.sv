@@ -41,6 +41,10 @@ module bkn_resolve_store
     input  logic          [          LANES-1:0] i_store_color_rd_grant,
     output color_addr_t   [          LANES-1:0] o_store_color_rd_addr,
     input  ram_word_t     [          LANES-1:0] i_store_color_rd_data,
+    output logic          [          LANES-1:0] o_store_color2_rd_en,
+    input  logic          [          LANES-1:0] i_store_color2_rd_grant,
+    output color_addr_t   [          LANES-1:0] o_store_color2_rd_addr,
+    input  ram_word_t     [          LANES-1:0] i_store_color2_rd_data,
     output logic          [          LANES-1:0] o_store_depth_rd_en,
     input  logic          [          LANES-1:0] i_store_depth_rd_grant,
     output depth_addr_t   [          LANES-1:0] o_store_depth_rd_addr,
@@ -449,12 +453,12 @@ module bkn_resolve_store
       // for at most eight clocks and starts within the store budget
       pick_burst[engine].shape.beats_m1 = 3'(((9'(width) << bytes_log2) - 9'd1) >> 5);
       pick_burst[engine].shape.first_beat = '0;
-      pick_split[engine] = (pick_burst[engine].shape.beats_m1 > 3'd3);
+      pick_split[engine] = (pick_burst[engine].shape.beats_m1 > 3'(STORE_BURST_BEATS - 1));
       if (pick_split[engine] && !pick_position[engine].half) begin
-        pick_burst[engine].shape.beats_m1 = 3'd3;
+        pick_burst[engine].shape.beats_m1 = 3'(STORE_BURST_BEATS - 1);
       end else if (pick_split[engine]) begin
-        pick_burst[engine].shape.first_beat = 3'd4;
-        pick_burst[engine].shape.beats_m1 = pick_burst[engine].shape.beats_m1 - 3'd4;
+        pick_burst[engine].shape.first_beat = 3'(STORE_BURST_BEATS);
+        pick_burst[engine].shape.beats_m1 = pick_burst[engine].shape.beats_m1 - 3'(STORE_BURST_BEATS);
       end
       pick_burst[engine].shape.blocked = pick_blocked[engine];
       pick_burst[engine].shape.rows = rows_r[pick_slot[engine]];
@@ -479,79 +483,150 @@ module bkn_resolve_store
     end
   end
 
-  // Read ports of the engines. Each beat reads one pair of lanes, lanes 0 and 1 or 2 and 3, so
-  // an engine takes the pair of its current beat and the tile buffer's store ports of that pair.
-  // When both engines want one pair, its owner reads and the other waits. The owner keeps the pair
-  // until it starts its next burst, so the engines fall out of step and then read both pairs.
+  // Read ports of the engines. A beat reads one pair of lanes, lanes 0 and 1 or 2 and 3, and an
+  // engine reads with two groups of two readers: group 0 reads the beats of half 0, and group 1
+  // the beats of half 1 on the other pair, or the second word of a step pair of group 0. Each
+  // lane has two colour store ports. Engine 0 takes the first port of a pair whenever it reads
+  // there, and engine 1 the second, so both engines read at once where their words lie in
+  // different parts, as they do in different slots. Otherwise engine 1 waits, which lets it fall
+  // one tile behind engine 0 and then read beside it. A port that no primary read takes serves a
+  // second word. The depth and stencil store ports have one reader per pair, the pair's owner
+  // first, and the owner changes whenever it starts a burst.
   localparam int unsigned PAIR = 2;
   localparam int unsigned PAIRS = LANES / PAIR;
+  localparam int unsigned GROUPS = 2;
+  localparam int unsigned READERS = GROUPS * PAIR;
 
-  logic          [ENGINES-1:0]           engine_pair;
-  logic          [ENGINES-1:0]           engine_pair_r;
-  logic          [ENGINES-1:0]           engine_wants;
-  logic          [  PAIRS-1:0]           pair_owner_r;
-  logic          [  PAIRS-1:0]           pair_taken;
-  logic          [  PAIRS-1:0]           pair_engine;
-  logic          [ENGINES-1:0][PAIR-1:0] engine_color_rd_en;
-  logic          [ENGINES-1:0][PAIR-1:0] engine_color_rd_grant;
-  color_addr_t   [ENGINES-1:0][PAIR-1:0] engine_color_rd_addr;
-  ram_word_t     [ENGINES-1:0][PAIR-1:0] engine_color_rd_data;
-  logic          [ENGINES-1:0][PAIR-1:0] engine_depth_rd_en;
-  logic          [ENGINES-1:0][PAIR-1:0] engine_depth_rd_grant;
-  depth_addr_t   [ENGINES-1:0][PAIR-1:0] engine_depth_rd_addr;
-  ram_word_t     [ENGINES-1:0][PAIR-1:0] engine_depth_rd_data;
-  logic          [ENGINES-1:0][PAIR-1:0] engine_stencil_rd_en;
-  logic          [ENGINES-1:0][PAIR-1:0] engine_stencil_rd_grant;
-  stencil_addr_t [ENGINES-1:0][PAIR-1:0] engine_stencil_rd_addr;
-  ram_word_t     [ENGINES-1:0][PAIR-1:0] engine_stencil_rd_data;
+  logic          [ENGINES-1:0][ GROUPS-1:0] engine_pair;
+  logic          [ENGINES-1:0][ GROUPS-1:0] engine_pair_r;
+  logic          [ENGINES-1:0]              engine_second;
+  logic          [ENGINES-1:0][ GROUPS-1:0] engine_on_second;
+  logic          [ENGINES-1:0][ GROUPS-1:0] engine_on_second_r;
+  logic          [ENGINES-1:0][READERS-1:0] engine_color_rd_en;
+  logic          [ENGINES-1:0][READERS-1:0] engine_color_rd_grant;
+  color_addr_t   [ENGINES-1:0][READERS-1:0] engine_color_rd_addr;
+  ram_word_t     [ENGINES-1:0][READERS-1:0] engine_color_rd_data;
+  logic          [ENGINES-1:0][READERS-1:0] engine_depth_rd_en;
+  logic          [ENGINES-1:0][READERS-1:0] engine_depth_rd_grant;
+  depth_addr_t   [ENGINES-1:0][READERS-1:0] engine_depth_rd_addr;
+  ram_word_t     [ENGINES-1:0][READERS-1:0] engine_depth_rd_data;
+  logic          [ENGINES-1:0][   PAIR-1:0] engine_stencil_rd_en;
+  logic          [ENGINES-1:0][   PAIR-1:0] engine_stencil_rd_grant;
+  stencil_addr_t [ENGINES-1:0][   PAIR-1:0] engine_stencil_rd_addr;
+  ram_word_t     [ENGINES-1:0][   PAIR-1:0] engine_stencil_rd_data;
 
-  // Pick the reader of each pair
+  // Port users of each pair
+  typedef struct packed {
+    logic valid;
+    logic engine;
+    logic group;
+  } port_user_t;
+
+  logic       [PAIRS-1:0] pair_owner_r;
+  port_user_t [PAIRS-1:0] first_user;
+  port_user_t [PAIRS-1:0] second_user;
+  port_user_t [PAIRS-1:0] ds_user;
+
   always_comb begin
-    for (int engine = 0; engine < ENGINES; engine++) begin
-      engine_wants[engine] = (engine_color_rd_en[engine] != '0) || (engine_depth_rd_en[engine] != '0)
-          || (engine_stencil_rd_en[engine] != '0);
-    end
     for (int pair = 0; pair < PAIRS; pair++) begin
-      logic [ENGINES-1:0] wanting;
+      port_user_t [ENGINES-1:0] primary;
+      port_user_t [ENGINES-1:0] secondary;
+      port_user_t [ENGINES-1:0] ds;
+      logic                     owner;
       for (int engine = 0; engine < ENGINES; engine++) begin
-        wanting[engine] = engine_wants[engine] && (engine_pair[engine] == 1'(pair));
+        logic [GROUPS-1:0] color_wants;
+        logic [GROUPS-1:0] ds_wants;
+        for (int group = 0; group < GROUPS; group++) begin
+          color_wants[group] = (engine_color_rd_en[engine][PAIR*group+:PAIR] != '0)
+              && (engine_pair[engine][group] == 1'(pair));
+          ds_wants[group] = ((engine_depth_rd_en[engine][PAIR*group+:PAIR] != '0)
+              || ((group == 0) && (engine_stencil_rd_en[engine] != '0)))
+              && (engine_pair[engine][group] == 1'(pair));
+        end
+        primary[engine] = '{valid: 1'b0, engine: 1'(engine), group: 1'b0};
+        if (color_wants[0]) primary[engine].valid = 1'b1;
+        else if (color_wants[1] && !engine_second[engine]) primary[engine] = '{1'b1, 1'(engine), 1'b1};
+        secondary[engine] = '{valid: color_wants[1] && engine_second[engine], engine: 1'(engine),
+                              group: 1'b1};
+        ds[engine] = '{valid: ds_wants != '0, engine: 1'(engine), group: !ds_wants[0]};
       end
-      pair_taken[pair] = (wanting != '0);
-      pair_engine[pair] = wanting[pair_owner_r[pair]] ? pair_owner_r[pair] : wanting[1];
+
+      // Give the first port to engine 0, the second to engine 1 or to a second word
+      first_user[pair] = primary[0].valid ? primary[0] : primary[1];
+      second_user[pair] = '0;
+      if (primary[0].valid && primary[1].valid) second_user[pair] = primary[1];
+      else if (primary[0].valid && secondary[0].valid) second_user[pair] = secondary[0];
+      else if (primary[1].valid && secondary[1].valid) second_user[pair] = secondary[1];
+
+      owner = pair_owner_r[pair];
+      ds_user[pair] = ds[owner].valid ? ds[owner] : ds[!owner];
     end
   end
 
-  // Route the requests of each pair's reader to the lanes, and grants and data back
+  // Route the requests of each port's user to the lanes
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      logic engine;
-      engine = pair_engine[lane/PAIR];
-      o_store_color_rd_en[lane] = pair_taken[lane/PAIR] && engine_color_rd_en[engine][lane%PAIR];
-      o_store_color_rd_addr[lane] = engine_color_rd_addr[engine][lane%PAIR];
-      o_store_depth_rd_en[lane] = pair_taken[lane/PAIR] && engine_depth_rd_en[engine][lane%PAIR];
-      o_store_depth_rd_addr[lane] = engine_depth_rd_addr[engine][lane%PAIR];
-      o_store_stencil_rd_en[lane] = pair_taken[lane/PAIR] && engine_stencil_rd_en[engine][lane%PAIR];
-      o_store_stencil_rd_addr[lane] = engine_stencil_rd_addr[engine][lane%PAIR];
+      port_user_t first;
+      port_user_t second;
+      port_user_t ds;
+      int unsigned first_reader;
+      int unsigned second_reader;
+      int unsigned ds_reader;
+      first = first_user[lane/PAIR];
+      second = second_user[lane/PAIR];
+      ds = ds_user[lane/PAIR];
+      first_reader = PAIR * int'(first.group) + lane % PAIR;
+      second_reader = PAIR * int'(second.group) + lane % PAIR;
+      ds_reader = PAIR * int'(ds.group) + lane % PAIR;
+      o_store_color_rd_en[lane] = first.valid && engine_color_rd_en[first.engine][first_reader];
+      o_store_color_rd_addr[lane] = engine_color_rd_addr[first.engine][first_reader];
+      o_store_color2_rd_en[lane] = second.valid && engine_color_rd_en[second.engine][second_reader];
+      o_store_color2_rd_addr[lane] = engine_color_rd_addr[second.engine][second_reader];
+      o_store_depth_rd_en[lane] = ds.valid && engine_depth_rd_en[ds.engine][ds_reader];
+      o_store_depth_rd_addr[lane] = engine_depth_rd_addr[ds.engine][ds_reader];
+      o_store_stencil_rd_en[lane] = ds.valid && !ds.group
+          && engine_stencil_rd_en[ds.engine][lane%PAIR];
+      o_store_stencil_rd_addr[lane] = engine_stencil_rd_addr[ds.engine][lane%PAIR];
     end
+  end
+
+  // Return grants now and data a clock later, from the port each group used
+  always_comb begin
     for (int engine = 0; engine < ENGINES; engine++) begin
-      for (int lane = 0; lane < PAIR; lane++) begin
-        logic       reading;
-        logic [1:0] physical;
-        logic [1:0] captured;
-        physical = {engine_pair[engine], 1'(lane)};
-        captured = {engine_pair_r[engine], 1'(lane)};
-        reading = pair_taken[engine_pair[engine]] && (pair_engine[engine_pair[engine]] == 1'(engine));
-        engine_color_rd_grant[engine][lane] = reading && i_store_color_rd_grant[physical];
-        engine_depth_rd_grant[engine][lane] = reading && i_store_depth_rd_grant[physical];
-        engine_stencil_rd_grant[engine][lane] = reading && i_store_stencil_rd_grant[physical];
-        engine_color_rd_data[engine][lane] = i_store_color_rd_data[captured];
-        engine_depth_rd_data[engine][lane] = i_store_depth_rd_data[captured];
-        engine_stencil_rd_data[engine][lane] = i_store_stencil_rd_data[captured];
+      for (int group = 0; group < GROUPS; group++) begin
+        logic       pair;
+        logic       on_first;
+        logic       on_second;
+        logic       on_ds;
+        pair = engine_pair[engine][group];
+        on_first = first_user[pair].valid && (first_user[pair].engine == 1'(engine))
+            && (first_user[pair].group == 1'(group));
+        on_second = second_user[pair].valid && (second_user[pair].engine == 1'(engine))
+            && (second_user[pair].group == 1'(group));
+        on_ds = ds_user[pair].valid && (ds_user[pair].engine == 1'(engine))
+            && (ds_user[pair].group == 1'(group));
+        engine_on_second[engine][group] = on_second;
+        for (int lane = 0; lane < PAIR; lane++) begin
+          logic [1:0] physical;
+          logic [1:0] captured;
+          physical = {pair, 1'(lane)};
+          captured = {engine_pair_r[engine][group], 1'(lane)};
+          engine_color_rd_grant[engine][PAIR*group+lane] = (on_first && i_store_color_rd_grant[physical])
+              || (on_second && i_store_color2_rd_grant[physical]);
+          engine_depth_rd_grant[engine][PAIR*group+lane] = on_ds && i_store_depth_rd_grant[physical];
+          engine_color_rd_data[engine][PAIR*group+lane] = engine_on_second_r[engine][group]
+              ? i_store_color2_rd_data[captured] : i_store_color_rd_data[captured];
+          engine_depth_rd_data[engine][PAIR*group+lane] = i_store_depth_rd_data[captured];
+          if (group == 0) begin
+            engine_stencil_rd_grant[engine][lane] = on_ds && i_store_stencil_rd_grant[physical];
+            engine_stencil_rd_data[engine][lane] = i_store_stencil_rd_data[captured];
+          end
+        end
       end
     end
   end
 
-  // Pass a pair on when its owner starts a burst
+  // Pass the depth and stencil ports of a pair on when their owner starts a burst
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pair_owner_r <= '0;
@@ -564,6 +639,7 @@ module bkn_resolve_store
 
   always_ff @(posedge i_clk) begin
     engine_pair_r <= engine_pair;
+    engine_on_second_r <= engine_on_second;
   end
 
   // Engines, each on one channel of the memory port
@@ -581,6 +657,7 @@ module bkn_resolve_store
         .o_busy            (engine_busy[engine]),
         .o_slot            (engine_slot[engine]),
         .o_pair            (engine_pair[engine]),
+        .o_second          (engine_second[engine]),
         .i_start_slot      (tile_slot_t'(pick_slot[engine])),
         .o_color_rd_en     (engine_color_rd_en[engine]),
         .i_color_rd_grant  (engine_color_rd_grant[engine]),

@@ -1,4 +1,4 @@
-// Row burst engine of one lane pair
+// Row burst engine
 
 module bkn_resolve_store_engine
   import bkn_pkg::*;
@@ -9,127 +9,187 @@ module bkn_resolve_store_engine
     parameter  int unsigned ADDR_DEPTH   = 8,
     parameter  int unsigned FIRST_DEPTH  = 4,
     localparam int unsigned PAIR         = 2,
-    localparam int unsigned CREDIT_WIDTH = $clog2(BEAT_DEPTH + 1),
-    localparam int unsigned FIRST_BEATS  = FIRST_DEPTH * STORE_BURST_BEATS
+    localparam int unsigned HALVES       = 2,
+    localparam int unsigned READERS      = HALVES * PAIR,
+    localparam int unsigned FIRST_BEATS  = FIRST_DEPTH * AXI_MAX_BEATS
 ) (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    output logic                     o_free,
-    output logic                     o_free_first,
-    input  logic                     i_start,
-    input  burst_t                   i_burst,
-    input  logic                     i_first,
-    output logic                     o_busy,
-    output tile_slot_t               o_slot,
-    output logic                     o_pair,
-    input  tile_slot_t               i_start_slot,
-    output logic          [PAIR-1:0] o_color_rd_en,
-    input  logic          [PAIR-1:0] i_color_rd_grant,
-    output color_addr_t   [PAIR-1:0] o_color_rd_addr,
-    input  ram_word_t     [PAIR-1:0] i_color_rd_data,
-    output logic          [PAIR-1:0] o_depth_rd_en,
-    input  logic          [PAIR-1:0] i_depth_rd_grant,
-    output depth_addr_t   [PAIR-1:0] o_depth_rd_addr,
-    input  ram_word_t     [PAIR-1:0] i_depth_rd_data,
-    output logic          [PAIR-1:0] o_stencil_rd_en,
-    input  logic          [PAIR-1:0] i_stencil_rd_grant,
-    output stencil_addr_t [PAIR-1:0] o_stencil_rd_addr,
-    input  ram_word_t     [PAIR-1:0] i_stencil_rd_data,
-    output logic                     o_req_valid,
-    input  logic                     i_req_ready,
-    output mem_wreq_t                o_req,
-    output logic                     o_beat_valid,
-    input  logic                     i_beat_ready,
-    output mem_wdata_t               o_beat
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    output logic                        o_free,
+    output logic                        o_free_first,
+    input  logic                        i_start,
+    input  burst_t                      i_burst,
+    input  logic                        i_first,
+    output logic                        o_busy,
+    output tile_slot_t                  o_slot,
+    output logic          [ HALVES-1:0] o_pair,
+    output logic                        o_second,
+    input  tile_slot_t                  i_start_slot,
+    output logic          [READERS-1:0] o_color_rd_en,
+    input  logic          [READERS-1:0] i_color_rd_grant,
+    output color_addr_t   [READERS-1:0] o_color_rd_addr,
+    input  ram_word_t     [READERS-1:0] i_color_rd_data,
+    output logic          [READERS-1:0] o_depth_rd_en,
+    input  logic          [READERS-1:0] i_depth_rd_grant,
+    output depth_addr_t   [READERS-1:0] o_depth_rd_addr,
+    input  ram_word_t     [READERS-1:0] i_depth_rd_data,
+    output logic          [   PAIR-1:0] o_stencil_rd_en,
+    input  logic          [   PAIR-1:0] i_stencil_rd_grant,
+    output stencil_addr_t [   PAIR-1:0] o_stencil_rd_addr,
+    input  ram_word_t     [   PAIR-1:0] i_stencil_rd_data,
+    output logic                        o_req_valid,
+    input  logic                        i_req_ready,
+    output mem_wreq_t                   o_req,
+    output logic                        o_beat_valid,
+    input  logic                        i_beat_ready,
+    output mem_wdata_t                  o_beat
 );
+
+  localparam int unsigned CREDIT_WIDTH = $clog2(BEAT_DEPTH + 1);
+  localparam int unsigned FIRST_CREDIT_WIDTH = $clog2(FIRST_BEATS + 1);
+  localparam int unsigned HALF_CREDIT_WIDTH = $clog2(BEAT_DEPTH / 2 + 1);
+  localparam int unsigned HALF_FIRST_CREDIT_WIDTH = $clog2(FIRST_BEATS / 2 + 1);
 
   typedef struct packed {
     shape_t     shape;
     logic       first;
+    logic       half;
+    logic       final_beat;
     logic [2:0] beat;
     logic [2:0] burst_beat;
     logic [1:0] step;
   } capture_t;
 
-  // Issue side: the burst whose words are being read
-  logic                       busy_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // A blocked granule of a 4-byte format has its first four beats on lanes 0 and 1 and its last
+  // four on lanes 2 and 3, so the two halves of the engine read them at once
+  function automatic logic parallel_of(shape_t shape);
+    return shape.blocked && (shape.kind == STORE_NARROW);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Issue side: the burst whose words are being read. Half 0 reads every beat of a burst, or the
+  // first four of a parallel one, and half 1 the last four. A beat takes one or two words per
+  // lane (steps). Outside a parallel burst, readers 2 and 3 read the second word of a step pair
+  // in the same clock, on the second store port of the pair.
+  logic       [HALVES-1:0]                busy_r;
   /* verilator lint_off UNUSEDSIGNAL */
   // The issue side reads the shape, the address fields go to the address pipeline
-  burst_t                     burst_r;
+  burst_t                                 burst_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  tile_slot_t                 slot_r;
-  logic                       first_r;
-  logic       [     2:0]      beat_r;
-  logic       [PAIR-1:0][1:0] step_r;
-  logic       [PAIR-1:0]      main_done_r;
-  logic       [PAIR-1:0]      stencil_done_r;
-  logic       [     1:0]      steps;
-  logic                       two_rams;
-  logic       [PAIR-1:0]      main_grant;
-  logic       [PAIR-1:0]      step_done;
-  logic       [PAIR-1:0][1:0] step_next;
-  logic                       beat_issued;
-  logic                       finishing;
+  tile_slot_t                             slot_r;
+  logic                                   first_r;
+  logic       [HALVES-1:0][     2:0]      beat_r;
+  logic       [HALVES-1:0][     2:0]      last_beat;
+  logic       [HALVES-1:0][PAIR-1:0][1:0] word_done_r;
+  logic       [  PAIR-1:0]                stencil_done_r;
+  logic       [       1:0]                steps;
+  logic       [       1:0]                needed;
+  logic                                   two_rams;
+  logic                                   parallel;
+  logic                                   dual;
+  logic       [HALVES-1:0][PAIR-1:0]      main_en;
+  logic       [HALVES-1:0][PAIR-1:0]      main_step;
+  logic       [HALVES-1:0][PAIR-1:0]      main_grant;
+  logic       [  PAIR-1:0]                second_en;
+  logic       [  PAIR-1:0]                second_grant;
+  logic       [  PAIR-1:0]                stencil_en;
+  logic       [  PAIR-1:0]                stencil_grant;
+  logic       [HALVES-1:0][PAIR-1:0][1:0] word_done;
+  logic       [HALVES-1:0][PAIR-1:0]      lane_done;
+  logic       [HALVES-1:0]                beat_issued;
+  logic       [HALVES-1:0]                finishing;
 
   assign steps = steps_of(burst_r.shape);
+  assign needed = (steps == 2'd2) ? 2'b11 : 2'b01;
   assign two_rams = (burst_r.shape.kind == STORE_D32F);
+  assign parallel = parallel_of(burst_r.shape);
+  assign dual = !burst_r.shape.depth && (steps == 2'd2) && !parallel;
+  assign last_beat[0] = parallel ? 3'd3 : burst_r.shape.beats_m1;
+  assign last_beat[1] = 3'd7;
 
+  // Read the lowest missing word on the first port, and the second word beside it
   always_comb begin
-    for (int lane = 0; lane < PAIR; lane++) begin
-      main_grant[lane] = burst_r.shape.depth ? i_depth_rd_grant[lane] : i_color_rd_grant[lane];
-      step_done[lane] = (main_done_r[lane] || main_grant[lane])
-          && (!two_rams || stencil_done_r[lane] || i_stencil_rd_grant[lane]);
-      step_next[lane] = step_r[lane] + 2'(step_done[lane] && (step_r[lane] != steps));
+    for (int half = 0; half < HALVES; half++) begin
+      for (int lane = 0; lane < PAIR; lane++) begin
+        logic [1:0] pending;
+        pending = needed & ~word_done_r[half][lane];
+        main_step[half][lane] = !pending[0];
+        main_en[half][lane] = busy_r[half] && (pending != '0);
+        if (half == 0) begin
+          second_en[lane] = busy_r[0] && dual && (pending == 2'b11);
+          stencil_en[lane] = busy_r[0] && two_rams && !stencil_done_r[lane];
+        end
+      end
     end
   end
 
-  assign beat_issued = busy_r && (step_next[0] == steps) && (step_next[1] == steps);
-  assign finishing   = beat_issued && (beat_r == burst_r.shape.beats_m1);
+  always_comb begin
+    for (int half = 0; half < HALVES; half++) begin
+      for (int lane = 0; lane < PAIR; lane++) begin
+        logic [1:0] reader;
+        reader = {1'(half), 1'(lane)};
+        main_grant[half][lane] = main_en[half][lane]
+            && (burst_r.shape.depth ? i_depth_rd_grant[reader] : i_color_rd_grant[reader]);
+      end
+    end
+    for (int lane = 0; lane < PAIR; lane++) begin
+      second_grant[lane] = second_en[lane] && i_color_rd_grant[PAIR+lane];
+      stencil_grant[lane] = stencil_en[lane] && i_stencil_rd_grant[lane];
+    end
+    for (int half = 0; half < HALVES; half++) begin
+      for (int lane = 0; lane < PAIR; lane++) begin
+        word_done[half][lane] = word_done_r[half][lane]
+            | (main_grant[half][lane] ? (2'b01 << main_step[half][lane]) : 2'b00)
+            | (((half == 0) && second_grant[lane]) ? 2'b10 : 2'b00);
+        lane_done[half][lane] = ((word_done[half][lane] & needed) == needed)
+            && ((half != 0) || !two_rams || stencil_done_r[lane] || stencil_grant[lane]);
+      end
+      beat_issued[half] = busy_r[half] && (lane_done[half] == '1);
+      finishing[half] = beat_issued[half] && (beat_r[half] == last_beat[half]);
+    end
+  end
 
-  // Room for a whole burst of beats and for its address, in the queue of its kind
-  localparam int unsigned FIRST_CREDIT_WIDTH = $clog2(FIRST_BEATS + 1);
+  // Room for a whole burst of beats and for its address, in the queues of its kind
+  logic [HALVES-1:0][     CREDIT_WIDTH-1:0] credit;
+  logic [HALVES-1:0][FIRST_CREDIT_WIDTH-1:0] first_credit;
+  logic                                     address_room;
+  logic                                     first_address_room;
+  logic                                     idle;
 
-  logic [      CREDIT_WIDTH-1:0] credit_r;
-  logic [FIRST_CREDIT_WIDTH-1:0] first_credit_r;
-  logic                          address_room;
-  logic                          first_address_room;
-  logic                          beat_pop;
-  logic                          first_beat_pop;
-  logic                          idle;
-
-  assign idle = i_rst_n && (!busy_r || finishing);
-  assign o_free = idle && (credit_r >= CREDIT_WIDTH'(AXI_MAX_BEATS)) && address_room;
-  assign o_free_first = idle && (first_credit_r >= FIRST_CREDIT_WIDTH'(AXI_MAX_BEATS))
-      && first_address_room;
-  assign o_busy = busy_r;
+  assign idle = i_rst_n && ((busy_r & ~finishing) == '0);
+  assign o_free = idle && (credit[0] >= CREDIT_WIDTH'(AXI_MAX_BEATS))
+      && (credit[1] >= CREDIT_WIDTH'(AXI_MAX_BEATS / 2)) && address_room;
+  assign o_free_first = idle && (first_credit[0] >= FIRST_CREDIT_WIDTH'(AXI_MAX_BEATS))
+      && (first_credit[1] >= FIRST_CREDIT_WIDTH'(AXI_MAX_BEATS / 2)) && first_address_room;
+  assign o_busy = (busy_r != '0);
   assign o_slot = slot_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      busy_r <= 1'b0;
+      busy_r <= '0;
       beat_r <= '0;
-      step_r <= '0;
-      main_done_r <= '0;
+      word_done_r <= '0;
       stencil_done_r <= '0;
     end else if (i_start) begin
-      busy_r <= 1'b1;
-      beat_r <= '0;
-      step_r <= '0;
-      main_done_r <= '0;
+      busy_r <= {parallel_of(i_burst.shape), 1'b1};
+      beat_r[0] <= 3'd0;
+      beat_r[1] <= 3'd4;
+      word_done_r <= '0;
       stencil_done_r <= '0;
-    end else if (finishing) begin
-      busy_r <= 1'b0;
-    end else if (beat_issued) begin
-      beat_r <= beat_r + 3'd1;
-      step_r <= '0;
-      main_done_r <= '0;
-      stencil_done_r <= '0;
-    end else if (busy_r) begin
-      step_r <= step_next;
-      for (int lane = 0; lane < PAIR; lane++) begin
-        main_done_r[lane] <= !step_done[lane] && (main_done_r[lane] || main_grant[lane]);
-        stencil_done_r[lane] <= !step_done[lane] && (stencil_done_r[lane] || i_stencil_rd_grant[lane]);
+    end else begin
+      for (int half = 0; half < HALVES; half++) begin
+        if (finishing[half]) begin
+          busy_r[half] <= 1'b0;
+        end else if (beat_issued[half]) begin
+          beat_r[half] <= beat_r[half] + 3'd1;
+          word_done_r[half] <= '0;
+        end else if (busy_r[half]) begin
+          word_done_r[half] <= word_done[half];
+        end
       end
+      if (beat_issued[0]) stencil_done_r <= '0;
+      else if (busy_r[0]) stencil_done_r <= stencil_done_r | stencil_grant;
     end
   end
 
@@ -141,98 +201,93 @@ module bkn_resolve_store_engine
     end
   end
 
-  // Word of each lane for the current step, at the beat's place in the tile. The beat's rows
-  // lie on lanes 0 and 1 or on lanes 2 and 3
-  beat_place_t place;
-  shape_t      place_shape;
-  logic [2:0]  quad_row;
-  logic        pixel_row;
-  logic [2:0]  column_beat;
-
-  assign place = beat_place(burst_r.shape, beat_r);
-  assign column_beat = place.column;
-  assign quad_row = 3'(place.row >> 2);
-  assign pixel_row = place.row[0];
-  assign o_pair = place.row[1];
+  // Words of each half for the current step, at its beat's place in the tile. A beat's rows lie
+  // on lanes 0 and 1 or on lanes 2 and 3
+  beat_place_t [HALVES-1:0] place;
+  shape_t      [HALVES-1:0] place_shape;
 
   always_comb begin
-    place_shape = burst_r.shape;
-    place_shape.row = place.row;
+    for (int half = 0; half < HALVES; half++) begin
+      place[half] = beat_place(burst_r.shape, beat_r[half]);
+      place_shape[half] = burst_r.shape;
+      place_shape[half].row = place[half].row;
+    end
   end
+
+  assign o_pair[0] = place[0].row[1];
+  assign o_pair[1] = parallel ? place[1].row[1] : place[0].row[1];
+  assign o_second = dual;
 
   always_comb begin
     for (int lane = 0; lane < PAIR; lane++) begin
-      logic [2:0] column;
-      logic [5:0] quad;
       logic [8:0] offset;
+      logic [8:0] second_offset;
       logic [8:0] stencil_byte;
-      logic       step;
-      step = step_r[lane][0];
-      case (burst_r.shape.kind)
-        STORE_NARROW:
-        column = (burst_r.shape.samples_log2 == 2'd0) ? {column_beat[1:0], 1'b0}
-            : {column_beat[1:0], step};
-        default: column = column_beat;
-      endcase
-      quad = lane_index(burst_r.shape.tile_width_log2, column, quad_row);
-      case ({
-        burst_r.shape.kind == STORE_WIDE, burst_r.shape.samples_log2
-      })
-        3'b0_00: offset = 9'(quad >> 1);
-        3'b0_01: offset = 9'(quad);
-        3'b0_10: offset = {2'b00, quad, pixel_row};
-        3'b1_00: offset = 9'(quad);
-        3'b1_01: offset = {2'b00, quad, pixel_row};
-        default: offset = {1'b0, quad, pixel_row, step};
-      endcase
-      stencil_byte = 9'(({3'd0, quad} << (2 + burst_r.shape.samples_log2))
-          + (9'({pixel_row, 1'b0}) << burst_r.shape.samples_log2));
-      o_color_rd_en[lane] = i_rst_n && busy_r && !burst_r.shape.depth && (step_r[lane] != steps)
-          && !main_done_r[lane];
-      o_depth_rd_en[lane] = i_rst_n && busy_r && burst_r.shape.depth && (step_r[lane] != steps)
-          && !main_done_r[lane];
-      o_stencil_rd_en[lane] = i_rst_n && busy_r && two_rams && (step_r[lane] != steps) && !stencil_done_r[lane];
+      offset = word_offset(burst_r.shape, place[0], main_step[0][lane]);
+      second_offset = parallel ? word_offset(burst_r.shape, place[1], main_step[1][lane])
+          : word_offset(burst_r.shape, place[0], 1'b1);
+      stencil_byte = stencil_offset(burst_r.shape, place[0]);
+      o_color_rd_en[lane] = i_rst_n && main_en[0][lane] && !burst_r.shape.depth;
+      o_color_rd_en[PAIR+lane] = i_rst_n && ((main_en[1][lane] && !burst_r.shape.depth)
+          || second_en[lane]);
+      o_depth_rd_en[lane] = i_rst_n && main_en[0][lane] && burst_r.shape.depth;
+      o_depth_rd_en[PAIR+lane] = i_rst_n && main_en[1][lane] && burst_r.shape.depth;
+      o_stencil_rd_en[lane] = i_rst_n && stencil_en[lane];
       o_color_rd_addr[lane] = burst_r.shape.color_base + color_addr_t'(offset);
+      o_color_rd_addr[PAIR+lane] = burst_r.shape.color_base + color_addr_t'(second_offset);
       o_depth_rd_addr[lane] = burst_r.shape.depth_base + depth_addr_t'(offset);
+      o_depth_rd_addr[PAIR+lane] = burst_r.shape.depth_base + depth_addr_t'(second_offset);
       o_stencil_rd_addr[lane] = burst_r.shape.stencil_base + stencil_addr_t'(stencil_byte >> 5);
     end
   end
 
   // Capture side: read data arrives one clock after its grant
-  logic     [PAIR-1:0] main_capture_r;
-  logic     [PAIR-1:0] stencil_capture_r;
-  capture_t [PAIR-1:0] main_info_r;
-  capture_t [PAIR-1:0] stencil_info_r;
+  logic      [READERS-1:0] main_capture_r;
+  logic      [   PAIR-1:0] stencil_capture_r;
+  capture_t  [READERS-1:0] main_info_r;
+  capture_t  [   PAIR-1:0] stencil_info_r;
+  ram_word_t [READERS-1:0] main_data;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       main_capture_r <= '0;
       stencil_capture_r <= '0;
     end else begin
-      for (int lane = 0; lane < PAIR; lane++) begin
-        main_capture_r[lane] <= busy_r && (burst_r.shape.depth ? o_depth_rd_en[lane] : o_color_rd_en[lane])
-            && main_grant[lane];
-        stencil_capture_r[lane] <= o_stencil_rd_en[lane] && i_stencil_rd_grant[lane];
-      end
+      main_capture_r <= {main_grant[1] | second_grant, main_grant[0]};
+      stencil_capture_r <= stencil_grant;
     end
   end
 
+  capture_t [READERS-1:0] main_info;
+  capture_t               stencil_info;
+
+  always_comb begin
+    for (int reader = 0; reader < READERS; reader++) begin
+      logic half;
+      half = parallel && (reader >= PAIR);
+      main_info[reader] = '{
+          shape: place_shape[half],
+          first: first_r,
+          half: half,
+          final_beat: (beat_r[half] == last_beat[half]),
+          beat: place[half].column,
+          burst_beat: beat_r[half],
+          step: ((reader >= PAIR) && !parallel) ? 2'd1 : 2'(main_step[half][reader%PAIR])
+      };
+    end
+    stencil_info = main_info[0];
+    stencil_info.step = 2'd0;
+  end
+
   always_ff @(posedge i_clk) begin
-    for (int lane = 0; lane < PAIR; lane++) begin
-      main_info_r[lane] <= '{
-          shape: place_shape,
-          first: first_r,
-          beat: column_beat,
-          burst_beat: beat_r,
-          step: step_r[lane]
-      };
-      stencil_info_r[lane] <= '{
-          shape: place_shape,
-          first: first_r,
-          beat: column_beat,
-          burst_beat: beat_r,
-          step: step_r[lane]
-      };
+    main_info_r <= main_info;
+    stencil_info_r <= {PAIR{stencil_info}};
+  end
+
+  always_comb begin
+    for (int reader = 0; reader < READERS; reader++) begin
+      main_data[reader] = main_info_r[reader].shape.depth ? i_depth_rd_data[reader]
+          : i_color_rd_data[reader];
     end
   end
 
@@ -265,40 +320,40 @@ module bkn_resolve_store_engine
   endfunction
 
   // Average floating-point samples, and hold every other capture back by the same clocks
-  ram_word_t [PAIR-1:0] averaged;
+  ram_word_t [READERS-1:0] averaged;
 
-  for (genvar lane = 0; lane < PAIR; lane++) begin : g_average
+  for (genvar reader = 0; reader < READERS; reader++) begin : g_average
     logic          depth;
     logic [1:0]    samples_log2;
     color_format_e format;
 
-    assign depth = main_info_r[lane].shape.depth;
-    assign samples_log2 = main_info_r[lane].shape.samples_log2;
-    assign format = main_info_r[lane].shape.format;
+    assign depth = main_info_r[reader].shape.depth;
+    assign samples_log2 = main_info_r[reader].shape.samples_log2;
+    assign format = main_info_r[reader].shape.format;
 
     bkn_resolve_store_average u_average (
         .i_clk    (i_clk),
         .i_rst_n  (i_rst_n),
-        .i_valid  (main_capture_r[lane]),
-        .i_resolve(!depth && !main_info_r[lane].shape.unresolved && (samples_log2 != 2'd0)
+        .i_valid  (main_capture_r[reader]),
+        .i_resolve(!depth && !main_info_r[reader].shape.unresolved && (samples_log2 != 2'd0)
                    && !is_unorm(format)),
         .i_wide   (is_wide(format)),
         .i_four   (samples_log2 == 2'd2),
-        .i_word   (depth ? i_depth_rd_data[lane] : i_color_rd_data[lane]),
-        .o_word   (averaged[lane])
+        .i_word   (main_data[reader]),
+        .o_word   (averaged[reader])
     );
   end
 
-  logic      [RESOLVE_LATENCY-1:0][PAIR-1:0] main_capture_d;
-  logic      [RESOLVE_LATENCY-1:0][PAIR-1:0] stencil_capture_d;
-  capture_t  [RESOLVE_LATENCY-1:0][PAIR-1:0] main_info_d;
-  capture_t  [RESOLVE_LATENCY-1:0][PAIR-1:0] stencil_info_d;
-  ram_word_t [RESOLVE_LATENCY-1:0][PAIR-1:0] stencil_data_d;
-  logic      [           PAIR-1:0]           main_capture_late;
-  logic      [           PAIR-1:0]           stencil_capture_late;
-  capture_t  [           PAIR-1:0]           main_info_late;
-  capture_t  [           PAIR-1:0]           stencil_info_late;
-  ram_word_t [           PAIR-1:0]           stencil_data_late;
+  logic      [RESOLVE_LATENCY-1:0][READERS-1:0] main_capture_d;
+  logic      [RESOLVE_LATENCY-1:0][   PAIR-1:0] stencil_capture_d;
+  capture_t  [RESOLVE_LATENCY-1:0][READERS-1:0] main_info_d;
+  capture_t  [RESOLVE_LATENCY-1:0][   PAIR-1:0] stencil_info_d;
+  ram_word_t [RESOLVE_LATENCY-1:0][   PAIR-1:0] stencil_data_d;
+  logic      [        READERS-1:0]              main_capture_late;
+  logic      [           PAIR-1:0]              stencil_capture_late;
+  capture_t  [        READERS-1:0]              main_info_late;
+  capture_t  [           PAIR-1:0]              stencil_info_late;
+  ram_word_t [           PAIR-1:0]              stencil_data_late;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -322,23 +377,27 @@ module bkn_resolve_store_engine
   assign stencil_info_late    = stencil_info_d[RESOLVE_LATENCY-1];
   assign stencil_data_late    = stencil_data_d[RESOLVE_LATENCY-1];
 
-  // Bytes each capture adds to the beat
-  ram_word_t  [2*PAIR-1:0] part_data;
-  word_mask_t [2*PAIR-1:0] part_mask;
+  // Bytes each capture adds to the beat of its half
+  ram_word_t  [READERS+PAIR-1:0] part_data;
+  word_mask_t [READERS+PAIR-1:0] part_mask;
+  logic       [READERS+PAIR-1:0] part_valid;
+  logic       [READERS+PAIR-1:0] part_half;
 
   always_comb begin
     part_data = '0;
     part_mask = '0;
-    for (int lane = 0; lane < PAIR; lane++) begin
+    for (int reader = 0; reader < READERS; reader++) begin
       /* verilator lint_off UNUSEDSIGNAL */
       // The queue kind of a capture is read from the whole beat
       capture_t    info;
       /* verilator lint_on UNUSEDSIGNAL */
       ram_word_t   word;
       int unsigned offset;
-      info = main_info_late[lane];
-      word = averaged[lane];
+      info = main_info_late[reader];
+      word = averaged[reader];
       offset = info.shape.unresolved ? 32'(info.shape.sample) : 0;
+      part_valid[reader] = main_capture_late[reader];
+      part_half[reader] = info.half;
       for (int pixel = 0; pixel < NARROW_SLOTS; pixel++) begin
         pixel_source_t source;
         source = pixel_source(
@@ -346,32 +405,32 @@ module bkn_resolve_store_engine
           info.shape.samples_log2,
           info.shape.row[0],
           info.beat[0],
-          1'(lane),
+          1'(reader % PAIR),
           info.step[0],
           3'(pixel)
         );
-        if (main_capture_late[lane] && source.valid) begin
+        if (main_capture_late[reader] && source.valid) begin
           case (info.shape.kind)
             STORE_NARROW: begin
-              part_data[lane][32*pixel+:32] = resolve_narrow(
+              part_data[reader][32*pixel+:32] = resolve_narrow(
                 word,
                 32'(source.first) + offset,
                 info.shape.unresolved ? 2'd0 : info.shape.samples_log2,
                 info.shape.format,
                 info.shape.depth
               );
-              part_mask[lane][4*pixel+:4] = '1;
+              part_mask[reader][4*pixel+:4] = '1;
             end
             STORE_WIDE: begin
-              part_data[lane][64*(pixel%WIDE_SLOTS)+:64] =
+              part_data[reader][64*(pixel%WIDE_SLOTS)+:64] =
                   word[64*((32'(source.first)+offset)%WIDE_SLOTS)+:64];
-              part_mask[lane][8*(pixel%WIDE_SLOTS)+:8] = '1;
+              part_mask[reader][8*(pixel%WIDE_SLOTS)+:8] = '1;
             end
             default: begin
               // Sample 0 of the depth word goes to the low half of the 8-byte pixel. The mask
               // stops there, because the stencil byte may have been captured in an earlier clock.
-              part_data[lane][64*(pixel%WIDE_SLOTS)+:32] = word[32*(32'(source.first)+offset)+:32];
-              part_mask[lane][8*(pixel%WIDE_SLOTS)+:4]   = '1;
+              part_data[reader][64*(pixel%WIDE_SLOTS)+:32] = word[32*(32'(source.first)+offset)+:32];
+              part_mask[reader][8*(pixel%WIDE_SLOTS)+:4]   = '1;
             end
           endcase
         end
@@ -385,6 +444,8 @@ module bkn_resolve_store_engine
       capture_t info;
       /* verilator lint_on UNUSEDSIGNAL */
       info = stencil_info_late[lane];
+      part_valid[READERS+lane] = stencil_capture_late[lane];
+      part_half[READERS+lane] = 1'b0;
       for (int column = 0; column < 2; column++) begin
         int unsigned pixel;
         int unsigned quad;
@@ -394,153 +455,174 @@ module bkn_resolve_store_engine
         position = (((quad << 2) + 2 * int'(info.shape.row[0]) + column) << info.shape.samples_log2)
             + (info.shape.unresolved ? int'(info.shape.sample) : 0);
         if (stencil_capture_late[lane]) begin
-          part_data[PAIR+lane][64*pixel+32+:8] = stencil_data_late[lane][8*(position%32)+:8];
-          part_mask[PAIR+lane][8*pixel+4] = 1'b1;
+          part_data[READERS+lane][64*pixel+32+:8] = stencil_data_late[lane][8*(position%32)+:8];
+          part_mask[READERS+lane][8*pixel+4] = 1'b1;
         end
       end
     end
   end
 
-  // Assemble beats, then queue them with their strobes
-  ram_word_t        assembly_r;
-  logic       [3:0] captured_r;
-  ram_word_t        merged;
-  logic       [3:0] captured;
-  logic       [3:0] expected;
+  // Assemble the beats of each half, then queue them with their strobes
+  ram_word_t  [HALVES-1:0]      assembly_r;
+  logic       [HALVES-1:0][3:0] captured_r;
+  ram_word_t  [HALVES-1:0]      merged;
+  logic       [HALVES-1:0][3:0] captured;
+  logic       [HALVES-1:0][3:0] expected;
+  logic       [HALVES-1:0]      half_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   // The beat and its shape decide strobes and the last flag
-  capture_t         current;
+  capture_t   [HALVES-1:0]      current;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic             beat_complete;
-  logic             push_ready;
-  logic             first_push_ready;
-  mem_wdata_t       push_data;
+  logic       [HALVES-1:0]      beat_complete;
+  mem_wdata_t [HALVES-1:0]      push_data;
 
   always_comb begin
-    merged = assembly_r;
-    captured = captured_r;
-    current = main_capture_late[0] ? main_info_late[0] : (main_capture_late[1] ? main_info_late[1]
-        : (stencil_capture_late[0] ? stencil_info_late[0] : stencil_info_late[1]));
-    for (int part = 0; part < 2 * PAIR; part++) begin
-      for (int index = 0; index < WORD_BYTES; index++) begin
-        if (part_mask[part][index]) merged[8*index+:8] = part_data[part][8*index+:8];
+    for (int half = 0; half < HALVES; half++) begin
+      merged[half] = assembly_r[half];
+      captured[half] = captured_r[half];
+      half_valid[half] = 1'b0;
+      current[half] = stencil_capture_late[0] ? stencil_info_late[0] : stencil_info_late[1];
+      for (int reader = READERS - 1; reader >= 0; reader--) begin
+        if (main_capture_late[reader] && (main_info_late[reader].half == 1'(half)))
+          current[half] = main_info_late[reader];
       end
+      for (int part = 0; part < READERS + PAIR; part++) begin
+        if (part_valid[part] && (part_half[part] == 1'(half))) begin
+          half_valid[half] = 1'b1;
+          captured[half] = captured[half] + 4'd1;
+          for (int index = 0; index < WORD_BYTES; index++) begin
+            if (part_mask[part][index]) merged[half][8*index+:8] = part_data[part][8*index+:8];
+          end
+        end
+      end
+      expected[half] = (current[half].shape.kind == STORE_D32F) ? 4'd4
+          : {1'b0, steps_of(current[half].shape), 1'b0};
+      beat_complete[half] = half_valid[half] && (captured[half] == expected[half]);
     end
-    captured = captured + 4'(main_capture_late[0]) + 4'(main_capture_late[1]) + 4'(stencil_capture_late[0])
-        + 4'(stencil_capture_late[1]);
-    expected = (current.shape.kind == STORE_D32F) ? 4'd4 : {1'b0, steps_of(current.shape), 1'b0};
   end
-
-  assign beat_complete = (main_capture_late != '0 || stencil_capture_late != '0) && (captured == expected);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       captured_r <= '0;
       assembly_r <= '0;
-    end else if (beat_complete) begin
-      captured_r <= '0;
-      assembly_r <= '0;
     end else begin
-      captured_r <= captured;
-      assembly_r <= merged;
+      for (int half = 0; half < HALVES; half++) begin
+        if (beat_complete[half]) begin
+          captured_r[half] <= '0;
+          assembly_r[half] <= '0;
+        end else begin
+          captured_r[half] <= captured[half];
+          assembly_r[half] <= merged[half];
+        end
+      end
     end
   end
 
   // Strobe only the pixels inside the render area
   always_comb begin
-    logic [3:0] pixel_log2;
-    logic [8:0] first_pixel;
-    push_data.data = merged;
-    push_data.last = (current.burst_beat == current.shape.beats_m1);
-    pixel_log2 = (current.shape.kind == STORE_NARROW) ? 4'd3 : 4'd2;
-    first_pixel = 9'(current.beat) << pixel_log2;
-    for (int index = 0; index < WORD_BYTES; index++) begin
-      logic [8:0] pixel;
-      pixel = first_pixel + 9'((current.shape.kind == STORE_NARROW) ? index / 4 : index / 8);
-      push_data.strb[index] = (pixel < 9'(current.shape.width))
-          && (6'(current.shape.row) < current.shape.rows);
+    for (int half = 0; half < HALVES; half++) begin
+      logic [3:0] pixel_log2;
+      logic [8:0] first_pixel;
+      push_data[half].data = merged[half];
+      push_data[half].last = (current[half].burst_beat == current[half].shape.beats_m1);
+      pixel_log2 = (current[half].shape.kind == STORE_NARROW) ? 4'd3 : 4'd2;
+      first_pixel = 9'(current[half].beat) << pixel_log2;
+      for (int index = 0; index < WORD_BYTES; index++) begin
+        logic [8:0] pixel;
+        pixel = first_pixel + 9'((current[half].shape.kind == STORE_NARROW) ? index / 4 : index / 8);
+        push_data[half].strb[index] = (pixel < 9'(current[half].shape.width))
+            && (6'(current[half].shape.row) < current[half].shape.rows);
+      end
     end
   end
 
-  // Queue beats by kind, and send them in the order in which their requests were taken
-  logic       beat_valid;
-  logic       first_beat_valid;
-  mem_wdata_t beat_head;
-  mem_wdata_t first_beat_head;
-  logic       sent_valid;
-  logic       sent_first;
-  logic       request_first;
-  logic       request_pop;
-  logic       sent_push_ready;
+  // Queue beats by half and kind, and send them in the order in which their requests were
+  // taken: a parallel burst sends four beats of half 0, then four of half 1
+  logic       [HALVES-1:0] push_ready;
+  logic       [HALVES-1:0] pop_ready;
+  logic       [HALVES-1:0] head_valid;
+  mem_wdata_t [HALVES-1:0] head_data;
+  logic                    sent_valid;
+  logic                    sent_first;
+  logic                    sent_parallel;
+  logic       [       2:0] sent_beat_r;
+  logic                    sent_half;
+  logic                    request_first;
+  logic                    request_parallel;
+  logic                    request_pop;
+  logic                    sent_push_ready;
+  logic                    start_parallel;
+
+  assign start_parallel = parallel_of(i_burst.shape);
+
+  for (genvar half = 0; half < HALVES; half++) begin : g_beats
+    localparam int unsigned DEPTH = (half == 0) ? BEAT_DEPTH : BEAT_DEPTH / 2;
+    localparam int unsigned FIRST = (half == 0) ? FIRST_BEATS : FIRST_BEATS / 2;
+    localparam int unsigned WIDTH = (half == 0) ? CREDIT_WIDTH : HALF_CREDIT_WIDTH;
+    localparam int unsigned FIRST_WIDTH = (half == 0) ? FIRST_CREDIT_WIDTH : HALF_FIRST_CREDIT_WIDTH;
+
+    logic       [      WIDTH-1:0] half_credit;
+    logic       [FIRST_WIDTH-1:0] half_first_credit;
+    logic                         take;
+    logic       [            3:0] take_beats;
+
+    // A parallel burst takes four places of each half, any other burst all of half 0
+    assign take = i_start && ((half == 0) || start_parallel);
+    assign take_beats = start_parallel ? 4'd4 : 4'(i_burst.shape.beats_m1) + 4'd1;
+
+    bkn_resolve_store_beats #(
+        .BEAT_DEPTH (DEPTH),
+        .FIRST_BEATS(FIRST)
+    ) u_beats (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_take_valid  (take),
+        .i_take_first  (i_first),
+        .i_take_beats  (take_beats),
+        .o_credit      (half_credit),
+        .o_first_credit(half_first_credit),
+        .i_push_valid  (beat_complete[half]),
+        .i_push_first  (current[half].first),
+        .o_push_ready  (push_ready[half]),
+        .i_push_data   (push_data[half]),
+        .i_pop_first   (sent_first),
+        .i_pop_ready   (pop_ready[half]),
+        .o_pop_valid   (head_valid[half]),
+        .o_pop_data    (head_data[half])
+    );
+
+    assign credit[half] = CREDIT_WIDTH'(half_credit);
+    assign first_credit[half] = FIRST_CREDIT_WIDTH'(half_first_credit);
+    assign pop_ready[half] = sent_valid && (sent_half == 1'(half)) && i_beat_ready;
+  end
 
   bkn_fifo #(
-      .WIDTH($bits(mem_wdata_t)),
-      .DEPTH(BEAT_DEPTH)
-  ) u_beats (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push_valid(beat_complete && !current.first),
-      .o_push_ready(push_ready),
-      .i_push_data (push_data),
-      .o_pop_valid (beat_valid),
-      .i_pop_ready (beat_pop),
-      .o_pop_data  (beat_head),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // Credits taken at burst start bound the queue
-      .o_count     ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  bkn_fifo #(
-      .WIDTH($bits(mem_wdata_t)),
-      .DEPTH(FIRST_BEATS)
-  ) u_first_beats (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push_valid(beat_complete && current.first),
-      .o_push_ready(first_push_ready),
-      .i_push_data (push_data),
-      .o_pop_valid (first_beat_valid),
-      .i_pop_ready (first_beat_pop),
-      .o_pop_data  (first_beat_head),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // Credits taken at burst start bound the queue
-      .o_count     ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  bkn_fifo #(
-      .WIDTH(1),
+      .WIDTH(2),
       .DEPTH(BEAT_DEPTH + FIRST_BEATS)
   ) u_sent (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push_valid(request_pop),
       .o_push_ready(sent_push_ready),
-      .i_push_data (request_first),
+      .i_push_data ({request_parallel, request_first}),
       .o_pop_valid (sent_valid),
       .i_pop_ready (o_beat_valid && i_beat_ready && o_beat.last),
-      .o_pop_data  (sent_first),
+      .o_pop_data  ({sent_parallel, sent_first}),
       /* verilator lint_off PINCONNECTEMPTY */
       // A request is taken only once its beats are queued, so the beat queues bound this one
       .o_count     ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign o_beat_valid = sent_valid && (sent_first ? first_beat_valid : beat_valid);
-  assign o_beat = sent_first ? first_beat_head : beat_head;
-  assign beat_pop = sent_valid && !sent_first && beat_valid && i_beat_ready;
-  assign first_beat_pop = sent_valid && sent_first && first_beat_valid && i_beat_ready;
+  assign sent_half = sent_parallel && sent_beat_r[2];
+  assign o_beat_valid = sent_valid && head_valid[sent_half];
+  assign o_beat = head_data[sent_half];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      credit_r <= CREDIT_WIDTH'(BEAT_DEPTH);
-      first_credit_r <= FIRST_CREDIT_WIDTH'(FIRST_BEATS);
-    end else begin
-      credit_r <= credit_r + CREDIT_WIDTH'(beat_pop)
-          - ((i_start && !i_first) ? CREDIT_WIDTH'(i_burst.shape.beats_m1) + CREDIT_WIDTH'(1) : '0);
-      first_credit_r <= first_credit_r + FIRST_CREDIT_WIDTH'(first_beat_pop)
-          - ((i_start && i_first) ? FIRST_CREDIT_WIDTH'(i_burst.shape.beats_m1) + FIRST_CREDIT_WIDTH'(1) : '0);
+      sent_beat_r <= '0;
+    end else if (o_beat_valid && i_beat_ready) begin
+      sent_beat_r <= o_beat.last ? 3'd0 : sent_beat_r + 3'd1;
     end
   end
 
@@ -554,6 +636,7 @@ module bkn_resolve_store_engine
   mem_wreq_t                             product_request_r;
   logic                                  address_first_r;
   logic                                  product_first_r;
+  logic                                  product_parallel_r;
   logic                                  request_push;
   logic                                  request_push_ready;
   logic                                  first_push_request_ready;
@@ -562,8 +645,10 @@ module bkn_resolve_store_engine
   logic                                  first_head_valid;
   mem_wreq_t                             request_head;
   mem_wreq_t                             first_head;
-  logic      [                      3:0] completed_r;
-  logic      [                      3:0] first_completed_r;
+  logic                                  request_head_parallel;
+  logic                                  first_head_parallel;
+  logic      [           HALVES-1:0][3:0] completed_r;
+  logic      [           HALVES-1:0][3:0] first_completed_r;
   logic      [ $clog2(ADDR_DEPTH+1)-1:0] address_count;
   logic      [$clog2(FIRST_DEPTH+1)-1:0] first_count;
 
@@ -591,6 +676,7 @@ module bkn_resolve_store_engine
     product_request_r.tag <= 8'({address_burst_r.shape.unresolved, address_burst_r.copy});
     product_request_r.addr <= '0;
     product_first_r <= address_first_r;
+    product_parallel_r <= parallel_of(address_burst_r.shape);
   end
 
   assign request_push = product_valid_r;
@@ -600,32 +686,32 @@ module bkn_resolve_store_engine
   end
 
   bkn_fifo #(
-      .WIDTH($bits(mem_wreq_t)),
+      .WIDTH($bits(mem_wreq_t) + 1),
       .DEPTH(ADDR_DEPTH)
   ) u_requests (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push_valid(request_push && !product_first_r),
       .o_push_ready(request_push_ready),
-      .i_push_data (request_push_data),
+      .i_push_data ({product_parallel_r, request_push_data}),
       .o_pop_valid (request_head_valid),
       .i_pop_ready (request_pop && !request_first),
-      .o_pop_data  (request_head),
+      .o_pop_data  ({request_head_parallel, request_head}),
       .o_count     (address_count)
   );
 
   bkn_fifo #(
-      .WIDTH($bits(mem_wreq_t)),
+      .WIDTH($bits(mem_wreq_t) + 1),
       .DEPTH(FIRST_DEPTH)
   ) u_first_requests (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push_valid(request_push && product_first_r),
       .o_push_ready(first_push_request_ready),
-      .i_push_data (request_push_data),
+      .i_push_data ({product_parallel_r, request_push_data}),
       .o_pop_valid (first_head_valid),
       .i_pop_ready (request_pop && request_first),
-      .o_pop_data  (first_head),
+      .o_pop_data  ({first_head_parallel, first_head}),
       .o_count     (first_count)
   );
 
@@ -634,16 +720,21 @@ module bkn_resolve_store_engine
   assign first_address_room =
       (32'(first_count) + 32'(address_in_r) + 32'(product_valid_r)) < FIRST_DEPTH;
 
-  // A burst is requested once every beat of it is queued. A first burst goes ahead of the others,
+  // A burst is requested once every beat of it is queued, in both halves for a parallel burst.
+  // Each half queues its part of the bursts in order, so a count of finished parts per half and
+  // kind tells whether the oldest request is complete. A first burst goes ahead of the others,
   // but a request already shown stays until it is taken.
   logic request_ready;
   logic first_request_ready;
   logic shown_r;
   logic shown_first_r;
 
-  assign request_ready = request_head_valid && (completed_r != '0);
-  assign first_request_ready = first_head_valid && (first_completed_r != '0);
+  assign request_ready = request_head_valid && (completed_r[0] != '0)
+      && (!request_head_parallel || (completed_r[1] != '0));
+  assign first_request_ready = first_head_valid && (first_completed_r[0] != '0)
+      && (!first_head_parallel || (first_completed_r[1] != '0));
   assign request_first = shown_r ? shown_first_r : first_request_ready;
+  assign request_parallel = request_first ? first_head_parallel : request_head_parallel;
   assign o_req_valid = request_first ? first_request_ready : request_ready;
   assign o_req = request_first ? first_head : request_head;
   assign request_pop = o_req_valid && i_req_ready;
@@ -655,10 +746,16 @@ module bkn_resolve_store_engine
       shown_r <= 1'b0;
       shown_first_r <= 1'b0;
     end else begin
-      completed_r <= completed_r + 4'(beat_complete && push_data.last && !current.first)
-          - 4'(request_pop && !request_first);
-      first_completed_r <= first_completed_r + 4'(beat_complete && push_data.last && current.first)
-          - 4'(request_pop && request_first);
+      for (int half = 0; half < HALVES; half++) begin
+        logic finished;
+        logic taken;
+        finished = beat_complete[half] && current[half].final_beat;
+        taken = request_pop && ((half == 0) || request_parallel);
+        completed_r[half] <= completed_r[half] + 4'(finished && !current[half].first)
+            - 4'(taken && !request_first);
+        first_completed_r[half] <= first_completed_r[half] + 4'(finished && current[half].first)
+            - 4'(taken && request_first);
+      end
       shown_r <= o_req_valid && !i_req_ready;
       shown_first_r <= request_first;
     end
@@ -670,7 +767,7 @@ module bkn_resolve_store_engine
 
   a_beat_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      beat_complete |-> (current.first ? first_push_ready : push_ready));
+      beat_complete[0] |-> push_ready[0] && (!beat_complete[1] || push_ready[1]));
 
   a_address_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -682,6 +779,17 @@ module bkn_resolve_store_engine
   // Beats leave in request order, with the last flag closing each burst
   a_beat_after_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_beat_valid |-> sent_valid);
+
+  a_last_at_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_beat_valid && sent_parallel |-> o_beat.last == (sent_beat_r == 3'd7));
+
+  // Half 1 reads only parallel bursts, and the halves of a parallel burst read different pairs
+  a_half_parallel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r[1] |-> parallel);
+
+  a_half_pairs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (busy_r == 2'b11) |-> o_pair[0] != o_pair[1]);
 
   a_request_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

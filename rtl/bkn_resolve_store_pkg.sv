@@ -191,4 +191,37 @@ package bkn_resolve_store_pkg;
     return (tile_width_log2 == 3'd4) ? {1'b0, row, column[1:0]} : {row, column};
   endfunction
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Lane word of a beat's step: the lane's quad in the beat's row and column, then the word of
+  // the quad that holds the row
+  function automatic logic [8:0] word_offset(shape_t shape, beat_place_t place, logic step);
+    logic [2:0] column;
+    logic [5:0] quad;
+    case (shape.kind)
+      STORE_NARROW:
+      column = (shape.samples_log2 == 2'd0) ? {place.column[1:0], 1'b0} : {place.column[1:0], step};
+      default: column = place.column;
+    endcase
+    quad = lane_index(shape.tile_width_log2, column, 3'(place.row >> 2));
+    case ({
+      shape.kind == STORE_WIDE, shape.samples_log2
+    })
+      3'b0_00: return 9'(quad >> 1);
+      3'b0_01: return 9'(quad);
+      3'b0_10: return {2'b00, quad, place.row[0]};
+      3'b1_00: return 9'(quad);
+      3'b1_01: return {2'b00, quad, place.row[0]};
+      default: return {1'b0, quad, place.row[0], step};
+    endcase
+  endfunction
+
+  // Stencil byte of a D32F_S8X24 beat's first pixel in its lane
+  function automatic logic [8:0] stencil_offset(shape_t shape, beat_place_t place);
+    logic [5:0] quad;
+    quad = lane_index(shape.tile_width_log2, place.column, 3'(place.row >> 2));
+    return 9'(({3'd0, quad} << (2 + shape.samples_log2))
+        + (9'({place.row[0], 1'b0}) << shape.samples_log2));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
 endpackage

@@ -35,6 +35,10 @@ module bkn_tile_buffer
     output logic          [      LANES-1:0] o_store_color_rd_grant,
     input  color_addr_t   [      LANES-1:0] i_store_color_rd_addr,
     output ram_word_t     [      LANES-1:0] o_store_color_rd_data,
+    input  logic          [      LANES-1:0] i_store_color2_rd_en,
+    output logic          [      LANES-1:0] o_store_color2_rd_grant,
+    input  color_addr_t   [      LANES-1:0] i_store_color2_rd_addr,
+    output ram_word_t     [      LANES-1:0] o_store_color2_rd_data,
     input  logic          [      LANES-1:0] i_store_depth_rd_en,
     output logic          [      LANES-1:0] o_store_depth_rd_grant,
     input  depth_addr_t   [      LANES-1:0] i_store_depth_rd_addr,
@@ -136,9 +140,11 @@ module bkn_tile_buffer
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     logic [BANKS-1:0] color_b_rd_grant;
+    logic [BANKS-1:0] color_c_rd_grant;
     logic [BANKS-1:0] color_b_wr_grant;
     ram_word_t [BANKS-1:0] color_a_data;
     ram_word_t [BANKS-1:0] color_b_data;
+    ram_word_t [BANKS-1:0] color_c_data;
     logic [BANKS-1:0] depth_a_rd_grant;
     logic [BANKS-1:0] depth_b_rd_grant;
     logic [BANKS-1:0] depth_b_wr_grant;
@@ -151,6 +157,7 @@ module bkn_tile_buffer
     ram_word_t [BANKS-1:0] stencil_b_data;
     logic color_a_bank_r;
     logic color_b_bank_r;
+    logic color_c_bank_r;
     logic depth_a_bank_r;
     logic depth_b_bank_r;
     logic stencil_a_bank_r;
@@ -181,8 +188,12 @@ module bkn_tile_buffer
           .i_b_rd_en    (i_store_color_rd_en[lane] && (i_store_color_rd_addr[lane][COLOR_BANK_BITS] == 1'(bank))),
           .i_b_rd_addr(i_store_color_rd_addr[lane][COLOR_BANK_BITS-1:0]),
           .o_b_rd_grant(color_b_rd_grant[bank]),
+          .i_c_rd_en    (i_store_color2_rd_en[lane] && (i_store_color2_rd_addr[lane][COLOR_BANK_BITS] == 1'(bank))),
+          .i_c_rd_addr(i_store_color2_rd_addr[lane][COLOR_BANK_BITS-1:0]),
+          .o_c_rd_grant(color_c_rd_grant[bank]),
           .o_a_rd_data(color_a_data[bank]),
           .o_b_rd_data(color_b_data[bank]),
+          .o_c_rd_data(color_c_data[bank]),
           .i_a_wr_en(i_color_wr_en[lane] && (i_color_wr_addr[lane][COLOR_BANK_BITS] == 1'(bank))),
           .i_a_wr_addr(i_color_wr_addr[lane][COLOR_BANK_BITS-1:0]),
           .i_a_wr_data(i_color_wr_data[lane]),
@@ -216,6 +227,13 @@ module bkn_tile_buffer
           .i_b_rd_en    (i_store_depth_rd_en[lane] && (i_store_depth_rd_addr[lane][DEPTH_BANK_BITS] == 1'(bank))),
           .i_b_rd_addr(i_store_depth_rd_addr[lane][DEPTH_BANK_BITS-1:0]),
           .o_b_rd_grant(depth_b_rd_grant[bank]),
+          .i_c_rd_en(1'b0),
+          .i_c_rd_addr('0),
+          /* verilator lint_off PINCONNECTEMPTY */
+          // A mirrored bank has no second store port
+          .o_c_rd_grant(),
+          .o_c_rd_data(),
+          /* verilator lint_on PINCONNECTEMPTY */
           .o_a_rd_data(depth_a_data[bank]),
           .o_b_rd_data(depth_b_data[bank]),
           .i_a_wr_en    (i_zs_depth_wr_en[lane] && (i_zs_depth_wr_addr[lane][DEPTH_BANK_BITS] == 1'(bank))),
@@ -250,6 +268,13 @@ module bkn_tile_buffer
           .i_b_rd_en    (i_store_stencil_rd_en[lane] && (i_store_stencil_rd_addr[lane][STENCIL_BANK_BITS] == 1'(bank))),
           .i_b_rd_addr(i_store_stencil_rd_addr[lane][STENCIL_BANK_BITS-1:0]),
           .o_b_rd_grant(stencil_b_rd_grant[bank]),
+          .i_c_rd_en(1'b0),
+          .i_c_rd_addr('0),
+          /* verilator lint_off PINCONNECTEMPTY */
+          // A mirrored bank has no second store port
+          .o_c_rd_grant(),
+          .o_c_rd_data(),
+          /* verilator lint_on PINCONNECTEMPTY */
           .o_a_rd_data(stencil_a_data[bank]),
           .o_b_rd_data(stencil_b_data[bank]),
           .i_a_wr_en    (i_zs_stencil_wr_en[lane] && (i_zs_stencil_wr_addr[lane][STENCIL_BANK_BITS] == 1'(bank))),
@@ -267,6 +292,7 @@ module bkn_tile_buffer
 
     // Route grants and read data by bank
     assign o_store_color_rd_grant[lane] = |color_b_rd_grant;
+    assign o_store_color2_rd_grant[lane] = |color_c_rd_grant;
     assign o_load_color_wr_grant[lane] = |color_b_wr_grant;
     assign o_zs_depth_rd_grant[lane] = |depth_a_rd_grant;
     assign o_store_depth_rd_grant[lane] = |depth_b_rd_grant;
@@ -279,6 +305,8 @@ module bkn_tile_buffer
       if (i_color_rd_en[lane]) color_a_bank_r <= i_color_rd_addr[lane][COLOR_BANK_BITS];
       if (o_store_color_rd_grant[lane])
         color_b_bank_r <= i_store_color_rd_addr[lane][COLOR_BANK_BITS];
+      if (o_store_color2_rd_grant[lane])
+        color_c_bank_r <= i_store_color2_rd_addr[lane][COLOR_BANK_BITS];
       if (o_zs_depth_rd_grant[lane]) depth_a_bank_r <= i_zs_depth_rd_addr[lane][DEPTH_BANK_BITS];
       if (o_store_depth_rd_grant[lane])
         depth_b_bank_r <= i_store_depth_rd_addr[lane][DEPTH_BANK_BITS];
@@ -290,6 +318,7 @@ module bkn_tile_buffer
 
     assign o_color_rd_data[lane] = color_a_data[color_a_bank_r];
     assign o_store_color_rd_data[lane] = color_b_data[color_b_bank_r];
+    assign o_store_color2_rd_data[lane] = color_c_data[color_c_bank_r];
     assign o_zs_depth_rd_data[lane] = depth_a_data[depth_a_bank_r];
     assign o_store_depth_rd_data[lane] = depth_b_data[depth_b_bank_r];
     assign o_zs_stencil_rd_data[lane] = stencil_a_data[stencil_a_bank_r];
@@ -301,11 +330,13 @@ module bkn_tile_buffer
   a_clear_copy_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear_valid |-> i_rnd_valid[i_clear_copy]);
 
-  // A load writing the part that retire writes waits
+  // A load writing the part that retire writes waits. Slots of two or more parts spread their
+  // words over pairs of parts, so the check covers layouts of one part per slot.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_check
     a_color_load_waits :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_color_wr_en[lane] && i_load_color_wr_en[lane]
+        && (32'(slots_log2_r[i_load_color_wr_addr[lane][COLOR_BANK_BITS]]) == BANK_SLOT_WIDTH)
         && (i_color_wr_addr[lane][COLOR_BANK_BITS-:BANK_SLOT_WIDTH+1]
             == i_load_color_wr_addr[lane][COLOR_BANK_BITS-:BANK_SLOT_WIDTH+1])
         |-> !o_load_color_wr_grant[lane]);

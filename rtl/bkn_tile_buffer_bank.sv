@@ -27,8 +27,12 @@ module bkn_tile_buffer_bank
     input  logic                                          i_b_rd_en,
     input  logic       [     ADDR_WIDTH-1:0]              i_b_rd_addr,
     output logic                                          o_b_rd_grant,
+    input  logic                                          i_c_rd_en,
+    input  logic       [     ADDR_WIDTH-1:0]              i_c_rd_addr,
+    output logic                                          o_c_rd_grant,
     output ram_word_t                                     o_a_rd_data,
     output ram_word_t                                     o_b_rd_data,
+    output ram_word_t                                     o_c_rd_data,
     input  logic                                          i_a_wr_en,
     input  logic       [     ADDR_WIDTH-1:0]              i_a_wr_addr,
     input  ram_word_t                                     i_a_wr_data,
@@ -46,16 +50,32 @@ module bkn_tile_buffer_bank
   localparam int unsigned LOCAL_WIDTH = ADDR_WIDTH - $clog2(PARTS);
   localparam int unsigned PART_DEPTH = DEPTH / PARTS;
 
+  localparam int unsigned PART_LOW = (PARTS > 1) ? LOCAL_WIDTH : 0;
+
   typedef logic [PART_BITS-1:0] part_t;
+
+  // Spread the words of a slot of two or more parts over pairs of parts. The lowest part bit
+  // becomes w[0] xor w[1] of the word, and the word index keeps that part bit in place of w[0],
+  // so the neighbouring words of a store step lie in different parts. The mapping changes with
+  // the bank's layout, which is taken only while every slot of the bank is free.
+  logic interleave;
+
+  assign interleave = (PARTS > 1) && (32'(i_slots_log2) < $clog2(PARTS));
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Each half of an address is used by one of the two helpers
-  function automatic part_t part_of(logic [ADDR_WIDTH-1:0] addr);
-    return (PARTS > 1) ? part_t'(addr >> LOCAL_WIDTH) : '0;
+  function automatic part_t part_of(logic [ADDR_WIDTH-1:0] addr, logic spread);
+    part_t part;
+    part = (PARTS > 1) ? part_t'(addr >> LOCAL_WIDTH) : '0;
+    if (spread) part[0] = addr[0] ^ addr[1];
+    return part;
   endfunction
 
-  function automatic logic [LOCAL_WIDTH-1:0] local_of(logic [ADDR_WIDTH-1:0] addr);
-    return addr[LOCAL_WIDTH-1:0];
+  function automatic logic [LOCAL_WIDTH-1:0] local_of(logic [ADDR_WIDTH-1:0] addr, logic spread);
+    logic [LOCAL_WIDTH-1:0] word;
+    word = addr[LOCAL_WIDTH-1:0];
+    if (spread) word[0] = addr[PART_LOW];
+    return word;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -91,19 +111,35 @@ module bkn_tile_buffer_bank
   logic [DEPTH-1:0] cleared_r;
 
   // Grant the read ports: retire reads always, store reads where retire leaves the part free
-  logic rd_conflict;
+  logic   rd_conflict;
+  logic   c_conflict;
+  part_t  a_rd_part;
+  part_t  b_rd_part;
+  part_t  c_rd_part;
 
-  assign rd_conflict = !MIRROR && i_a_rd_en && i_b_rd_en && (part_of(i_a_rd_addr) == part_of(i_b_rd_addr));
+  assign a_rd_part = part_of(i_a_rd_addr, interleave);
+  assign b_rd_part = part_of(i_b_rd_addr, interleave);
+  assign c_rd_part = part_of(i_c_rd_addr, interleave);
+  assign rd_conflict = !MIRROR && i_a_rd_en && i_b_rd_en && (a_rd_part == b_rd_part);
   assign o_a_rd_grant = i_rst_n && i_a_rd_en;
   assign o_b_rd_grant = i_rst_n && i_b_rd_en && !rd_conflict;
+
+  // Grant the second store read in a part that neither other reader asks for. A mirrored bank
+  // has no second store port.
+  assign c_conflict = MIRROR || (i_a_rd_en && (a_rd_part == c_rd_part))
+      || (i_b_rd_en && (b_rd_part == c_rd_part));
+  assign o_c_rd_grant = i_rst_n && i_c_rd_en && !c_conflict;
 
   // Keep the flag, source and part of each word read, as of the clock it was read in
   logic                 a_cleared_r;
   logic                 b_cleared_r;
+  logic                 c_cleared_r;
   source_t              a_source_r;
   source_t              b_source_r;
+  source_t              c_source_r;
   part_t                a_part_r;
   part_t                b_part_r;
+  part_t                c_part_r;
   ram_word_t [PARTS-1:0] part_data;
   ram_word_t [PARTS-1:0] b_part_data;
 
@@ -111,17 +147,23 @@ module bkn_tile_buffer_bank
     if (o_a_rd_grant) begin
       a_cleared_r <= cleared_r[i_a_rd_addr];
       a_source_r  <= source_of(i_a_rd_addr, i_slots_log2, i_slot_copy, i_region_base);
-      a_part_r    <= part_of(i_a_rd_addr);
+      a_part_r    <= a_rd_part;
     end
     if (o_b_rd_grant) begin
       b_cleared_r <= cleared_r[i_b_rd_addr];
       b_source_r  <= source_of(i_b_rd_addr, i_slots_log2, i_slot_copy, i_region_base);
-      b_part_r    <= part_of(i_b_rd_addr);
+      b_part_r    <= b_rd_part;
+    end
+    if (o_c_rd_grant) begin
+      c_cleared_r <= cleared_r[i_c_rd_addr];
+      c_source_r  <= source_of(i_c_rd_addr, i_slots_log2, i_slot_copy, i_region_base);
+      c_part_r    <= c_rd_part;
     end
   end
 
   assign o_a_rd_data = a_cleared_r ? i_pattern[a_source_r.copy][a_source_r.region] : part_data[a_part_r];
   assign o_b_rd_data = b_cleared_r ? i_pattern[b_source_r.copy][b_source_r.region] : b_part_data[b_part_r];
+  assign o_c_rd_data = c_cleared_r ? i_pattern[c_source_r.copy][c_source_r.region] : part_data[c_part_r];
 
   // Arbitrate the write port of each part
   logic                    wr_conflict;
@@ -132,7 +174,8 @@ module bkn_tile_buffer_bank
   logic       [GROUPS-1:0] a_wr_groups;
   logic       [GROUPS-1:0] b_wr_groups;
 
-  assign wr_conflict = i_a_wr_en && i_b_wr_en && (part_of(i_a_wr_addr) == part_of(i_b_wr_addr));
+  assign wr_conflict = i_a_wr_en && i_b_wr_en
+      && (part_of(i_a_wr_addr, interleave) == part_of(i_b_wr_addr, interleave));
   assign o_b_wr_grant = i_rst_n && i_b_wr_en && !wr_conflict;
   assign a_write = i_rst_n && i_a_wr_en;
   assign b_write = o_b_wr_grant;
@@ -172,24 +215,36 @@ module bkn_tile_buffer_bank
   for (genvar part = 0; part < PARTS; part++) begin : g_part
     logic rd_a;
     logic rd_b;
+    logic rd_c;
     logic wr_a;
     logic wr_b;
+    logic [LOCAL_WIDTH-1:0] rd_addr;
+    logic [LOCAL_WIDTH-1:0] wr_addr;
 
-    assign rd_a = o_a_rd_grant && (part_of(i_a_rd_addr) == part_t'(part));
-    assign rd_b = o_b_rd_grant && (part_of(i_b_rd_addr) == part_t'(part));
-    assign wr_a = a_write && (part_of(i_a_wr_addr) == part_t'(part));
-    assign wr_b = b_write && (part_of(i_b_wr_addr) == part_t'(part));
+    assign rd_a = o_a_rd_grant && (a_rd_part == part_t'(part));
+    assign rd_b = o_b_rd_grant && (b_rd_part == part_t'(part));
+    assign rd_c = o_c_rd_grant && (c_rd_part == part_t'(part));
+    assign wr_a = a_write && (part_of(i_a_wr_addr, interleave) == part_t'(part));
+    assign wr_b = b_write && (part_of(i_b_wr_addr, interleave) == part_t'(part));
+
+    // Pick the reader and writer of the part
+    always_comb begin
+      if (rd_a) rd_addr = local_of(i_a_rd_addr, interleave);
+      else if (rd_c) rd_addr = local_of(i_c_rd_addr, interleave);
+      else rd_addr = local_of(i_b_rd_addr, interleave);
+      wr_addr = wr_a ? local_of(i_a_wr_addr, interleave) : local_of(i_b_wr_addr, interleave);
+    end
 
     bkn_tile_buffer_ram #(
         .GROUPS(GROUPS),
         .DEPTH (PART_DEPTH)
     ) u_ram (
         .i_clk      (i_clk),
-        .i_rd_en    (rd_a || (!MIRROR && rd_b)),
-        .i_rd_addr  (rd_a ? local_of(i_a_rd_addr) : local_of(i_b_rd_addr)),
+        .i_rd_en    (rd_a || rd_c || (!MIRROR && rd_b)),
+        .i_rd_addr  (rd_addr),
         .o_rd_data  (part_data[part]),
         .i_wr_en    (wr_a || wr_b),
-        .i_wr_addr  (wr_a ? local_of(i_a_wr_addr) : local_of(i_b_wr_addr)),
+        .i_wr_addr  (wr_addr),
         .i_wr_data  (wr_a ? a_wr_data : b_wr_data),
         .i_wr_groups(wr_a ? a_wr_groups : b_wr_groups)
     );
@@ -204,10 +259,10 @@ module bkn_tile_buffer_bank
       ) u_mirror (
           .i_clk      (i_clk),
           .i_rd_en    (rd_b),
-          .i_rd_addr  (local_of(i_b_rd_addr)),
+          .i_rd_addr  (local_of(i_b_rd_addr, interleave)),
           .o_rd_data  (b_part_data[part]),
           .i_wr_en    (wr_a || wr_b),
-          .i_wr_addr  (wr_a ? local_of(i_a_wr_addr) : local_of(i_b_wr_addr)),
+          .i_wr_addr  (wr_addr),
           .i_wr_data  (wr_a ? a_wr_data : b_wr_data),
           .i_wr_groups(wr_a ? a_wr_groups : b_wr_groups)
       );
@@ -257,11 +312,17 @@ module bkn_tile_buffer_bank
   // Two grants of one clock go to different parts unless the store reads a mirror
   a_rd_grant_parts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_a_rd_grant && o_b_rd_grant && !MIRROR |-> part_of(i_a_rd_addr) != part_of(i_b_rd_addr));
+      o_a_rd_grant && o_b_rd_grant && !MIRROR |-> a_rd_part != b_rd_part);
+
+  a_c_rd_grant_parts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_c_rd_grant |-> (!o_a_rd_grant || (a_rd_part != c_rd_part))
+                       && (!o_b_rd_grant || (b_rd_part != c_rd_part)));
 
   a_wr_grant_parts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_a_wr_en && o_b_wr_grant |-> part_of(i_a_wr_addr) != part_of(i_b_wr_addr));
+      i_a_wr_en && o_b_wr_grant
+      |-> part_of(i_a_wr_addr, interleave) != part_of(i_b_wr_addr, interleave));
 
   a_priority_reader :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_a_rd_en |-> o_a_rd_grant);

@@ -381,30 +381,13 @@ module bkn_tile_load
     first_pixel = 9'(place.column) << ((record.shape.kind == STORE_NARROW) ? 3 : 2);
     for (int lane = 0; lane < PAIR; lane++) begin
       logic       step;
-      logic [2:0] column;
       logic [5:0] quad;
       logic [8:0] offset;
       logic [8:0] stencil_byte;
       step = step_r[lane][0];
-      case (record.shape.kind)
-        STORE_NARROW:
-        column = (record.shape.samples_log2 == 2'd0) ? {place.column[1:0], 1'b0}
-            : {place.column[1:0], step};
-        default: column = place.column;
-      endcase
-      quad = lane_index(record.shape.tile_width_log2, column, quad_row);
-      case ({
-        record.shape.kind == STORE_WIDE, record.shape.samples_log2
-      })
-        3'b0_00: offset = 9'(quad >> 1);
-        3'b0_01: offset = 9'(quad);
-        3'b0_10: offset = {2'b00, quad, row};
-        3'b1_00: offset = 9'(quad);
-        3'b1_01: offset = {2'b00, quad, row};
-        default: offset = {1'b0, quad, row, step};
-      endcase
-      stencil_byte = 9'(({3'd0, quad} << (2 + record.shape.samples_log2))
-          + (9'({row, 1'b0}) << record.shape.samples_log2));
+      quad = lane_index(record.shape.tile_width_log2, place.column, quad_row);
+      offset = word_offset(record.shape, place, step);
+      stencil_byte = stencil_offset(record.shape, place);
       color_addr[lane] = record.shape.color_base + color_addr_t'(offset);
       depth_addr[lane] = record.shape.depth_base + depth_addr_t'(offset);
       stencil_addr[lane] = record.shape.stencil_base + stencil_addr_t'(stencil_byte >> 5);

@@ -74,6 +74,7 @@ rtl/bkn_raster_walk.sv
 rtl/bkn_regs.sv
 rtl/bkn_resolve_store.sv
 rtl/bkn_resolve_store_engine.sv
+rtl/bkn_resolve_store_beats.sv
 rtl/bkn_resolve_store_average.sv
 rtl/bkn_tile_buffer.sv
 rtl/bkn_tile_buffer_bank.sv

@@ -316,6 +316,10 @@ module bkn_top
   logic [LANES-1:0] store_color_rd_grant;
   color_addr_t [LANES-1:0] store_color_rd_addr;
   ram_word_t [LANES-1:0] store_color_rd_data;
+  logic [LANES-1:0] store_color2_rd_en;
+  logic [LANES-1:0] store_color2_rd_grant;
+  color_addr_t [LANES-1:0] store_color2_rd_addr;
+  ram_word_t [LANES-1:0] store_color2_rd_data;
   logic [LANES-1:0] store_depth_rd_en;
   logic [LANES-1:0] store_depth_rd_grant;
   depth_addr_t [LANES-1:0] store_depth_rd_addr;
@@ -922,6 +926,10 @@ module bkn_top
       .o_store_color_rd_grant (store_color_rd_grant),
       .i_store_color_rd_addr  (store_color_rd_addr),
       .o_store_color_rd_data  (store_color_rd_data),
+      .i_store_color2_rd_en   (store_color2_rd_en),
+      .o_store_color2_rd_grant(store_color2_rd_grant),
+      .i_store_color2_rd_addr (store_color2_rd_addr),
+      .o_store_color2_rd_data (store_color2_rd_data),
       .i_store_depth_rd_en    (store_depth_rd_en),
       .o_store_depth_rd_grant (store_depth_rd_grant),
       .i_store_depth_rd_addr  (store_depth_rd_addr),
@@ -983,6 +991,10 @@ module bkn_top
       .i_store_color_rd_grant (store_color_rd_grant),
       .o_store_color_rd_addr  (store_color_rd_addr),
       .i_store_color_rd_data  (store_color_rd_data),
+      .o_store_color2_rd_en   (store_color2_rd_en),
+      .i_store_color2_rd_grant(store_color2_rd_grant),
+      .o_store_color2_rd_addr (store_color2_rd_addr),
+      .i_store_color2_rd_data (store_color2_rd_data),
       .o_store_depth_rd_en    (store_depth_rd_en),
       .i_store_depth_rd_grant (store_depth_rd_grant),
       .o_store_depth_rd_addr  (store_depth_rd_addr),

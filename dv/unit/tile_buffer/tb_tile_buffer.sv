@@ -41,12 +41,15 @@ module tb_tile_buffer;
     end
   endfunction
 
-  // Requests of every port, per kind and lane: a is retire or early depth, b is store or load
+  // Requests of every port, per kind and lane: a is retire or early depth, b is store or load,
+  // c the second colour store read
   typedef struct {
     bit          a_rd;
     int          a_rd_addr;
     bit          b_rd;
     int          b_rd_addr;
+    bit          c_rd;
+    int          c_rd_addr;
     bit          a_wr;
     int          a_wr_addr;
     ram_word_t   a_wr_data;
@@ -88,6 +91,10 @@ module tb_tile_buffer;
   logic          [      LANES-1:0]       store_color_rd_grant;
   color_addr_t   [      LANES-1:0]       store_color_rd_addr;
   ram_word_t     [      LANES-1:0]       store_color_rd_data;
+  logic          [      LANES-1:0]       store_color2_rd_en;
+  logic          [      LANES-1:0]       store_color2_rd_grant;
+  color_addr_t   [      LANES-1:0]       store_color2_rd_addr;
+  ram_word_t     [      LANES-1:0]       store_color2_rd_data;
   logic          [      LANES-1:0]       store_depth_rd_en;
   logic          [      LANES-1:0]       store_depth_rd_grant;
   depth_addr_t   [      LANES-1:0]       store_depth_rd_addr;
@@ -122,6 +129,8 @@ module tb_tile_buffer;
       color_rd_addr[lane] = color_addr_t'(port[COLOR][lane].a_rd_addr);
       store_color_rd_en[lane] = port[COLOR][lane].b_rd;
       store_color_rd_addr[lane] = color_addr_t'(port[COLOR][lane].b_rd_addr);
+      store_color2_rd_en[lane] = port[COLOR][lane].c_rd;
+      store_color2_rd_addr[lane] = color_addr_t'(port[COLOR][lane].c_rd_addr);
       color_wr_en[lane] = port[COLOR][lane].a_wr;
       color_wr_addr[lane] = color_addr_t'(port[COLOR][lane].a_wr_addr);
       color_wr_data[lane] = port[COLOR][lane].a_wr_data;
@@ -189,6 +198,10 @@ module tb_tile_buffer;
       .o_store_color_rd_grant  (store_color_rd_grant),
       .i_store_color_rd_addr   (store_color_rd_addr),
       .o_store_color_rd_data   (store_color_rd_data),
+      .i_store_color2_rd_en    (store_color2_rd_en),
+      .o_store_color2_rd_grant (store_color2_rd_grant),
+      .i_store_color2_rd_addr  (store_color2_rd_addr),
+      .o_store_color2_rd_data  (store_color2_rd_data),
       .i_store_depth_rd_en     (store_depth_rd_en),
       .o_store_depth_rd_grant  (store_depth_rd_grant),
       .i_store_depth_rd_addr   (store_depth_rd_addr),
@@ -217,12 +230,16 @@ module tb_tile_buffer;
       .i_clear_copy            (clear_copy)
   );
 
-  // Model: words, clear flags, bank layouts and the read turn of each shared port
+  // Model: words, clear flags, bank layouts and the read turn of each shared port. A bank takes
+  // a new layout only while all its slots are free, so a colour word that is neither cleared nor
+  // wholly written since the layout of its bank last changed is unknown and its reads are not
+  // checked.
   localparam int WORDS[KINDS] = '{COLOR_LANE_WORDS, DEPTH_LANE_WORDS, STENCIL_LANE_WORDS};
   localparam int BANK_BITS[KINDS] = '{9, 7, 5};
 
   ram_word_t memory         [      KINDS] [LANES] [COLOR_LANE_WORDS];
   bit        cleared        [      KINDS] [LANES] [COLOR_LANE_WORDS];
+  bit        unknown        [      LANES] [COLOR_LANE_WORDS];
   int        bank_slots_log2[      BANKS];
   int        slot_copy      [      BANKS] [   16];
   layout_t   layout         [PASS_COPIES];
@@ -261,10 +278,33 @@ module tb_tile_buffer;
     endcase
   endfunction
 
+  // Layout of a bank in the current clock, which a clear changes at once
+  function automatic int layout_now(int bank);
+    if (clear_valid && (int'(clear_slot[4]) == bank)) return $clog2(layout[clear_copy].slots);
+    return bank_slots_log2[bank];
+  endfunction
+
   // A colour bank has one RAM per smallest slot, a depth or stencil bank one RAM, and requests
-  // meet only within one RAM
+  // meet only within one RAM. A slot of two or more colour RAMs keeps word w in the one of its
+  // RAMs whose lowest index bit is w[0] xor w[1].
   function automatic int part(int kind, int addr);
-    return (kind == COLOR) ? (addr >> (BANK_BITS[kind] - 4)) : (addr >> BANK_BITS[kind]);
+    int index;
+    if (kind != COLOR) return addr >> BANK_BITS[kind];
+    index = addr >> (BANK_BITS[kind] - 4);
+    if (layout_now(addr >> BANK_BITS[kind]) < 4) index = (index & ~1) | ((addr ^ (addr >> 1)) & 1);
+    return index;
+  endfunction
+
+  // Forget the colour words of a bank whose layout changes
+  function automatic void forget_bank(int bank);
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int word = 0; word < (1 << BANK_BITS[COLOR]); word++)
+        unknown[lane][(bank<<BANK_BITS[COLOR])+word] = 1;
+    end
+  endfunction
+
+  function automatic bit checkable(int kind, int lane, int addr);
+    return (kind != COLOR) || cleared[kind][lane][addr] || !unknown[lane][addr];
   endfunction
 
   function automatic ram_word_t read_word(int kind, int lane, int addr);
@@ -279,11 +319,18 @@ module tb_tile_buffer;
       if (mask[index]) memory[kind][lane][addr][8*index+:8] = data[8*index+:8];
       else if (cleared[kind][lane][addr]) memory[kind][lane][addr][8*index+:8] = fill[8*index+:8];
     end
+    if ((kind == COLOR) && (cleared[kind][lane][addr] || (mask == '1))) unknown[lane][addr] = 0;
     cleared[kind][lane][addr] = 0;
   endfunction
 
   // Expected grants and read data of this clock
   bit        expect_b_rd_grant [KINDS][LANES];
+  bit        expect_c_rd_grant [LANES];
+  ram_word_t expect_c_data     [LANES];
+  bit        check_c           [LANES];
+  int        second_reads = 0;
+  int        second_denied = 0;
+  int        unknown_reads = 0;
   bit        expect_a_rd_grant [KINDS][LANES];
   bit        expect_b_wr_grant [KINDS][LANES];
   ram_word_t expect_a_data     [KINDS][LANES];
@@ -319,12 +366,22 @@ module tb_tile_buffer;
             && !(request.a_wr && (part(kind, request.a_wr_addr) == part(kind, request.b_wr_addr)));
       end
     end
+    // The second store read takes a colour RAM that neither other read asks for
+    for (int lane = 0; lane < LANES; lane++) begin
+      port_t request;
+      request = port[COLOR][lane];
+      expect_c_rd_grant[lane] = request.c_rd
+          && !(request.a_rd && (part(COLOR, request.a_rd_addr) == part(COLOR, request.c_rd_addr)))
+          && !(request.b_rd && (part(COLOR, request.b_rd_addr) == part(COLOR, request.c_rd_addr)));
+    end
   endfunction
 
   function automatic void check_grants();
     for (int lane = 0; lane < LANES; lane++) begin
       if (store_color_rd_grant[lane] !== expect_b_rd_grant[COLOR][lane])
         report_error("store colour read grant");
+      if (store_color2_rd_grant[lane] !== expect_c_rd_grant[lane])
+        report_error("second store colour read grant");
       if (zs_depth_rd_grant[lane] !== expect_a_rd_grant[DEPTH][lane])
         report_error("depth read grant");
       if (store_depth_rd_grant[lane] !== expect_b_rd_grant[DEPTH][lane])
@@ -344,12 +401,26 @@ module tb_tile_buffer;
 
   // Apply the clock: reads see the words before this clock's writes
   function automatic void apply_clock();
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (layout_now(bank) != bank_slots_log2[bank]) forget_bank(bank);
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      port_t request;
+      request = port[COLOR][lane];
+      check_c[lane] = expect_c_rd_grant[lane] && checkable(COLOR, lane, request.c_rd_addr);
+      if (check_c[lane]) expect_c_data[lane] = read_word(COLOR, lane, request.c_rd_addr);
+      if (expect_c_rd_grant[lane] && !check_c[lane]) unknown_reads++;
+      if (expect_c_rd_grant[lane]) second_reads++;
+      if (request.c_rd && !expect_c_rd_grant[lane]) second_denied++;
+    end
     for (int kind = 0; kind < KINDS; kind++) begin
       for (int lane = 0; lane < LANES; lane++) begin
         port_t request;
         request = port[kind][lane];
-        check_a[kind][lane] = expect_a_rd_grant[kind][lane];
-        check_b[kind][lane] = expect_b_rd_grant[kind][lane];
+        check_a[kind][lane] = expect_a_rd_grant[kind][lane] && checkable(kind, lane, request.a_rd_addr);
+        check_b[kind][lane] = expect_b_rd_grant[kind][lane] && checkable(kind, lane, request.b_rd_addr);
+        unknown_reads += int'(expect_a_rd_grant[kind][lane] && !check_a[kind][lane])
+            + int'(expect_b_rd_grant[kind][lane] && !check_b[kind][lane]);
         if (check_a[kind][lane]) begin
           expect_a_data[kind][lane] = read_word(kind, lane, request.a_rd_addr);
           cleared_reads += int'(cleared[kind][lane][request.a_rd_addr]);
@@ -395,8 +466,10 @@ module tb_tile_buffer;
         shift = BANK_BITS[kind] - bank_slots_log2[bank];
         for (int word = 0; word < (1 << BANK_BITS[kind]); word++) begin
           if ((word >> shift) == int'(clear_slot[3:0])) begin
-            for (int lane = 0; lane < LANES; lane++)
-            cleared[kind][lane][(bank<<BANK_BITS[kind])+word] = 1;
+            for (int lane = 0; lane < LANES; lane++) begin
+              cleared[kind][lane][(bank<<BANK_BITS[kind])+word] = 1;
+              if (kind == COLOR) unknown[lane][(bank<<BANK_BITS[kind])+word] = 0;
+            end
           end
         end
       end
@@ -454,6 +527,15 @@ module tb_tile_buffer;
                      expect_b_data[STENCIL][lane]
                      ));
       end
+      if (check_c[lane] && (store_color2_rd_data[lane] !== expect_c_data[lane])) begin
+        report_error($sformatf(
+                     "lane %0d second store colour read %h, expected %h",
+                     lane,
+                     store_color2_rd_data[lane],
+                     expect_c_data[lane]
+                     ));
+      end
+      reads_checked += int'(check_c[lane]);
       for (int kind = 0; kind < KINDS; kind++) begin
         reads_checked += int'(check_a[kind][lane]) + int'(check_b[kind][lane]);
       end
@@ -496,6 +578,10 @@ module tb_tile_buffer;
         port[kind][lane].a_rd_addr = random_addr(kind);
         port[kind][lane].b_rd = random.chance(load);
         port[kind][lane].b_rd_addr = random_addr(kind);
+        // Read a neighbour of the store word, as a store step does, or any word
+        port[kind][lane].c_rd = (kind == COLOR) && random.chance(load);
+        port[kind][lane].c_rd_addr = random.chance(70)
+            ? (port[kind][lane].b_rd_addr ^ (1 + int'(random.below(3)))) : random_addr(kind);
         port[kind][lane].a_wr = random.chance(load);
         port[kind][lane].a_wr_addr = random_addr(kind);
         port[kind][lane].a_wr_data = random_word();
@@ -542,6 +628,7 @@ module tb_tile_buffer;
 
   function automatic void reset_model();
     for (int bank = 0; bank < BANKS; bank++) begin
+      if (bank_slots_log2[bank] != 0) forget_bank(bank);
       bank_slots_log2[bank] = 0;
       for (int slot = 0; slot < 16; slot++) slot_copy[bank][slot] = 0;
     end
@@ -552,6 +639,7 @@ module tb_tile_buffer;
         check_b[kind][lane] = 0;
       end
     end
+    for (int lane = 0; lane < LANES; lane++) check_c[lane] = 0;
   endfunction
 
   // The model follows every rising edge, and the checks every falling edge once the drive has settled
@@ -671,6 +759,8 @@ module tb_tile_buffer;
 
     $display("[tile_buffer] %0d reads checked, %0d of them of cleared words, %0d clears",
              reads_checked, cleared_reads, clears);
+    $display("[tile_buffer] second store reads: %0d granted, %0d waited, %0d reads of words unknown after a layout change",
+             second_reads, second_denied, unknown_reads);
     $display(
         "[tile_buffer] store reads waited %0d times, load writes waited %0d times, %0d depth or stencil store reads beside a test read of their RAM",
         store_denied, load_denied, mirror_reads);
@@ -685,8 +775,9 @@ module tb_tile_buffer;
           report_error($sformatf("no disjoint write pair of kind %0d behind a cleared word", kind));
       end
     end
-    if ((store_denied == 0) || (load_denied == 0) || (mirror_reads == 0))
+    if ((store_denied == 0) || (load_denied == 0) || (mirror_reads == 0) || (second_denied == 0))
       report_error("no port conflict was reached");
+    if (second_reads == 0) report_error("no second store read was granted");
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
