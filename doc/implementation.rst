@@ -77,7 +77,7 @@ Mapped RAMs of bkn_top
 RAM                                                    Count   Words x bits Macro            Words per row    Macros
 =====================================================  ======  ===========  ===============  ===============  ======
 ``u_list_writer.u_tail`` banks                         4       4,096 x 92   128x64           2                192
-``u_list_writer.u_image`` banks                        16      320 x 32     128x64           2                32
+``u_list_writer.u_image`` banks                        32      320 x 32     128x64           2                64
 ``u_list_reader`` chain words, records and IDs         4       128 to 256   128x64           1                24
                                                                x 256
 ``u_mem_port`` read buffers                            6       16 or 64     32x46            1                60
@@ -228,7 +228,11 @@ or at the ready output to the depth unit, and between flops it now fails by
 7.2 ps from the shadow ticket RAM to the reference counts (89 cells). The tail
 table paths of ``bkn_list_writer`` are gone, and it now fails between flops on
 the path from the retire stage's valid flags in the cache to the chunk tags of
-the write launcher (124 cells).
+the write launcher (124 cells). Since that run the retire stage and the cache
+pick each manager's chunk one clock ahead into registers, and the launcher's
+selection no longer computes a chunk's manager from its address, which cuts
+this path. The chunk images are kept twice, one copy per manager, so the
+image banks doubled. ``bkn_list_writer`` has not been synthesized again.
 
 The following units were timed in an earlier run, before the pre-placement
 buffering and without the path between flops, and their arrays were mapped to

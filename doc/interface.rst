@@ -89,7 +89,20 @@ ID     Stream                                                            Dir    
 10     Tile store: target, depth and scratch writes                      write  4
 =====  ================================================================  =====  ============
 
-Read data of one ID may come back from the two managers in any order relative to each other. The block puts it back into request order. Write responses are counted per stream. Requests are arbitrated by priority (the QoS value) with aging, so that no stream waits without bound. A manager grants no tile store (ID 10) while a flush write (ID 9) waits for it or has been granted there and not yet answered. AxQOS carries the stream's QoS value, which the QOS register can override per stream.
+Read data of one ID may come back from the two managers in any order relative to each other. The block puts it back into request order. Write responses are counted per stream. Requests are arbitrated by priority (the QoS value) with aging, so that no stream waits without bound. AxQOS carries the stream's QoS value, which the QOS register can override per stream.
+
+Tile store bursts (ID 10) follow further rules on each manager, because a store burst holds its write place for a whole memory round trip. The first burst of a newly finished tile is a first store burst, and every other store burst is an older store burst.
+
+=====================================================  ==========================================================================
+Condition on the manager                               Store bursts granted there
+=====================================================  ==========================================================================
+A first store burst waits                              The first store burst goes ahead of every other request, flush writes included. No older store burst is granted.
+More than 8 store W beats granted and not yet sent     No older store burst. A first store burst is not held back.
+Strip binning, 12 store bursts granted and unanswered  None. Stores never hold more than 12 of the 16 places while a strip-binning pass is in the list writer.
+A flush write (ID 9) waits                             No older store burst. A first store burst only while fewer than 2 first store bursts are unanswered there.
+=====================================================  ==========================================================================
+
+A burst counts as unanswered from its grant to its B handshake, and the 12 and 2 places are counted up to one clock past the B handshake. Stores may be granted while flush writes are in flight, as long as none waits.
 
 Two writes to one address are never outstanding at once: a chunk or header that is written again waits for the response to its earlier write. A read of a region is never issued while a write to that region is outstanding or still to be issued by an earlier pass, segment or tile (see Ordering between requests).
 
@@ -360,7 +373,7 @@ A chunk is 128 bytes: 31 entries at byte 4 x i, then a next pointer at byte 124.
 
 A tile header is 8 bytes: [31:0] the pointer to the list's first chunk (0 when the list is empty) and [63:32] the entry count.
 
-A header area holds the large-primitive list's header at byte 0, 24 bytes of 0, and then one header per tile of the domain at byte 32 + 8 x i, in raster order of the tiles that the domain covers. In frame binning the header area of the pass is at ``header_base`` and covers every tile. In strip binning strip ``s`` has its own area at ``header_base + s x stride``, covering the tiles of its rows, where stride is 32 + 8 x tiles_x x strip_rows rounded up to a multiple of 256. ``header_bytes`` must reach the end of the last area: (strips - 1) x stride + 32 + 8 x tiles_x x (tile rows of the last strip) in strip binning, 32 + 8 x tiles in frame binning. The headers are written after every entry of the domain, and the domain is complete when every write of it has been acknowledged.
+A header area holds the large-primitive list's header at byte 0, 24 bytes of 0, and then one header per tile of the domain at byte 32 + 8 x i, in raster order of the tiles that the domain covers. In frame binning the header area of the pass is at ``header_base`` and covers every tile. In strip binning strip ``s`` has its own area at ``header_base + s x stride``, covering the tiles of its rows, where stride is 32 + 8 x tiles_x x strip_rows rounded up to a multiple of 256. ``header_bytes`` must reach the end of the last area: (strips - 1) x stride + 32 + 8 x tiles_x x (tile rows of the last strip) in strip binning, 32 + 8 x tiles in frame binning. The headers are written beside the domain's chunks and record blocks, in any order relative to them. The domain is complete, and its lists are read, only when every write of it has been acknowledged, so no reader sees a header ahead of its entries.
 
 Target and depth layouts
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -405,6 +418,28 @@ Strip latency
 ^^^^^^^^^^^^^
 
 In strip binning every write of a strip (its records, chunks and headers) is acknowledged within 320 clocks of the handshake of the strip's ``end_of_strip`` beat. The figure holds for strips of 60 tiles, with the testbench memory model at a latency setting of 100, READY always high, and tiles of earlier strips loading and storing at the same time. Binning goes on into the next strip meanwhile. A strip's tiles are queued for rendering, behind those of earlier strips, as soon as its writes are acknowledged, and its pool range is released once the lists of its last tile have been read.
+
+The bound is built from a budget rather than measured into place. The list writer keeps few lines of a strip dirty, so that little is left to write at its end:
+
+- A dirty line that no hit has touched for a whole epoch of 32 clocks is written back at the next epoch boundary, so the lines of tiles that binning has left are clean before the strip ends.
+- Above 18 dirty lines on a manager, dirty lines of that manager are written back at once (the soft cap). At 20 dirty lines on a manager (the cap), a hit that would dirty one more line there waits.
+
+When the ``end_of_strip`` beat enters the list writer, every write of the strip still queued there is raised to flush priority (ID 9). When it reaches the update stage, the strip's lines are written back, on both managers at once, its record block and large list are closed, and its headers are written beside the entries as soon as its tails are back in the tail table. The strip's write count closes once its last write has been launched, and the strip is complete when the count reaches zero.
+
+Each manager then has at most 24 flush bursts: 20 dirty lines, 1 header granule (a 60-tile strip's header area is two granules, one on each manager), 2 record block halves and 1 large-list chunk. The list writer launches headers and record halves ahead of chunks, so the last flush burst is a chunk of at most 4 beats. When the strip ends, all 16 places of the manager can be held, 12 of them by tile stores. No older store burst is granted there while a flush burst waits, but up to 2 first store bursts are (the places kept for the store start). Writes of the next strip wait in the list writer while a flush write is offered on their manager. The places free at about one every 7 clocks, a 16th of the 110 clocks that an 8-beat burst holds its place, and each flush burst's own place comes back to the flush 107 clocks after its grant. So the 26 bursts of the manager are granted at most 7 clocks apart:
+
+========================================================================  ======  ========
+Step                                                                      Clocks  Reached
+========================================================================  ======  ========
+End-of-strip beat through bin setup and tile overlap to the list writer   20      20
+Hits ahead of it through the update stage, the strip's lines closed       6       26
+First write-back picked, launched and granted on each manager             4       30
+25 more grants, one per 7 clocks (24 flush and 2 first store bursts)      175     205
+AWVALID of the last flush burst                                           1       206
+Its 4 beats, the memory latency of 100 clocks and the B response          106     312
+========================================================================  ======  ========
+
+The cap of 20 dirty lines per manager, 40 for the strip, is what fits this budget with 8 clocks to spare. The 54 lines that 27 places on each manager could take leave no room for the headers, the record block, the large list and the first store bursts. The cap is ``DIRTY_CAP`` + 2 of ``bkn_list_writer``. A strip with more than 40 tiles keeps every line beyond the cap clean by writing lines back during binning, which costs write bursts but no bound.
 
 Rendering
 ---------

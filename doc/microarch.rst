@@ -87,9 +87,11 @@ Payload conventions
 Memory clients
 ^^^^^^^^^^^^^^
 
-Read clients (``cmd``, ``list``, ``load``) have ``o_<client>_rd_req_valid``, ``i_<client>_rd_req_ready``, ``o_<client>_rd_req`` (``mem_req_t``) and the data channel ``i_<client>_rd_data_valid``, ``o_<client>_rd_data_ready``, ``i_<client>_rd_data`` (``mem_rdata_t``). Data returns in request order, one beat per clock at most, with ``last`` on each burst's final beat. Write clients (``bin``, ``store``) have the request channel (``mem_wreq_t``), the data channel ``o_<client>_wr_data_*`` (``mem_wdata_t``) in request order, and the pulse ``i_<client>_wr_ack_valid`` with ``i_<client>_wr_ack_tag``, one per acknowledged burst, in any order. A request must not cross a 256-byte boundary or exceed eight beats. The ``bin`` client has two request and data channels, element ``m`` carrying only bursts whose address bit 8 is ``m`` (the bursts of manager ``m``), each in request order, so that binning can write two beats per clock. Its acknowledgements stay one channel. The ``store`` client also has two request and data channels, one per store engine, each carrying bursts for either manager in its own request order. Its acknowledgements are one channel too. The ``urgent`` flag of a waiting ``bin`` request can rise when the strip of the write ends, and the port takes the stream (binning or flush) from the flag at the handshake. The other request fields are held until the handshake. The port pulses ``o_bin_wr_issued[m]`` at the AW handshake of every ``bin`` burst on manager ``m``. The list writer holds the first header burst of a domain until every record and chunk burst of that domain has passed this handshake, because the two managers issue independently and a header must follow its entries.
+Read clients (``cmd``, ``list``, ``load``) have ``o_<client>_rd_req_valid``, ``i_<client>_rd_req_ready``, ``o_<client>_rd_req`` (``mem_req_t``) and the data channel ``i_<client>_rd_data_valid``, ``o_<client>_rd_data_ready``, ``i_<client>_rd_data`` (``mem_rdata_t``). Data returns in request order, one beat per clock at most, with ``last`` on each burst's final beat. Write clients (``bin``, ``store``) have the request channel (``mem_wreq_t``), the data channel ``o_<client>_wr_data_*`` (``mem_wdata_t``) in request order, and the pulse ``i_<client>_wr_ack_valid`` with ``i_<client>_wr_ack_tag``, one per acknowledged burst, in any order. A request must not cross a 256-byte boundary or exceed eight beats. The ``bin`` client has two request and data channels, element ``m`` carrying only bursts whose address bit 8 is ``m`` (the bursts of manager ``m``), each in request order, so that binning can write two beats per clock. Its acknowledgements stay one channel. The ``store`` client also has two request and data channels, one per store engine, each carrying bursts for either manager in its own request order. Its acknowledgements are one channel too. The ``urgent`` flag of a waiting ``bin`` request can rise when the strip of the write ends, and the port takes the stream (binning or flush) from the flag at the handshake. The other request fields are held until the handshake. On a ``store`` request ``urgent`` marks the first burst of a newly finished tile. The list writer drives ``o_strip_binning`` into the port while a strip-binning pass is in it.
 
-A write place of a manager is taken at the grant, one clock before AWVALID, and is free again in the clock of the burst's B handshake, so the next grant can use it at once. The first W beat of a burst moves in the clock of its AW handshake when no earlier burst of that manager is still sending data. These are the earliest times that the specification's Binning rate allows. While a flush write waits at a manager or has not yet been answered there, that manager grants no tile store, because a store holds its place for a whole memory round trip and would take the places that free between the flush's chunk launches. A manager also grants a tile store only while at most one store burst granted there still waits for its last W beat (``STORE_AHEAD``). Without that rule the store addresses would run ahead of their data by as many bursts as there are write places, and the first burst of a newly finished tile would wait behind all of them. The rule counts store bursts alone, so binning and flush writes never wait for it.
+A write place of a manager is taken at the grant, one clock before AWVALID, and is free again in the clock of the burst's B handshake, so the next grant can use it at once. The first W beat of a burst moves in the clock of its AW handshake when no earlier burst of that manager is still sending data. These are the earliest times that the specification's Binning rate allows.
+
+Each manager counts its store W beats from grant to data (``STORE_LEAD_BEATS``, 8), its store places and its first-burst places from grant to the registered B response (``STRIP_STORE_PLACES``, 12, and ``FLUSH_FIRST_PLACES``, 2). The specification's store rules are masks on the store lanes' requests, and a first store burst is given the highest arbitration level. Without the lead in beats the store addresses would run ahead of their data by as many bursts as there are write places, and the first burst of a newly finished tile would wait behind all of them. The counts look at store bursts alone, so binning and flush writes never wait for them.
 
 List reader and rasterizer
 --------------------------

@@ -9,7 +9,7 @@ module bkn_list_writer
     parameter int unsigned LINES = 80,
     parameter int unsigned RETIRE_ENTRIES = 8,
     parameter int unsigned WRITE_TAGS = MAX_WRITE_TAGS,
-    parameter int unsigned DIRTY_CAP = 10,
+    parameter int unsigned DIRTY_CAP = 18,
     parameter int unsigned FRAME_RESERVE = 8
 ) (
     input  logic             i_clk,
@@ -29,7 +29,6 @@ module bkn_list_writer
     output logic       [1:0] o_bin_wr_data_valid,
     input  logic       [1:0] i_bin_wr_data_ready,
     output mem_wdata_t [1:0] o_bin_wr_data,
-    input  logic       [1:0] i_bin_wr_issued,
     input  logic             i_bin_wr_ack_valid,
     input  logic       [7:0] i_bin_wr_ack_tag,
     // Completed domains
@@ -41,6 +40,7 @@ module bkn_list_writer
     input  release_t         i_release,
     // Pass end and status
     output logic             o_bin_done,
+    output logic             o_strip_binning,
     output logic             o_pool_exhausted,
     output logic       [2:0] o_perf_hits
 );
@@ -56,7 +56,8 @@ module bkn_list_writer
     DOMAIN_ENDED   = 3'd2,
     DOMAIN_HEADERS = 3'd3,
     DOMAIN_WAIT    = 3'd4,
-    DOMAIN_DONE    = 3'd5
+    DOMAIN_DONE    = 3'd5,
+    DOMAIN_DRAIN   = 3'd6
   } domain_state_e;
 
   typedef logic [7:0] strip_t;
@@ -303,7 +304,7 @@ module bkn_list_writer
   // Report from the other blocks
   unit_t bump;
   logic pool_ok, pool_waiting;
-  logic [DOMAIN_SLOTS-1:0] cache_busy, rec_pending, domain_idle;
+  logic [DOMAIN_SLOTS-1:0] cache_busy, cache_tails, rec_pending, domain_idle;
   tail_t [DOMAIN_SLOTS-1:0] large_tail;
   logic hdr_done;
   logic domain_fire, done_push, done_ready;
@@ -399,16 +400,20 @@ module bkn_list_writer
         cur_slot_r              <= next_slot;
       end
 
-      // Start headers once every other write of the domain has been launched
-      if (dom_state_r[hdr_slot_r] == DOMAIN_ENDED && !cache_busy[hdr_slot_r] && !rec_pending[hdr_slot_r])
+      // Start headers once the domain's tails are back in the table, beside its
+      // chunk and record writes
+      if (dom_state_r[hdr_slot_r] == DOMAIN_ENDED && !cache_tails[hdr_slot_r])
         dom_state_r[hdr_slot_r] <= DOMAIN_HEADERS;
       if (hdr_done) begin
-        dom_state_r[hdr_slot_r] <= DOMAIN_WAIT;
+        dom_state_r[hdr_slot_r] <= DOMAIN_DRAIN;
         hdr_slot_r              <= hdr_slot_r + 1'b1;
       end
 
-      // Complete a domain once every write has been acknowledged
+      // Close a domain's write count once its last write has been launched, and
+      // complete the domain once every write has been acknowledged. Headers are no
+      // longer the last writes, so an idle count alone does not end the domain.
       for (int d = 0; d < DOMAIN_SLOTS; d++) begin
+        if (dom_state_r[d] == DOMAIN_DRAIN && !cache_busy[d] && !rec_pending[d]) dom_state_r[d] <= DOMAIN_WAIT;
         if (dom_state_r[d] == DOMAIN_WAIT && domain_idle[d]) dom_state_r[d] <= DOMAIN_DONE;
       end
 
@@ -499,6 +504,7 @@ module bkn_list_writer
   );
 
   assign o_bin_done = domain_fire && o_domain.final_segment;
+  assign o_strip_binning = pass_active_r && strip_mode_r;
 
   // -------------------------------------------------------------------------
   // Connect the blocks
@@ -515,10 +521,10 @@ module bkn_list_writer
   line_t [HIT_LANES-1:0] image_write_line;
   fill_t [HIT_LANES-1:0] image_write_slot;
   list_entry_t [HIT_LANES-1:0] image_write_entry;
-  logic image_read_valid;
-  line_t image_read_line;
-  logic [1:0] image_read_beat;
-  logic [BEAT_ENTRIES-1:0][31:0] image_read_data;
+  logic [1:0] image_read_valid;
+  line_t [1:0] image_read_line;
+  logic [1:0][1:0] image_read_beat;
+  logic [1:0][BEAT_ENTRIES-1:0][31:0] image_read_data;
 
   logic alloc_commit;
   logic [HIT_LANES-1:0] alloc_need, alloc_class;
@@ -537,12 +543,12 @@ module bkn_list_writer
   logic [1:0][2:0] rec_read_beat;
   axi_data_t [1:0] rec_read_data;
 
-  logic chunk_valid, chunk_take;
-  chunk_job_t chunk;
-  lw_tag_t chunk_tag;
-  logic active_valid, orphan, line_free_valid;
-  way_t active_way;
-  line_t line_free;
+  logic [1:0] chunk_valid, chunk_take;
+  chunk_job_t [1:0] chunk;
+  lw_tag_t [1:0] chunk_tag;
+  logic [1:0] active_valid, orphan, line_free_valid;
+  way_t [1:0] active_way;
+  line_t [1:0] line_free;
   lw_tag_t [HIT_LANES-1:0] lookup_tag;
   chunk_t [HIT_LANES-1:0] lookup_chunk;
   logic [HIT_LANES-1:0] lookup_busy;
@@ -629,6 +635,7 @@ module bkn_list_writer
       .o_lookup_chunk     (lookup_chunk),
       .i_lookup_busy      (lookup_busy),
       .o_domain_busy      (cache_busy),
+      .o_domain_tails     (cache_tails),
       .o_large_tail       (large_tail),
       .o_perf_hits        (o_perf_hits)
   );
@@ -753,7 +760,6 @@ module bkn_list_writer
       .i_lookup_chunk    (lookup_chunk),
       .o_lookup_busy     (lookup_busy),
       .o_domain_idle     (domain_idle),
-      .i_issued          (i_bin_wr_issued),
       .o_req_valid       (o_bin_wr_req_valid),
       .i_req_ready       (i_bin_wr_req_ready),
       .o_req             (o_bin_wr_req),
@@ -825,9 +831,16 @@ module bkn_list_writer
       o_domain
   ));
 
-  // Headers run for one ended domain at a time
+  // Headers run for one ended domain at a time, after its tails are back
   a_header_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) hdr_valid |-> dom_ended[hdr_slot_r]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hdr_valid |-> dom_ended[hdr_slot_r] && !cache_tails[hdr_slot_r]);
+
+  // A domain completes only after its headers and every other write have been launched
+  for (genvar d = 0; d < DOMAIN_SLOTS; d++) begin : g_complete
+    a_complete_closed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dom_state_r[d] == DOMAIN_WAIT |-> !cache_busy[d] && !rec_pending[d]);
+  end
 
   // A segment ends only with the pipeline empty and its next slot free
   a_segment_drained :

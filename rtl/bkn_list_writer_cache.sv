@@ -7,8 +7,9 @@ module bkn_list_writer_cache
     parameter int unsigned WAYS = 64,
     parameter int unsigned LINES = 80,
     parameter int unsigned RETIRE_ENTRIES = 8,
-    parameter int unsigned DIRTY_CAP = 10,
-    parameter int unsigned FRAME_RESERVE = 8
+    parameter int unsigned DIRTY_CAP = 18,
+    parameter int unsigned FRAME_RESERVE = 8,
+    parameter int unsigned IDLE_EPOCH = 32
 ) (
     input  logic                           i_clk,
     input  logic                           i_rst_n,
@@ -55,16 +56,16 @@ module bkn_list_writer_cache
     input  logic                           i_token_consume,
     input  logic                           i_token_close,
     input  dslot_t                         i_token_domain,
-    // Launcher
-    output logic                           o_chunk_valid,
-    output chunk_job_t                     o_chunk,
-    input  logic                           i_chunk_take,
-    input  lw_tag_t                        i_chunk_tag,
-    input  logic                           i_active_valid,
-    input  way_t                           i_active_way,
-    output logic                           o_orphan,
-    input  logic                           i_line_free_valid,
-    input  line_t                          i_line_free,
+    // Launcher, one chunk offer and job per manager
+    output logic        [             1:0] o_chunk_valid,
+    output chunk_job_t  [             1:0] o_chunk,
+    input  logic        [             1:0] i_chunk_take,
+    input  lw_tag_t     [             1:0] i_chunk_tag,
+    input  logic        [             1:0] i_active_valid,
+    input  way_t        [             1:0] i_active_way,
+    output logic        [             1:0] o_orphan,
+    input  logic        [             1:0] i_line_free_valid,
+    input  line_t       [             1:0] i_line_free,
     input  logic                           i_ack_valid,
     input  logic        [             7:0] i_ack_tag,
     output lw_tag_t     [   HIT_LANES-1:0] o_lookup_tag,
@@ -72,6 +73,7 @@ module bkn_list_writer_cache
     input  logic        [   HIT_LANES-1:0] i_lookup_busy,
     // Status
     output logic        [DOMAIN_SLOTS-1:0] o_domain_busy,
+    output logic        [DOMAIN_SLOTS-1:0] o_domain_tails,
     output tail_t       [DOMAIN_SLOTS-1:0] o_large_tail,
     output logic        [             2:0] o_perf_hits
 );
@@ -82,7 +84,7 @@ module bkn_list_writer_cache
   localparam int unsigned WAY_INDEX_WIDTH = $clog2(WAYS);
   localparam int unsigned FRAME_CAP = WAYS - FRAME_RESERVE;
   localparam int unsigned CNT_WIDTH = WAY_INDEX_WIDTH + 1;
-  localparam int unsigned LINE_RETURNS = 4 + HIT_LANES;
+  localparam int unsigned LINE_RETURNS = 5 + HIT_LANES;
   localparam int unsigned BANK_WIDTH = $clog2(TAIL_BANKS);
 
   typedef logic [WAYS-1:0] way_vec_t;
@@ -125,8 +127,9 @@ module bkn_list_writer_cache
     return n;
   endfunction
 
-  way_index_t active_way;
-  assign active_way = way_index_t'(i_active_way);
+  way_index_t [1:0] active_way;
+  assign active_way[0] = way_index_t'(i_active_way[0]);
+  assign active_way[1] = way_index_t'(i_active_way[1]);
 
   // Hold each resident list's tail and the line of its chunk image
   way_vec_t
@@ -225,7 +228,7 @@ module bkn_list_writer_cache
       if (s2_valid_r && s2_slice_r.valid[k]) ref_vec[s2_way_r[k]] = 1'b1;
       if (s1_valid_r && s1_slice_r.valid[k] && hit[k]) ref_vec[hit_way[k]] = 1'b1;
     end
-    if (i_active_valid) ref_vec[active_way] = 1'b1;
+    for (int m = 0; m < 2; m++) if (i_active_valid[m]) ref_vec[active_way[m]] = 1'b1;
     ref_vec   = ref_vec | u_ref_vec;
     free_vec  = ~w_valid_r;
     evict_vec = w_valid_r & ~w_installing_r & ~w_closing_r & ~w_dirty & ~w_flag_r & ~ref_vec;
@@ -371,8 +374,9 @@ module bkn_list_writer_cache
   // Spare lines for installs and full chunks, and the full chunks themselves
   logic [HIT_LANES-1:0] spare_valid, spare_take;
   line_t [HIT_LANES-1:0] spare_line;
-  logic retire_room, retire_valid, retire_urgent, retire_take;
-  chunk_job_t retire_job;
+  logic retire_room;
+  logic [1:0] retire_valid, retire_urgent, retire_take;
+  chunk_job_t [1:0] retire_job;
   logic [DOMAIN_SLOTS-1:0] retire_busy;
 
   // Count dirty lines per manager, one clock late
@@ -501,11 +505,17 @@ module bkn_list_writer_cache
   // unless the launcher is still reading them
   logic [HIT_LANES-1:0] orphan_now;
   always_comb begin
+    o_orphan = '0;
     for (int k = 0; k < HIT_LANES; k++) begin
-      orphan_now[k] = u_commit && orphan_free[k] && i_active_valid && active_way == u_way_r[k];
+      orphan_now[k] = 1'b0;
+      for (int m = 0; m < 2; m++) begin
+        if (u_commit && orphan_free[k] && i_active_valid[m] && active_way[m] == u_way_r[k]) begin
+          orphan_now[k] = 1'b1;
+          o_orphan[m]   = 1'b1;
+        end
+      end
     end
   end
-  assign o_orphan = |orphan_now;
 
   // -------------------------------------------------------------------------
   // Write back dirty lines over the cap
@@ -551,6 +561,30 @@ module bkn_list_writer_cache
     end
   end
 
+  // Write back, in strip binning, the dirty lines that no hit has touched for a
+  // whole epoch, so that tiles that binning has left are clean at the strip end
+  localparam int unsigned EPOCH_WIDTH = $clog2(IDLE_EPOCH);
+
+  way_vec_t w_recent_r, idle_vec;
+  logic [EPOCH_WIDTH-1:0] epoch_r;
+  logic epoch_end;
+
+  assign epoch_end = i_strip_mode && epoch_r == EPOCH_WIDTH'(IDLE_EPOCH - 1);
+  assign idle_vec  = epoch_end ? (w_dirty & ~w_recent_r & ~w_closing_r & ~u_ref_vec) : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      epoch_r    <= '0;
+      w_recent_r <= '0;
+    end else begin
+      epoch_r <= epoch_r + 1'b1;
+      if (epoch_end) w_recent_r <= '0;
+      for (int k = 0; k < HIT_LANES; k++) begin
+        if (u_commit && u_slice_r.valid[k]) w_recent_r[u_way_r[k]] <= 1'b1;
+      end
+    end
+  end
+
   // -------------------------------------------------------------------------
   // Hand tails of ended domains back and free their ways
 
@@ -570,7 +604,7 @@ module bkn_list_writer_cache
     wb_table    = wb_pick[WAY_INDEX_WIDTH] && !wb_large && i_tail_ready && !s1_write;
     wb_valid    = wb_pick[WAY_INDEX_WIDTH] && (wb_large || wb_table);
     release_vec = w_valid_r & w_closing_r & w_wb_done_r & ~w_dirty;
-    if (i_active_valid) release_vec[active_way] = 1'b0;
+    for (int m = 0; m < 2; m++) if (i_active_valid[m]) release_vec[active_way[m]] = 1'b0;
     release_pick  = first_way(release_vec);
     release_way   = release_pick[WAY_INDEX_WIDTH-1:0];
     release_valid = release_pick[WAY_INDEX_WIDTH];
@@ -611,14 +645,16 @@ module bkn_list_writer_cache
     line_returned[0] = w_line_r[victim];
     line_return[1]   = release_valid && !w_line_given_r[release_way];
     line_returned[1] = w_line_r[release_way];
-    line_return[2]   = i_line_free_valid;
-    line_returned[2] = i_line_free;
-    for (int k = 0; k < HIT_LANES; k++) begin
-      line_return[3+k]   = u_commit && orphan_free[k] && !orphan_now[k];
-      line_returned[3+k] = w_line_r[u_way_r[k]];
+    for (int m = 0; m < 2; m++) begin
+      line_return[2+m]   = i_line_free_valid[m];
+      line_returned[2+m] = i_line_free[m];
     end
-    line_return[3+HIT_LANES]   = s1_go && dual && second_evicts;
-    line_returned[3+HIT_LANES] = w_line_r[second];
+    for (int k = 0; k < HIT_LANES; k++) begin
+      line_return[4+k]   = u_commit && orphan_free[k] && !orphan_now[k];
+      line_returned[4+k] = w_line_r[u_way_r[k]];
+    end
+    line_return[4+HIT_LANES]   = s1_go && dual && second_evicts;
+    line_returned[4+HIT_LANES] = w_line_r[second];
   end
 
   bkn_list_writer_lines #(
@@ -644,6 +680,7 @@ module bkn_list_writer_cache
       retire_push_job[k].line_valid = retire_dirty[k];
       retire_push_job[k].line       = base[k].line;
       retire_push_job[k].domain     = u_slice_r.domain;
+      retire_push_job[k].manager    = class_of(u_slice_r.list[k]);
       retire_push_job[k].inflight   = base[k].inflight;
       retire_push_job[k].tag        = base[k].tag;
     end
@@ -670,36 +707,62 @@ module bkn_list_writer_cache
   // -------------------------------------------------------------------------
   // Offer chunk writes to the launcher
 
-  way_vec_t way_cand, way_close_cand;
-  logic [WAY_INDEX_WIDTH:0] way_pick;
-  logic pick_retire;
-  way_index_t cand_way;
+  way_vec_t way_cand, way_taken;
+  way_vec_t [1:0] way_class_cand, way_close_cand;
+  logic [1:0][WAY_INDEX_WIDTH:0] way_pick;
+  logic [1:0] pick_retire, cand_valid_r, cand_close_r, cand_ok;
+  way_index_t [1:0] cand_way_r;
 
-  // Rank full chunks of ended strips, closing ways, other full chunks, flagged ways
+  // Rank full chunks of ended strips, closing ways, other full chunks, flagged ways.
+  // Each manager's way is picked one clock ahead and offered while it still qualifies,
+  // so that the launcher's selection starts from registers.
   always_comb begin
-    way_cand       = (w_flag_r | w_closing_r) & w_dirty & ~w_inflight_r & ~u_write_vec;
-    way_close_cand = way_cand & w_closing_r;
-    way_pick       = first_way((way_close_cand != '0) ? way_close_cand : way_cand);
-    cand_way       = way_pick[WAY_INDEX_WIDTH-1:0];
-    pick_retire    = retire_urgent || (retire_valid && way_close_cand == '0);
+    way_taken = '0;
+    for (int m = 0; m < 2; m++) if (i_chunk_take[m] && !pick_retire[m]) way_taken[cand_way_r[m]] = 1'b1;
+    way_cand = (w_flag_r | w_closing_r) & w_dirty & ~w_inflight_r & ~u_ref_vec & ~way_taken;
+    for (int m = 0; m < 2; m++) begin
+      way_class_cand[m] = way_cand & (m == 1 ? w_class : ~w_class);
+      way_close_cand[m] = way_class_cand[m] & w_closing_r;
+      way_pick[m]       = first_way((way_close_cand[m] != '0) ? way_close_cand[m] : way_class_cand[m]);
+    end
   end
 
-  assign retire_take = i_chunk_take && pick_retire;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cand_valid_r <= '0;
+      cand_close_r <= '0;
+      cand_way_r     <= '0;
+    end else begin
+      for (int m = 0; m < 2; m++) begin
+        cand_valid_r[m] <= way_pick[m][WAY_INDEX_WIDTH];
+        cand_close_r[m] <= way_close_cand[m] != '0;
+        cand_way_r[m]     <= way_pick[m][WAY_INDEX_WIDTH-1:0];
+      end
+    end
+  end
 
   always_comb begin
-    o_chunk_valid = pick_retire || way_pick[WAY_INDEX_WIDTH];
-    o_chunk       = retire_job;
-    if (!pick_retire) begin
-      o_chunk              = '0;
-      o_chunk.chunk        = w_chunk_r[cand_way];
-      o_chunk.first        = w_written_r[cand_way];
-      o_chunk.last         = w_fill_r[cand_way];
-      o_chunk.line_valid   = 1'b1;
-      o_chunk.line         = w_line_r[cand_way];
-      o_chunk.release_line = w_closing_r[cand_way];
-      o_chunk.from_way     = 1'b1;
-      o_chunk.way          = way_t'(cand_way);
-      o_chunk.domain       = w_domain_r[cand_way];
+    for (int m = 0; m < 2; m++) begin
+      cand_ok[m] = cand_valid_r[m] && (w_flag_r[cand_way_r[m]] || w_closing_r[cand_way_r[m]]) &&
+          w_valid_r[cand_way_r[m]] && !w_installing_r[cand_way_r[m]] &&
+          w_fill_r[cand_way_r[m]] > w_written_r[cand_way_r[m]] && !w_inflight_r[cand_way_r[m]] &&
+          !u_ref_vec[cand_way_r[m]];
+      pick_retire[m] = retire_urgent[m] || (retire_valid[m] && !(cand_ok[m] && cand_close_r[m]));
+      retire_take[m] = i_chunk_take[m] && pick_retire[m];
+      o_chunk_valid[m] = pick_retire[m] || cand_ok[m];
+      o_chunk[m] = retire_job[m];
+      if (!pick_retire[m]) begin
+        o_chunk[m]              = '0;
+        o_chunk[m].chunk        = w_chunk_r[cand_way_r[m]];
+        o_chunk[m].first        = w_written_r[cand_way_r[m]];
+        o_chunk[m].last         = w_fill_r[cand_way_r[m]];
+        o_chunk[m].line_valid   = 1'b1;
+        o_chunk[m].line         = w_line_r[cand_way_r[m]];
+        o_chunk[m].release_line = w_closing_r[cand_way_r[m]];
+        o_chunk[m].from_way     = 1'b1;
+        o_chunk[m].way          = way_t'(cand_way_r[m]);
+        o_chunk[m].domain       = w_domain_r[cand_way_r[m]];
+      end
     end
   end
 
@@ -718,6 +781,7 @@ module bkn_list_writer_cache
       w_tag_valid_r  <= '0;
     end else begin
       w_inflight_r <= w_inflight_r & ~ack_clear;
+      w_flag_r     <= w_flag_r | idle_vec;
 
       // Install missing lists
       for (int k = 0; k < HIT_LANES; k++) begin
@@ -757,11 +821,13 @@ module bkn_list_writer_cache
       end
 
       // A launched write leaves the way clean until its next hit
-      if (i_chunk_take && !pick_retire) begin
-        w_flag_r[cand_way]      <= 1'b0;
-        w_inflight_r[cand_way]  <= 1'b1;
-        w_tag_valid_r[cand_way] <= 1'b1;
-        if (w_closing_r[cand_way]) w_line_given_r[cand_way] <= 1'b1;
+      for (int m = 0; m < 2; m++) begin
+        if (i_chunk_take[m] && !pick_retire[m]) begin
+          w_flag_r[cand_way_r[m]]      <= 1'b0;
+          w_inflight_r[cand_way_r[m]]  <= 1'b1;
+          w_tag_valid_r[cand_way_r[m]] <= 1'b1;
+          if (w_closing_r[cand_way_r[m]]) w_line_given_r[cand_way_r[m]] <= 1'b1;
+        end
       end
     end
   end
@@ -784,9 +850,11 @@ module bkn_list_writer_cache
         w_tag_r[u_way_r[k]]     <= next[k].tag;
       end
     end
-    if (i_chunk_take && !pick_retire) begin
-      w_written_r[cand_way] <= w_fill_r[cand_way];
-      w_tag_r[cand_way]     <= i_chunk_tag;
+    for (int m = 0; m < 2; m++) begin
+      if (i_chunk_take[m] && !pick_retire[m]) begin
+        w_written_r[cand_way_r[m]] <= w_fill_r[cand_way_r[m]];
+        w_tag_r[cand_way_r[m]]     <= i_chunk_tag[m];
+      end
     end
   end
 
@@ -802,6 +870,16 @@ module bkn_list_writer_cache
         large_r[w_domain_r[second]] <= tail_of(int'(second), i_domain_gen[w_domain_r[second]]);
       if (wb_valid && wb_large)
         large_r[w_domain_r[wb_way]] <= tail_of(int'(wb_way), i_domain_gen[w_domain_r[wb_way]]);
+    end
+  end
+
+  // Report domains whose ways still hold tails that the header walk needs
+  always_comb begin
+    for (int d = 0; d < DOMAIN_SLOTS; d++) begin
+      o_domain_tails[d] = 1'b0;
+      for (int i = 0; i < WAYS; i++) begin
+        if (w_valid_r[i] && !w_wb_done_r[i] && w_domain_r[i] == dslot_t'(d)) o_domain_tails[d] = 1'b1;
+      end
     end
   end
 
@@ -853,10 +931,12 @@ module bkn_list_writer_cache
   a_dual_ways :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_go && dual |-> victim != second);
 
-  // A launched way is never appended in the same clock
-  a_take_apart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_chunk_take && !pick_retire |-> !u_write_vec[cand_way]);
+  // A launched way is never appended in the same clock, and the two managers take different ways
+  for (genvar m = 0; m < 2; m++) begin : g_take
+    a_take_apart :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_chunk_take[m] && !pick_retire[m] |-> !u_write_vec[cand_way_r[m]] && w_class[cand_way_r[m]] == 1'(m));
+  end
 
   // Counts never exceed the list's chunks
   a_fill_bound :

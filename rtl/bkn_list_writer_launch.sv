@@ -28,20 +28,20 @@ module bkn_list_writer_launch
     output logic        [             1:0][ 2:0] o_rec_read_beat,
     output logic        [             1:0]       o_rec_read_last,
     input  axi_data_t   [             1:0]       i_rec_read_data,
-    // Chunk writes
-    input  logic                                 i_chunk_valid,
-    input  chunk_job_t                           i_chunk,
-    output logic                                 o_chunk_take,
-    output lw_tag_t                              o_chunk_tag,
-    output logic                                 o_image_read_valid,
-    output line_t                                o_image_read_line,
-    output logic        [             1:0]       o_image_read_beat,
-    input  logic        [BEAT_ENTRIES-1:0][31:0] i_image_read_data,
-    output logic                                 o_active_valid,
-    output way_t                                 o_active_way,
-    input  logic                                 i_orphan,
-    output logic                                 o_line_free_valid,
-    output line_t                                o_line_free,
+    // Chunk writes, one offer and one image read port per manager
+    input  logic        [             1:0]                   i_chunk_valid,
+    input  chunk_job_t  [             1:0]                   i_chunk,
+    output logic        [             1:0]                   o_chunk_take,
+    output lw_tag_t     [             1:0]                   o_chunk_tag,
+    output logic        [             1:0]                   o_image_read_valid,
+    output line_t       [             1:0]                   o_image_read_line,
+    output logic        [             1:0][             1:0] o_image_read_beat,
+    input  logic        [             1:0][BEAT_ENTRIES-1:0][31:0] i_image_read_data,
+    output logic        [             1:0]                   o_active_valid,
+    output way_t        [             1:0]                   o_active_way,
+    input  logic        [             1:0]                   i_orphan,
+    output logic        [             1:0]                   o_line_free_valid,
+    output line_t       [             1:0]                   o_line_free,
     // Header walk of the tail table
     output logic                                 o_walk_valid,
     output tile_index_t [  TAIL_BANKS-1:0]       o_walk_tile,
@@ -57,7 +57,6 @@ module bkn_list_writer_launch
     output logic        [         HIT_LANES-1:0] o_lookup_busy,
     output logic        [DOMAIN_SLOTS-1:0]       o_domain_idle,
     // Memory write client, one request and data channel per manager
-    input  logic        [             1:0]       i_issued,
     output logic        [             1:0]       o_req_valid,
     input  logic        [             1:0]       i_req_ready,
     output mem_wreq_t   [             1:0]       o_req,
@@ -72,9 +71,6 @@ module bkn_list_writer_launch
   localparam int unsigned BANK_WIDTH = $clog2(TAIL_BANKS);
   localparam int unsigned DATA_COUNT_WIDTH = $clog2(DATA_DEPTH + 1);
   localparam int unsigned REQ_DEPTH = 4;
-  // Bursts queued here, plus one in the port's address stage
-  localparam int unsigned ISSUE_DEPTH = REQ_DEPTH + 2;
-  localparam int unsigned UNISSUED_WIDTH = $clog2(2 * ISSUE_DEPTH + 1);
 
   typedef enum logic [1:0] {
     JOB_HEADER = 2'd0,
@@ -84,12 +80,6 @@ module bkn_list_writer_launch
 
   typedef logic [BEAT_WIDTH-1:0] hdr_beat_t;
   typedef logic [OUT_WIDTH-1:0] outstanding_t;
-  typedef logic [UNISSUED_WIDTH-1:0] unissued_t;
-
-  typedef struct packed {
-    dslot_t domain;
-    logic   header;
-  } issue_entry_t;
 
   typedef struct packed {
     dslot_t    domain;
@@ -143,17 +133,15 @@ module bkn_list_writer_launch
     tag_two = tag_free && free_tag[0] != free_tag[1];
   end
 
-  // Hold the job of each manager
+  // Hold the job of each manager. Chunks run on both managers at once, each
+  // reading its own image port; headers share the walk, so one runs at a time.
   logic [1:0] job_active_r;
   job_kind_e [1:0] job_kind_r;
   logic [1:0][2:0] job_beat_r;
   logic [1:0][2:0] job_beats_m1_r;
   logic [1:0] job_buffer_r;
-
-  // Headers and chunks read shared ports, so one of them runs at a time, on either manager
-  logic excl_slot_r;
-  chunk_keep_t job_chunk_r;
-  logic job_orphan_r;
+  chunk_keep_t [1:0] job_chunk_r;
+  logic [1:0] job_orphan_r;
   logic job_hdr_large_r;
   hdr_keep_t job_hdr_r;
 
@@ -167,15 +155,14 @@ module bkn_list_writer_launch
 
   // Format one clock behind the reads
   logic [1:0] l1_valid_r;
-  logic [1:0] l1_record_r;
+  job_kind_e [1:0] l1_kind_r;
   logic [1:0] l1_last_r;
-  logic l1_excl_valid_r;
-  job_kind_e l1_kind_r;
-  logic [1:0] l1_chunk_beat_r;
-  fill_t l1_first_r;
-  fill_t l1_end_r;
-  chunk_pointer_t l1_pointer_r;
-  logic l1_pointer_on_r;
+  logic [1:0][1:0] l1_chunk_beat_r;
+  fill_t [1:0] l1_first_r;
+  fill_t [1:0] l1_end_r;
+  chunk_pointer_t [1:0] l1_pointer_r;
+  logic [1:0] l1_pointer_on_r;
+  logic l1_hdr_valid_r;
   logic l1_large_r;
   hdr_beat_t l1_rel_r;
   tile_index_t [TAIL_BANKS-1:0] l1_walk_tile_r;
@@ -190,27 +177,25 @@ module bkn_list_writer_launch
   /* verilator lint_on UNUSEDSIGNAL */
   logic [1:0] data_push_ready;
   mem_wdata_t [1:0] data_push;
-  axi_data_t excl_data;
-  axi_strb_t excl_strb;
+  axi_data_t hdr_data;
+  axi_strb_t hdr_strb;
   logic [1:0][DATA_COUNT_WIDTH-1:0] data_count;
 
   // Issue beats and select the next jobs
   logic [1:0] issue, issue_last, finish, can_select, select;
-  logic [1:0] excl_ok;
-  logic excl_active, excl_issue, excl_last;
-  job_kind_e excl_kind;
-  logic [1:0] excl_beat;
+  logic [1:0] hdr_job, chunk_job;
+  logic hdr_issue;
   job_kind_e [1:0] select_kind;
   logic [1:0][2:0] select_beats_m1;
   addr_t [1:0] select_addr;
   dslot_t [1:0] select_domain;
   logic [1:0] select_urgent;
-  logic [1:0] select_excl;
-  logic [1:0] chunk_first_beat, chunk_last_beat;
-  logic chunk_pointer;
+  logic [1:0][1:0] chunk_first_beat, chunk_last_beat;
+  logic [1:0] chunk_pointer;
   logic [2:0] hdr_beats_m1;
-  addr_t hdr_addr, chunk_addr;
-  logic hdr_slot, chunk_slot;
+  addr_t hdr_addr;
+  addr_t [1:0] chunk_addr;
+  logic hdr_slot, hdr_free;
 
   for (genvar m = 0; m < 2; m++) begin : g_issue
     assign issue[m] = job_active_r[m] &&
@@ -218,15 +203,11 @@ module bkn_list_writer_launch
     assign issue_last[m] = job_beat_r[m] == job_beats_m1_r[m];
     assign finish[m] = issue[m] && issue_last[m];
     assign can_select[m] = (!job_active_r[m] || finish[m]) && req_push_ready[m];
+    assign hdr_job[m] = job_active_r[m] && job_kind_r[m] == JOB_HEADER;
+    assign chunk_job[m] = job_active_r[m] && job_kind_r[m] == JOB_CHUNK;
   end
 
-  // Place the header or chunk job only while the other manager runs none
-  assign excl_active = job_active_r[excl_slot_r] && job_kind_r[excl_slot_r] != JOB_RECORD;
-  assign excl_kind = job_kind_r[excl_slot_r];
-  assign excl_beat = job_beat_r[excl_slot_r][1:0];
-  assign excl_last = issue_last[excl_slot_r];
-  assign excl_issue = excl_active && issue[excl_slot_r];
-  assign excl_ok = {!excl_active || finish[excl_slot_r], !excl_active || finish[excl_slot_r]};
+  assign hdr_issue = (issue[0] && hdr_job[0]) || (issue[1] && hdr_job[1]);
 
   // Size the header burst of the current granule
   assign hdr_total = hdr_beat_t'(1) + hdr_beat_t'((i_hdr.tiles + tile_count_t'(3)) >> 2);
@@ -236,63 +217,60 @@ module bkn_list_writer_launch
   assign hdr_addr = i_hdr.area + addr_t'({hdr_granule_r, 8'b0});
   assign hdr_slot = hdr_addr[8];
 
-  // Hold a domain's first header burst until every other burst of the domain
-  // has passed its AW handshake, because the two managers issue independently
-  // and a header must not reach memory ahead of its entries
-  logic [1:0] issue_pop_valid;
-  issue_entry_t [1:0] issue_head;
-  unissued_t [DOMAIN_SLOTS-1:0] unissued_r;
-  logic hdr_clear;
-
-  assign hdr_clear = hdr_granule_r != '0 || unissued_r[i_hdr.domain] == '0;
+  // The next header granule goes on its manager once the other manager's header
+  // job, if any, is issuing its last beat
+  assign hdr_free = !hdr_job[!hdr_slot] || finish[!hdr_slot];
 
   // The pointer word goes with a chunk's first write and with its next pointer,
   // so later write-backs cover only the beats with new entries
-  assign chunk_pointer = i_chunk.next_valid || i_chunk.first == '0;
-  assign chunk_first_beat = i_chunk.first[4:3];
-  assign chunk_last_beat = chunk_pointer ? 2'd3 : 2'(5'(i_chunk.last - 1'b1) >> 3);
-  assign chunk_addr = i_pool_base + addr_t'({i_chunk.chunk, chunk_first_beat, 5'b0});
-  assign chunk_slot = chunk_addr[8];
+  for (genvar m = 0; m < 2; m++) begin : g_chunk_burst
+    assign chunk_pointer[m] = i_chunk[m].next_valid || i_chunk[m].first == '0;
+    assign chunk_first_beat[m] = i_chunk[m].first[4:3];
+    assign chunk_last_beat[m] = chunk_pointer[m] ? 2'd3 : 2'(5'(i_chunk[m].last - 1'b1) >> 3);
+    assign chunk_addr[m] = i_pool_base + addr_t'({i_chunk[m].chunk, chunk_first_beat[m], 5'b0});
+  end
 
-  // Pick a header, then a record half, then a chunk for each manager
+  // Pick a header, then a record half, then a chunk for each manager, writes of
+  // ended domains ahead of the others. The strip flush budget leaves no place to
+  // the next strip's writes, so they wait while a flush write is offered.
   always_comb begin
+    logic rec_ended, chunk_ended;
     for (int m = 0; m < 2; m++) begin
+      rec_ended          = i_rec_valid[m] && i_domain_ended[i_rec_domain[m]];
+      chunk_ended        = i_chunk_valid[m] && i_domain_ended[i_chunk[m].domain];
       select[m]          = 1'b0;
-      select_excl[m]     = 1'b0;
       select_kind[m]     = JOB_CHUNK;
-      select_beats_m1[m] = {1'b0, chunk_last_beat - chunk_first_beat};
-      select_addr[m]     = chunk_addr;
-      select_domain[m]   = i_chunk.domain;
+      select_beats_m1[m] = {1'b0, chunk_last_beat[m] - chunk_first_beat[m]};
+      select_addr[m]     = chunk_addr[m];
+      select_domain[m]   = i_chunk[m].domain;
       select_urgent[m]   = 1'b0;
-      if (i_hdr_valid && hdr_clear && hdr_slot == 1'(m) && excl_ok[m]) begin
+      if (i_hdr_valid && hdr_slot == 1'(m) && hdr_free) begin
         select[m]          = 1'b1;
-        select_excl[m]     = 1'b1;
         select_kind[m]     = JOB_HEADER;
         select_beats_m1[m] = hdr_beats_m1;
         select_addr[m]     = hdr_addr;
         select_domain[m]   = i_hdr.domain;
         select_urgent[m]   = 1'b1;
-      end else if (i_rec_valid[m]) begin
+      end else if (i_rec_valid[m] && (rec_ended || !chunk_ended)) begin
         select[m]          = 1'b1;
         select_kind[m]     = JOB_RECORD;
         select_beats_m1[m] = 3'd7;
         select_addr[m]     = i_pool_base + addr_t'({i_rec_unit[m], 1'(m), 8'b0});
         select_domain[m]   = i_rec_domain[m];
-      end else if (i_chunk_valid && !i_hdr_valid && chunk_slot == 1'(m) && excl_ok[m]) begin
-        select[m]      = 1'b1;
-        select_excl[m] = 1'b1;
+      end else if (i_chunk_valid[m]) begin
+        select[m] = 1'b1;
       end
     end
     select[0] = select[0] && can_select[0] && tag_free;
     select[1] = select[1] && can_select[1] && (tag_two || (tag_free && !select[0]));
   end
 
-  assign o_hdr_done   = select[hdr_slot] && select_kind[hdr_slot] == JOB_HEADER && hdr_last;
-  assign o_chunk_take = select[chunk_slot] && select_kind[chunk_slot] == JOB_CHUNK;
-  assign o_chunk_tag  = free_tag[chunk_slot];
+  assign o_hdr_done = select[hdr_slot] && select_kind[hdr_slot] == JOB_HEADER && hdr_last;
 
   always_comb begin
     for (int m = 0; m < 2; m++) begin
+      o_chunk_take[m]               = select[m] && select_kind[m] == JOB_CHUNK;
+      o_chunk_tag[m]                = free_tag[m];
       o_rec_take[m]                 = select[m] && select_kind[m] == JOB_RECORD;
       req_push_data[m]              = '0;
       req_push_data[m].domain       = select_domain[m];
@@ -308,13 +286,11 @@ module bkn_list_writer_launch
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       job_active_r  <= '0;
-      excl_slot_r   <= 1'b0;
       hdr_granule_r <= '0;
     end else begin
       for (int m = 0; m < 2; m++) begin
         if (finish[m]) job_active_r[m] <= 1'b0;
         if (select[m]) job_active_r[m] <= 1'b1;
-        if (select[m] && select_excl[m]) excl_slot_r <= 1'(m);
       end
       if (o_hdr_done) hdr_granule_r <= '0;
       else if (select[hdr_slot] && select_kind[hdr_slot] == JOB_HEADER)
@@ -331,25 +307,27 @@ module bkn_list_writer_launch
         job_beats_m1_r[m] <= select_beats_m1[m];
         job_buffer_r[m]   <= i_rec_buffer[m];
       end
+      if (i_orphan[m]) job_orphan_r[m] <= 1'b1;
+      if (select[m] && select_kind[m] == JOB_CHUNK) begin
+        job_chunk_r[m] <= '{
+            first: i_chunk[m].first,
+            last: i_chunk[m].last,
+            pointer: chunk_pointer[m],
+            next_valid: i_chunk[m].next_valid,
+            next: i_chunk[m].next,
+            line_valid: i_chunk[m].line_valid,
+            line: i_chunk[m].line,
+            release_line: i_chunk[m].release_line,
+            from_way: i_chunk[m].from_way,
+            way: i_chunk[m].way
+        };
+        job_orphan_r[m] <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_orphan) job_orphan_r <= 1'b1;
-    if (|(select & select_excl)) begin
-      job_chunk_r <= '{
-          first: i_chunk.first,
-          last: i_chunk.last,
-          pointer: chunk_pointer,
-          next_valid: i_chunk.next_valid,
-          next: i_chunk.next,
-          line_valid: i_chunk.line_valid,
-          line: i_chunk.line,
-          release_line: i_chunk.release_line,
-          from_way: i_chunk.from_way,
-          way: i_chunk.way
-      };
-      job_orphan_r <= 1'b0;
+    if (select[hdr_slot] && select_kind[hdr_slot] == JOB_HEADER) begin
       job_hdr_large_r <= hdr_granule_r == '0;
       job_hdr_r <= '{
           first_bank: i_hdr.first[BANK_WIDTH-1:0],
@@ -358,7 +336,7 @@ module bkn_list_writer_launch
           large_head: i_hdr.large_tail.head,
           large_count: i_hdr.large_tail.count
       };
-    end else if (excl_issue && excl_kind == JOB_HEADER) job_hdr_large_r <= 1'b0;
+    end else if (hdr_issue) job_hdr_large_r <= 1'b0;
   end
 
   // Step the walk by four tiles a beat
@@ -368,7 +346,7 @@ module bkn_list_writer_launch
       for (int b = 0; b < TAIL_BANKS; b++) begin
         walk_tile_r[b] <= i_hdr.first + tile_index_t'(BANK_WIDTH'(BANK_WIDTH'(b) - i_hdr.first[BANK_WIDTH-1:0]));
       end
-    end else if (excl_issue && excl_kind == JOB_HEADER && !job_hdr_large_r) begin
+    end else if (hdr_issue && !job_hdr_large_r) begin
       hdr_rel_r <= hdr_rel_r + hdr_beat_t'(TAIL_BANKS);
       for (int b = 0; b < TAIL_BANKS; b++)
       walk_tile_r[b] <= walk_tile_r[b] + tile_index_t'(TAIL_BANKS);
@@ -376,55 +354,53 @@ module bkn_list_writer_launch
   end
 
   // Read the beats being issued
-  assign o_walk_valid = excl_issue && excl_kind == JOB_HEADER && !job_hdr_large_r;
+  assign o_walk_valid = hdr_issue && !job_hdr_large_r;
   assign o_walk_tile = walk_tile_r;
-  assign o_image_read_valid = excl_issue && excl_kind == JOB_CHUNK && job_chunk_r.line_valid;
-  assign o_image_read_line = job_chunk_r.line;
-  assign o_image_read_beat = job_chunk_r.first[4:3] + excl_beat;
 
   always_comb begin
     for (int m = 0; m < 2; m++) begin
-      o_rec_read_valid[m]  = issue[m] && job_kind_r[m] == JOB_RECORD;
-      o_rec_read_buffer[m] = job_buffer_r[m];
-      o_rec_read_beat[m]   = job_beat_r[m];
-      o_rec_read_last[m]   = issue_last[m];
+      o_rec_read_valid[m]   = issue[m] && job_kind_r[m] == JOB_RECORD;
+      o_rec_read_buffer[m]  = job_buffer_r[m];
+      o_rec_read_beat[m]    = job_beat_r[m];
+      o_rec_read_last[m]    = issue_last[m];
+      o_image_read_valid[m] = issue[m] && chunk_job[m] && job_chunk_r[m].line_valid;
+      o_image_read_line[m]  = job_chunk_r[m].line;
+      o_image_read_beat[m]  = job_chunk_r[m].first[4:3] + job_beat_r[m][1:0];
+
+      // Give a chunk line back once its last beat has been read
+      o_line_free_valid[m]  = issue[m] && issue_last[m] && chunk_job[m] && job_chunk_r[m].line_valid &&
+          (job_chunk_r[m].release_line || job_orphan_r[m] || i_orphan[m]);
+      o_line_free[m]        = job_chunk_r[m].line;
+      o_active_valid[m]     = chunk_job[m] && job_chunk_r[m].from_way && !job_chunk_r[m].release_line;
+      o_active_way[m]       = job_chunk_r[m].way;
     end
   end
-
-  // Give a chunk line back once its last beat has been read
-  assign o_line_free_valid = excl_issue && excl_last && excl_kind == JOB_CHUNK && job_chunk_r.line_valid &&
-      (job_chunk_r.release_line || job_orphan_r || i_orphan);
-  assign o_line_free = job_chunk_r.line;
-  assign o_active_valid = excl_active && excl_kind == JOB_CHUNK && job_chunk_r.from_way &&
-      !job_chunk_r.release_line;
-  assign o_active_way = job_chunk_r.way;
 
   // Capture the issued beats
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      l1_valid_r      <= '0;
-      l1_excl_valid_r <= 1'b0;
+      l1_valid_r     <= '0;
+      l1_hdr_valid_r <= 1'b0;
     end else begin
-      l1_valid_r      <= issue;
-      l1_excl_valid_r <= excl_issue;
+      l1_valid_r     <= issue;
+      l1_hdr_valid_r <= hdr_issue;
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int m = 0; m < 2; m++) begin
       if (issue[m]) begin
-        l1_record_r[m] <= job_kind_r[m] == JOB_RECORD;
-        l1_last_r[m]   <= issue_last[m];
+        l1_kind_r[m]       <= job_kind_r[m];
+        l1_last_r[m]       <= issue_last[m];
+        l1_chunk_beat_r[m] <= o_image_read_beat[m];
+        l1_first_r[m]      <= job_chunk_r[m].first;
+        l1_end_r[m]        <= job_chunk_r[m].last;
+        l1_pointer_r[m]    <= '0;
+        l1_pointer_on_r[m] <= job_chunk_r[m].pointer;
+        if (job_chunk_r[m].next_valid) l1_pointer_r[m] <= {1'b1, CHUNK_INDEX_WIDTH'(job_chunk_r[m].next)};
       end
     end
-    if (excl_issue) begin
-      l1_kind_r       <= excl_kind;
-      l1_chunk_beat_r <= o_image_read_beat;
-      l1_first_r      <= job_chunk_r.first;
-      l1_end_r        <= job_chunk_r.last;
-      l1_pointer_r    <= '0;
-      l1_pointer_on_r <= job_chunk_r.pointer;
-      if (job_chunk_r.next_valid) l1_pointer_r <= {1'b1, CHUNK_INDEX_WIDTH'(job_chunk_r.next)};
+    if (hdr_issue) begin
       l1_large_r     <= job_hdr_large_r;
       l1_rel_r       <= hdr_rel_r;
       l1_walk_tile_r <= walk_tile_r;
@@ -443,67 +419,72 @@ module bkn_list_writer_launch
     return header;
   endfunction
 
-  // Format the header or chunk beat
+  // Format the header beat
   always_comb begin
     hdr_beat_t rel;
     int unsigned bank_index;
     logic listed;
-    fill_t slot;
-    slot          = '0;
     rel           = '0;
     bank_index    = 0;
     listed        = 1'b0;
-    excl_data     = '0;
-    excl_strb     = '0;
+    hdr_data      = '0;
+    hdr_strb      = '0;
     o_clear_valid = '0;
     o_clear_tile  = l1_walk_tile_r;
-    if (l1_kind_r == JOB_HEADER) begin
-      if (l1_large_r) begin
-        excl_data[63:0] = header_of(l1_hdr_r.large_head, l1_hdr_r.large_count, 1'b1);
-        excl_strb       = '1;
-      end else begin
-        for (int j = 0; j < TAIL_BANKS; j++) begin
-          rel = l1_rel_r + hdr_beat_t'(j);
-          bank_index = int'(BANK_WIDTH'(l1_hdr_r.first_bank + BANK_WIDTH'(j)));
-          listed = rel < hdr_beat_t'(l1_hdr_r.tiles);
-          excl_data[64*j+:64] = header_of(
-            i_walk_data[bank_index].head,
-            i_walk_data[bank_index].count,
-            listed && i_walk_data[bank_index].gen == l1_hdr_r.gen
-          );
-          excl_strb[8*j+:8] = {8{listed}};
-          o_clear_valid[bank_index] = l1_excl_valid_r && listed && i_walk_data[bank_index].gen == l1_hdr_r.gen;
-        end
-      end
+    if (l1_large_r) begin
+      hdr_data[63:0] = header_of(l1_hdr_r.large_head, l1_hdr_r.large_count, 1'b1);
+      hdr_strb       = '1;
     end else begin
-      for (int j = 0; j < BEAT_ENTRIES; j++) begin
-        slot = {l1_chunk_beat_r, 3'(j)};
-        if (slot == POINTER_SLOT) begin
-          excl_data[32*j+:32] = l1_pointer_r;
-          excl_strb[4*j+:4]   = {4{l1_pointer_on_r}};
-        end else begin
-          excl_data[32*j+:32] = i_image_read_data[j];
-          excl_strb[4*j+:4]   = {4{slot >= l1_first_r && slot < l1_end_r}};
-        end
+      for (int j = 0; j < TAIL_BANKS; j++) begin
+        rel = l1_rel_r + hdr_beat_t'(j);
+        bank_index = int'(BANK_WIDTH'(l1_hdr_r.first_bank + BANK_WIDTH'(j)));
+        listed = rel < hdr_beat_t'(l1_hdr_r.tiles);
+        hdr_data[64*j+:64] = header_of(
+          i_walk_data[bank_index].head,
+          i_walk_data[bank_index].count,
+          listed && i_walk_data[bank_index].gen == l1_hdr_r.gen
+        );
+        hdr_strb[8*j+:8] = {8{listed}};
+        o_clear_valid[bank_index] = l1_hdr_valid_r && listed && i_walk_data[bank_index].gen == l1_hdr_r.gen;
       end
     end
   end
 
   // Format each manager's beat
   always_comb begin
+    fill_t slot;
     for (int m = 0; m < 2; m++) begin
-      if (l1_record_r[m]) begin
-        data_push[m].data = i_rec_read_data[m];
-        data_push[m].strb = '1;
-      end else begin
-        data_push[m].data = excl_data;
-        data_push[m].strb = excl_strb;
-      end
+      data_push[m].data = '0;
+      data_push[m].strb = '0;
       data_push[m].last = l1_last_r[m];
+      case (l1_kind_r[m])
+        JOB_RECORD: begin
+          data_push[m].data = i_rec_read_data[m];
+          data_push[m].strb = '1;
+        end
+        JOB_HEADER: begin
+          data_push[m].data = hdr_data;
+          data_push[m].strb = hdr_strb;
+        end
+        default: begin
+          for (int j = 0; j < BEAT_ENTRIES; j++) begin
+            slot = {l1_chunk_beat_r[m], 3'(j)};
+            if (slot == POINTER_SLOT) begin
+              data_push[m].data[32*j+:32] = l1_pointer_r[m];
+              data_push[m].strb[4*j+:4]   = {4{l1_pointer_on_r[m]}};
+            end else begin
+              data_push[m].data[32*j+:32] = i_image_read_data[m][j];
+              data_push[m].strb[4*j+:4]   = {4{slot >= l1_first_r[m] && slot < l1_end_r[m]}};
+            end
+          end
+        end
+      endcase
     end
   end
 
-  assign o_walk_busy = (excl_active && excl_kind == JOB_HEADER) || (l1_excl_valid_r && l1_kind_r == JOB_HEADER);
+  // Hold the table from the update pipeline only in the clocks of a walk read and
+  // of its clears, so that binning goes on beside the header walk
+  assign o_walk_busy = o_walk_valid || l1_hdr_valid_r;
 
   // Count writes per domain and free tags on acknowledgement
   logic ack;
@@ -533,7 +514,7 @@ module bkn_list_writer_launch
     for (int m = 0; m < 2; m++) begin
       if (select[m]) begin
         tag_domain_r[free_tag[m]] <= select_domain[m];
-        tag_chunk_r[free_tag[m]]  <= i_chunk.chunk;
+        tag_chunk_r[free_tag[m]]  <= i_chunk[m].chunk;
       end
     end
   end
@@ -549,53 +530,8 @@ module bkn_list_writer_launch
     for (int d = 0; d < DOMAIN_SLOTS; d++) o_domain_idle[d] = outstanding_r[d] == '0;
   end
 
-  // Count bursts of each domain between selection and the AW handshake
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      unissued_r <= '0;
-    end else begin
-      for (int d = 0; d < DOMAIN_SLOTS; d++) begin
-        unissued_r[d] <= unissued_r[d]
-            + UNISSUED_WIDTH'(select[0] && select_kind[0] != JOB_HEADER && select_domain[0] == dslot_t'(d))
-            + UNISSUED_WIDTH'(select[1] && select_kind[1] != JOB_HEADER && select_domain[1] == dslot_t'(d))
-            - UNISSUED_WIDTH'(i_issued[0] && !issue_head[0].header && issue_head[0].domain == dslot_t'(d))
-            - UNISSUED_WIDTH'(i_issued[1] && !issue_head[1].header && issue_head[1].domain == dslot_t'(d));
-      end
-    end
-  end
-
   // Send requests and data through their own buffers, data in request order per manager
   for (genvar m = 0; m < 2; m++) begin : g_manager
-    issue_entry_t issue_push;
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Room is implied: the queue holds no more than the request buffer and one AW stage
-    logic issue_push_ready;
-    logic [$clog2(ISSUE_DEPTH+1)-1:0] issue_count;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    assign issue_push = '{domain: select_domain[m], header: select_kind[m] == JOB_HEADER};
-
-    bkn_fifo #(
-        .WIDTH($bits(issue_entry_t)),
-        .DEPTH(ISSUE_DEPTH)
-    ) u_issue_order (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_push_valid(req_push[m]),
-        .o_push_ready(issue_push_ready),
-        .i_push_data (issue_push),
-        .o_pop_valid (issue_pop_valid[m]),
-        .i_pop_ready (i_issued[m]),
-        .o_pop_data  (issue_head[m]),
-        .o_count     (issue_count)
-    );
-
-`ifdef BKN_ASSERT
-    a_issue_room :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) req_push[m] |-> issue_push_ready);
-    a_issue_known :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issued[m] |-> issue_pop_valid[m]);
-`endif
     bkn_fifo #(
         .WIDTH($bits(req_entry_t)),
         .DEPTH(REQ_DEPTH)
@@ -658,16 +594,22 @@ module bkn_list_writer_launch
         o_data[m]
     ));
 
+    // Only offered jobs are taken
     a_rec_offered :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rec_take[m] |-> i_rec_valid[m]);
+    a_chunk_offered :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_chunk_take[m] |-> i_chunk_valid[m]);
+
+    // A chunk write covers its pointer word and at least one word, on its own manager
+    a_chunk_job :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_chunk_take[m] |-> i_chunk[m].first <= i_chunk[m].last &&
+        (i_chunk[m].first < i_chunk[m].last || i_chunk[m].next_valid) && chunk_addr[m][8] == 1'(m));
   end
 
-  // Headers and chunks never run on both managers at once
-  a_excl_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(job_active_r[0] && job_active_r[1] && job_kind_r[0] != JOB_RECORD && job_kind_r[1] != JOB_RECORD));
-  a_excl_select :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(&(select & select_excl)));
+  // Header granules never run on both managers at once
+  a_header_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(&hdr_job));
 
   // The two managers never take the same tag
   a_tags_differ :
@@ -678,16 +620,8 @@ module bkn_list_writer_launch
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_ack_valid |-> 32'(i_ack_tag) < WRITE_TAGS && tag_busy_r[ack_tag]);
 
-  // Only offered jobs are taken
-  a_chunk_offered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_chunk_take |-> i_chunk_valid);
   a_hdr_offered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hdr_done |-> i_hdr_valid);
-
-  // A chunk write covers its pointer word and at least one word
-  a_chunk_job :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_chunk_take |-> i_chunk.first <= i_chunk.last && (i_chunk.first < i_chunk.last || i_chunk.next_valid));
 
 `endif
 

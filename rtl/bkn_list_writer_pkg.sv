@@ -99,6 +99,7 @@ package bkn_list_writer_pkg;
     logic    line_valid;
     line_t   line;
     dslot_t  domain;
+    logic    manager;
     logic    inflight;
     lw_tag_t tag;
   } full_chunk_t;

@@ -44,7 +44,6 @@ module bkn_mem_port
     input  logic       [1:0] i_bin_wr_data_valid,
     output logic       [1:0] o_bin_wr_data_ready,
     input  mem_wdata_t [1:0] i_bin_wr_data,
-    output logic       [1:0] o_bin_wr_issued,
     output logic             o_bin_wr_ack_valid,
     output logic       [7:0] o_bin_wr_ack_tag,
 
@@ -67,6 +66,9 @@ module bkn_mem_port
     // Abort
     input  abort_t      i_abort,
     output logic        o_quiet,
+
+    // A strip-binning pass is in the list writer
+    input  logic        i_strip_binning,
 
     // Manager 0
     output logic            o_m0_axi_awvalid,
@@ -247,10 +249,6 @@ module bkn_mem_port
   logic       [  WRITE_LANES-1:0]      wr_data_ready;
   mem_wdata_t [  WRITE_LANES-1:0]      wr_data;
   logic       [WRITE_STREAMS-1:0]      wr_ack_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The store client counts its writes by acknowledgement alone
-  logic       [  WRITE_LANES-1:0]      wr_issued;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic       [WRITE_STREAMS-1:0][7:0] wr_ack_tag;
 
   logic       [              1:0]      awvalid;
@@ -280,7 +278,6 @@ module bkn_mem_port
   assign o_store_wr_req_ready = wr_req_ready[WRITE_LANES-1:WRITE_STREAMS];
   assign o_bin_wr_data_ready = wr_data_ready[1:0];
   assign o_store_wr_data_ready = wr_data_ready[WRITE_LANES-1:WRITE_STREAMS];
-  assign o_bin_wr_issued = wr_issued[1:0];
   assign o_bin_wr_ack_valid = wr_ack_valid[0];
   assign o_store_wr_ack_valid = wr_ack_valid[1];
   assign o_bin_wr_ack_tag = wr_ack_tag[0];
@@ -298,12 +295,12 @@ module bkn_mem_port
       .i_data_valid  (wr_data_valid),
       .o_data_ready  (wr_data_ready),
       .i_data        (wr_data),
-      .o_issued      (wr_issued),
       .o_ack_valid   (wr_ack_valid),
       .o_ack_tag     (wr_ack_tag),
       .i_qos         (qos[5:3]),
-      .i_cancel      (i_abort.cancel),
-      .o_quiet       (wr_quiet),
+      .i_cancel       (i_abort.cancel),
+      .i_strip_binning(i_strip_binning),
+      .o_quiet        (wr_quiet),
       .o_awvalid     (awvalid),
       .i_awready     (awready),
       .o_awid        (awid),

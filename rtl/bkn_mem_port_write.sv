@@ -5,7 +5,9 @@ module bkn_mem_port_write
 #(
     parameter int unsigned WRITE_OUTSTANDING = AXI_WRITES_OUTSTANDING,
     parameter int unsigned AGE_LIMIT = 8,
-    parameter int unsigned STORE_AHEAD = 1,
+    parameter int unsigned STORE_LEAD_BEATS = 8,
+    parameter int unsigned STRIP_STORE_PLACES = 12,
+    parameter int unsigned FLUSH_FIRST_PLACES = 2,
     localparam int unsigned WRITE_LANES = WRITE_STREAMS + STORE_CHANNELS
 ) (
     input logic i_clk,
@@ -18,8 +20,6 @@ module bkn_mem_port_write
     input  logic       [  WRITE_LANES-1:0]      i_data_valid,
     output logic       [  WRITE_LANES-1:0]      o_data_ready,
     input  mem_wdata_t [  WRITE_LANES-1:0]      i_data,
-    // AW handshake of each lane's bursts, in request order
-    output logic       [  WRITE_LANES-1:0]      o_issued,
     // Acknowledgements in stream order: bin, store
     output logic       [WRITE_STREAMS-1:0]      o_ack_valid,
     output logic       [WRITE_STREAMS-1:0][7:0] o_ack_tag,
@@ -27,6 +27,7 @@ module bkn_mem_port_write
     // QoS of IDs 8, 9 and 10
     input logic [2:0][3:0] i_qos,
     input logic            i_cancel,
+    input logic            i_strip_binning,
     output logic           o_quiet,
 
     // Write channels of both managers
@@ -64,6 +65,7 @@ module bkn_mem_port_write
   typedef logic [OUTSTANDING_WIDTH-1:0] outstanding_t;
   typedef logic [TOTAL_WIDTH-1:0] total_t;
   typedef logic [1:0] kind_t;
+  typedef logic [OUTSTANDING_WIDTH+2:0] store_beats_t;
 
   localparam int unsigned FIRST_STORE_LANE = WRITE_STREAMS;
 
@@ -87,14 +89,19 @@ module bkn_mem_port_write
     endcase
   endfunction
 
-  // Qualities of each lane's head request
+  // Qualities of each lane's head request. A tile's first store burst ranks above
+  // every stream, because the store start bound runs while a flush waits.
   kind_t [WRITE_LANES-1:0] req_kind;
   logic [WRITE_LANES-1:0][3:0] req_qos;
+  logic [WRITE_LANES-1:0][3:0] arb_prio;
+  logic [WRITE_LANES-1:0] req_first;
 
   always_comb begin
     for (int unsigned c = 0; c < WRITE_LANES; c++) begin
-      req_kind[c] = kind_of(c, i_req[c].urgent);
-      req_qos[c]  = i_qos[req_kind[c]];
+      req_kind[c]  = kind_of(c, i_req[c].urgent);
+      req_qos[c]   = i_qos[req_kind[c]];
+      req_first[c] = c >= FIRST_STORE_LANE && i_req[c].urgent;
+      arb_prio[c]  = req_first[c] ? 4'hF : req_qos[c];
     end
   end
 
@@ -168,6 +175,7 @@ module bkn_mem_port_write
   logic [1:0][KINDS-1:0] pending_pop;
   logic [1:0][KINDS-1:0] pending_valid;
   logic [1:0][KINDS-1:0][7:0] pending_tag;
+  logic [1:0][KINDS-1:0] pending_first;
 
   logic [1:0][WRITE_STREAMS-1:0] done_push;
   logic [1:0][WRITE_STREAMS-1:0] done_push_ready;
@@ -204,31 +212,52 @@ module bkn_mem_port_write
   logic [1:0] wlast_r;
   logic [1:0][2:0] wbeat_r;
   logic [1:0] w_last_beat;
-  outstanding_t [1:0] store_bursts_r;
+  store_beats_t [1:0] store_beats_r;
+  outstanding_t [1:0] store_places_r;
+  outstanding_t [1:0] first_places_r;
 
   for (genvar m = 0; m < 2; m++) begin : g_manager
     logic [WRITE_LANES-1:0] request;
     lane_t grant_index;
     kind_t b_kind;
 
-    // Grant no store while a strip flush runs on this manager. A store holds its
-    // place for a whole memory round trip and would take the places that free
-    // between the flush's serial chunk launches.
-    logic flush_active;
-    logic store_room;
+    logic flush_waiting;
+    logic first_waiting;
+    logic store_place;
+    logic lead_room;
+    logic first_room;
+    logic [WRITE_LANES-1:0] store_ok;
 
-    assign flush_active = pending_valid[m][1] || (i_req_valid[m] && i_req[m].urgent);
+    // Hold back stores while a strip flush waits here. A store holds its place
+    // for a whole memory round trip, so only a tile's first burst may pass, into
+    // places kept for it.
+    assign flush_waiting = i_req_valid[m] && i_req[m].urgent;
+    assign first_room    = first_places_r[m] < outstanding_t'(FLUSH_FIRST_PLACES);
 
-    // Grant a store only while few store bursts of this manager still wait for their data, so
-    // that the first burst of a newly finished tile never queues behind a long run of older ones
-    assign store_room   = (store_bursts_r[m] <= outstanding_t'(STORE_AHEAD));
+    // Leave places to the strip flush in strip binning
+    assign store_place   = !i_strip_binning || store_places_r[m] < outstanding_t'(STRIP_STORE_PLACES);
+
+    // Grant an older store burst only while the store data still to send here is
+    // short, so that a newly finished tile's first burst never queues behind a long run
+    assign lead_room     = store_beats_r[m] <= store_beats_t'(STORE_LEAD_BEATS);
+
+    always_comb begin
+      first_waiting = 1'b0;
+      for (int unsigned c = FIRST_STORE_LANE; c < WRITE_LANES; c++) begin
+        if (i_req_valid[c] && req_first[c] && i_req[c].addr[8] == 1'(m)) first_waiting = 1'b1;
+      end
+      for (int unsigned c = 0; c < WRITE_LANES; c++) begin
+        if (c < FIRST_STORE_LANE) store_ok[c] = 1'b1;
+        else if (req_first[c]) store_ok[c] = store_place && (!flush_waiting || first_room);
+        else store_ok[c] = store_place && lead_room && !flush_waiting && !first_waiting;
+      end
+    end
 
     // Arbitrate the address channel
     always_comb begin
       for (int unsigned c = 0; c < WRITE_LANES; c++) begin
         request[c] = i_req_valid[c] && (i_req[c].addr[8] == 1'(m)) && !i_cancel
-            && order_push_ready[c] && pending_push_ready[m][req_kind[c]]
-            && (c < FIRST_STORE_LANE || (!flush_active && store_room));
+            && order_push_ready[c] && pending_push_ready[m][req_kind[c]] && store_ok[c];
       end
     end
 
@@ -247,7 +276,7 @@ module bkn_mem_port_write
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
         .i_req        (request),
-        .i_prio       (req_qos),
+        .i_prio       (arb_prio),
         .i_accept     (accept[m]),
         .o_grant      (grant[m]),
         .o_grant_index(grant_index)
@@ -324,14 +353,26 @@ module bkn_mem_port_write
       end
     end
 
-    // Count store bursts from address grant to their last data beat
+    // Count store beats from grant to data, store places and first-burst places from
+    // grant to response. Responses are counted from the registered B channel, one clock
+    // late, so the counts never fall short.
+    logic store_grant;
+    logic store_answer;
+    assign store_grant  = accept[m] && (32'(grant_index) >= FIRST_STORE_LANE);
+    assign store_answer = pending_pop[m][2];
+
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        store_bursts_r[m] <= '0;
+        store_beats_r[m]  <= '0;
+        store_places_r[m] <= '0;
+        first_places_r[m] <= '0;
       end else begin
-        store_bursts_r[m] <= store_bursts_r[m]
-            + outstanding_t'(accept[m] && (32'(grant_index) >= FIRST_STORE_LANE))
-            - outstanding_t'(w_move[m] && w_last_beat[m] && (32'(w_head[m].lane) >= FIRST_STORE_LANE));
+        store_beats_r[m] <= store_beats_r[m]
+            + (store_grant ? store_beats_t'(i_req[grant_index].beats_m1) + 1'b1 : store_beats_t'(0))
+            - store_beats_t'(w_move[m] && (32'(w_head[m].lane) >= FIRST_STORE_LANE));
+        store_places_r[m] <= store_places_r[m] + outstanding_t'(store_grant) - outstanding_t'(store_answer);
+        first_places_r[m] <= first_places_r[m] + outstanding_t'(store_grant && req_first[grant_index])
+            - outstanding_t'(store_answer && pending_first[m][2]);
       end
     end
 
@@ -348,17 +389,17 @@ module bkn_mem_port_write
       assign pending_push[m][k] = accept[m] && (req_kind[grant_index] == kind_t'(k));
 
       bkn_fifo #(
-          .WIDTH(8),
+          .WIDTH(9),
           .DEPTH(PENDING_DEPTH)
       ) u_pending (
           .i_clk       (i_clk),
           .i_rst_n     (i_rst_n),
           .i_push_valid(pending_push[m][k]),
           .o_push_ready(pending_push_ready[m][k]),
-          .i_push_data (i_req[grant_index].tag),
+          .i_push_data ({req_first[grant_index], i_req[grant_index].tag}),
           .o_pop_valid (pending_valid[m][k]),
           .i_pop_ready (pending_pop[m][k]),
-          .o_pop_data  (pending_tag[m][k]),
+          .o_pop_data  ({pending_first[m][k], pending_tag[m][k]}),
           // verilator lint_off PINCONNECTEMPTY
           // The fill level is not needed: outstanding limits bound this queue.
           .o_count     ()
@@ -456,8 +497,6 @@ module bkn_mem_port_write
           || (w_move[1] && (w_head[1].lane == lane_t'(c))));
       order_pop[c] = (w_move[0] && w_last_beat[0] && (w_head[0].lane == lane_t'(c)))
           || (w_move[1] && w_last_beat[1] && (w_head[1].lane == lane_t'(c)));
-      o_issued[c] = (aw_fire[0] && (awburst_r[0].lane == lane_t'(c)))
-          || (aw_fire[1] && (awburst_r[1].lane == lane_t'(c)));
     end
   end
 
@@ -507,8 +546,13 @@ module bkn_mem_port_write
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         outstanding_r[m] <= outstanding_t'(WRITE_OUTSTANDING));
 
-    // A store burst waiting for data holds a place
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) store_bursts_r[m] <= outstanding_r[m]);
+    // Store counts stay within the places. They fall one clock after the response,
+    // when the freed place can already have been granted again.
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        store_places_r[m] <= outstanding_t'(WRITE_OUTSTANDING + 1));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) first_places_r[m] <= store_places_r[m]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        store_beats_r[m] <= store_beats_t'(8 * WRITE_OUTSTANDING));
 
     // Bounded by the outstanding limit, so these never fill
     assert property (@(posedge i_clk) disable iff (!i_rst_n) burst_push[m] |-> burst_push_ready[m]);

@@ -180,7 +180,7 @@ module bkn_top
   logic [1:0] bin_wr_data_valid;
   logic [1:0] bin_wr_data_ready;
   mem_wdata_t [1:0] bin_wr_data;
-  logic [1:0] bin_wr_issued;
+  logic strip_binning;
   logic bin_wr_ack_valid;
   logic [7:0] bin_wr_ack_tag;
   logic [STORE_CHANNELS-1:0] store_wr_req_valid;
@@ -484,7 +484,6 @@ module bkn_top
       .i_bin_wr_data_valid  (bin_wr_data_valid),
       .o_bin_wr_data_ready  (bin_wr_data_ready),
       .i_bin_wr_data        (bin_wr_data),
-      .o_bin_wr_issued      (bin_wr_issued),
       .o_bin_wr_ack_valid   (bin_wr_ack_valid),
       .o_bin_wr_ack_tag     (bin_wr_ack_tag),
       .i_store_wr_req_valid (store_wr_req_valid),
@@ -501,6 +500,7 @@ module bkn_top
       .o_error_info         (error_info),
       .i_abort              (abort_seq),
       .o_quiet              (mem_quiet),
+      .i_strip_binning      (strip_binning),
       .o_m0_axi_awvalid     (o_m0_axi_awvalid),
       .i_m0_axi_awready     (i_m0_axi_awready),
       .o_m0_axi_awid        (o_m0_axi_awid),
@@ -628,7 +628,6 @@ module bkn_top
       .o_bin_wr_data_valid(bin_wr_data_valid),
       .i_bin_wr_data_ready(bin_wr_data_ready),
       .o_bin_wr_data      (bin_wr_data),
-      .i_bin_wr_issued    (bin_wr_issued),
       .i_bin_wr_ack_valid (bin_wr_ack_valid),
       .i_bin_wr_ack_tag   (bin_wr_ack_tag),
       .o_domain_valid     (domain_valid),
@@ -637,6 +636,7 @@ module bkn_top
       .i_release_valid    (release_valid),
       .i_release          (release_pool),
       .o_bin_done         (bin_done),
+      .o_strip_binning    (strip_binning),
       .o_pool_exhausted   (pool_exhausted),
       .o_perf_hits        (perf_hits)
   );

@@ -16,6 +16,11 @@ $(eval $(call bin_top_test,top_strip_bin,strip_bin,strip_groups))
 
 # Strip end to every list entry acknowledged, 60-tile strips, 100-cycle memory
 $(eval $(call bin_top_test,top_strip_latency,strip_latency,strip_flush))
+top_strip_latency_ARGS += +last_step=0
+
+# The same at 32x16 and 32x32 tiles, and with a partial chunk in every tile at the strip end
+$(eval $(call bin_top_test,top_strip_latency_cases,strip_latency,strip_flush_cases))
+top_strip_latency_cases_ARGS += +first_step=1
 
 # Binning rate in strip binning with triangles in mesh order
 $(eval $(call bin_top_test,top_strip_rate_mesh,strip_rate_mesh,strip_mesh_walk))

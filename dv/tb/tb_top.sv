@@ -325,6 +325,21 @@ module tb_top;
 
   // End-of-strip beats by the memory model's clock, and passes the model opens at a TLAST
   longint unsigned strip_end_cycles[$];
+
+  // Read requests by address and clock, kept while the strip latency test logs writes
+  typedef struct {
+    addr_t           addr;
+    longint unsigned cycle;
+  } read_record_t;
+  read_record_t read_log[$];
+
+  always @(posedge clk) begin
+    if (rst_n && gen_memory[0].memory.log_writes) begin
+      for (int m = 0; m < 2; m++) begin
+        if (arvalid[m] && arready[m]) read_log.push_back('{addr: araddr[m], cycle: gen_memory[0].memory.cycle});
+      end
+    end
+  end
   longint model_next_pass[$];
 
   // Write bursts and beats of each manager at every accepted beat, for the binning-rate bound
@@ -816,20 +831,44 @@ module tb_top;
         end
       end
       "strip_latency": begin
+        // Step 0: 60-tile strips of 16x16 tiles. Steps 1 and 2: the 60-tile strips of 32x16
+        // and 32x32 tiles. Step 3: as step 0, with a triangle in every tile of the strip just
+        // before its end, so that every tile has a partial chunk to write.
         stream_beat_t frame[$];
-        if (step > 0) return 0;
-        plan_defaults(960, 128, 0, 1);
+        int unsigned tile_width = (step == 1 || step == 2) ? 32 : 16;
+        int unsigned tile_height = (step == 2) ? 32 : 16;
+        int unsigned strips = 8;
+        if (step > 3) return 0;
+        if (step == 1) strips = 6;
+        if (step == 2) strips = 4;
+        plan_defaults(60 * tile_width, strips * tile_height, (step == 1 || step == 2) ? step : 0, 1);
         plan_pass.strip_mode = 1;
         plan_pass.strip_rows = 1;
         plan_pass.tile_order = 1;
         plan_pass.color_load = 4'h1;
         plan_pass.depth_load = 1;
         plan_pass.header_bytes = header_area_bytes(plan_pass);
-        two_tile_scene(random, 2400, 60, 8, 16, 16, frame);
-        strip_scene(frame, 16, 8, 64'h0, plan_beats);
+        if (step < 3) begin
+          two_tile_scene(random, 300 * strips, 60, strips, tile_width, tile_height, frame);
+          strip_scene(frame, tile_height, strips, 64'h0, plan_beats);
+        end else begin
+          for (int strip = 0; strip < strips; strip++) begin
+            for (int i = 0; i < 300; i++) begin
+              scene_builder::push_small_triangle(random, random.range(0, 60 * 16 - 9) * PIXEL,
+                                                 (strip * 16 + random.range(0, 8)) * PIXEL, 0, plan_beats);
+            end
+            for (int column = 0; column < 60; column++) begin
+              scene_builder::push_small_triangle(random, (column * 16 + random.range(0, 8)) * PIXEL,
+                                                 (strip * 16 + random.range(0, 8)) * PIXEL, 0, plan_beats);
+            end
+            plan_beats[$].tuser[38] = 1'b1;
+          end
+          plan_beats[$].tlast = 1'b1;
+        end
         set_memory(100, 100, 100, 0);
         vertex.gap_percent = 0;
         strip_end_cycles.delete();
+        read_log.delete();
         gen_memory[0].memory.write_log.delete();
         gen_memory[1].memory.write_log.delete();
         gen_memory[0].memory.log_writes = 1;
@@ -1708,6 +1747,7 @@ module tb_top;
           longint unsigned last_ack = 0;
           longint unsigned last_entry_request = 0;
           longint unsigned first_header_request = '1;
+          longint unsigned first_header_read = '1;
           longint unsigned latency;
           scoreboard::domain_lines(plan_pass, strip, lines);
           scoreboard::domain_write_times(gen_memory[0].memory.write_log, lines, header_low,
@@ -1720,12 +1760,21 @@ module tb_top;
           note("strip_latency", $sformatf(
                "strip %0d: %0d lines, last write acknowledged %0d cycles after its end_of_strip beat",
                strip, lines.size(), latency));
+          // Headers go out beside the entries, so the order that matters is that of the
+          // renderer: no header of the strip is read before its last write response
+          foreach (read_log[i]) begin
+            if (read_log[i].addr + 32 > header_low && read_log[i].addr < header_high &&
+                read_log[i].cycle < first_header_read)
+              first_header_read = read_log[i].cycle;
+          end
           if (first_header_request == '1)
             fail("strip_latency", $sformatf("strip %0d: no header write logged", strip));
-          else if (first_header_request < last_entry_request)
+          else if (first_header_read == '1)
+            fail("strip_latency", $sformatf("strip %0d: no header read logged", strip));
+          else if (first_header_read <= last_ack)
             fail("strip_latency", $sformatf(
-                 "strip %0d: header written at cycle %0d before an entry write at %0d",
-                 strip, first_header_request, last_entry_request));
+                 "strip %0d: header read at cycle %0d before the last write response at %0d",
+                 strip, first_header_read, last_ack));
           if (latency > worst) worst = latency;
           total += latency;
         end
@@ -3978,8 +4027,11 @@ module tb_top;
       test_spec_abort();
     end else begin
       bit rendered = 1;
+      int unsigned last_step = '1;
+      void'($value$plusargs("first_step=%d", step));
+      void'($value$plusargs("last_step=%d", last_step));
       setup_ring();
-      while (prepare(
+      while (step <= last_step && prepare(
           test_name, step
       )) begin
         // A binning-only step leaves its pass rendering, so the next one starts from reset

@@ -168,7 +168,6 @@ module formal_list_writer
       .o_bin_wr_data_valid(data_valid),
       .i_bin_wr_data_ready(data_ready),
       .o_bin_wr_data      (data),
-      .i_bin_wr_issued    (req_take),
       .i_bin_wr_ack_valid (ack_valid),
       .i_bin_wr_ack_tag   (8'(ack_tag)),
       .o_domain_valid     (domain_valid),
@@ -177,6 +176,9 @@ module formal_list_writer
       .i_release_valid    (release_valid),
       .i_release          (release_info),
       .o_bin_done         (bin_done),
+      // verilator lint_off PINCONNECTEMPTY
+      .o_strip_binning    (),
+      // verilator lint_on PINCONNECTEMPTY
       .o_pool_exhausted   (pool_exhausted),
       .o_perf_hits        (perf_hits)
   );

@@ -44,6 +44,9 @@ module tb_list_writer;
   bit cfg_latency = 0;
   bit cfg_exhaust = 0;
   int cfg_strip_mode = 2;
+  int cfg_store_places = 0;
+  int cfg_first_period = 0;
+  int cfg_bound = 320;
   lw_random rnd;
 
   // ---------------------------------------------------------------------------
@@ -101,7 +104,6 @@ module tb_list_writer;
       .o_bin_wr_data_valid(data_valid),
       .i_bin_wr_data_ready(data_ready),
       .o_bin_wr_data      (wdata),
-      .i_bin_wr_issued    (req_valid & req_ready),
       .i_bin_wr_ack_valid (ack_valid),
       .i_bin_wr_ack_tag   (ack_tag),
       .o_domain_valid     (domain_valid),
@@ -110,6 +112,9 @@ module tb_list_writer;
       .i_release_valid    (rel_valid),
       .i_release          (rel),
       .o_bin_done         (bin_done),
+      // verilator lint_off PINCONNECTEMPTY
+      .o_strip_binning    (),
+      // verilator lint_on PINCONNECTEMPTY
       .o_pool_exhausted   (pool_exhausted),
       .o_perf_hits        (perf_hits)
   );
@@ -486,12 +491,67 @@ module tb_list_writer;
   int stat_bursts, stat_beats, stat_empty_beats;
   int pass_bursts, pass_beats;
 
-  // Readies come from registered copies, so that the unit samples them without a race
   int   manager_out_q  [2];
   int   data_expected_q[2];
   logic domain_allow;
+
+  // Tile stores of the memory port, as place holders only: 8-beat bursts that take
+  // up to cfg_store_places of each manager's places, never while a flush write waits,
+  // and a tile's first burst every cfg_first_period clocks, which may also take one of
+  // two kept places while a flush write waits
+  typedef struct {
+    longint unsigned due;
+    bit              first;
+  } store_t;
+  store_t stores[2][$];
+  int store_out[2];
+  int first_out[2];
+  int first_pending[2];
+  int store_out_q[2];
+  longint unsigned store_bursts, first_bursts;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int m = 0; m < 2; m++) stores[m].delete();
+      store_out     = '{0, 0};
+      first_out     = '{0, 0};
+      first_pending = '{0, 0};
+    end else if (cfg_store_places > 0) begin
+      for (int m = 0; m < 2; m++) begin
+        bit flush_waiting;
+        bit room;
+        for (int i = stores[m].size() - 1; i >= 0; i--) begin
+          if (stores[m][i].due <= cycle) begin
+            store_out[m]--;
+            if (stores[m][i].first) first_out[m]--;
+            stores[m].delete(i);
+          end
+        end
+        if (cfg_first_period > 0 && cycle % cfg_first_period == 0 && (cycle / cfg_first_period) % 2 == m)
+          first_pending[m]++;
+        flush_waiting = req_valid[m] && req[m].urgent;
+        room = manager_out_q[m] + store_out[m] + int'(req_valid[m] && req_ready[m]) < MANAGER_WRITES &&
+            store_out[m] < cfg_store_places;
+        if (room && first_pending[m] > 0 && (!flush_waiting || first_out[m] < 2)) begin
+          first_pending[m]--;
+          first_out[m]++;
+          store_out[m]++;
+          first_bursts++;
+          stores[m].push_back('{due: cycle + 8 + cfg_lat_max + 2, first: 1'b1});
+        end else if (room && !flush_waiting) begin
+          store_out[m]++;
+          store_bursts++;
+          stores[m].push_back('{due: cycle + 8 + cfg_lat_max + 2, first: 1'b0});
+        end
+      end
+    end
+    store_out_q <= store_out;
+  end
+
+  // Readies come from registered copies, so that the unit samples them without a race
   for (genvar m = 0; m < 2; m++) begin : g_ready
-    assign req_ready[m]  = rst_n && !reset_pending && req_allow[m] && manager_out_q[m] < MANAGER_WRITES;
+    assign req_ready[m]  = rst_n && !reset_pending && req_allow[m] &&
+        manager_out_q[m] + store_out_q[m] < MANAGER_WRITES;
     assign data_ready[m] = rst_n && !reset_pending && data_allow[m] && data_expected_q[m] > 0;
   end
   assign domain_ready = rst_n && !reset_pending && domain_allow;
@@ -1047,6 +1107,9 @@ module tb_list_writer;
     void'($value$plusargs("hot=%d", cfg_hot));
     void'($value$plusargs("strip=%d", cfg_strip_mode));
     void'($value$plusargs("max_cycles=%d", cfg_max_cycles));
+    void'($value$plusargs("store_places=%d", cfg_store_places));
+    void'($value$plusargs("first_period=%d", cfg_first_period));
+    void'($value$plusargs("bound=%d", cfg_bound));
     cfg_rate    = mode == "rate";
     cfg_latency = mode == "latency";
     cfg_exhaust = mode == "exhaust";
@@ -1135,9 +1198,13 @@ module tb_list_writer;
           "strip flush latency, last hit accepted to domain complete, 100-clock memory: max %0d, mean %0.1f over %0d strips",
           max_strip_latency, real'(sum_strip_latency) / real'(strip_latency_count),
           strip_latency_count);
+      if (cfg_store_places > 0)
+        $display("  beside tile stores on up to %0d places per manager: %0d store bursts, %0d first bursts",
+                 cfg_store_places, store_bursts, first_bursts);
       if (strip_latency_count == 0) fail("no strip latency measured");
-      if (max_strip_latency > 320)
-        fail($sformatf("strip flush took %0d clocks, over 320", max_strip_latency));
+      if (max_strip_latency > cfg_bound)
+        fail($sformatf("strip flush took %0d clocks, over the list writer's share of %0d", max_strip_latency,
+                       cfg_bound));
     end
     if (cfg_rate) begin
       $display(

@@ -56,7 +56,7 @@ list_writer_strip_latency_TOP   := tb_list_writer
 list_writer_strip_latency_FILES := $(LIST_WRITER_FILES)
 list_writer_strip_latency_ARGS  := +seed_name=strip_flush_bound +mode=latency +strip=1 +passes=2 +tris=3000 \
   +tiles_x=60 +tiles_y=10 +strip_rows=1 +max_hits=2 +hot=0 +large_pct=2 +lat_min=100 +lat_max=100 +req_bp=0 \
-  +data_bp=0 +dom_bp=0 +gap=0 +release_max=0
+  +data_bp=0 +dom_bp=0 +gap=0 +release_max=0 +store_places=12 +first_period=40 +bound=296
 
 UNIT_TESTS += list_writer_hot
 list_writer_hot_TOP   := tb_list_writer

@@ -18,6 +18,7 @@ module tb_mem_port;
     logic [2:0] beats_m1;
     axi_id_t    id;
     logic [3:0] qos;
+    logic       first;
   } exp_request_t;
 
   typedef struct {
@@ -56,6 +57,7 @@ module tb_mem_port;
   bit                                   mid_reset;
   int unsigned                          reset_cycles_left;
   bit                                   first_access;
+  logic                                 strip_binning;
   int unsigned                          failures;
 
   // Client side of the memory port
@@ -74,7 +76,6 @@ module tb_mem_port;
   mem_wdata_t  [  WRITE_LANES-1:0]      wr_data;
   logic        [WRITE_STREAMS-1:0]      wr_ack_valid;
   logic        [WRITE_STREAMS-1:0][7:0] wr_ack_tag;
-  logic        [              1:0]      bin_issued;
 
   logic        [             23:0]      qos;
   logic        [              5:0]      qos_override;
@@ -122,7 +123,6 @@ module tb_mem_port;
       .i_bin_wr_data_valid  (wr_data_valid[1:0]),
       .o_bin_wr_data_ready  (wr_data_ready[1:0]),
       .i_bin_wr_data        (wr_data[1:0]),
-      .o_bin_wr_issued      (bin_issued),
       .o_bin_wr_ack_valid   (wr_ack_valid[0]),
       .o_bin_wr_ack_tag     (wr_ack_tag[0]),
       .i_store_wr_req_valid (wr_req_valid[WRITE_LANES-1:WRITE_STREAMS]),
@@ -138,6 +138,7 @@ module tb_mem_port;
       .o_bus_error          (bus_error),
       .o_error_info         (error_info),
       .i_abort              ('0),
+      .i_strip_binning      (strip_binning),
       // verilator lint_off PINCONNECTEMPTY
       .o_quiet              (),
       // verilator lint_on PINCONNECTEMPTY
@@ -329,6 +330,17 @@ module tb_mem_port;
   int unsigned data_waiting[2];
   bit aw_store_order[2][$];
   int unsigned store_ahead_max;
+  int unsigned store_places[2];
+  int unsigned store_places_max;
+  bit b_store_first[2][$];
+  int unsigned first_places[2];
+  longint stores_beside_flush;
+  int unsigned flush_out[2];
+
+  function automatic bit pending_flush(int unsigned m);
+    return flush_out[m] != 0;
+  endfunction
+  longint firsts_beside_flush;
   longint latency_sum[READ_STREAMS];
   longint latency_max_seen[READ_STREAMS];
   longint wait_cycles[STREAMS];
@@ -428,7 +440,7 @@ module tb_mem_port;
         do tag = $urandom_range(255, 0); while (tag_used[tag]);
         write.request.addr = burst.addr;
         write.request.beats_m1 = burst.beats_m1;
-        write.request.urgent = (client == 0) && ($urandom_range(3, 0) == 0);
+        write.request.urgent = (client == 0) ? ($urandom_range(3, 0) == 0) : ($urandom_range(7, 0) == 0);
         write.request.tag = 8'(tag);
         for (int b = 0; b < 8; b++) begin
           for (int w = 0; w < 8; w++) write.data[b][32*w+:32] = $urandom;
@@ -517,7 +529,13 @@ module tb_mem_port;
     if (!i_rst_n) begin
       clear_expectations();
       data_waiting  = '{default: 0};
-      for (int m = 0; m < 2; m++) aw_store_order[m].delete();
+      store_places  = '{default: 0};
+      first_places  = '{default: 0};
+      flush_out     = '{default: 0};
+      for (int m = 0; m < 2; m++) begin
+        aw_store_order[m].delete();
+        b_store_first[m].delete();
+      end
       rd_req_valid  <= '0;
       rd_data_ready <= '0;
       wr_req_valid  <= '0;
@@ -627,6 +645,25 @@ module tb_mem_port;
           expect_request.beats_m1 = write.request.beats_m1;
           expect_request.id = (c == 1) ? AXI_ID_STORE : (write.request.urgent ? AXI_ID_FLUSH : AXI_ID_BIN);
           expect_request.qos = expected_qos((c == 1) ? 5 : (write.request.urgent ? 4 : 3));
+          expect_request.first = (c == 1) && write.request.urgent;
+          // Check the store rules at the grant: no older store burst while a flush waits on
+          // its manager, and a first burst there only into a free kept place
+          if (c == 1) begin
+            int unsigned m;
+            m = int'(write.request.addr[8]);
+            if (wr_req_valid[m] && wr_req[m].urgent) begin
+              if (!write.request.urgent)
+                fail($sformatf("manager %0d: store burst granted while a flush write waits", m));
+              else if (first_places[m] >= 2)
+                fail($sformatf("manager %0d: first store burst granted beside a flush with %0d kept places taken",
+                               m, first_places[m]));
+              if (write.request.urgent) firsts_beside_flush++;
+            end else if (pending_flush(m)) begin
+              stores_beside_flush++;
+            end
+            if (write.request.urgent) first_places[m]++;
+            b_store_first[m].push_back(write.request.urgent);
+          end
           exp_aw[c][write.request.addr[8]].push_back(expect_request);
           write_outstanding[c][write.request.tag] = write;
           write_bursts[l]++;
@@ -706,20 +743,37 @@ module tb_mem_port;
           end
           check_address("AR", m, present, expect_request, arid[m], araddr[m], arlen[m], arqos[m]);
         end
-        // A tile store is presented only while at most two earlier store bursts of its manager
-        // wait for their data, counted from the AW handshake to the WLAST handshake
-        if (awvalid[m] && awready[m] && awid[m] == AXI_ID_STORE) begin
+        // An older tile store burst is presented only while at most eight store beats of its
+        // manager wait to be sent, counted from the AW handshake to the W handshake, plus the
+        // beat in the W register. A first burst is not held back.
+        if (awvalid[m] && awready[m] && awid[m] == AXI_ID_STORE && exp_aw[1][m].size() != 0 &&
+            !exp_aw[1][m][0].first) begin
           if (data_waiting[m] > store_ahead_max) store_ahead_max = data_waiting[m];
-          if (data_waiting[m] > 2)
-            fail($sformatf("manager %0d: store burst presented with %0d store bursts waiting for data",
+          if (data_waiting[m] > 9)
+            fail($sformatf("manager %0d: store burst presented with %0d store beats waiting to be sent",
                            m, data_waiting[m]));
         end
-        if (wvalid[m] && wready[m] && wlast[m] && aw_store_order[m].size() != 0) begin
-          if (aw_store_order[m].pop_front()) data_waiting[m]--;
+        if (wvalid[m] && wready[m] && aw_store_order[m].size() != 0) begin
+          if (aw_store_order[m][0]) data_waiting[m]--;
+          if (wlast[m]) void'(aw_store_order[m].pop_front());
         end
         if (awvalid[m] && awready[m]) begin
           aw_store_order[m].push_back(awid[m] == AXI_ID_STORE);
-          if (awid[m] == AXI_ID_STORE) data_waiting[m]++;
+          if (awid[m] == AXI_ID_STORE) data_waiting[m] += int'(awlen[m]) + 1;
+        end
+
+        // Store places in strip binning, from the AW handshake to the B handshake
+        if (awvalid[m] && awready[m] && awid[m] == AXI_ID_STORE) begin
+          store_places[m]++;
+          if (store_places[m] > store_places_max) store_places_max = store_places[m];
+          if (strip_binning && store_places[m] > 12)
+            fail($sformatf("manager %0d: %0d store bursts outstanding in strip binning", m, store_places[m]));
+        end
+        if (awvalid[m] && awready[m] && awid[m] == AXI_ID_FLUSH) flush_out[m]++;
+        if (bvalid[m] && bready[m] && bid[m] == AXI_ID_FLUSH && flush_out[m] != 0) flush_out[m]--;
+        if (bvalid[m] && bready[m] && bid[m] == AXI_ID_STORE) begin
+          if (store_places[m] != 0) store_places[m]--;
+          if (b_store_first[m].size() != 0 && b_store_first[m].pop_front()) first_places[m]--;
         end
         if (awvalid[m] && awready[m]) begin
           exp_request_t expect_request;
@@ -734,11 +788,6 @@ module tb_mem_port;
           end
           check_address("AW", m, present, expect_request, awid[m], awaddr[m], awlen[m], awqos[m]);
         end
-
-        // The issue pulse marks exactly the AW handshakes of binning bursts
-        if (bin_issued[m] != (awvalid[m] && awready[m] && awid[m] != AXI_ID_STORE))
-          fail($sformatf("manager %0d: bin issue pulse %0b against AW handshake with id %0d",
-                         m, bin_issued[m], awid[m]));
       end
 
       // One error report per clock with an error response, manager 0 and reads first.
@@ -814,8 +863,12 @@ module tb_mem_port;
       $display("  write lane %0d (%s): %0d bursts, max wait %0d cycles", l, (lane_client(l
                ) == 1) ? "store" : "bin", write_bursts[l], wait_max[3+lane_client(l)]);
     end
-    $display("  store bursts presented with up to %0d earlier store bursts of their manager waiting for data",
+    $display("  older store bursts presented with up to %0d store beats of their manager waiting to be sent",
              store_ahead_max);
+    $display("  store bursts outstanding on one manager: up to %0d (strip binning %0d)", store_places_max,
+             strip_binning);
+    $display("  first store bursts granted beside a waiting flush: %0d, store bursts granted with flush writes in flight: %0d",
+             firsts_beside_flush, stores_beside_flush);
     $display(
         "  acknowledgements %0d, error pulses %0d, memory reorders %0d/%0d, max outstanding reads %0d/%0d writes %0d/%0d",
         acks, error_pulses, u_mem0.reorders, u_mem1.reorders, u_mem0.max_read_outstanding,
@@ -827,6 +880,7 @@ module tb_mem_port;
     if (!$value$plusargs("seed_name=%s", seed_name)) seed_name = "mem_port";
     if (!$value$plusargs("mode=%s", mode)) mode = "random";
     if (!$value$plusargs("cycles=%d", traffic_cycles)) traffic_cycles = 40000;
+    if (!$value$plusargs("strip_binning=%d", strip_binning)) strip_binning = 1'b0;
     seed = seed_hash(seed_name);
     void'($urandom(seed));
     $display("mem_port test: mode %s, seed %s (%0d)", mode, seed_name, seed);

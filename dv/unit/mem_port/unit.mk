@@ -22,3 +22,8 @@ UNIT_TESTS += mem_port_throughput
 mem_port_throughput_TOP   := tb_mem_port
 mem_port_throughput_FILES := $(MEM_PORT_FILES)
 mem_port_throughput_ARGS  := +seed_name=long_latency +mode=throughput
+
+UNIT_TESTS += mem_port_strip_places
+mem_port_strip_places_TOP   := tb_mem_port
+mem_port_strip_places_FILES := $(MEM_PORT_FILES)
+mem_port_strip_places_ARGS  := +seed_name=stores_beside_flush +mode=random +strip_binning=1
