@@ -422,24 +422,36 @@ In strip binning every write of a strip (its records, chunks and headers) is ack
 The bound is built from a budget rather than measured into place. The list writer keeps few lines of a strip dirty, so that little is left to write at its end:
 
 - A dirty line that no hit has touched for a whole epoch of 32 clocks is written back at the next epoch boundary, so the lines of tiles that binning has left are clean before the strip ends.
-- Above 18 dirty lines on a manager, dirty lines of that manager are written back at once (the soft cap). At 20 dirty lines on a manager (the cap), a hit that would dirty one more line there waits.
+- Above 10 dirty lines on a manager, dirty lines of that manager are written back at once (the soft cap). At 12 dirty lines on a manager (the cap), a hit that would dirty one more line there waits for a write-back to be launched.
 
-When the ``end_of_strip`` beat enters the list writer, every write of the strip still queued there is raised to flush priority (ID 9). When it reaches the update stage, the strip's lines are written back, on both managers at once, its record block and large list are closed, and its headers are written beside the entries as soon as its tails are back in the tail table. The strip's write count closes once its last write has been launched, and the strip is complete when the count reaches zero.
+When the ``end_of_strip`` beat enters the list writer, every write of the strip still queued there is raised to flush priority (ID 9). When it reaches the update stage, the strip's lines are written back, on both managers at once, its record block and large list are closed, and its headers are written beside the entries as soon as its tails are back in the tail table. The strip's write count closes once its last write has been launched, and the strip is complete when the count reaches zero. Writes of the next strip wait in the list writer while a flush write is offered on their manager, and headers and record halves are launched ahead of chunks, so the last flush burst is a chunk of at most 4 beats.
 
-Each manager then has at most 24 flush bursts: 20 dirty lines, 1 header granule (a 60-tile strip's header area is two granules, one on each manager), 2 record block halves and 1 large-list chunk. The list writer launches headers and record halves ahead of chunks, so the last flush burst is a chunk of at most 4 beats. When the strip ends, all 16 places of the manager can be held, 12 of them by tile stores. No older store burst is granted there while a flush burst waits, but up to 2 first store bursts are (the places kept for the store start). Writes of the next strip wait in the list writer while a flush write is offered on their manager. The places free at about one every 7 clocks, a 16th of the 110 clocks that an 8-beat burst holds its place, and each flush burst's own place comes back to the flush 107 clocks after its grant. So the 26 bursts of the manager are granted at most 7 clocks apart:
+The budget is counted per manager. When the strip ends, all 16 places of the manager can be held, 12 of them by tile stores, and they free at about one every 7 clocks (16 places over the 110 clocks that an 8-beat burst holds one). Each flush burst's own place comes back 107 clocks after its grant, so the flush is granted at that rate throughout. These bursts need a place:
 
-========================================================================  ======  ========
+==========================================================================  ======
+Bursts of one manager                                                       Count
+==========================================================================  ======
+Dirty lines of the strip at the cap                                         12
+Header granule (a 60-tile strip's header area is one granule per manager)   1
+Record block halves (the open block and one full block waiting)             2
+Large-list chunk                                                            1
+Write-backs forced at the cap by the 5 slices ahead of the end token        5
+First store bursts in the 2 kept places, each place used twice              4
+Total                                                                       25
+==========================================================================  ======
+
+========================================================================  ======  =======
 Step                                                                      Clocks  Reached
-========================================================================  ======  ========
+========================================================================  ======  =======
 End-of-strip beat through bin setup and tile overlap to the list writer   20      20
 Hits ahead of it through the update stage, the strip's lines closed       6       26
 First write-back picked, launched and granted on each manager             4       30
-25 more grants, one per 7 clocks (24 flush and 2 first store bursts)      175     205
-AWVALID of the last flush burst                                           1       206
-Its 4 beats, the memory latency of 100 clocks and the B response          106     312
-========================================================================  ======  ========
+24 more grants, one per 7 clocks                                          168     198
+AWVALID of the last flush burst                                           1       199
+Its 4 beats, the memory latency of 100 clocks and the B response          106     305
+========================================================================  ======  =======
 
-The cap of 20 dirty lines per manager, 40 for the strip, is what fits this budget with 8 clocks to spare. The 54 lines that 27 places on each manager could take leave no room for the headers, the record block, the large list and the first store bursts. The cap is ``DIRTY_CAP`` + 2 of ``bkn_list_writer``. A strip with more than 40 tiles keeps every line beyond the cap clean by writing lines back during binning, which costs write bursts but no bound.
+The cap of 12 dirty lines per manager, 24 for the strip, is what fits this budget, with 15 clocks to spare. The cap is ``DIRTY_CAP`` + 2 of ``bkn_list_writer``. A strip with more than 24 tiles keeps every line beyond the cap clean by writing lines back during binning, which costs write bursts but no bound. The first row assumes that binning keeps up with the stream. While binning is bound by write places, the triangles that bin setup and tile overlap still hold when the ``end_of_strip`` beat is accepted reach the list writer later, and each can force a write-back at the cap.
 
 Rendering
 ---------

@@ -9,7 +9,7 @@ module bkn_list_writer
     parameter int unsigned LINES = 80,
     parameter int unsigned RETIRE_ENTRIES = 8,
     parameter int unsigned WRITE_TAGS = MAX_WRITE_TAGS,
-    parameter int unsigned DIRTY_CAP = 18,
+    parameter int unsigned DIRTY_CAP = 10,
     parameter int unsigned FRAME_RESERVE = 8
 ) (
     input  logic             i_clk,

@@ -7,7 +7,7 @@ module bkn_list_writer_cache
     parameter int unsigned WAYS = 64,
     parameter int unsigned LINES = 80,
     parameter int unsigned RETIRE_ENTRIES = 8,
-    parameter int unsigned DIRTY_CAP = 18,
+    parameter int unsigned DIRTY_CAP = 10,
     parameter int unsigned FRAME_RESERVE = 8,
     parameter int unsigned IDLE_EPOCH = 32
 ) (

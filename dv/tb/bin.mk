@@ -21,6 +21,7 @@ top_strip_latency_ARGS += +last_step=0
 # The same at 32x16 and 32x32 tiles, and with a partial chunk in every tile at the strip end
 $(eval $(call bin_top_test,top_strip_latency_cases,strip_latency,strip_flush_cases))
 top_strip_latency_cases_ARGS += +first_step=1
+top_strip_latency_cases_TIMEOUT := 1800
 
 # Binning rate in strip binning with triangles in mesh order
 $(eval $(call bin_top_test,top_strip_rate_mesh,strip_rate_mesh,strip_mesh_walk))

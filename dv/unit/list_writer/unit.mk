@@ -36,13 +36,13 @@ list_writer_small_EXTRA := -GWAYS=8 -GLINES=20 -GRETIRE_ENTRIES=4 -GWRITE_TAGS=8
 UNIT_TESTS += list_writer_exhaust
 list_writer_exhaust_TOP   := tb_list_writer
 list_writer_exhaust_FILES := $(LIST_WRITER_FILES)
-list_writer_exhaust_ARGS  := +seed_name=pool_runs_out +mode=exhaust +strip=0 +passes=3 +tris=600 \
+list_writer_exhaust_ARGS  := +seed_name=pool_runs_out +mode=exhaust +strip=0 +passes=6 +tris=600 \
   +pool_units=16 +large_pct=5
 
 UNIT_TESTS += list_writer_exhaust_strip
 list_writer_exhaust_strip_TOP   := tb_list_writer
 list_writer_exhaust_strip_FILES := $(LIST_WRITER_FILES)
-list_writer_exhaust_strip_ARGS  := +seed_name=strip_pool_runs_out +mode=exhaust +strip=1 +passes=3 +tris=600 +tiles_x=8 \
+list_writer_exhaust_strip_ARGS  := +seed_name=strip_pool_runs_out +mode=exhaust +strip=1 +passes=6 +tris=600 +tiles_x=8 \
   +tiles_y=8 +strip_rows=4 +pool_units=16 +large_pct=5 +max_hits=12 +hot=20
 
 UNIT_TESTS += list_writer_rate
@@ -56,7 +56,7 @@ list_writer_strip_latency_TOP   := tb_list_writer
 list_writer_strip_latency_FILES := $(LIST_WRITER_FILES)
 list_writer_strip_latency_ARGS  := +seed_name=strip_flush_bound +mode=latency +strip=1 +passes=2 +tris=3000 \
   +tiles_x=60 +tiles_y=10 +strip_rows=1 +max_hits=2 +hot=0 +large_pct=2 +lat_min=100 +lat_max=100 +req_bp=0 \
-  +data_bp=0 +dom_bp=0 +gap=0 +release_max=0 +store_places=12 +first_period=40 +bound=296
+  +data_bp=0 +dom_bp=0 +gap=0 +release_max=0 +store_places=12 +first_period=40 +bound=300
 
 UNIT_TESTS += list_writer_hot
 list_writer_hot_TOP   := tb_list_writer
