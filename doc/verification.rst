@@ -166,7 +166,7 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - fails, listed (worst 483 cycles, mean 415.8)
    * - top_strip_latency_cases
      - As top_strip_latency with the 60-tile strips of 32x16 tiles (1920 x 96) and of 32x32 tiles (1920 x 128), and with 16x16 strips that end with a triangle in each of their 60 tiles, so that every tile has a partial chunk to write
-     - fails, listed (worst 412 cycles at 32x16 with a cap of 20 lines per manager)
+     - fails, listed (worst 396, 462 and 506 cycles)
    * - top_strip_rate_mesh
      - Binning rate in strip binning (8 strips of 4 tile rows) with triangles in mesh order, as top_bin_rate_mesh, and every strip's lists
      - fails, listed (0.937 triangles per clock)
