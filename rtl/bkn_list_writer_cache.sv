@@ -715,11 +715,13 @@ module bkn_list_writer_cache
 
   // Rank full chunks of ended strips, closing ways, other full chunks, flagged ways.
   // Each manager's way is picked one clock ahead and offered while it still qualifies,
-  // so that the launcher's selection starts from registers.
+  // so that the launcher's selection starts from registers. Only a way appended in this
+  // clock is held back, because a slice stalled at the cap can hold the very lines
+  // whose write-back would release it.
   always_comb begin
     way_taken = '0;
     for (int m = 0; m < 2; m++) if (i_chunk_take[m] && !pick_retire[m]) way_taken[cand_way_r[m]] = 1'b1;
-    way_cand = (w_flag_r | w_closing_r) & w_dirty & ~w_inflight_r & ~u_ref_vec & ~way_taken;
+    way_cand = (w_flag_r | w_closing_r) & w_dirty & ~w_inflight_r & ~u_write_vec & ~way_taken;
     for (int m = 0; m < 2; m++) begin
       way_class_cand[m] = way_cand & (m == 1 ? w_class : ~w_class);
       way_close_cand[m] = way_class_cand[m] & w_closing_r;
@@ -746,7 +748,7 @@ module bkn_list_writer_cache
       cand_ok[m] = cand_valid_r[m] && (w_flag_r[cand_way_r[m]] || w_closing_r[cand_way_r[m]]) &&
           w_valid_r[cand_way_r[m]] && !w_installing_r[cand_way_r[m]] &&
           w_fill_r[cand_way_r[m]] > w_written_r[cand_way_r[m]] && !w_inflight_r[cand_way_r[m]] &&
-          !u_ref_vec[cand_way_r[m]];
+          !u_write_vec[cand_way_r[m]];
       pick_retire[m] = retire_urgent[m] || (retire_valid[m] && !(cand_ok[m] && cand_close_r[m]));
       retire_take[m] = i_chunk_take[m] && pick_retire[m];
       o_chunk_valid[m] = pick_retire[m] || cand_ok[m];
