@@ -743,12 +743,19 @@ module bkn_list_writer_cache
     end
   end
 
+  // Hold back the ways of a slice that may commit in this clock. The test leaves out the
+  // retire queue, the spare lines and the record block, whose stalls end without a
+  // write-back, because the full commit is too late for the launcher's tag writes. A
+  // slice stalled at the cap or on the pool can wait for these very write-backs.
+  way_vec_t offer_hold;
+  assign offer_hold = (u_valid_r && !u_token && !hard_cap && i_pool_ok) ? u_ref_vec : '0;
+
   always_comb begin
     for (int m = 0; m < 2; m++) begin
       cand_ok[m] = cand_valid_r[m] && (w_flag_r[cand_way_r[m]] || w_closing_r[cand_way_r[m]]) &&
           w_valid_r[cand_way_r[m]] && !w_installing_r[cand_way_r[m]] &&
           w_fill_r[cand_way_r[m]] > w_written_r[cand_way_r[m]] && !w_inflight_r[cand_way_r[m]] &&
-          !u_write_vec[cand_way_r[m]];
+          !offer_hold[cand_way_r[m]];
       pick_retire[m] = retire_urgent[m] || (retire_valid[m] && !(cand_ok[m] && cand_close_r[m]));
       retire_take[m] = i_chunk_take[m] && pick_retire[m];
       o_chunk_valid[m] = pick_retire[m] || cand_ok[m];
