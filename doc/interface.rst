@@ -100,6 +100,7 @@ A first store burst waits                              The first store burst goe
 More than 8 store W beats granted and not yet sent     No older store burst. A first store burst is not held back.
 Strip binning, 12 store bursts granted and unanswered  None. Stores never hold more than 12 of the 16 places while a strip-binning pass is in the list writer.
 A flush write (ID 9) waits                             No older store burst. A first store burst only while fewer than 2 first store bursts are unanswered there.
+Strip binning, a binning write (ID 8) waits            No older store burst.
 =====================================================  ==========================================================================
 
 A burst counts as unanswered from its grant to its B handshake, and the 12 and 2 places are counted up to one clock past the B handshake. Stores may be granted while flush writes are in flight, as long as none waits.

@@ -222,6 +222,7 @@ module bkn_mem_port_write
     kind_t b_kind;
 
     logic flush_waiting;
+    logic bin_waiting;
     logic first_waiting;
     logic store_place;
     logic lead_room;
@@ -232,6 +233,10 @@ module bkn_mem_port_write
     // for a whole memory round trip, so only a tile's first burst may pass, into
     // places kept for it.
     assign flush_waiting = i_req_valid[m] && i_req[m].urgent;
+
+    // In strip binning every list write waiting here goes ahead of the older store
+    // bursts, so that the writes forced by the dirty-line cap never queue behind stores
+    assign bin_waiting   = i_strip_binning && i_req_valid[m];
     assign first_room    = first_places_r[m] < outstanding_t'(FLUSH_FIRST_PLACES);
 
     // Leave places to the strip flush in strip binning
@@ -249,7 +254,7 @@ module bkn_mem_port_write
       for (int unsigned c = 0; c < WRITE_LANES; c++) begin
         if (c < FIRST_STORE_LANE) store_ok[c] = 1'b1;
         else if (req_first[c]) store_ok[c] = store_place && (!flush_waiting || first_room);
-        else store_ok[c] = store_place && lead_room && !flush_waiting && !first_waiting;
+        else store_ok[c] = store_place && lead_room && !bin_waiting && !flush_waiting && !first_waiting;
       end
     end
 

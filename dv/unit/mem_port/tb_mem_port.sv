@@ -658,6 +658,8 @@ module tb_mem_port;
                 fail($sformatf("manager %0d: first store burst granted beside a flush with %0d kept places taken",
                                m, first_places[m]));
               if (write.request.urgent) firsts_beside_flush++;
+            end else if (strip_binning && wr_req_valid[m] && !write.request.urgent) begin
+              fail($sformatf("manager %0d: older store burst granted while a list write waits in strip binning", m));
             end else if (pending_flush(m)) begin
               stores_beside_flush++;
             end
