@@ -9,7 +9,7 @@ module bkn_list_writer
     parameter int unsigned LINES = 80,
     parameter int unsigned RETIRE_ENTRIES = 8,
     parameter int unsigned WRITE_TAGS = MAX_WRITE_TAGS,
-    parameter int unsigned DIRTY_CAP = 10,
+    parameter int unsigned DIRTY_CAP = 8,
     parameter int unsigned FRAME_RESERVE = 8
 ) (
     input  logic             i_clk,
@@ -93,6 +93,7 @@ module bkn_list_writer
   logic [DOMAIN_SLOTS-1:0] dom_segment_r;
   logic [DOMAIN_SLOTS-1:0] dom_ended;
   logic [DOMAIN_SLOTS-1:0] dom_flush;
+  logic [DOMAIN_SLOTS-1:0] dom_launching;
 
   dslot_t cur_slot_r, hdr_slot_r, out_slot_r;
   strip_t cur_strip_r;
@@ -317,6 +318,7 @@ module bkn_list_writer
       dom_ended[d] = dom_state_r[d] != DOMAIN_IDLE && dom_state_r[d] != DOMAIN_BINNING;
       dom_flush[d] = dom_ended[d] ||
           (dom_state_r[d] == DOMAIN_BINNING && (dom_index_r[d] < in_ends_r || in_pass_end_r));
+      dom_launching[d] = dom_flush[d] && dom_state_r[d] != DOMAIN_WAIT && dom_state_r[d] != DOMAIN_DONE;
     end
   end
 
@@ -722,6 +724,7 @@ module bkn_list_writer
       .i_pool_base       (pool_base_r),
       .i_strip_mode      (strip_mode_r),
       .i_domain_ended    (dom_flush),
+      .i_domain_launching(dom_launching),
       .i_hdr_valid       (hdr_valid),
       .i_hdr             (hdr),
       .o_hdr_done        (hdr_done),

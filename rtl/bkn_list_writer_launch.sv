@@ -13,6 +13,7 @@ module bkn_list_writer_launch
     input  addr_t                                i_pool_base,
     input  logic                                 i_strip_mode,
     input  logic        [DOMAIN_SLOTS-1:0]       i_domain_ended,
+    input  logic        [DOMAIN_SLOTS-1:0]       i_domain_launching,
     // Header area of the domain being completed
     input  logic                                 i_hdr_valid,
     input  header_job_t                          i_hdr,
@@ -232,12 +233,18 @@ module bkn_list_writer_launch
 
   // Pick a header, then a record half, then a chunk for each manager, writes of
   // ended domains ahead of the others. The strip flush budget leaves no place to
-  // the next strip's writes, so they wait while a flush write is offered.
+  // the next strip's writes, so they wait until the ended strip's last write has
+  // been launched.
+  logic next_hold;
+  assign next_hold = i_strip_mode && i_domain_launching != '0;
+
   always_comb begin
-    logic rec_ended, chunk_ended;
+    logic rec_ended, chunk_ended, rec_ok, chunk_ok;
     for (int m = 0; m < 2; m++) begin
       rec_ended          = i_rec_valid[m] && i_domain_ended[i_rec_domain[m]];
       chunk_ended        = i_chunk_valid[m] && i_domain_ended[i_chunk[m].domain];
+      rec_ok             = rec_ended || (i_rec_valid[m] && !next_hold);
+      chunk_ok           = chunk_ended || (i_chunk_valid[m] && !next_hold);
       select[m]          = 1'b0;
       select_kind[m]     = JOB_CHUNK;
       select_beats_m1[m] = {1'b0, chunk_last_beat[m] - chunk_first_beat[m]};
@@ -251,13 +258,13 @@ module bkn_list_writer_launch
         select_addr[m]     = hdr_addr;
         select_domain[m]   = i_hdr.domain;
         select_urgent[m]   = 1'b1;
-      end else if (i_rec_valid[m] && (rec_ended || !chunk_ended)) begin
+      end else if (rec_ok && (rec_ended || !chunk_ended)) begin
         select[m]          = 1'b1;
         select_kind[m]     = JOB_RECORD;
         select_beats_m1[m] = 3'd7;
         select_addr[m]     = i_pool_base + addr_t'({i_rec_unit[m], 1'(m), 8'b0});
         select_domain[m]   = i_rec_domain[m];
-      end else if (i_chunk_valid[m]) begin
+      end else if (chunk_ok) begin
         select[m] = 1'b1;
       end
     end

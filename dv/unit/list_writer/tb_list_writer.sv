@@ -10,7 +10,7 @@ module tb_list_writer;
   parameter int unsigned LINES = 80;
   parameter int unsigned RETIRE_ENTRIES = 8;
   parameter int unsigned WRITE_TAGS = 64;
-  parameter int unsigned DIRTY_CAP = 10;
+  parameter int unsigned DIRTY_CAP = 8;
 
   localparam int unsigned MANAGER_WRITES = 16;
   localparam int unsigned STALL_LIMIT = 40000;
@@ -410,6 +410,26 @@ module tb_list_writer;
   bit found_in_segment[int];
   int segments_checked, pass_segments, exhaust_pulses;
 
+  // Trace the strip flush steps on request
+  logic [3:0][2:0] trace_state;
+  always @(posedge clk) begin
+    if (rst_n && $test$plusargs("flush_trace")) begin
+      if (hits_valid && hits_ready && hits.kind == BIN_END_STRIP)
+        $display("[%0d] flush end beat accepted", cycle);
+      if (dut.token_close) $display("[%0d] flush update stage closes slot %0d", cycle, dut.cur_slot_r);
+      for (int d = 0; d < 4; d++) begin
+        if (dut.dom_state_r[d] != trace_state[d])
+          $display("[%0d] flush slot %0d state %0d", cycle, d, dut.dom_state_r[d]);
+        trace_state[d] = dut.dom_state_r[d];
+      end
+      for (int m = 0; m < 2; m++) begin
+        if (dut.u_cache.clean_valid && dut.u_cache.w_class[dut.u_cache.clean_pick[5:0]] == 1'(m))
+          $display("[%0d] flush m%0d cap write-back flagged dirty %0d", cycle, m, dut.u_cache.dirty_count_r[m]);
+      end
+      if (dut.u_cache.u_valid_r && dut.u_cache.hard_cap) $display("[%0d] flush hard cap stall", cycle);
+    end
+  end
+
   // Internal events, counted to show which paths a test reached
   int
       ev_evict,
@@ -519,6 +539,7 @@ module tb_list_writer;
     end else if (cfg_store_places > 0) begin
       for (int m = 0; m < 2; m++) begin
         bit flush_waiting;
+        bit bin_waiting;
         bit room;
         for (int i = stores[m].size() - 1; i >= 0; i--) begin
           if (stores[m][i].due <= cycle) begin
@@ -530,6 +551,7 @@ module tb_list_writer;
         if (cfg_first_period > 0 && cycle % cfg_first_period == 0 && (cycle / cfg_first_period) % 2 == m)
           first_pending[m]++;
         flush_waiting = req_valid[m] && req[m].urgent;
+        bin_waiting = req_valid[m] && cur.strip;
         room = manager_out_q[m] + store_out[m] + int'(req_valid[m] && req_ready[m]) < MANAGER_WRITES &&
             store_out[m] < cfg_store_places;
         if (room && first_pending[m] > 0 && (!flush_waiting || first_out[m] < 2)) begin
@@ -538,7 +560,7 @@ module tb_list_writer;
           store_out[m]++;
           first_bursts++;
           stores[m].push_back('{due: cycle + 8 + cfg_lat_max + 2, first: 1'b1});
-        end else if (room && !flush_waiting) begin
+        end else if (room && !bin_waiting) begin
           store_out[m]++;
           store_bursts++;
           stores[m].push_back('{due: cycle + 8 + cfg_lat_max + 2, first: 1'b0});
@@ -614,6 +636,11 @@ module tb_list_writer;
           writes.push_back(w);
           if ($test$plusargs("trace"))
             $display("[%0d] req %h beats %0d tag %0d", cycle, w.addr, w.beats, w.tag);
+          if ($test$plusargs("flush_trace"))
+            $display("[%0d] flush m%0d req %h beats %0d urgent %0d %0s writes %0d stores %0d", cycle, m,
+                     w.addr, w.beats, req[m].urgent,
+                     in_region(a, cur.header_base, cur.header_bytes) ? "header" : "pool",
+                     manager_out[m], store_out[m]);
           manager_out[m]++;
           data_expected[m] += int'(w.beats);
           stat_bursts++;
@@ -965,6 +992,9 @@ module tb_list_writer;
           lb = cur.domains[domain.index].last_hit_beat;
           if (lb >= 0 && accept_cycle.exists(lb)) begin
             latency = cycle - accept_cycle[lb];
+            if ($test$plusargs("flush_trace"))
+              $display("[%0d] flush domain %0d complete, last hit accepted at %0d, %0d clocks", cycle,
+                       domain.index, accept_cycle[lb], latency);
             sum_strip_latency += latency;
             strip_latency_count++;
             if (latency > max_strip_latency) max_strip_latency = latency;
