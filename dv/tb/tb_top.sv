@@ -2015,6 +2015,7 @@ module tb_top;
         if (worst > 320)
           fail("strip_latency", $sformatf("a strip's lists were acknowledged %0d cycles after its end, above 320",
                worst));
+        strip_trace_print();
         gen_memory[0].memory.log_writes = 0;
         gen_memory[1].memory.log_writes = 0;
       end
@@ -4340,6 +4341,7 @@ module tb_top;
 
   `include "tb_top_layout.svh"
   `include "tb_top_strip.svh"
+  `include "tb_top_strip_trace.svh"
 
   initial begin
     int unsigned step = 0;
