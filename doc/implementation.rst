@@ -271,7 +271,10 @@ the path from the retire stage's valid flags in the cache to the chunk tags of
 the write launcher (124 cells). Since that run the retire stage and the cache
 pick each manager's chunk one clock ahead into registers, and the launcher's
 selection no longer computes a chunk's manager from its address, which cuts
-this path. The chunk images are kept twice, one copy per manager, so the
+this path. The cache also decides whether a way may be written back from the
+update stage's cap and pool flags rather than from its commit, so the retire
+queue's free count, the spare lines and the record block no longer reach the
+launcher's selection and tag writes. The chunk images are kept twice, one copy per manager, so the
 image banks doubled. ``bkn_list_writer`` has not been synthesized again.
 
 Since that run, each dispatch lane hands its quads to the shader array through

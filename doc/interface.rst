@@ -422,39 +422,40 @@ Strip latency
 
 In strip binning every write of a strip (its records, chunks and headers) is acknowledged within 320 clocks of the handshake of the strip's ``end_of_strip`` beat. The figure holds for strips of 60 tiles, with the testbench memory model at a latency setting of 100, READY always high, and tiles of earlier strips loading and storing at the same time. Binning goes on into the next strip meanwhile. A strip's tiles are queued for rendering, behind those of earlier strips, as soon as its writes are acknowledged, and its pool range is released once the lists of its last tile have been read.
 
-The bound is built from a budget rather than measured into place. The list writer keeps few lines of a strip dirty, so that little is left to write at its end:
+The bound is built from a budget. The list writer keeps few lines of a strip dirty, so that little is left to write at its end:
 
 - A dirty line that no hit has touched for a whole epoch of 32 clocks is written back at the next epoch boundary, so the lines of tiles that binning has left are clean before the strip ends.
-- Above 10 dirty lines on a manager, dirty lines of that manager are written back at once (the soft cap). At 12 dirty lines on a manager (the cap), a hit that would dirty one more line there waits for a write-back to be launched.
+- Above 8 dirty lines on a manager, dirty lines of that manager are written back at once (the soft cap). At 10 dirty lines on a manager (the cap), a hit that would dirty one more line there waits for a write-back to be launched.
 
-When the ``end_of_strip`` beat enters the list writer, every write of the strip still queued there is raised to flush priority (ID 9). When it reaches the update stage, the strip's lines are written back, on both managers at once, its record block and large list are closed, and its headers are written beside the entries as soon as its tails are back in the tail table. The strip's write count closes once its last write has been launched, and the strip is complete when the count reaches zero. Writes of the next strip wait in the list writer while a flush write is offered on their manager, and headers and record halves are launched ahead of chunks, so the last flush burst is a chunk of at most 4 beats.
+While a strip is binned, its writes (ID 8) go ahead of older store bursts on their manager (see AXI4 managers), so that a hit waiting at the cap waits for one place and not for the stores. When the ``end_of_strip`` beat enters the list writer, every write of the strip still queued there is raised to flush priority (ID 9). When it reaches the update stage, the strip's lines are written back on both managers at once, its record block and large list are closed, and its headers are written beside the entries as soon as its tails are back in the tail table. The strip's write count closes once its last write has been launched, and the strip is complete when the count reaches zero. Writes of the next strip wait in the list writer until the last write of the ended strip has been launched, so they hold no place that the flush needs.
 
-The budget is counted per manager. When the strip ends, all 16 places of the manager can be held, 12 of them by tile stores, and they free at about one every 7 clocks (16 places over the 110 clocks that an 8-beat burst holds one). Each flush burst's own place comes back 107 clocks after its grant, so the flush is granted at that rate throughout. These bursts need a place:
+The budget is counted per manager, from the handshake of the ``end_of_strip`` beat. At that moment all 16 places of the manager can be held, 12 of them by tile stores. No older store burst is granted there while a flush write waits, so the flush takes every place as it frees, at about one every 7 clocks (16 places over the 110 clocks that an 8-beat burst holds one). A flush burst's own place comes back about 106 clocks after its grant, so that rate holds while the flush runs. These bursts need a place:
 
-==========================================================================  ======
-Bursts of one manager                                                       Count
-==========================================================================  ======
-Dirty lines of the strip at the cap                                         12
-Header granule (a 60-tile strip's header area is one granule per manager)   1
-Record block halves (the open block and one full block waiting)             2
-Large-list chunk                                                            1
-Write-backs forced at the cap by the 5 slices ahead of the end token        5
-First store bursts in the 2 kept places, each place used twice              4
-Total                                                                       25
-==========================================================================  ======
+=====================================================================================  =====
+Bursts of one manager after the ``end_of_strip`` handshake                             Count
+=====================================================================================  =====
+Dirty lines of the strip at the cap                                                    10
+Header granule (a 60-tile strip's header area is one granule per manager)              1
+Record block halves (the open block and one full block waiting)                        2
+Large-list chunk                                                                       1
+Write-backs forced at the cap by hits still ahead of the ``end_of_strip`` beat         4
+First store bursts in the 2 places kept for them, each place used twice                4
+Total                                                                                  22
+=====================================================================================  =====
 
-========================================================================  ======  =======
-Step                                                                      Clocks  Reached
-========================================================================  ======  =======
-End-of-strip beat through bin setup and tile overlap to the list writer   20      20
-Hits ahead of it through the update stage, the strip's lines closed       6       26
-First write-back picked, launched and granted on each manager             4       30
-24 more grants, one per 7 clocks                                          168     198
-AWVALID of the last flush burst                                           1       199
-Its 4 beats, the memory latency of 100 clocks and the B response          106     305
-========================================================================  ======  =======
+=============================================================================  ======  =======
+Step                                                                           Clocks  Reached
+=============================================================================  ======  =======
+``end_of_strip`` beat through bin setup, tile overlap and the update stage     24      24
+First write-back picked, launched and granted on each manager                  6       30
+21 more grants, one per 7 clocks                                               147     177
+AWVALID of the last flush burst                                                1       178
+Its 4 beats, the memory latency of 100 clocks and the B response               106     284
+=============================================================================  ======  =======
 
-The cap of 12 dirty lines per manager, 24 for the strip, is what fits this budget, with 15 clocks to spare. The cap is ``DIRTY_CAP`` + 2 of ``bkn_list_writer``. A strip with more than 24 tiles keeps every line beyond the cap clean by writing lines back during binning, which costs write bursts but no bound. The first row assumes that binning keeps up with the stream. While binning is bound by write places, the triangles that bin setup and tile overlap still hold when the ``end_of_strip`` beat is accepted reach the list writer later, and each can force a write-back at the cap.
+The cap of 10 dirty lines per manager, 20 for the strip, is what fits this budget, and the 36 clocks to spare cover 5 more write-backs forced at the cap. The cap is ``DIRTY_CAP`` + 2 of ``bkn_list_writer``. A strip with more than 20 tiles keeps every line beyond the cap clean by writing lines back during binning, which costs write bursts but no bound. Headers and record halves are launched ahead of chunks, so the last flush burst is a chunk of at most 4 beats.
+
+The bound assumes that at most 4 hits of each manager that are still in bin setup and tile overlap when the ``end_of_strip`` beat is accepted open a line there, which holds for triangles sent in tile order, such as a mesh, with up to two tiles each. Each further hit that opens a line adds about 7 clocks.
 
 Rendering
 ---------

@@ -93,7 +93,7 @@ Read clients (``cmd``, ``list``, ``load``) have ``o_<client>_rd_req_valid``, ``i
 
 A write place of a manager is taken at the grant, one clock before AWVALID, and is free again in the clock of the burst's B handshake, so the next grant can use it at once. The first W beat of a burst moves in the clock of its AW handshake when no earlier burst of that manager is still sending data. These are the earliest times that the specification's Binning rate allows.
 
-Each manager counts its store W beats from grant to data (``STORE_LEAD_BEATS``, 8), its store places and its first-burst places from grant to the registered B response (``STRIP_STORE_PLACES``, 12, and ``FLUSH_FIRST_PLACES``, 2). The specification's store rules are masks on the store lanes' requests, and a first store burst is given the highest arbitration level. Without the lead in beats the store addresses would run ahead of their data by as many bursts as there are write places, and the first burst of a newly finished tile would wait behind all of them. The counts look at store bursts alone, so binning and flush writes never wait for them.
+Each manager counts its store W beats from grant to data (``STORE_LEAD_BEATS``, 8), its store places and its first-burst places from grant to the registered B response (``STRIP_STORE_PLACES``, 12, and ``FLUSH_FIRST_PLACES``, 2). The specification's store rules are masks on the store lanes' requests, and a first store burst is given the highest arbitration level. Without the lead in beats the store addresses would run ahead of their data by as many bursts as there are write places, and the first burst of a newly finished tile would wait behind all of them. The counts look at store bursts alone, so binning and flush writes never wait for them. In strip binning a waiting request on a ``bin`` channel masks the older store bursts of its manager as a flush write does, because a write-back forced by the dirty-line cap stalls the update stage until it is launched.
 
 List reader and rasterizer
 --------------------------
@@ -351,7 +351,7 @@ Target                         Figure                                           
 =============================  ===========================================================  =================================================
 Binning rate                   1 triangle per clock, up to 2 tiles each                      one block test per clock, four hits per clock
 Raster rate                    85% of 16 px/clk at 1x and 2x, of 8 px/clk at 4x              setup every clock, per-lane quad queues, deep prefetch
-Strip latency                  320 cycles from a strip's last triangle to its lists acked    capped dirty lines, flush priority with aging, no store grant during a flush
+Strip latency                  320 cycles from a strip's last triangle to its lists acked    capped dirty lines, flush priority, no older store grant while a list write waits, next strip held until the last flush launch
 Retire latency                 10 cycles from return to the tile buffer (unparked)           one retire pipeline per lane
 Store start                    40 cycles from a tile's last retire                           slot moves to store at its last retire
 Clock                          320 MHz on ASAP7                                              two chained 32-bit adds or one 16x16 multiply per stage
