@@ -165,13 +165,13 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - passes
    * - top_strip_latency
      - Eight 60-tile strips (960 x 128, 16x16, one row each), memory at 100 clocks, the renderer loading target and depth and storing while later strips bin. Per strip, from its end-of-strip beat to the last write response of its headers, chunks and record blocks, and no read of the strip's header area before that response
-     - fails, listed (worst 483 cycles, mean 415.8)
+     - fails, listed (worst 483 cycles, mean 415.8, measured before binning writes went ahead of older stores and the next strip was held; not run since)
    * - top_strip_latency_cases
      - As top_strip_latency with the 60-tile strips of 32x16 tiles (1920 x 96) and of 32x32 tiles (1920 x 128), and with 16x16 strips that end with a triangle in each of their 60 tiles, so that every tile has a partial chunk to write
-     - fails, listed (worst 396, 462 and 506 cycles)
+     - fails, listed (worst 396, 462 and 506 cycles, measured with top_strip_latency; not run since)
    * - top_strip_rate_mesh
      - Binning rate in strip binning (8 strips of 4 tile rows) with triangles in mesh order, as top_bin_rate_mesh, and every strip's lists
-     - fails, listed (0.937 triangles per clock)
+     - fails, listed (0.937 triangles per clock, measured with top_strip_latency; not run since)
    * - top_incremental, top_incremental_4x, top_incremental_4x_records
      - Pool of 8,192 bytes (16 units): chunks run out inside triangles of 2,000 to 12,000 pixels (steps 0 and 2) and record blocks among 700 small triangles (steps 1 and 3), at 1x D24S8, 1x D32F_S8X24, 4x D32F_S8X24 and 4x D24S8, with stencil increments and two large primitives over the whole area, one of them in the first segment. The image bit for bit against the unbroken pass, SEGMENT_DONE, and SEGMENT_COUNT at least the pool units that the model's lists need divided by the pool units, minus one
      - pass. top_incremental runs steps 0 and 1 (10 and 21 segments), top_incremental_4x step 2 (11 segments) and top_incremental_4x_records step 3 (22 segments), each 4x step alone with its own seed and a 900 s limit
@@ -408,7 +408,7 @@ The resolve rate is taken from the write data on both AXI ports. Each write burs
 
 The raster scenes measure from the first to the last dispatch handshake. Open tiles are not visible at the ports, so the tests print instead the mean number of tiles that have quads at the shader array, counted by tag from the dispatch to the last returned beat. The credits come from the performance counters: PERF_PARKED over the pass, as a share of the quads, and PERF_CREDIT_STALLS as a share of the measured clocks. Beside them the tests count the clocks in which no lane offers a quad and the clocks in which a manager has 16 writes outstanding. A scene below its target names the first of these that holds: credit stalls in 20% of the clocks or more (parking credits), 16 writes outstanding in 30% or more (write places, which the tile stores fill), no quad offered in 30% or more (nothing to dispatch, whose cause the counters do not resolve).
 
-The strip tests reuse the strip latency measure of top_strip_latency and, for the held end-of-strip beat, read the lists after PASS_DONE, because the last strip's flush then comes late. For each strip they print the last list write to be acknowledged (its ID, address and area), which names the write that a late strip waited for.
+The strip tests reuse the strip latency measure of top_strip_latency and, for the held end-of-strip beat, read the lists after PASS_DONE, because the last strip's flush then comes late. For each strip they print the last list write to be acknowledged (its ID, address and area), which names the write that a late strip waited for. With ``+strip_trace``, top_strip_latency also prints each strip's list writer steps, the places that each write ID held on each manager at the end-of-strip beat, and every write of both managers from that beat to the strip's last response.
 
 Cover points
 ------------
