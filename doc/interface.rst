@@ -89,7 +89,21 @@ ID     Stream                                                            Dir    
 10     Tile store: target, depth and scratch writes                      write  4
 =====  ================================================================  =====  ============
 
-Read data of one ID may come back from the two managers in any order relative to each other. The block puts it back into request order. Write responses are counted per stream. Requests are arbitrated by priority (the QoS value) with aging, so that no stream waits without bound. A manager grants no tile store (ID 10) while a flush write (ID 9) waits for it or has been granted there and not yet answered. AxQOS carries the stream's QoS value, which the QOS register can override per stream.
+Read data of one ID may come back from the two managers in any order relative to each other. The block puts it back into request order. Write responses are counted per stream. Requests are arbitrated by priority (the QoS value) with aging, so that no stream waits without bound. AxQOS carries the stream's QoS value, which the QOS register can override per stream.
+
+Tile store bursts (ID 10) follow further rules on each manager, because a store burst holds its write place for a whole memory round trip. The first burst of a newly finished tile is a first store burst, and every other store burst is an older store burst.
+
+=====================================================  ==========================================================================
+Condition on the manager                               Store bursts granted there
+=====================================================  ==========================================================================
+A first store burst waits                              The first store burst goes ahead of every other request, flush writes included. No older store burst is granted.
+More than 8 store W beats granted and not yet sent     No older store burst. A first store burst is not held back.
+Strip binning, 12 store bursts granted and unanswered  None. Stores never hold more than 12 of the 16 places while a strip-binning pass is in the list writer.
+A flush write (ID 9) waits                             No older store burst. A first store burst only while fewer than 2 first store bursts are unanswered there.
+Strip binning, a binning write (ID 8) waits            No older store burst.
+=====================================================  ==========================================================================
+
+A burst counts as unanswered from its grant to its B handshake, and the 12 and 2 places are counted up to one clock past the B handshake. Stores may be granted while flush writes are in flight, as long as none waits.
 
 Two writes to one address are never outstanding at once: a chunk or header that is written again waits for the response to its earlier write. A read of a region is never issued while a write to that region is outstanding or still to be issued by an earlier pass, segment or tile (see Ordering between requests).
 
@@ -362,7 +376,7 @@ A chunk is 128 bytes: 31 entries at byte 4 x i, then a next pointer at byte 124.
 
 A tile header is 8 bytes: [31:0] the pointer to the list's first chunk (0 when the list is empty) and [63:32] the entry count.
 
-A header area holds the large-primitive list's header at byte 0, 24 bytes of 0, and then one header per tile of the domain at byte 32 + 8 x i, in raster order of the tiles that the domain covers. In frame binning the header area of the pass is at ``header_base`` and covers every tile. In strip binning strip ``s`` has its own area at ``header_base + s x stride``, covering the tiles of its rows, where stride is 32 + 8 x tiles_x x strip_rows rounded up to a multiple of 256. ``header_bytes`` must reach the end of the last area: (strips - 1) x stride + 32 + 8 x tiles_x x (tile rows of the last strip) in strip binning, 32 + 8 x tiles in frame binning. The headers are written after every entry of the domain, and the domain is complete when every write of it has been acknowledged.
+A header area holds the large-primitive list's header at byte 0, 24 bytes of 0, and then one header per tile of the domain at byte 32 + 8 x i, in raster order of the tiles that the domain covers. In frame binning the header area of the pass is at ``header_base`` and covers every tile. In strip binning strip ``s`` has its own area at ``header_base + s x stride``, covering the tiles of its rows, where stride is 32 + 8 x tiles_x x strip_rows rounded up to a multiple of 256. ``header_bytes`` must reach the end of the last area: (strips - 1) x stride + 32 + 8 x tiles_x x (tile rows of the last strip) in strip binning, 32 + 8 x tiles in frame binning. The headers are written beside the domain's chunks and record blocks, in any order relative to them. The domain is complete, and its lists are read, only when every write of it has been acknowledged, so no reader sees a header ahead of its entries.
 
 Target and depth layouts
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -407,6 +421,41 @@ Strip latency
 ^^^^^^^^^^^^^
 
 In strip binning every write of a strip (its records, chunks and headers) is acknowledged within 320 clocks of the handshake of the strip's ``end_of_strip`` beat. The figure holds for strips of 60 tiles, with the testbench memory model at a latency setting of 100, READY always high, and tiles of earlier strips loading and storing at the same time. Binning goes on into the next strip meanwhile. A strip's tiles are queued for rendering, behind those of earlier strips, as soon as its writes are acknowledged, and its pool range is released once the lists of its last tile have been read.
+
+The bound is built from a budget. The list writer keeps few lines of a strip dirty, so that little is left to write at its end:
+
+- A dirty line that no hit has touched for a whole epoch of 32 clocks is written back at the next epoch boundary, so the lines of tiles that binning has left are clean before the strip ends.
+- Above 8 dirty lines on a manager, dirty lines of that manager are written back at once (the soft cap). At 10 dirty lines on a manager (the cap), a hit that would dirty one more line there waits for a write-back to be launched.
+
+While a strip is binned, its writes (ID 8) go ahead of older store bursts on their manager (see AXI4 managers), so that a hit waiting at the cap waits for one place and not for the stores. When the ``end_of_strip`` beat enters the list writer, every write of the strip still queued there is raised to flush priority (ID 9). When it reaches the update stage, the strip's lines are written back on both managers at once, its record block and large list are closed, and its headers are written beside the entries as soon as its tails are back in the tail table. The strip's write count closes once its last write has been launched, and the strip is complete when the count reaches zero. Writes of the next strip wait in the list writer until the last write of the ended strip has been launched, so they hold no place that the flush needs.
+
+The budget is counted per manager, from the handshake of the ``end_of_strip`` beat. At that moment all 16 places of the manager can be held, 12 of them by tile stores. No older store burst is granted there while a flush write waits, so the flush takes every place as it frees, at about one every 7 clocks (16 places over the 110 clocks that an 8-beat burst holds one). A flush burst's own place comes back about 106 clocks after its grant, so that rate holds while the flush runs. These bursts need a place:
+
+=====================================================================================  =====
+Bursts of one manager after the ``end_of_strip`` handshake                             Count
+=====================================================================================  =====
+Dirty lines of the strip at the cap                                                    10
+Header granule (a 60-tile strip's header area is one granule per manager)              1
+Record block halves (the open block and one full block waiting)                        2
+Large-list chunk                                                                       1
+Write-backs forced at the cap by hits still ahead of the ``end_of_strip`` beat         4
+First store bursts in the 2 places kept for them, each place used twice                4
+Total                                                                                  22
+=====================================================================================  =====
+
+=============================================================================  ======  =======
+Step                                                                           Clocks  Reached
+=============================================================================  ======  =======
+``end_of_strip`` beat through bin setup, tile overlap and the update stage     24      24
+First write-back picked, launched and granted on each manager                  6       30
+21 more grants, one per 7 clocks                                               147     177
+AWVALID of the last flush burst                                                1       178
+Its 4 beats, the memory latency of 100 clocks and the B response               106     284
+=============================================================================  ======  =======
+
+The cap of 10 dirty lines per manager, 20 for the strip, is what fits this budget, and the 36 clocks to spare cover 5 more write-backs forced at the cap. The cap is ``DIRTY_CAP`` + 2 of ``bkn_list_writer``. A strip with more than 20 tiles keeps every line beyond the cap clean by writing lines back during binning, which costs write bursts but no bound. Headers and record halves are launched ahead of chunks, so the last flush burst is a chunk of at most 4 beats.
+
+The bound assumes that at most 4 hits of each manager that are still in bin setup and tile overlap when the ``end_of_strip`` beat is accepted open a line there, which holds for triangles sent in tile order, such as a mesh, with up to two tiles each. Each further hit that opens a line adds about 7 clocks.
 
 Rendering
 ---------
