@@ -157,10 +157,10 @@ Review of the throughput revision
      - Each position keeps a bitmap of the retired tickets within 16 after its retire ticket, a quad is independent only inside that window, and a retire in turn moves the ticket over the whole run of retired tickets in its own clock.
      - Murphi models and their negative variants with a ticket that walks one step per clock (``make model``, ``make model-neg``), ``quad_order_case_retire_run_advance``, ``quad_order_r3_5``, ``quad_order_independent_run_4x``, ``quad_order_reverse_disjoint_4x`` (unit), ``top_order_disjoint`` (steps 2 and 3), ``top_order_reverse_masks``
    * - R3-2
-     - Pass N+1 loads the target of pass N, so its loads wait for pass N's stores. Its tile Y opens among interleaved tiles and its first quad stalls the lane for lack of a ready slot, while pass N's last tile W has pairs queued behind Y. W never ends and Y never loads. A segment's tile that waits for the store of the same tile from the segment before loops the same way.
+     - Pass N+1 loads the target of pass N, so its loads wait for pass N to be stored. Its tile Y is open in the interleave and its first quad stalls for lack of a ready slot, while pass N's last tile W has pairs queued behind Y. W never ends and Y never loads. A segment's tile that waits for the store of the same tile from the segment before loops the same way.
      - deadlock
-     - A tile joins the rotation only once its slot is ready. Not built: tiles are not interleaved yet, so each tile's pairs still follow the previous tile's and the loop cannot form.
-     - ``top_pass_overlap`` and ``top_incremental`` cover the waits as built. No test of interleaved tiles exists.
+     - A tile joins the list reader's rotation, in job order, only once its slot is ready (cleared or loaded). No pair of it, not even its tile start, leaves the reader before then, and every wait of a load is on a tile that joined earlier.
+     - ``list_reader_load_wait`` (unit: slots that become ready only after an earlier open tile has ended, every pair checked against its slot's ready flag), ``top_pass_overlap``, ``top_incremental``, ``top_incremental_split``
    * - R3-3
      - Each store engine reads two lanes, which are two of the four pixel rows of a blocked granule, so it can build only 4-beat bursts. Re-split for 8-beat bursts, the store-start sum, which assumed at most three 4-beat bursts ahead at the port, grows to about 49 cycles against 40.
      - throughput, latency

@@ -93,10 +93,44 @@ Read clients (``cmd``, ``list``, ``load``) have ``o_<client>_rd_req_valid``, ``i
 
 A write place of a manager is taken at the grant, one clock before AWVALID, and is free again in the clock of the burst's B handshake, so the next grant can use it at once. The first W beat of a burst moves in the clock of its AW handshake when no earlier burst of that manager is still sending data. These are the earliest times that the specification's Binning rate allows. While a flush write waits at a manager or has not yet been answered there, that manager grants no tile store, because a store holds its place for a whole memory round trip and would take the places that free between the flush's chunk launches. A manager also grants a tile store only while at most one store burst granted there still waits for its last W beat (``STORE_AHEAD``). Without that rule the store addresses would run ahead of their data by as many bursts as there are write places, and the first burst of a newly finished tile would wait behind all of them. The rule counts store bursts alone, so binning and flush writes never wait for it.
 
-List reader and rasterizer
---------------------------
+Tile scheduler
+--------------
 
-The list reader groups the entries of a tile that share a record block and reads each group as one burst per run of slots, plus the ID beats it needs: beat 14 for slots 0 to 7, beat 15 for slots 8 to 13. A run that reaches slot 13 brings beat 15 (and beat 14) along, and a beat the group does not need is dropped on arrival. Each group therefore costs at least two bursts unless its run reaches slot 13, so scattered triangles are bound by the 64 reads outstanding on the two managers.
+The tile scheduler turns each completed domain into tiles in visit order, gives every tile a slot of the tile buffer, and hands the same job to three places at once: the list reader (``job``), the clear or load (``prep``) and the store (``store_job``). A tile holds its slot from this allocation until its store has read it out (``slot_free``). The scheduler does not wait for a tile to render before it allocates the next one, so as many tiles are in flight as the slots of the pass allow, and they finish in any order. Slots are taken lowest first in the bank that was not used last, and a bank takes a new pass's slot layout only once all its slots are free (see Passes in flight).
+
+Rendering order among the allocated tiles is not decided here. The list reader interleaves their pairs, so tiles end, and are stored, in the order in which their lists end. The scheduler therefore keeps no order among slots. It parks ``slot_done`` only for the pass-overlap hold, and stores, ``slot_free`` and ``store_end`` work per slot.
+
+List reader
+-----------
+
+The list reader keeps up to 16 tiles in contexts, from the job to the end of their merge, and up to 16 of them open at once. Each context prefetches its tile header, its chunk chain and the large list of its domain, so the tiles that follow the open ones are prefetched while fewer than 16 are open. At the footprints of the raster target the slots of the pass bound the tiles in flight before the contexts do. A tile becomes open, in job order, once both of its lists have started and its slot is ready (``i_slot_ready``, the tile load's ``o_slot_ready``). Its tile start pair is sent then, and no pair of it leaves before. A tile whose slot waits for a load therefore holds only the tiles behind it in job order, never an open tile, so a load that waits for the store of an open tile (a pass that loads the target of the pass before, or a segment's tile that loads the store of the same tile from the segment before) cannot stall the reader.
+
+Open tiles take turns, round robin. In each turn a tile gives one item: its next entry, merged from its tile list and the large list by ordering key, or its end. A tile's pairs therefore stay in its own submission order between its tile start and tile end, while its consecutive pairs are spaced by the pairs of the other open tiles. A tile ends its merge when both lists are at their end, and its context is free again at once, so a tile with a far longer list than its neighbours stays open while new tiles join behind it.
+
+Open tiles are kept close together in submission order. Every clock the smallest key of the open tiles' next entries (the domain's age, then the block distance) is found in two registered stages, and a tile whose next entry lies more than ``KEY_WINDOW`` (64) record blocks past it waits for its turn. Without this, tiles drift apart along the submission order and a triangle's entries in two neighbouring tiles are read twice, in different groups. The window applies among the tiles of the domain of the smallest key. Tiles of other domains take their turns freely, so a long tile at the end of a strip does not hold the next strip back.
+
+==========================  ======================================================================
+Storage                     Contents
+==========================  ======================================================================
+Contexts (16)               Job, domain, header, chain state. A free mask gives contexts out, and a ring of positions keeps the job order for header reads, list starts and admission
+Chunk segments (64 and 32)  Chunk images of the tile lists and of the large lists, up to 8 and 4 per context. Every context without a segment can always take one, so open tiles never wait for segments held by tiles that are not open
+Head words (16 per list)    The keyed word of each context's next entries, filled one word per clock from the segments
+Open groups (16)            Groups of entries that share a record block, oldest first, with their slot mask and member count
+Item queue (256)            Start, entry and end items in output order, each with its job
+Record and ID rings         Record beats (256) and ID beats (128) of the closed groups, in close order
+==========================  ======================================================================
+
+Entries are grouped by record block across tiles. An entry joins an open group of its block whatever its tile, and opens a new group otherwise. A group closes once it has taken no entry for 40 clocks, when it has 15 members, or when a new group needs its place, oldest first, and its reads go out then: one burst per run of slots, plus the ID beats it needs (beat 14 for slots 0 to 7, beat 15 for slots 8 to 13). A run that reaches slot 13 brings beat 15 and beat 14 along, and a beat the group does not need is dropped on arrival. Entries of two tiles that name one record read it once. The output issues items in queue order, each entry once its group is closed and its beats have arrived, and a group's ring space is freed once it and every older group have served all their members. Ring space is reserved as entries join their groups, not when a group closes, because a group that waited at its close for space held by older groups could wait for members that sit behind its own items in the queue.
+
+The output releases a domain's pool range once the last tile of the domain has started and every tile of it has ended, oldest domain first. The reader's rate is bound by its read data, one beat per clock: a triangle pair costs its record beat, a share of an ID beat and of a chunk. ``list_reader_rate`` gives the figures (see Budgets).
+
+Separate colour and depth-stencil slots
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+This part of the design is not built. A tile holds one slot of both kinds from allocation to the end of its store. At 2x with 16x16 tiles, RGBA8 and D24S8 there are 16 slots in all, and a tile holds its slot for about 280 cycles after its list ends (its last returns, then its store), so at the raster target most slots drain and few tiles are open. The design that removes this allocates colour and depth-stencil slots separately. A tile takes one of each when it is allocated. It frees its depth-stencil slot once its list has ended, no late quad of it is pending (the depth unit's pending counts of its positions are zero) and its depth has been stored or is discarded, and it frees its colour slot when its store has read the colour out. Open tiles are then limited by the depth-stencil slots, and the draining tiles sit in colour slots only. The slot index that flows with every quad splits into a colour slot and a depth-stencil slot, so the tile buffer, the depth unit, hierarchical Z and the order unit's per-position tables must take the kind of slot that they address, and the store must report depth read out apart from colour.
+
+Rasterizer
+----------
 
 The rasterizer walks each pair in windows 16 pixels wide and 16, 8 or 4 rows tall (1x, 2x, 4x), one window per clock. A window starts on a block column (a multiple of 8 pixels), and at 1x also on a block row, so it touches at most two block columns and two block rows. Windows of 8 and 4 rows start on the pair's first quad row, because they touch at most two block rows from any quad row, and a start on a block row would add a row of windows. Within a 16-pixel tile this start adds no window. In a 32-pixel tile it can add a window column or row to a pair, which costs rate only where windows and not lanes bound it. A triangle window asks hierarchical Z which 8x8 blocks of the tile reject it in the clock it enters the cover stage (``hiz_query``), and its coverage waits ``HIZ_LATENCY`` clocks for the answer. The answer is registered with the window on arrival, and the samples in rejected blocks are cleared in the next clock, when the window is dealt to the lane queues and ``hiz_deal`` reports the quads that each lane takes. The lane queues and the token queue are ``HIZ_LATENCY`` entries deeper to keep one window per clock. Windows that are held for the answer are not yet counted in ``hiz_deal``, so hierarchical Z reads its counts again just before it answers and counts the two windows that are answered but not yet dealt from their covered and rejected blocks (see Hierarchical Z).
 
@@ -348,7 +382,7 @@ Budgets
 Target                         Figure                                                       Where it is met
 =============================  ===========================================================  =================================================
 Binning rate                   1 triangle per clock, up to 2 tiles each                      one block test per clock, four hits per clock
-Raster rate                    85% of 16 px/clk at 1x and 2x, of 8 px/clk at 4x              setup every clock, per-lane quad queues, deep prefetch
+Raster rate                    85% of 16 px/clk at 1x and 2x, of 8 px/clk at 4x              setup every clock, per-lane quad queues, 16 open tiles
 Strip latency                  320 cycles from a strip's last triangle to its lists acked    capped dirty lines, flush priority with aging, no store grant during a flush
 Retire latency                 10 cycles from return to the tile buffer (unparked)           one retire pipeline per lane
 Store start                    40 cycles from a tile's last retire                           slot moves to store at its last retire

@@ -11,13 +11,14 @@ module bkn_list_reader
     parameter int unsigned LARGE_SEGMENTS = 32,
     parameter int unsigned SEGMENT_CAP = 8,
     parameter int unsigned LARGE_SEGMENT_CAP = 4,
-    parameter int unsigned SEGMENT_RESERVE = 2,
     parameter int unsigned OUTSTANDING = 64,
     parameter int unsigned GROUPS = 64,
     parameter int unsigned RECORD_BEATS = 256,
     parameter int unsigned ID_BEATS = 128,
     parameter int unsigned PAIR_QUEUE = 256,
-    parameter int unsigned JOB_QUEUE = 16
+    parameter int unsigned OPEN_TILES = 16,
+    parameter int unsigned OPEN_GROUPS = 16,
+    parameter int unsigned KEY_WINDOW = 64
 ) (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
@@ -33,6 +34,8 @@ module bkn_list_reader
     output logic                         o_job_ready,
     input  tile_job_t                    i_job,
     input  job_mark_t                    i_job_mark,
+    // Slots cleared or loaded: a tile joins the rotation only once its slot is ready
+    input  logic          [TILE_SLOTS-1:0] i_slot_ready,
     // Header scan of the scheduler, sharing the read client
     input  logic                         i_scan_req_valid,
     output logic                         o_scan_req_ready,
@@ -102,6 +105,7 @@ module bkn_list_reader
   chunk_t dom_large_chunk_in;
   count_t dom_large_count_in;
   logic domain_done_valid;
+  domain_index_t dom_oldest;
   domain_slot_t domain_done;
   logic job_fire;
 
@@ -132,13 +136,18 @@ module bkn_list_reader
       .i_done_valid     (domain_done_valid),
       .i_done_domain    (domain_index_t'(domain_done)),
       .o_release_valid  (o_release_valid),
-      .o_release        (o_release)
+      .o_release        (o_release),
+      .o_oldest         (dom_oldest)
   );
 
   // -------------------------------------------------------------------------
-  // Contexts, one per tile from its job to the end of its merge
+  // Contexts, one per tile from its job to the end of its merge. Tiles end out of order, so a
+  // context is taken from a free mask, and a ring of positions keeps the job order for the
+  // header reads, the list starts and the admission to the rotation.
 
-  context_pointer_t alloc_r, header_r, tile_start_r, large_start_r, free_r;
+  context_pointer_t alloc_r, header_r, tile_start_r, large_start_r, admit_r;
+  logic [TILE_CONTEXTS-1:0] busy_r;
+  context_index_t [TILE_CONTEXTS-1:0] position_r;
   tile_job_t [TILE_CONTEXTS-1:0] ctx_job_r;
   job_mark_t [TILE_CONTEXTS-1:0] ctx_mark_r;
   domain_slot_t [TILE_CONTEXTS-1:0] ctx_domain_r;
@@ -153,15 +162,22 @@ module bkn_list_reader
   addr_t job_area;
   tile_index_t job_first;
 
-  assign alloc_index = context_index_t'(alloc_r);
+  // Lowest free context
+  always_comb begin
+    alloc_index = '0;
+    for (int c = TILE_CONTEXTS - 1; c >= 0; c--) begin
+      if (!busy_r[c]) alloc_index = context_index_t'(c);
+    end
+  end
+
   assign job_area = dom_info[dom_job].area;
   assign job_first = dom_info[dom_job].first;
-  assign o_job_ready = i_rst_n && (context_pointer_t'(alloc_r - free_r) < context_pointer_t'(TILE_CONTEXTS)) &&
-      dom_job_valid;
+  assign o_job_ready = i_rst_n && busy_r != '1 && dom_job_valid;
   assign job_fire = i_job_valid && o_job_ready;
 
   always_ff @(posedge i_clk) begin
     if (job_fire) begin
+      position_r[context_index_t'(alloc_r)] <= alloc_index;
       ctx_job_r[alloc_index] <= i_job;
       ctx_mark_r[alloc_index] <= i_job_mark;
       ctx_domain_r[alloc_index] <= domain_slot_t'(dom_job);
@@ -187,7 +203,7 @@ module bkn_list_reader
   logic header_data_now;
   domain_index_t header_domain;
 
-  assign header_index = context_index_t'(header_r);
+  assign header_index = position_r[context_index_t'(header_r)];
   assign header_pending = header_r != alloc_r;
   assign header_beat = ctx_header_r[header_index][AXI_ADDR_WIDTH-1:BEAT_SHIFT];
   assign header_offset = header_beat - win_first_r;
@@ -213,8 +229,8 @@ module bkn_list_reader
   context_index_t tile_start_index, large_start_index;
   domain_index_t large_start_domain;
 
-  assign tile_start_index = context_index_t'(tile_start_r);
-  assign large_start_index = context_index_t'(large_start_r);
+  assign tile_start_index = position_r[context_index_t'(tile_start_r)];
+  assign large_start_index = position_r[context_index_t'(large_start_r)];
   assign large_start_domain = domain_index_t'(ctx_domain_r[large_start_index]);
   assign tile_start = tile_start_r != alloc_r && hdr_known_r[tile_start_index];
   assign large_start = large_start_r != alloc_r && dom_known[large_start_domain];
@@ -226,9 +242,10 @@ module bkn_list_reader
   logic [1:0] chain_data_valid;
   context_t [1:0] chain_key_context;
   unit_t [1:0] chain_key_start, chain_key_units;
-  logic [1:0] head_valid, head_end, head_pop;
-  context_t [1:0] head_context;
-  keyed_entry_t [1:0] head;
+  logic [1:0][TILE_CONTEXTS-1:0] head_valid, head_end;
+  keyed_entry_t [1:0][TILE_CONTEXTS-1:0] head;
+  logic [1:0] head_pop;
+  context_t head_pop_context;
   context_t data_context;
   segment_t data_segment;
   logic [1:0] data_beat_low;
@@ -261,10 +278,9 @@ module bkn_list_reader
     assign chain_key_units[l] = dom_info[key_domain].pool_units;
 
     bkn_list_reader_chain #(
-        .CONTEXTS       (TILE_CONTEXTS),
-        .SEGMENTS       ((l == 0) ? SEGMENTS : LARGE_SEGMENTS),
-        .SEGMENT_CAP    ((l == 0) ? SEGMENT_CAP : LARGE_SEGMENT_CAP),
-        .SEGMENT_RESERVE(SEGMENT_RESERVE)
+        .CONTEXTS   (TILE_CONTEXTS),
+        .SEGMENTS   ((l == 0) ? SEGMENTS : LARGE_SEGMENTS),
+        .SEGMENT_CAP((l == 0) ? SEGMENT_CAP : LARGE_SEGMENT_CAP)
     ) u_chain (
         .i_clk            (i_clk),
         .i_rst_n          (i_rst_n),
@@ -287,17 +303,16 @@ module bkn_list_reader
         .i_key_units      (chain_key_units[l]),
         .o_head_valid     (head_valid[l]),
         .o_head_end       (head_end[l]),
-        .o_head_context   (head_context[l]),
         .o_head           (head[l]),
-        .i_head_pop       (head_pop[l])
+        .i_head_pop       (head_pop[l]),
+        .i_head_pop_context(head_pop_context)
     );
   end
 
   // -------------------------------------------------------------------------
   // Merge, grouping and output
 
-  logic merge_job_push, merge_job_room, merge_item_push, merge_item_room;
-  out_job_t   merge_job;
+  logic merge_item_push, merge_item_room;
   pair_item_t merge_item;
   logic group_read_push, group_read_room;
   group_read_t group_read;
@@ -306,50 +321,61 @@ module bkn_list_reader
   group_t group_write_data;
   logic [GROUP_WIDTH:0] group_free;
   ring_pos_t record_free, id_free;
+  logic admit_valid, admit;
+  context_index_t admit_index;
+  out_job_t admit_job;
   logic context_done;
-  context_index_t merge_index;
+  context_t done_context;
   logic record_write, id_write;
 
-  assign merge_index = context_index_t'(free_r);
+  // The next tile in job order joins the rotation once both its lists have started and its
+  // slot is ready
+  assign admit_index = position_r[context_index_t'(admit_r)];
+  assign admit_valid = admit_r != tile_start_r && admit_r != large_start_r && i_slot_ready[ctx_job_r[admit_index].slot];
+  assign admit_job.job = ctx_job_r[admit_index];
+  assign admit_job.domain_last = ctx_mark_r[admit_index].domain_last;
+  assign admit_job.domain = ctx_domain_r[admit_index];
 
   bkn_list_reader_merge #(
+      .CONTEXTS    (TILE_CONTEXTS),
+      .DOMAINS     (DOMAINS),
+      .OPEN_TILES  (OPEN_TILES),
       .GROUPS      (GROUPS),
+      .OPEN_GROUPS (OPEN_GROUPS),
+      .KEY_WINDOW  (KEY_WINDOW),
       .RECORD_BEATS(RECORD_BEATS),
       .ID_BEATS    (ID_BEATS)
   ) u_merge (
-      .i_clk                (i_clk),
-      .i_rst_n              (i_rst_n),
-      .i_context_valid      (free_r != alloc_r),
-      .i_context            (context_t'(merge_index)),
-      .i_context_job        (ctx_job_r[merge_index]),
-      .i_context_domain_last(ctx_mark_r[merge_index].domain_last),
-      .i_context_domain     (ctx_domain_r[merge_index]),
-      .o_context_done       (context_done),
-      .i_tile_valid         (head_valid[0]),
-      .i_tile_end           (head_end[0]),
-      .i_tile_context       (head_context[0]),
-      .i_tile               (head[0]),
-      .o_tile_pop           (head_pop[0]),
-      .i_large_valid        (head_valid[1]),
-      .i_large_end          (head_end[1]),
-      .i_large_context      (head_context[1]),
-      .i_large              (head[1]),
-      .o_large_pop          (head_pop[1]),
-      .o_job_push           (merge_job_push),
-      .i_job_room           (merge_job_room),
-      .o_job                (merge_job),
-      .o_item_push          (merge_item_push),
-      .i_item_room          (merge_item_room),
-      .o_item               (merge_item),
-      .o_group_read_push    (group_read_push),
-      .i_group_read_room    (group_read_room),
-      .o_group_read         (group_read),
-      .o_group_write        (group_write),
-      .o_group_write_id     (group_write_id),
-      .o_group_write_data   (group_write_data),
-      .i_group_free         (group_free),
-      .i_record_free        (record_free),
-      .i_id_free            (id_free)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_admit_valid      (admit_valid),
+      .i_admit_context    (context_t'(admit_index)),
+      .i_admit_job        (admit_job),
+      .o_admit            (admit),
+      .i_oldest_domain   (domain_slot_t'(dom_oldest)),
+      .i_tile_valid      (head_valid[0]),
+      .i_tile_end        (head_end[0]),
+      .i_tile            (head[0]),
+      .i_large_valid     (head_valid[1]),
+      .i_large_end       (head_end[1]),
+      .i_large           (head[1]),
+      .o_tile_pop        (head_pop[0]),
+      .o_large_pop       (head_pop[1]),
+      .o_pop_context     (head_pop_context),
+      .o_context_done    (context_done),
+      .o_done_context    (done_context),
+      .o_item_push       (merge_item_push),
+      .i_item_room       (merge_item_room),
+      .o_item            (merge_item),
+      .o_group_read_push (group_read_push),
+      .i_group_read_room (group_read_room),
+      .o_group_read      (group_read),
+      .o_group_write     (group_write),
+      .o_group_write_id  (group_write_id),
+      .o_group_write_data(group_write_data),
+      .i_group_free      (group_free),
+      .i_record_free     (record_free),
+      .i_id_free         (id_free)
   );
 
   bkn_list_reader_out #(
@@ -357,14 +383,11 @@ module bkn_list_reader
       .RECORD_BEATS(RECORD_BEATS),
       .ID_BEATS    (ID_BEATS),
       .PAIR_QUEUE  (PAIR_QUEUE),
-      .JOB_QUEUE   (JOB_QUEUE)
+      .DOMAINS     (DOMAINS)
   ) u_out (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_rnd_pass         (i_rnd_pass),
-      .i_job_push         (merge_job_push),
-      .o_job_room         (merge_job_room),
-      .i_job              (merge_job),
       .i_item_push        (merge_item_push),
       .o_item_room        (merge_item_room),
       .i_item             (merge_item),
@@ -611,7 +634,8 @@ module bkn_list_reader
       header_r      <= '0;
       tile_start_r  <= '0;
       large_start_r <= '0;
-      free_r        <= '0;
+      admit_r        <= '0;
+      busy_r        <= '0;
       hdr_wait_r    <= '0;
       hdr_known_r   <= '0;
       win_valid_r   <= 1'b0;
@@ -620,9 +644,12 @@ module bkn_list_reader
     end else begin
       if (job_fire) begin
         alloc_r                  <= alloc_r + 1'b1;
+        busy_r[alloc_index]      <= 1'b1;
         hdr_wait_r[alloc_index]  <= 1'b0;
         hdr_known_r[alloc_index] <= 1'b0;
       end
+      if (admit) admit_r <= admit_r + 1'b1;
+      if (context_done) busy_r[context_index_t'(done_context)] <= 1'b0;
 
       // Join the open burst or start a new one
       if (attach || header_grant) begin
@@ -651,7 +678,6 @@ module bkn_list_reader
         hdr_known_r[tile_start_index] <= 1'b0;
       end
       if (large_start) large_start_r <= large_start_r + 1'b1;
-      if (context_done) free_r <= free_r + 1'b1;
     end
   end
 
@@ -682,6 +708,16 @@ module bkn_list_reader
       job_fire |-> dom_valid[dom_job] && i_job.copy == dom_info[dom_job].copy && i_job.tile >= job_first);
   a_job_copy_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) job_fire |-> i_rnd_valid[i_job.copy]);
+
+  // A context is taken only when free, and a tile joins only with its slot ready
+  a_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_fire |-> !busy_r[alloc_index]);
+  a_join_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      admit |-> i_slot_ready[ctx_job_r[admit_index].slot] && busy_r[admit_index]);
+  a_done_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      context_done |-> busy_r[context_index_t'(done_context)]);
 
   // Data comes only for reads in flight, and bursts end where the request said
   a_data_expected :

@@ -39,7 +39,9 @@ module bkn_list_reader_domains
     input  logic                                  i_done_valid,
     input  logic         [DOMAIN_INDEX_WIDTH-1:0] i_done_domain,
     output logic                                  o_release_valid,
-    output release_t                              o_release
+    output release_t                              o_release,
+    // Oldest domain in the table
+    output logic         [DOMAIN_INDEX_WIDTH-1:0] o_oldest
 );
 
   localparam int unsigned HEADER_SHIFT = $clog2(TILE_HEADER_BYTES);
@@ -70,6 +72,7 @@ module bkn_list_reader_domains
   assign o_job_domain  = index_t'(job_r);
 
   assign o_valid       = valid_r;
+  assign o_oldest      = free_r;
   assign o_info        = info_r;
   assign o_large_known = known_r;
   assign o_large_chunk = large_chunk_r;

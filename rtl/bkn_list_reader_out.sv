@@ -8,15 +8,12 @@ module bkn_list_reader_out
     parameter int unsigned RECORD_BEATS = 256,
     parameter int unsigned ID_BEATS = 128,
     parameter int unsigned PAIR_QUEUE = 256,
-    parameter int unsigned JOB_QUEUE = 16
+    parameter int unsigned DOMAINS = 4
 ) (
     input  logic                           i_clk,
     input  logic                           i_rst_n,
     input  pass_t        [PASS_COPIES-1:0] i_rnd_pass,
-    // Queues filled by the merge
-    input  logic                           i_job_push,
-    output logic                           o_job_room,
-    input  out_job_t                       i_job,
+    // Queue filled by the merge
     input  logic                           i_item_push,
     output logic                           o_item_room,
     input  pair_item_t                     i_item,
@@ -35,7 +32,7 @@ module bkn_list_reader_out
     output logic                           o_pair_valid,
     input  logic                           i_pair_ready,
     output pair_t                          o_pair,
-    // Last tile of a domain has left the buffer
+    // Every tile of a domain has left the buffer, oldest domain first
     output logic                           o_domain_done_valid,
     output domain_slot_t                   o_domain_done
 );
@@ -48,23 +45,18 @@ module bkn_list_reader_out
   localparam int unsigned EDGES = 3;
   localparam int unsigned DIFF_WIDTH = 25;
   localparam int unsigned EDGE_WIDTH = 52;
+  localparam int unsigned DOMAIN_INDEX_WIDTH = $clog2(DOMAINS);
+  localparam int unsigned OPEN_COUNT_WIDTH = $clog2(MAX_CONTEXTS) + 1;
 
   typedef logic [GROUP_INDEX_WIDTH-1:0] group_index_t;
-
-  // Item in the output pipeline
-  typedef struct packed {
-    pair_item_t item;
-    out_job_t   job;
-  } stage_t;
+  typedef logic [DOMAIN_INDEX_WIDTH-1:0] domain_index_t;
 
   // -------------------------------------------------------------------------
   // Queues
 
   logic item_valid, item_pop;
   pair_item_t item;
-  logic job_valid, job_pop;
-  out_job_t job;
-  logic item_ready, job_ready;
+  logic item_ready;
 
   bkn_fifo #(
       .WIDTH($bits(pair_item_t)),
@@ -84,26 +76,7 @@ module bkn_list_reader_out
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  bkn_fifo #(
-      .WIDTH($bits(out_job_t)),
-      .DEPTH(JOB_QUEUE)
-  ) u_jobs (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push_valid(i_job_push),
-      .o_push_ready(job_ready),
-      .i_push_data (i_job),
-      .o_pop_valid (job_valid),
-      .i_pop_ready (job_pop),
-      .o_pop_data  (job),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // Ready alone paces this queue
-      .o_count     ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
   assign o_item_room = item_ready;
-  assign o_job_room  = job_ready;
 
   // -------------------------------------------------------------------------
   // Group table and rings
@@ -112,14 +85,18 @@ module bkn_list_reader_out
   group_t [GROUPS-1:0] group_r;
   logic [GROUP_WIDTH:0] group_free_r;
   ring_pos_t record_free_r, id_free_r, record_written_r, id_written_r;
-  logic [3:0] served_r;
+  logic [GROUPS-1:0][3:0] served_r;
+  logic [GROUPS-1:0] done_r;
 
   assign o_group_free  = group_free_r;
   assign o_record_free = record_free_r;
   assign o_id_free     = id_free_r;
 
   // Entry at the head: its group and where its beats sit
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The beat counts are read when the group is freed
   group_t head_group;
+  /* verilator lint_on UNUSEDSIGNAL */
   ring_pos_t record_pos, id_pos;
   logic head_closed, record_here, id_here, group_last;
 
@@ -134,20 +111,19 @@ module bkn_list_reader_out
     id_pos = head_group.id_base + ring_pos_t'(32'(item.slot) >= LOW_SLOTS && head_group.mask[LOW_SLOTS-1:0] != '0);
     record_here = ring_pos_t'(record_pos - record_free_r) < ring_pos_t'(record_written_r - record_free_r);
     id_here = ring_pos_t'(id_pos - id_free_r) < ring_pos_t'(id_written_r - id_free_r);
-    group_last = served_r + 4'd1 == head_group.members;
+    group_last = served_r[group_index_t'(item.group)] + 4'd1 == head_group.members;
   end
 
   // Issue one item a clock while the output has room for everything in flight
   logic [STAGES-1:0] stage_valid_r;
-  stage_t [STAGES-1:0] stage_r;
+  pair_item_t [STAGES-1:0] stage_r;
   logic [$clog2(OUT_DEPTH+1)-1:0] out_count;
   logic credit, issue, issue_entry;
 
   assign credit = 32'(out_count) + 32'($countones(stage_valid_r)) < OUT_DEPTH;
   assign issue_entry = item.kind == ITEM_ENTRY;
-  assign issue = item_valid && job_valid && credit && (!issue_entry || (head_closed && record_here && id_here));
+  assign issue = item_valid && credit && (!issue_entry || (head_closed && record_here && id_here));
   assign item_pop = issue;
-  assign job_pop = issue && item.kind == ITEM_END;
 
   logic [ID_INDEX_WIDTH-1:0] id_read_addr;
   axi_data_t record_word, id_word;
@@ -180,60 +156,88 @@ module bkn_list_reader_out
       .i_wr_data(i_beat)
   );
 
+  // Groups end out of order once tiles interleave, so a group is marked done after its last
+  // member and its beats are freed when every older group is done too
+  logic [3:0] free_records;
+  logic [1:0] free_ids;
+  logic free_now;
+
+  assign free_records = group_r[group_index_t'(group_free_r)].records;
+  assign free_ids     = group_r[group_index_t'(group_free_r)].ids;
+  assign free_now   = done_r[group_index_t'(group_free_r)];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       closed_r         <= '0;
+      done_r           <= '0;
       group_free_r     <= '0;
       record_free_r    <= '0;
       id_free_r        <= '0;
       record_written_r <= '0;
       id_written_r     <= '0;
-      served_r         <= '0;
     end else begin
       if (i_record_write) record_written_r <= record_written_r + 1'b1;
       if (i_id_write) id_written_r <= id_written_r + 1'b1;
       if (i_group_write) closed_r[group_index_t'(i_group_write_id)] <= 1'b1;
+      if (issue && issue_entry && group_last) done_r[group_index_t'(item.group)] <= 1'b1;
 
-      // Free a group and its beats after its last member
-      if (issue && issue_entry) begin
-        if (group_last) begin
-          served_r                             <= '0;
-          group_free_r                         <= group_free_r + 1'b1;
-          record_free_r                        <= record_free_r + ring_pos_t'(head_group.records);
-          id_free_r                            <= id_free_r + ring_pos_t'(head_group.ids);
-          closed_r[group_index_t'(item.group)] <= 1'b0;
-        end else begin
-          served_r <= served_r + 4'd1;
-        end
+      if (free_now) begin
+        group_free_r                              <= group_free_r + 1'b1;
+        record_free_r                             <= record_free_r + ring_pos_t'(free_records);
+        id_free_r                                 <= id_free_r + ring_pos_t'(free_ids);
+        closed_r[group_index_t'(group_free_r)]    <= 1'b0;
+        done_r[group_index_t'(group_free_r)]      <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_group_write) group_r[group_index_t'(i_group_write_id)] <= i_group_write_data;
+    if (i_group_write) begin
+      group_r[group_index_t'(i_group_write_id)]  <= i_group_write_data;
+      served_r[group_index_t'(i_group_write_id)] <= '0;
+    end
+    if (issue && issue_entry) served_r[group_index_t'(item.group)] <= served_r[group_index_t'(item.group)] + 4'd1;
   end
 
-  // Release a domain once its last tile's end has been issued
+  // Count the open tiles of each domain from their start to their end, and release the oldest
+  // domain once its last tile has started and none of its tiles is open
+  logic [DOMAINS-1:0][OPEN_COUNT_WIDTH-1:0] open_tiles_r;
+  logic [DOMAINS-1:0] last_started_r;
+  domain_index_t release_r;
+  logic release_now;
+
+  assign release_now = last_started_r[release_r] && open_tiles_r[release_r] == '0;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      open_tiles_r        <= '0;
+      last_started_r      <= '0;
+      release_r           <= '0;
       o_domain_done_valid <= 1'b0;
     end else begin
-      o_domain_done_valid <= issue && item.kind == ITEM_END && job.domain_last;
+      for (int d = 0; d < DOMAINS; d++) begin
+        logic opened, closed;
+        opened = issue && item.kind == ITEM_START && domain_index_t'(item.job.domain) == domain_index_t'(d);
+        closed = issue && item.kind == ITEM_END && domain_index_t'(item.job.domain) == domain_index_t'(d);
+        open_tiles_r[d] <= open_tiles_r[d] + OPEN_COUNT_WIDTH'(opened) - OPEN_COUNT_WIDTH'(closed);
+        if (opened && item.job.domain_last) last_started_r[d] <= 1'b1;
+      end
+      if (release_now) begin
+        last_started_r[release_r] <= 1'b0;
+        release_r                 <= release_r + 1'b1;
+      end
+      o_domain_done_valid <= release_now;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    o_domain_done <= job.domain;
+    o_domain_done <= domain_slot_t'(release_r);
   end
 
   // -------------------------------------------------------------------------
   // Pipeline: RAM read, ID select, edge operands, three product stages
 
-  stage_t issued;
   logic [2:0] id_word_r;
-
-  assign issued.item = item;
-  assign issued.job  = job;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -244,7 +248,7 @@ module bkn_list_reader_out
   end
 
   always_ff @(posedge i_clk) begin
-    stage_r   <= {stage_r[STAGES-2:0], issued};
+    stage_r   <= {stage_r[STAGES-2:0], item};
     id_word_r <= 3'(item.slot);
   end
 
@@ -306,18 +310,21 @@ module bkn_list_reader_out
   end
 
   // Last stage: a large primitive that fails the tile test is dropped
-  stage_t last;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Group and slot have served their purpose at the RAM read
+  pair_item_t last;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic tile_pass, out_push;
   pair_t pair;
 
   assign last = stage_r[STAGES-1];
   assign tile_pass = !edge_value[0][EDGE_WIDTH-1] && !edge_value[1][EDGE_WIDTH-1] && !edge_value[2][EDGE_WIDTH-1];
-  assign out_push  = stage_valid_r[STAGES-1] && (last.item.kind != ITEM_ENTRY || !last.item.large_list || tile_pass);
+  assign out_push  = stage_valid_r[STAGES-1] && (last.kind != ITEM_ENTRY || !last.large_list || tile_pass);
 
   always_comb begin
     pair     = '0;
     pair.job = last.job.job;
-    case (last.item.kind)
+    case (last.kind)
       ITEM_START: pair.kind = PAIR_TILE_START;
       ITEM_END:   pair.kind = PAIR_TILE_END;
       default: begin
@@ -355,17 +362,18 @@ module bkn_list_reader_out
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_id_write |-> 32'(ring_pos_t'(id_written_r - id_free_r)) < ID_BEATS);
 
-  // Groups are written once, in order of their items, and served in order
+  // Groups are written once, and no member is served after its group is done
   a_group_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_group_write |-> !closed_r[group_index_t'(i_group_write_id)]);
-  a_group_in_order :
+  a_group_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue && issue_entry |-> group_index_t'(item.group) == group_index_t'(group_free_r));
+      issue && issue_entry |-> !done_r[group_index_t'(item.group)]);
+  a_tile_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue && item.kind == ITEM_END |-> open_tiles_r[domain_index_t'(item.job.domain)] != '0);
 
-  // A tile's items carry its job, and the output never overflows
-  a_job_present :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) item_valid |-> job_valid || item.kind == ITEM_START);
+  // The output never overflows, and a domain is released only with a tile of it started
   a_out_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push |-> 32'(out_count) < OUT_DEPTH);
 

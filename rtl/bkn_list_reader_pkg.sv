@@ -93,9 +93,16 @@ package bkn_list_reader_pkg;
     ITEM_END   = 2'd2
   } item_kind_e;
 
+  // Job of a tile on its way to the pair output
+  typedef struct packed {
+    tile_job_t    job;
+    logic         domain_last;
+    domain_slot_t domain;
+  } out_job_t;
+
   typedef struct packed {
     item_kind_e   kind;
-    domain_slot_t domain;
+    out_job_t     job;
     logic         large_list;
     block_t       block;
     record_slot_t slot;
@@ -103,6 +110,7 @@ package bkn_list_reader_pkg;
 
   typedef struct packed {
     item_kind_e   kind;
+    out_job_t     job;
     logic         large_list;
     group_id_t    group;
     record_slot_t slot;
@@ -110,7 +118,8 @@ package bkn_list_reader_pkg;
 
   typedef logic [RECORDS_PER_BLOCK-1:0] slot_mask_t;
 
-  // Entries of one tile that share a record block: the records read, in slot order, and their IDs
+  // Entries that share a record block, of one tile or of several: the records read, in slot
+  // order, and their IDs
   typedef struct packed {
     ring_pos_t  record_base;
     ring_pos_t  id_base;
@@ -126,12 +135,5 @@ package bkn_list_reader_pkg;
     block_t       block;
     slot_mask_t   mask;
   } group_read_t;
-
-  // Job of a tile on its way to the pair output
-  typedef struct packed {
-    tile_job_t    job;
-    logic         domain_last;
-    domain_slot_t domain;
-  } out_job_t;
 
 endpackage

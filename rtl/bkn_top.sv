@@ -687,6 +687,7 @@ module bkn_top
       .o_job_ready        (job_ready),
       .i_job              (job),
       .i_job_mark         (job_mark),
+      .i_slot_ready       (slot_ready),
       .i_scan_req_valid   (scan_req_valid),
       .o_scan_req_ready   (scan_req_ready),
       .i_scan_req         (scan_req),

@@ -16,9 +16,12 @@ module tb_list_reader;
   parameter int unsigned RECORD_BEATS = 256;
   parameter int unsigned ID_BEATS = 128;
   parameter int unsigned PAIR_QUEUE = 256;
-  parameter int unsigned JOB_QUEUE = 16;
+  parameter int unsigned OPEN_TILES = 16;
+  parameter int unsigned OPEN_GROUPS = 16;
+  parameter int unsigned KEY_WINDOW = 64;
 
   localparam int unsigned STALL_LIMIT = 30000;
+  localparam int unsigned OUTPUT_PIPE = 14;
   localparam longint POOL_REGION = 64'h10_0000_0000;
   localparam longint HEADER_REGION = 64'h20_0000_0000;
 
@@ -47,6 +50,13 @@ module tb_list_reader;
   int cfg_resets = 0;
   int cfg_reset_gap = 20000;
   int cfg_locality = 0;
+  int cfg_slots = TILE_SLOTS;
+  int cfg_prep_min = 1;
+  int cfg_prep_max = 40;
+  int cfg_store_min = 1;
+  int cfg_store_max = 60;
+  int cfg_load_wait_pm = 0;
+  int cfg_long_pm = 0;
   longint unsigned cfg_max_cycles = 4000000;
   bit cfg_rate = 0;
   lr_random rnd;
@@ -65,6 +75,7 @@ module tb_list_reader;
   logic job_valid, job_ready;
   tile_job_t job;
   job_mark_t job_mark;
+  logic [TILE_SLOTS-1:0] slot_ready;
   logic req_valid, req_ready;
   mem_req_t req;
   logic data_valid, data_ready;
@@ -90,7 +101,9 @@ module tb_list_reader;
       .RECORD_BEATS     (RECORD_BEATS),
       .ID_BEATS         (ID_BEATS),
       .PAIR_QUEUE       (PAIR_QUEUE),
-      .JOB_QUEUE        (JOB_QUEUE)
+      .OPEN_TILES       (OPEN_TILES),
+      .OPEN_GROUPS      (OPEN_GROUPS),
+      .KEY_WINDOW       (KEY_WINDOW)
   ) dut (
       .i_clk                (clk),
       .i_rst_n              (rst_n),
@@ -103,6 +116,7 @@ module tb_list_reader;
       .o_job_ready          (job_ready),
       .i_job                (job),
       .i_job_mark           (job_mark),
+      .i_slot_ready         (slot_ready),
       // The scheduler's header scan is exercised at the top level
       .i_scan_req_valid     (1'b0),
       .i_scan_req           ('0),
@@ -164,11 +178,18 @@ module tb_list_reader;
   longint unsigned header_next;
 
   domain_t dom_queue[$];
-  tile_job_t job_queue[$];
-  job_mark_t mark_queue[$];
-  pair_t expect_pairs[$];
-  lr_pass expect_pass[$];
+  lr_tile tile_queue[$];
   lr_domain release_queue[$];
+
+  // Slots: a tile takes a free slot when its job is offered, the slot becomes ready after a
+  // clear or load delay, and it is free again a store delay after the tile's end
+  lr_tile live[int];
+  bit slot_used[TILE_SLOTS];
+  longint unsigned slot_free_at[TILE_SLOTS];
+  lr_tile offer_tile;
+  lr_tile last_offered;
+  int tiles_numbered;
+  int open_now;
 
   // Statistics
   longint unsigned
@@ -177,7 +198,9 @@ module tb_list_reader;
       stat_requests, stat_beats, stat_header_requests, stat_record_requests, stat_chunk_requests;
   longint unsigned first_pair_cycle, last_pair_cycle, last_progress;
   longint unsigned rate_beats;
-  int resets_done;
+  longint unsigned open_sum, long_tiles_checked, tiles_waited;
+  int open_max;
+  int resets_done, resets_open;
 
   function automatic lr_pass new_pass(int number);
     lr_pass p;
@@ -306,6 +329,7 @@ module tb_list_reader;
     cursor_x = rnd.below(p.tiles_x);
     cursor_y = d.first_row + rnd.below(d.rows);
     tris = cfg_rate ? cfg_tris_max : rnd.between(cfg_tris_min, cfg_tris_max);
+    d.long_tile = (cfg_long_pm > 0) ? d.first_tile + rnd.below(d.tiles) : -1;
 
     for (int n = 0; n < tris; n++) begin
       lr_triangle t;
@@ -350,6 +374,16 @@ module tb_list_reader;
           seen = 1'b0;
           foreach (hits[h]) if (hits[h] == tile) seen = 1'b1;
           if (!seen) hits.push_back(tile);
+        end
+        // One tile far longer than its neighbours
+        if (d.long_tile >= 0 && rnd.below(1000) < cfg_long_pm) begin
+          bit seen;
+          seen = 1'b0;
+          foreach (hits[h]) if (hits[h] == d.long_tile) seen = 1'b1;
+          if (!seen) begin
+            hits.push_back(d.long_tile);
+            hits.sort();
+          end
         end
       end
 
@@ -502,12 +536,12 @@ module tb_list_reader;
       pair_t expected;
       int tile, tile_x, tile_y, a, b;
       lr_list l;
+      lr_tile t;
       tile            = d.order[k];
       tile_x          = tile % p.tiles_x;
       tile_y          = tile / p.tiles_x;
       j               = '0;
       j.copy          = d.copy;
-      j.slot          = tile_slot_t'(rnd.below(TILE_SLOTS));
       j.tile          = tile_index_t'(tile);
       j.tile_x        = 7'(tile_x);
       j.tile_y        = 7'(tile_y);
@@ -516,15 +550,20 @@ module tb_list_reader;
       j.loaded        = rnd.below(2) == 1;
       m.domain_last   = k == d.order.size() - 1;
       m.pass_last     = m.domain_last && d.final_segment;
-      job_queue.push_back(j);
-      mark_queue.push_back(m);
+      t               = new();
+      t.job           = j;
+      t.mark          = m;
+      t.owner         = p;
+      t.domain        = d;
+      t.number        = tiles_numbered++;
+      t.is_long       = tile == d.long_tile;
       p.jobs_total++;
 
+      // The slot is filled in when the job is offered
       expected      = '0;
       expected.kind = PAIR_TILE_START;
       expected.job  = j;
-      expect_pairs.push_back(expected);
-      expect_pass.push_back(p);
+      t.expect_pairs.push_back(expected);
 
       // Merge the tile list with the large list in submission order
       l = d.lists.exists(tile) ? d.lists[tile] : null;
@@ -532,30 +571,29 @@ module tb_list_reader;
       b = 0;
       while ((l != null && a < l.tris.size()) || b < d.large_list.tris.size()) begin
         int number;
-        lr_triangle t;
+        lr_triangle triangle;
         if (l != null && a < l.tris.size() && (b >= d.large_list.tris.size() || l.tris[a] < d.large_list.tris[b]))
           number = l.tris[a++];
         else number = d.large_list.tris[b++];
-        t = d.tris[number];
-        if (t.is_large && !tile_test(t.vx, t.vy, tile_x, tile_y, p.width, p.height)) begin
+        triangle = d.tris[number];
+        if (triangle.is_large && !tile_test(triangle.vx, triangle.vy, tile_x, tile_y, p.width, p.height)) begin
           stat_large_dropped++;
           continue;
         end
-        if (t.is_large) stat_large_sent++;
+        if (triangle.is_large) stat_large_sent++;
         expected         = '0;
         expected.kind    = PAIR_TRIANGLE;
         expected.job     = j;
-        expected.prim_id = t.prim_id;
-        expected.record  = t.record;
-        expect_pairs.push_back(expected);
-        expect_pass.push_back(p);
+        expected.prim_id = triangle.prim_id;
+        expected.record  = triangle.record;
+        t.expect_pairs.push_back(expected);
       end
 
       expected      = '0;
       expected.kind = PAIR_TILE_END;
       expected.job  = j;
-      expect_pairs.push_back(expected);
-      expect_pass.push_back(p);
+      t.expect_pairs.push_back(expected);
+      tile_queue.push_back(t);
     end
     release_queue.push_back(d);
   endfunction
@@ -681,52 +719,63 @@ module tb_list_reader;
     end
   endfunction
 
+  // Pairs of each tile come in the tile's own order, only while its slot is ready, between
+  // its start and its end; tiles interleave freely
   function automatic void check_pair(pair_t p);
     pair_t  e;
-    lr_pass owner;
-    if (expect_pairs.size() == 0) fail($sformatf("unexpected pair: %s", pair_text(p)));
-    e = expect_pairs.pop_front();
-    owner = expect_pass.pop_front();
+    lr_tile t;
+    int slot;
+    slot = int'(p.job.slot);
+    if (!live.exists(slot)) fail($sformatf("pair for a slot with no live tile: %s", pair_text(p)));
+    t = live[slot];
+    if (!slot_ready[slot]) fail($sformatf("pair before its slot is ready: %s", pair_text(p)));
+    e = t.expect_pairs.pop_front();
     if (p !== e) begin
       $display("expected %s", pair_text(e));
       $display("seen     %s", pair_text(p));
+      $display("tile %0d of domain %0d pass %0d, %0d pairs still expected", t.number, t.domain.id,
+               t.owner.number, t.expect_pairs.size());
       foreach (mem[a]) begin
         for (int w = 0; w < 8; w++) begin
           if (mem[a][32*w+:32] == e.prim_id) $display("expected ID at beat %h word %0d", a << 5, w);
           if (mem[a][32*w+:32] == p.prim_id) $display("seen ID at beat %h word %0d", a << 5, w);
         end
-        if (mem[a] == e.record) $display("record at %h", a << 5);
-        if (mem[a] == p.record) $display("seen record at %h", a << 5);
-      end
-      foreach (release_queue[i]) begin
-        lr_domain d;
-        d = release_queue[i];
-        $display("domain %0d pass %0d copy %0d start %0d end %0d units %0d tris %0d large %0d",
-                 d.id, d.pass_number, d.copy, d.pool_start, d.pool_end, d.units_needed,
-                 d.tris.size(), d.large_list.tris.size());
-        if (d.lists.exists(int'(e.job.tile)))
-          foreach (d.lists[int'(e.job.tile)].tris[k]) begin
-            lr_triangle t;
-            t = d.tris[d.lists[int'(e.job.tile)].tris[k]];
-            if (k < 6) $display("  tile entry %0d: unit %0d slot %0d", t.number, t.unit, t.slot);
-          end
-        foreach (d.large_list.tris[k]) begin
-          lr_triangle t;
-          t = d.tris[d.large_list.tris[k]];
-          if (k < 6) $display("  large entry %0d: unit %0d slot %0d", t.number, t.unit, t.slot);
-        end
       end
       fail("pair differs from the expected one");
     end
     stat_pairs++;
-    if (p.kind == PAIR_TRIANGLE) stat_tris++;
+    if (p.kind == PAIR_TRIANGLE) begin
+      stat_tris++;
+      open_sum += longint'(open_now);
+    end
     if (first_pair_cycle == 0) first_pair_cycle = cycle;
     last_pair_cycle = cycle;
     last_progress   = cycle;
+    if (p.kind == PAIR_TILE_START) begin
+      t.started    = 1'b1;
+      t.started_at = cycle;
+      open_now++;
+      if (open_now > open_max) open_max = open_now;
+    end
     if (p.kind == PAIR_TILE_END) begin
+      t.ended = 1'b1;
+      open_now--;
+      foreach (live[k]) if (live[k] != t && live[k].started && !live[k].ended) live[k].ends_while_open++;
+      // A tile far longer than its neighbours must not hold them back
+      if (t.is_long && t.domain.order.size() >= 4 && t.owner.jobs_total > 3 && cfg_slots > 2) begin
+        long_tiles_checked++;
+        $display("[%0d] long tile %0d: %0d triangle pairs, %0d other tiles ended while it was open",
+                 cycle, p.job.tile, t.domain.lists.exists(int'(p.job.tile)) ?
+                 t.domain.lists[int'(p.job.tile)].tris.size() : 0, t.ends_while_open);
+        if (t.ends_while_open == 0) fail("no other tile ended while the long tile was open");
+      end
+      live.delete(slot);
+      slot_used[slot] = 1'b0;
+      slot_free_at[slot] = cycle + longint'(rnd.between(cfg_store_min, cfg_store_max));
       stat_tiles++;
-      owner.ends_seen++;
-      finish_pass_if_done(owner);
+      t.domain.tiles_ended++;
+      t.owner.ends_seen++;
+      finish_pass_if_done(t.owner);
     end
   endfunction
 
@@ -746,6 +795,16 @@ module tb_list_reader;
     p = null;
     foreach (passes[i]) if (passes[i].number == d.pass_number) p = passes[i];
     if (p == null) fail("release for a pass that is not live");
+    // A domain is released once every tile of it has issued its end into the output pipeline,
+    // which holds at most OUTPUT_PIPE pairs
+    begin
+      int left;
+      left = 0;
+      foreach (live[k]) if (live[k].domain == d) left += live[k].expect_pairs.size();
+      foreach (tile_queue[k]) if (tile_queue[k].domain == d) left += tile_queue[k].expect_pairs.size();
+      if (left > OUTPUT_PIPE)
+        fail($sformatf("domain %0d released with %0d of its pairs still to come", d.id, left));
+    end
     // Every read of the domain's units has delivered its data, and the units are scribbled over
     for (int u = 0; u < d.units_needed; u++) begin
       longint key;
@@ -819,13 +878,19 @@ module tb_list_reader;
         end
       end
 
-      // Jobs, offered as soon as their domain is built
+      // Jobs, offered as soon as their domain is built and a slot is free
       if (!job_valid || job_taken) begin
         job_valid = 1'b0;
-        if (job_queue.size() > 0 && !rnd.percent(cfg_job_gap)) begin
-          job_valid = 1'b1;
-          job       = job_queue.pop_front();
-          job_mark  = mark_queue.pop_front();
+        if (tile_queue.size() > 0 && !rnd.percent(cfg_job_gap)) offer_job();
+      end
+
+      // Slots become ready after their clear or load, some only after an earlier tile's end
+      for (int slot = 0; slot < TILE_SLOTS; slot++) begin
+        lr_tile t;
+        slot_ready[slot] = 1'b0;
+        if (live.exists(slot)) begin
+          t = live[slot];
+          slot_ready[slot] = cycle >= t.ready_at && (t.wait_for == null || t.wait_for.ended);
         end
       end
 
@@ -845,6 +910,33 @@ module tb_list_reader;
     end
   end
 
+  // Take a free slot for the next tile and offer its job
+  function automatic void offer_job();
+    int free_slots[$];
+    int slot;
+    lr_tile t;
+    for (int s = 0; s < cfg_slots; s++) begin
+      if (!slot_used[s] && cycle >= slot_free_at[s]) free_slots.push_back(s);
+    end
+    if (free_slots.size() == 0) return;
+    slot = free_slots[rnd.below(free_slots.size())];
+    t = tile_queue.pop_front();
+    t.job.slot = tile_slot_t'(slot);
+    foreach (t.expect_pairs[i]) t.expect_pairs[i].job.slot = tile_slot_t'(slot);
+    t.ready_at = cycle + longint'(rnd.between(cfg_prep_min, cfg_prep_max));
+    // A load that waits for the store of an earlier tile still open
+    if (last_offered != null && !last_offered.ended && rnd.below(1000) < cfg_load_wait_pm) begin
+      t.wait_for = last_offered;
+      tiles_waited++;
+    end
+    last_offered    = t;
+    slot_used[slot] = 1'b1;
+    live[slot]      = t;
+    job_valid       = 1'b1;
+    job             = t.job;
+    job_mark        = t.mark;
+  endfunction
+
   // Reset in the middle of traffic: forget every pass and start again
   task automatic do_reset(int length);
     @(negedge clk);
@@ -860,10 +952,15 @@ module tb_list_reader;
     build_pass = null;
     pending    = null;
     dom_queue.delete();
-    job_queue.delete();
-    mark_queue.delete();
-    expect_pairs.delete();
-    expect_pass.delete();
+    tile_queue.delete();
+    live.delete();
+    for (int slot = 0; slot < TILE_SLOTS; slot++) begin
+      slot_used[slot]    = 1'b0;
+      slot_free_at[slot] = 0;
+    end
+    slot_ready   = '0;
+    last_offered = null;
+    open_now     = 0;
     release_queue.delete();
     beat_queue.delete();
     unit_owner.delete();
@@ -882,11 +979,7 @@ module tb_list_reader;
       dom_valid = 1'b1;
       dom       = dom_queue.pop_front();
     end
-    if (job_queue.size() > 0) begin
-      job_valid = 1'b1;
-      job       = job_queue.pop_front();
-      job_mark  = mark_queue.pop_front();
-    end
+    if (tile_queue.size() > 0) offer_job();
     pair_ready        = 1'b1;
     req_ready         = 1'b1;
     in_reset          = 1'b0;
@@ -897,9 +990,9 @@ module tb_list_reader;
 
   function automatic void dump_state();
     $display(
-        "contexts: alloc %0d header %0d tile start %0d large start %0d free %0d; wait %b known %b",
-        dut.alloc_r, dut.header_r, dut.tile_start_r, dut.large_start_r, dut.free_r, dut.hdr_wait_r,
-        dut.hdr_known_r);
+        "contexts: alloc %0d header %0d tile start %0d large start %0d admit %0d busy %b; wait %b known %b",
+        dut.alloc_r, dut.header_r, dut.tile_start_r, dut.large_start_r, dut.admit_r, dut.busy_r,
+        dut.hdr_wait_r, dut.hdr_known_r);
     $display("domains: valid %b asked %b known %b write %0d job %0d free %0d intake %0d",
              dut.u_domains.valid_r, dut.u_domains.asked_r, dut.u_domains.known_r,
              dut.u_domains.write_r, dut.u_domains.job_r, dut.u_domains.free_r,
@@ -908,35 +1001,29 @@ module tb_list_reader;
         "window: valid %0d gen %0d first %h beats %0d arrived %0d; request valid %0d, sources %b",
         dut.win_valid_r, dut.win_gen_r, dut.win_first_r, dut.win_beats_r, dut.win_arrived_r,
         dut.req_valid_r, dut.source_valid);
-    $display("tile chain: started %b inflight %b seq %0d open %0d left %0d free %0d heads %b/%b",
+    $display("tile chain: started %b inflight %b words %b pending %b free %0d",
              dut.g_chain[0].u_chain.started_r, dut.g_chain[0].u_chain.inflight_r,
-             dut.g_chain[0].u_chain.seq_context_r, dut.g_chain[0].u_chain.seq_open_r,
-             dut.g_chain[0].u_chain.seq_left_r, dut.g_chain[0].u_chain.free_count_r,
-             dut.head_valid, dut.head_end);
+             dut.g_chain[0].u_chain.word_valid_r, dut.g_chain[0].u_chain.word_pending_r,
+             dut.g_chain[0].u_chain.free_count_r);
     for (int c = 0; c < TILE_CONTEXTS; c++)
     $display(
-        "  ctx %0d: held %0d head %0d tail %0d beats %0d fetch left %0d count %0d pointer %0d",
+        "  ctx %0d: held %0d head %0d beats %0d fetch left %0d seq left %0d word %0d",
         c,
         dut.g_chain[0].u_chain.held_r[c],
         dut.g_chain[0].u_chain.queue_head_r[c],
-        dut.g_chain[0].u_chain.queue_tail_r[c],
         dut.g_chain[0].u_chain.beats_r[dut.g_chain[0].u_chain.queue_head_r[c]],
         dut.g_chain[0].u_chain.fetch_left_r[c],
-        dut.g_chain[0].u_chain.count_r[c],
-        dut.g_chain[0].u_chain.pointer_r[c]
+        dut.g_chain[0].u_chain.seq_left_r[c],
+        dut.g_chain[0].u_chain.seq_word_r[c]
     );
-    $display("  seq word %0d ready %0d issue %0d queue %0d r1 %0d r2 %0d",
-             dut.g_chain[0].u_chain.seq_word_r, dut.g_chain[0].u_chain.seq_ready,
-             dut.g_chain[0].u_chain.seq_issue, dut.g_chain[0].u_chain.queue_count,
-             dut.g_chain[0].u_chain.read1_valid_r, dut.g_chain[0].u_chain.read2_valid_r);
-    $display("large chain: started %b inflight %b seq %0d open %0d left %0d free %0d",
+    $display("large chain: started %b inflight %b words %b pending %b free %0d",
              dut.g_chain[1].u_chain.started_r, dut.g_chain[1].u_chain.inflight_r,
-             dut.g_chain[1].u_chain.seq_context_r, dut.g_chain[1].u_chain.seq_open_r,
-             dut.g_chain[1].u_chain.seq_left_r, dut.g_chain[1].u_chain.free_count_r);
-    $display(
-        "merge: started %0d valid %0d open %0d idle %0d; out: item %0d job %0d issue %0d closed %b",
-        dut.u_merge.started_r, dut.u_merge.merge_valid_r, dut.u_merge.open_r, dut.u_merge.idle_r,
-        dut.u_out.item_valid, dut.u_out.job_valid, dut.u_out.issue, dut.u_out.closed_r);
+             dut.g_chain[1].u_chain.word_valid_r, dut.g_chain[1].u_chain.word_pending_r,
+             dut.g_chain[1].u_chain.free_count_r);
+    $display("merge: open %b valid %0d groups %0d; out: item %0d issue %0d closed %b done %b",
+             dut.u_merge.open_r, dut.u_merge.merge_valid_r, dut.u_merge.count_r,
+             dut.u_out.item_valid, dut.u_out.issue, dut.u_out.closed_r, dut.u_out.done_r);
+    $display("slots ready %b", slot_ready);
   endfunction
 
   longint unsigned beats_record, beats_id, beats_chunk, groups_closed, group_members;
@@ -984,6 +1071,14 @@ module tb_list_reader;
     void'($value$plusargs("reset_gap=%d", cfg_reset_gap));
     void'($value$plusargs("locality=%d", cfg_locality));
     void'($value$plusargs("max_cycles=%d", cfg_max_cycles));
+    void'($value$plusargs("slots=%d", cfg_slots));
+    void'($value$plusargs("prep_min=%d", cfg_prep_min));
+    void'($value$plusargs("prep_max=%d", cfg_prep_max));
+    void'($value$plusargs("store_min=%d", cfg_store_min));
+    void'($value$plusargs("store_max=%d", cfg_store_max));
+    void'($value$plusargs("load_wait_pm=%d", cfg_load_wait_pm));
+    void'($value$plusargs("long_pm=%d", cfg_long_pm));
+    if (cfg_slots < 1 || cfg_slots > TILE_SLOTS) fail("slots out of range");
     cfg_rate = mode == "rate";
     rnd = new(seed_name);
     $display(
@@ -1002,6 +1097,7 @@ module tb_list_reader;
     job_valid  = 1'b0;
     job        = '0;
     job_mark   = '0;
+    slot_ready = '0;
     req_ready  = 1'b0;
     data_valid = 1'b0;
     rdata      = '0;
@@ -1014,9 +1110,10 @@ module tb_list_reader;
         reset_at = cycle + 500 + rnd.below(cfg_reset_gap);
       if (reset_at != 0 && cycle >= reset_at) begin
         $display(
-            "[%0d] reset in traffic: %0d pairs and %0d releases outstanding, %0d beats in flight",
-            cycle, expect_pairs.size(), release_queue.size(), beat_queue.size());
+            "[%0d] reset in traffic: %0d tiles open, %0d releases outstanding, %0d beats in flight",
+            cycle, live.size(), release_queue.size(), beat_queue.size());
         resets_done++;
+        if (open_now >= 2) resets_open++;
         reset_at = 0;
         passes_started = passes_done;
         do_reset(2 + rnd.below(5));
@@ -1025,15 +1122,18 @@ module tb_list_reader;
       if (cycle > cfg_max_cycles) fail("cycle limit reached");
       if (cycle - last_progress > STALL_LIMIT) begin
         $display(
-            "state: %0d pairs expected, %0d jobs and %0d domains queued, %0d beats in flight, %0d releases due",
-            expect_pairs.size(), job_queue.size(), dom_queue.size(), beat_queue.size(),
+            "state: %0d tiles live, %0d jobs and %0d domains queued, %0d beats in flight, %0d releases due",
+            live.size(), tile_queue.size(), dom_queue.size(), beat_queue.size(),
             release_queue.size());
         dump_state();
         fail("no progress");
       end
     end
-    if (expect_pairs.size() != 0 || release_queue.size() != 0)
+    if (tile_queue.size() != 0 || live.size() != 0 || release_queue.size() != 0)
       fail("work left after the last pass");
+    if (cfg_long_pm > 0 && long_tiles_checked == 0) fail("no long tile was checked");
+    if (cfg_resets > 0 && resets_open == 0) fail("no reset came while two or more tiles were open");
+    if (cfg_load_wait_pm > 0 && tiles_waited == 0) fail("no tile waited for an earlier tile's end");
 
     rate      = real'(stat_tris) / real'(last_pair_cycle - first_pair_cycle + 1);
     all_rate  = real'(stat_pairs) / real'(last_pair_cycle - first_pair_cycle + 1);
@@ -1041,15 +1141,18 @@ module tb_list_reader;
     $display(
         "%0d domains, %0d tiles, %0d pairs, %0d triangle pairs (%0d large kept, %0d large dropped by the tile test)",
         stat_domains, stat_tiles, stat_pairs, stat_tris, stat_large_sent, stat_large_dropped);
-    $display("%0d reads of %0d beats, %0.2f beats per triangle pair, %0d resets in traffic",
-             stat_requests, stat_beats, real'(stat_beats) / real'(stat_tris > 0 ? stat_tris : 1),
-             resets_done);
+    $display(
+        "%0d reads of %0d beats, %0.2f beats per triangle pair, %0d resets in traffic (%0d with tiles open)",
+        stat_requests, stat_beats, real'(stat_beats) / real'(stat_tris > 0 ? stat_tris : 1),
+        resets_done, resets_open);
     $display(
         "beats: %0d records, %0d IDs, %0d chunks, the rest headers; %0d groups of %0.2f entries",
         beats_record, beats_id, beats_chunk, groups_closed,
         real'(group_members) / real'(groups_closed > 0 ? groups_closed : 1));
     $display("tile headers: %0d reads, %0d tiles joined a read already open", header_requests,
              header_joins);
+    $display("interleave: %0.2f tiles open at a triangle pair on average, %0d at most, %0d slots",
+             real'(open_sum) / real'(stat_tris > 0 ? stat_tris : 1), open_max, cfg_slots);
     $display(
         "throughput: %0.3f triangle pairs per clock, %0.3f pairs per clock with tile tokens, %0.3f read beats per clock",
         rate, all_rate, beat_rate);

@@ -117,6 +117,8 @@ package tb_list_reader_pkg;
     lr_list lists[int];
     lr_list large_list;
     int order[$];
+    int long_tile;
+    int tiles_ended;
     bit committed;
 
     function new();
@@ -154,6 +156,24 @@ package tb_list_reader_pkg;
     int domains_released;
     int jobs_total;
     int ends_seen;
+  endclass
+
+  // One tile from its job to its end: the pairs it must produce, in its own order, and the
+  // state of its slot
+  class lr_tile;
+    tile_job_t job;
+    bkn_tile_sched_pkg::job_mark_t mark;
+    pair_t expect_pairs[$];
+    lr_pass owner;
+    lr_domain domain;
+    int number;
+    bit is_long;
+    longint unsigned ready_at;
+    lr_tile wait_for;
+    bit started;
+    bit ended;
+    longint unsigned started_at;
+    int ends_while_open;
   endclass
 
 endpackage

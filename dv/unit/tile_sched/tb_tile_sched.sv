@@ -97,6 +97,7 @@ module tb_tile_sched;
   string cfg_binning = "any";
   longint unsigned cfg_max_cycles = 3000000;
   bit cfg_rate = 0;
+  bit cfg_largest = 0;
   ts_random rnd;
 
   // ---------------------------------------------------------------------------
@@ -246,6 +247,16 @@ module tb_tile_sched;
       th        = (tile_size == 2) ? 32 : 16;
       bytes     = 0;
       for (int t = 0; t < targets; t++) bytes += rnd.percent(30) ? 8 : 4;
+      // The largest footprint fills a bank: 32x32 at 4x with four 32-bit targets and D24S8
+      if (cfg_largest) begin
+        tile_size = 2;
+        samples   = 2;
+        targets   = 4;
+        depth     = 1;
+        tw        = 32;
+        th        = 32;
+        bytes     = 16;
+      end
       if (cfg_rate) begin
         tile_size = 0;
         samples   = 0;
@@ -812,6 +823,7 @@ module tb_tile_sched;
     void'($value$plusargs("order=%s", cfg_order));
     void'($value$plusargs("binning=%s", cfg_binning));
     void'($value$plusargs("max_cycles=%d", cfg_max_cycles));
+    cfg_largest = $test$plusargs("largest");
     cfg_rate = mode == "rate";
     rnd = new(seed_name);
     $display(

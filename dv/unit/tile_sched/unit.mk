@@ -25,6 +25,12 @@ tile_sched_segments_FILES := $(TILE_SCHED_FILES)
 tile_sched_segments_ARGS  := +seed_name=segment_scans +passes=12 +binning=frame +segments_max=8 \
   +width_max=1024 +height_max=768
 
+UNIT_TESTS += tile_sched_largest
+tile_sched_largest_TOP   := tb_tile_sched
+tile_sched_largest_FILES := $(TILE_SCHED_FILES)
+tile_sched_largest_ARGS  := +seed_name=one_slot_per_bank +largest +passes=10 +width_max=300 +height_max=300 \
+  +store_min=1 +store_max=300
+
 UNIT_TESTS += tile_sched_small
 tile_sched_small_TOP   := tb_tile_sched
 tile_sched_small_FILES := $(TILE_SCHED_FILES)
