@@ -69,6 +69,32 @@ The monitor also counts, from the retire notices, the credits taken by dependent
 
 The retire monitor measures the retire latency of the specification for top_retire_latency, top_order_late_retire and top_order_disjoint. It classifies every quad at its dispatch handshake as free, independent or dependent by the rule of Return timing and parking, with a quad pending at its position until it and every earlier quad there have been written to the tile buffer. Free and independent quads are measured from their last return to the colour write of their last beat, early and late quads apart. Free quads are held to 10 clocks in every test. Independent quads are held to them in top_order_disjoint and in the tests run with ``+check_independent``, and otherwise printed. Blend writes a beat's first word 5 clocks after the beat enters it (microarchitecture document, "Blend") and its further words in the clocks after that, so a colour write belongs to the latest retire beat of its lane that entered 5 or more clocks before it. A quad counts as written once the clock of its last beat's last word has passed, whether or not a write came. A quad whose samples were all discarded or failed the late test writes nothing and is not measured. A quad whose last beat leaves no retire beat ends with its retire notice.
 
+Pipeline probe
+^^^^^^^^^^^^^^
+
+The raster rate tests (top_raster_rate and its variants, top_raster_mesh_*, top_raster_random_* and top_raster_mixed*) print the probe of ``dv/tb/tb_top_perf.svh`` after each rate figure, so that a miss names its binding resource. The probe reads nets of ``bkn_top`` and its units by hierarchical name in every clock. It counts from the first dispatch handshake of the measured pass to the last one, the span of the rate figure. The rate line itself carries the mean number of open tiles and of parking credits in use.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Line
+     - Figures
+   * - ``probe over``
+     - Mean open tiles (between their tile start and tile end pairs at the list reader output), parking credits in use (``credits_r`` of ``bkn_quad_dispatch``) and quads in flight (tags in use)
+   * - ``probe flow``
+     - Triangle pairs, setups, raster quads, quads after the early test, dispatched quads and retire beats per clock
+   * - ``probe front``
+     - Share of clocks in which no pair is offered, a pair waits for setup, setup waits for the rasterizer, a primitive token waits for dispatch, and the next tile of the list reader waits for its slot
+   * - ``probe lanes``
+     - Share of lane clocks in which a raster lane is empty, a raster quad waits for the depth unit, a quad waits for dispatch, and a quad waits for the shader array
+   * - ``probe dispatch stalls``
+     - Share of lane clocks in which a dispatch lane holds a quad, by cause in this order: output register full, no tag, planes not yet sent, no parking credit
+   * - ``probe slots and memory``
+     - Mean slots in use, slots ready, slots between their last retire and their free, tiles held by the list reader, write places in use over both managers, and share of clocks with 16 writes outstanding on a manager
+
+The probe only prints. The hierarchical names must follow the RTL when a unit renames them.
+
 Running the tests
 -----------------
 

@@ -775,6 +775,7 @@ module tb_top;
     shader.ready_percent = 100;
     shader.gap_percent   = 0;
     shader.clear_figures();
+    probe_clear();
     vertex.gap_percent = 0;
   endfunction
 
@@ -2088,12 +2089,15 @@ module tb_top;
         real quad_rate = 4.0 * $itor(shader.quads_dispatched) / $itor(span);
         real pixel_rate = $itor(bkn_dpi_counter(6)) / $itor(span);
         note("raster_rate", $sformatf(
-             "%0.2f pixels per clock (4 per quad) over %0d quads in %0d cycles, %0.2f covered samples per clock",
+             "%0.2f pixels per clock (4 per quad) over %0d quads in %0d cycles, %0.2f covered samples per clock, %0.1f open tiles and %0.1f parking credits in use on average",
              quad_rate,
              shader.quads_dispatched,
              span,
-             pixel_rate
+             pixel_rate,
+             probe_open_mean(),
+             probe_credit_mean()
              ));
+        probe_report("raster_rate");
         if (name == "raster_rate")
           note("raster_rate",
                "conditions: 1x, RGBA8, D24S8, 32x32 tiles, 16- to 1024-pixel triangles, shader 64-256 cycles out of order, memory 100 cycles");
@@ -2124,12 +2128,15 @@ module tb_top;
         real quad_rate = 4.0 * $itor(shader.quads_dispatched) / $itor(span);
         real sample_rate = $itor(bkn_dpi_counter(6)) / $itor(span);
         note("raster_rate", $sformatf(
-             "%0.2f pixels per clock (4 per quad) over %0d quads in %0d cycles, %0.2f covered samples per clock",
+             "%0.2f pixels per clock (4 per quad) over %0d quads in %0d cycles, %0.2f covered samples per clock, %0.1f open tiles and %0.1f parking credits in use on average",
              quad_rate,
              shader.quads_dispatched,
              span,
-             sample_rate
+             sample_rate,
+             probe_open_mean(),
+             probe_credit_mean()
              ));
+        probe_report("raster_rate");
         note("raster_rate", $sformatf(
              "conditions: %0dx, RGBA8, D24S8, 32x32 tiles, 16- to 1024-pixel triangles, shader 64-256 cycles out of order, memory 100 cycles",
              sample_count_of(
@@ -4289,6 +4296,7 @@ module tb_top;
       fail("reset", "reset checks did not run");
   endtask
 
+  `include "tb_top_perf.svh"
   `include "tb_top_layout.svh"
   `include "tb_top_strip.svh"
 

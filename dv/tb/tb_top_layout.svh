@@ -229,9 +229,10 @@
     note("raster_rate", {"conditions: ", scene_label,
                          ", shader 64 to 256 cycles out of order, memory 100 cycles"});
     note("raster_rate", $sformatf(
-         "%0.2f pixels per clock (4 per quad) over %0d quads in %0d cycles, %0.2f covered samples per clock, target %0.1f",
+         "%0.2f pixels per clock (4 per quad) over %0d quads in %0d cycles, %0.2f covered samples per clock, target %0.1f, %0.1f open tiles and %0.1f parking credits in use on average",
          quad_rate, shader.quads_dispatched, span, $itor(bkn_dpi_counter(6)) / $itor(span),
-         scene_target));
+         scene_target, probe_mean(PROBE_OPEN_TILES), probe_mean(PROBE_CREDITS)));
+    probe_report("raster_rate");
     note("raster_rate", $sformatf(
          "open tiles are not visible at the ports; tiles with quads at the shader array: %0.1f on average",
          $itor(scene_frozen[1]) / clocks));
