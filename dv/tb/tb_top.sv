@@ -4291,6 +4291,7 @@ module tb_top;
 
   `include "tb_top_layout.svh"
   `include "tb_top_strip.svh"
+  `include "tb_top_open.svh"
 
   initial begin
     int unsigned step = 0;
@@ -4328,6 +4329,14 @@ module tb_top;
       test_spec_steps(test_name);
     end else if (test_name == "abort_bus") begin
       test_spec_abort();
+    end else if (open_test(test_name)) begin
+      open_steps(test_name);
+    end else if (test_name == "open_abort") begin
+      test_open_abort();
+    end else if (test_name == "open_layout_change" || test_name == "open_load_wait") begin
+      test_open_group(test_name);
+    end else if (test_name == "reset_first_cycle") begin
+      test_reset_first_cycle();
     end else if (scene_test(test_name)) begin
       scene_steps(test_name);
     end else if (strip_test(test_name)) begin

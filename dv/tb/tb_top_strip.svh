@@ -3,7 +3,8 @@
   function automatic bit strip_test(string name);
     case (name)
       "strip_sizes_16x16", "strip_sizes_32x16", "strip_sizes_32x32", "strip_partial",
-          "strip_store_flush", "strip_retire_end", "store_start_depth":
+          "strip_store_flush", "strip_retire_end", "store_start_depth",
+          "store_start_depth_write":
         return 1;
       default: return 0;
     endcase
@@ -194,7 +195,7 @@
         strip_watch_tile = 5;
         strip_watch_tile_retire = 0;
       end
-      "store_start_depth": begin
+      "store_start_depth", "store_start_depth_write": begin
         // Every target discarded and depth stored. State 1 shades late, and its quads retire in
         // the other slots of the bank while tiles of state 0 finish.
         if (step > 1) return 0;
@@ -210,6 +211,7 @@
         plan_states[1] = plan_states[0];
         plan_states[1].may_discard = 1;
         plan_states[1].depth_func = 7;
+        plan_states[1].writes_depth = name == "store_start_depth_write";
         random_scene(random, 500, 256, 128, 16, 600, 2, plan_beats);
       end
       default: begin
@@ -296,7 +298,7 @@
       end
       execute_plan();
       if (!plan_lists) void'(check_lists(plan_pass));
-      if (name != "store_start_depth") begin
+      if (name.substr(0, 16) != "store_start_depth") begin
         strip_last_writes();
         measure("strip_latency");
         note("strip", $sformatf(
@@ -307,7 +309,7 @@
           fail("strip", $sformatf("%0d store bursts granted on a manager that had %0d outstanding in strip binning",
                strip_over_cap, STRIP_STORE_PLACES));
       end
-      if (name == "strip_store_flush" || name == "store_start_depth") measure("retire_store");
+      if (name == "strip_store_flush" || name.substr(0, 16) == "store_start_depth") measure("retire_store");
       if (name == "strip_store_flush" && strip_store_at_end < STRIP_STORE_PLACES)
         fail("strip", $sformatf("%0d store bursts outstanding at the held end_of_strip, expected %0d",
              strip_store_at_end, STRIP_STORE_PLACES));
