@@ -315,13 +315,13 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - top_layout_incremental_linear passes (6 and 1 segments). top_layout_incremental fails, listed, as top_layout_blocked
    * - top_raster_mesh_16x16, top_raster_mesh_32x32
      - Raster rate on a 256 x 256 area covered once by a mesh in mesh order (squares split on a diagonal, row by row) of 16-, 64-, 256- and 1,024-pixel triangles, then the 256-pixel mesh with linear targets. 1x, RGBA8 blocked and stored, D24S8 discarded, shader 64 to 256 clocks out of order, memory 100 clocks. Each step checks its image and 13.6 pixels per clock
-     - fail, listed (16x16: 7.22, 6.56, 5.46, 4.88 and 5.63 linear; 32x32: 7.60, 8.72, 8.01, 6.37 and 8.05 linear)
+     - fail, listed (16x16: 10.22, 13.49, 12.17, 11.80 and 5.71 linear; 32x32: 12.18, 12.66, 11.52, 10.50 and 7.11 linear), every image matches
    * - top_raster_random_16x16, top_raster_random_32x32
      - As the mesh tests with right triangles of 16, 64, 256 and 1,024 pixels at random places and orientations, twice as many as cover the area once (depth complexity 2)
      - fail, listed (16x16: 3.62, 5.09, 5.48, 5.44; 32x32: 5.00, 7.39, 7.77, 8.75)
    * - top_raster_mixed, top_raster_mixed_2x, top_raster_mixed_4x
      - The scene of top_raster_rate (1,500 triangles of 16 to 1,024 pixels on 512 x 512, 32x32 tiles) under the conditions of the mesh tests, at 1x, 2x and 4x. top_raster_mixed adds the pass with linear targets. 13.6 pixels per clock at 1x and 2x, 6.8 at 4x
-     - fail, listed (3.53 and 3.25 linear at 1x, 3.13 at 2x, 1.36 at 4x)
+     - fail, listed (6.15 and 3.23 linear at 1x, 3.25 at 2x, 1.42 at 4x), every image matches
    * - top_strip_sizes_16x16, top_strip_sizes_32x16, top_strip_sizes_32x32
      - 60-tile strips of one to four tile rows per strip at one tile size per test, three strips, three triangles in every tile, target and depth loaded and stored, memory 100 clocks. Every strip's lists within 320 clocks of its end-of-strip beat, and in strip binning no store burst granted on a manager that has 12 store bursts outstanding
      - fail, listed (worst 321 cycles with 2 and 4 rows, 307 with 1 and 3, at every tile size; 16 store bursts outstanding)
@@ -337,6 +337,36 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
    * - top_store_start_depth
      - Depth-only passes (target discarded, depth stored), 16x16 D24S8 and 32x32 D32F_S8X24, 20-clock memory, with a late-tested state (``may_discard``) on about half the triangles, so late quads retire in the other slots of the bank while tiles finish. Store start of every tile against 40 clocks
      - passes (worst 23 and 26 cycles)
+   * - top_open_long_list
+     - One tile whose list is far longer than its neighbours': 600 triangles of 8 to 96 pixels inside one tile among 120 random triangles over a 256 x 128 area, four random states. 16x16 tiles at 1x with D24S8, then 32x32 tiles at 2x with D32F_S8X24. Lists and images bit for bit
+     - passes
+   * - top_open_footprint
+     - The largest footprint of a bank: four RGBA16F targets at 4x on 32x16 tiles with D32F_S8X24, which fills both the 65,536-byte colour and the 16,384-byte depth footprint, on a 128 x 64 area with 250 random triangles and a 120-triangle tile. The second pass loads targets 0 and 2 and depth, with targets 0 and 1 and depth blocked. Lists and images bit for bit
+     - passes
+   * - top_open_large
+     - Six groups of 50 small triangles, each followed by four triangles of 4,000 to 30,000 pixels over the large threshold of 8 tiles, and a 200-triangle tile, on 256 x 192. 16x16 tiles at 1x, then 32x16 tiles at 4x, D24S8, four random states with blending. Tile lists, large list and images bit for bit
+     - passes
+   * - top_open_strip
+     - Strip binning of a scene with six large primitives (threshold 12 tiles) and a 300-triangle tile, with strips of one and then two tile rows, strip order, 16x16 tiles at 1x and 2x. Lists and images bit for bit
+     - passes
+   * - top_layout_incremental_formats
+     - Incremental render on an 8,192-byte pool with blocked loads of the formats that top_layout_incremental leaves out: RGBA16F, R32F and RGB10A2 targets and D24S8 depth, all blocked and loaded, at 1x, then RGBA8 and RGB10A2 with D24S8, all blocked and loaded, at 4x. A large primitive first and a 150-triangle tile. At least one segment must end, and each image matches the unbroken pass bit for bit
+     - RESULT
+   * - top_open_abort
+     - CTRL.ABORT while a tile store burst is outstanding and at least 8 quads are at the shader array, 16x16 tiles at 1x and 32x32 at 4x, shader 64 to 256 clocks. ABORT_DONE alone in IRQ_STATUS, nothing outstanding at ABORT_DONE, no tile store burst presented later than 8 clocks after the APB write, ABORT_COUNT up by one, STATUS idle once TLAST is dropped, then a following pass bit for bit
+     - passes (257 and 16 quads at the shader array when ABORT is written)
+   * - top_open_layout_change
+     - Two passes submitted back to back: linear 4x RGBA16F on 32x32 tiles with D24S8, then two blocked targets (RGBA8 and RGB10A2, or RGBA8 blocked and R32F linear) with blocked D32F_S8X24 at 1x on 16x16 and then 32x16 tiles. The second pass's first dispatch must come before the first pass's last store burst, and both images are checked
+     - fails, listed. Both images match in both rounds, but the first dispatch of the second pass is recorded as cycle 0, so the premise check fails
+   * - top_open_load_wait
+     - A pass that loads and blends onto the RGBA8 target that the pass before it stores, submitted back to back, the second on 32x16 and then 16x16 tiles. Every store burst of the first pass must be acknowledged before the second pass's first load read and before its first store burst, and both images are checked
+     - passes (the first load read 115 and 106 clocks after the last store response of the first pass)
+   * - top_reset_first_cycle
+     - Reset of the block, the memory and the shader array in eight rounds, two in each of four traffic states: stream beats waiting with binning writes outstanding, quads at the shader array with reads outstanding, a tile store burst sending data, and quads at the shader array with stores outstanding. A round fails if its state is not reached. An APB access queued during reset (a read of ID, or a write of IRQ_ENABLE read back afterwards) must have its setup phase in the first cycle after reset and complete in the second, and a stream beat offered from the first cycle must be taken at the edge that ends it. The beat opens the next pass, which is checked bit for bit
+     - not yet run in this form. An earlier form, which presented the setup phase in the last reset cycle so that the access completed in the first cycle, passed with every traffic state reached
+   * - top_store_start_depth_write
+     - The passes of top_store_start_depth with the late state's shader also returning depth (``writes_depth``)
+     - passes (worst 20 and 26 cycles)
 
 Measured figures
 ^^^^^^^^^^^^^^^^

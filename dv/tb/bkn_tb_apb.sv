@@ -34,9 +34,6 @@ module bkn_tb_apb
 
   // The block never inserts wait states, so a low PREADY is an error unless allowed
   bit allow_wait_states = 0;
-
-  // Drive a pending setup phase while in reset, so its access phase can be the first cycle after
-  bit setup_in_reset = 0;
   int unsigned wait_limit = 16;
   int unsigned accesses = 0;
 
@@ -63,12 +60,10 @@ module bkn_tb_apb
 
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
-      if (bus_state == BUS_ACCESS || (bus_state == BUS_SETUP && !setup_in_reset))
-        fail("apb", "access in progress during reset");
+      if (bus_state != BUS_IDLE) fail("apb", "access in progress during reset");
       bus_state = BUS_IDLE;
       o_psel <= 1'b0;
       o_penable <= 1'b0;
-      if (setup_in_reset && requests.size() != 0) drive_setup();
     end else begin
       case (bus_state)
         BUS_SETUP: begin

@@ -192,6 +192,7 @@
 
     setup_ring();
     for (int round = 0; round < 2; round++) begin
+      late_stores = 0;
       group_size = 1;
       group_member(0, 192, 128, round ? 2 : 0, 1, 500);
       group_pass[0].samples = round ? 2 : 0;
@@ -370,8 +371,9 @@
     end
   endtask
 
-  // Reset in mid-traffic, with an APB access phase and a stream beat in the first cycle after it
+  // Reset in mid-traffic, with an APB setup phase and a stream beat in the first cycle after it
   longint unsigned open_release_cycle = 0;
+  longint unsigned open_first_setup = 0;
   longint unsigned open_first_apb = 0;
   longint unsigned open_first_beat = 0;
   bit open_in_reset = 0;
@@ -382,10 +384,12 @@
     end else begin
       if (open_in_reset) begin
         open_release_cycle = cycle;
+        open_first_setup = 0;
         open_first_apb = 0;
         open_first_beat = 0;
       end
       open_in_reset = 0;
+      if (psel && !penable && open_first_setup == 0) open_first_setup = cycle;
       if (psel && penable && pready && open_first_apb == 0) open_first_apb = cycle;
       if (tri_tvalid && tri_tready && open_first_beat == 0) open_first_beat = cycle;
     end
@@ -461,31 +465,28 @@
       vertex.gap_percent = 0;
       vertex.push(first_beat);
 
-      // Present the APB setup phase in the last reset cycle, so that its access phase is the
-      // first cycle after reset
-      apb.setup_in_reset = 1;
+      // Queue the APB access in reset, so that its setup phase is the first cycle after reset
       ticket = apb.post(round % 2, (round % 2) ? REG_IRQ_ENABLE : REG_ID, 32'h55);
       @(posedge clk);
       rst_n <= 1'b1;
       while (apb.completed < ticket) @(posedge clk);
-      apb.setup_in_reset = 0;
       data = apb.result_data[ticket];
       error = apb.result_error[ticket];
       apb.result_data.delete(ticket);
       apb.result_error.delete(ticket);
       repeat (2) @(posedge clk);
-      note("reset", $sformatf("released at cycle %0d, APB access completed at %0d, first beat taken at %0d",
-           open_release_cycle, open_first_apb, open_first_beat));
-      if (open_first_apb != open_release_cycle + 1)
-        fail("reset", "no APB access completed in the first cycle after reset");
+      note("reset", $sformatf("released at cycle %0d: APB setup phase at %0d, access completed at %0d, first beat taken at %0d",
+           open_release_cycle, open_first_setup, open_first_apb, open_first_beat));
+      if (open_first_setup != open_release_cycle + 1 || open_first_apb != open_release_cycle + 2)
+        fail("reset", "the first APB access did not take the first two cycles after reset");
       if (open_first_beat != open_release_cycle + 1)
         fail("reset", "no stream beat taken in the first cycle after reset");
       if (error) fail("reset", "PSLVERR on the first access after reset");
       if (round % 2) begin
         register_read(REG_IRQ_ENABLE, data);
-        if (data != 32'h55) fail("reset", $sformatf("IRQ_ENABLE 0x%02h after its first-cycle write", data));
+        if (data != 32'h55) fail("reset", $sformatf("IRQ_ENABLE 0x%02h after its write right after reset", data));
       end else if (data != BKN_ID_VALUE) begin
-        fail("reset", $sformatf("ID 0x%08h in the first cycle after reset", data));
+        fail("reset", $sformatf("ID 0x%08h on the first read after reset", data));
       end
       register_read(REG_PASS_DONE_COUNT, data);
       if (data != 0) fail("reset", "PASS_DONE_COUNT not reset");
