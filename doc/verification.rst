@@ -318,7 +318,7 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - fail, listed (16x16: 10.22, 13.49, 12.17, 11.80 and 5.71 linear; 32x32: 12.18, 12.66, 11.52, 10.50 and 7.11 linear), every image matches
    * - top_raster_random_16x16, top_raster_random_32x32
      - As the mesh tests with right triangles of 16, 64, 256 and 1,024 pixels at random places and orientations, twice as many as cover the area once (depth complexity 2)
-     - fail, listed (16x16: 3.62, 5.09, 5.48, 5.44; 32x32: 5.00, 7.39, 7.77, 8.75)
+     - fail, listed (16x16: 3.62, 5.19, 5.52, 5.49; 32x32: 5.01, 7.53, 7.84, 8.85), every image matches
    * - top_raster_mixed, top_raster_mixed_2x, top_raster_mixed_4x
      - The scene of top_raster_rate (1,500 triangles of 16 to 1,024 pixels on 512 x 512, 32x32 tiles) under the conditions of the mesh tests, at 1x, 2x and 4x. top_raster_mixed adds the pass with linear targets. 13.6 pixels per clock at 1x and 2x, 6.8 at 4x
      - fail, listed (6.15 and 3.23 linear at 1x, 3.25 at 2x, 1.42 at 4x), every image matches
