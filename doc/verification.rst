@@ -351,7 +351,7 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - passes
    * - top_layout_incremental_formats
      - Incremental render on an 8,192-byte pool with blocked loads of the formats that top_layout_incremental leaves out: RGBA16F, R32F and RGB10A2 targets and D24S8 depth, all blocked and loaded, at 1x, then RGBA8 and RGB10A2 with D24S8, all blocked and loaded, at 4x. A large primitive first and a 150-triangle tile. At least one segment must end, and each image matches the unbroken pass bit for bit
-     - RESULT
+     - passes (5 and 6 segments)
    * - top_open_abort
      - CTRL.ABORT while a tile store burst is outstanding and at least 8 quads are at the shader array, 16x16 tiles at 1x and 32x32 at 4x, shader 64 to 256 clocks. ABORT_DONE alone in IRQ_STATUS, nothing outstanding at ABORT_DONE, no tile store burst presented later than 8 clocks after the APB write, ABORT_COUNT up by one, STATUS idle once TLAST is dropped, then a following pass bit for bit
      - passes (257 and 16 quads at the shader array when ABORT is written)
