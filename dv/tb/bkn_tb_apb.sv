@@ -93,6 +93,19 @@ module bkn_tb_apb
     end
   end
 
+  // Queue one access and return its ticket; the result stays in result_data for the caller
+  function automatic longint unsigned post(input bit write,
+                                           input logic [APB_ADDR_WIDTH-1:0] address,
+                                           input logic [31:0] wdata);
+    request_t request;
+    request.write   = write;
+    request.address = address;
+    request.wdata   = wdata;
+    request.strobes = 4'hf;
+    requests.push_back(request);
+    return ++issued;
+  endfunction
+
   // One access; returns once it has completed
   task automatic access (input bit write, input logic [APB_ADDR_WIDTH-1:0] address,
                          input logic [31:0] wdata, input logic [3:0] strobes,

@@ -4374,6 +4374,7 @@ module tb_top;
   `include "tb_top_strip.svh"
   `include "tb_top_pass.svh"
   `include "tb_top_strip_trace.svh"
+  `include "tb_top_open.svh"
 
   initial begin
     int unsigned step = 0;
@@ -4413,6 +4414,14 @@ module tb_top;
       test_spec_steps(test_name);
     end else if (test_name == "abort_bus") begin
       test_spec_abort();
+    end else if (open_test(test_name)) begin
+      open_steps(test_name);
+    end else if (test_name == "open_abort") begin
+      test_open_abort();
+    end else if (test_name == "open_layout_change" || test_name == "open_load_wait") begin
+      test_open_group(test_name);
+    end else if (test_name == "reset_first_cycle") begin
+      test_reset_first_cycle();
     end else if (scene_test(test_name)) begin
       scene_steps(test_name);
     end else if (strip_test(test_name)) begin
