@@ -3369,6 +3369,15 @@ module tb_top;
         passes[p].state_base += addr_t'(p) << 12;
         mode_builder::finish_layout(passes[p]);
         mode_builder::random_states(random, passes[p], states[p], 4);
+        // Pass every quad of round 2's first pass through the early test, because with random
+        // depth and stencil states that pass rejected nearly all of its quads and was complete
+        // before the second pass was submitted
+        if (round == 2 && p == 0) begin
+          for (int s = 0; s < 4; s++) begin
+            states[p][s].depth_func = FUNC_ALWAYS;
+            states[p][s].stencil_enable = 1'b0;
+          end
+        end
         passes[p].state_count = 4;
         beats[p].delete();
         scene_builder::random_scene(random, one_tile ? 400 : (wide ? 200 : 120), passes[p].width,
