@@ -73,28 +73,28 @@ held data, reads of a word written in the same clock and partial group writes.
 Mapped RAMs of bkn_top
 ----------------------
 
-=====================================================  ======  ===========  ===============  ===============  ======
-RAM                                                    Count   Words x bits Macro            Words per row    Macros
-=====================================================  ======  ===========  ===============  ===============  ======
-``u_list_writer.u_tail`` banks                         4       4,096 x 92   128x64           2                192
-``u_list_writer.u_image`` banks                        32      320 x 32     128x64           2                64
-``u_list_reader`` chain words, records and IDs         4       128 to 256   128x64           1                24
+=====================================================  ======  ============  ===============  ===============  ======
+RAM                                                    Count   Words x bits  Macro            Words per row    Macros
+=====================================================  ======  ============  ===============  ===============  ======
+``u_list_writer.u_tail`` banks                         4       4,096 x 92    128x64           2                192
+``u_list_writer.u_image`` banks                        32      320 x 32      128x64           2                64
+``u_list_reader`` chain words, records and IDs         4       128 to 256    128x64           1                24
                                                                x 256
-``u_mem_port`` read buffers                            6       16 or 64     32x46            1                60
+``u_mem_port`` read buffers                            6       16 or 64      32x46            1                60
                                                                x 258
-``u_tri_setup.u_geometry`` FIFO                        1       24 x 563     32x46            1                13
-``u_quad_dispatch`` issue and shadow tickets           8       2,048 x 9    128x64           4                32
-``u_quad_order`` retire tickets                        4       2,048 x 9    128x64           4                16
-``u_quad_order`` tag tables                            4       256 x 72     128x64           2                12
-``u_zs`` state records                                 4       128 x 80     128x64           1                8
-``g_blend`` state records                              4       128 x 172    128x64           1                12
-``u_resolve_store`` beat buffers, half 0                2       16 x 289     32x46            1                14
-``u_resolve_store`` first beat buffers, half 0          2       32 x 289     32x46            1                14
-``u_resolve_store`` first beat buffers, half 1          2       16 x 289     32x46            1                14
-``u_tile_buffer`` colour, 8 byte groups                8       512 x 256    128x64           1                128
-``u_tile_buffer`` depth and mirror, 32 byte groups     16      128 x 256    128x64           1                64
-``u_tile_buffer`` stencil and mirror, 32 byte groups   16      32 x 256     32x46            1                96
-=====================================================  ======  ===========  ===============  ===============  ======
+``u_tri_setup.u_geometry`` FIFO                        1       24 x 563      32x46            1                13
+``u_quad_dispatch`` issue and shadow tickets           8       2,048 x 9     128x64           4                32
+``u_quad_order`` retire tickets                        4       2,048 x 9     128x64           4                16
+``u_quad_order`` tag tables                            4       256 x 72      128x64           2                12
+``u_zs`` state records                                 4       128 x 80      128x64           1                8
+``g_blend`` state records                              4       128 x 172     128x64           1                12
+``u_resolve_store`` beat buffers, half 0               2       16 x 289      32x46            1                14
+``u_resolve_store`` first beat buffers, half 0         2       32 x 289      32x46            1                14
+``u_resolve_store`` first beat buffers, half 1         2       16 x 289      32x46            1                14
+``u_tile_buffer`` colour, 8 byte groups                8       512 x 256     128x64           1                128
+``u_tile_buffer`` depth and mirror, 32 byte groups     16      128 x 256     128x64           1                64
+``u_tile_buffer`` stencil and mirror, 32 byte groups   16      32 x 256      32x46            1                96
+=====================================================  ======  ============  ===============  ===============  ======
 
 In all, 623 macros with 145,417 um2 of macro area in the synthesis run, which
 came before the depth and stencil mirrors. By the macro shapes above the mirrors
