@@ -496,3 +496,10 @@ port delays of 30% of the period). It reached global routing with a setup
 slack of +11.4 ps and no hold violation, and detailed routing was ended at
 50% by the machine's memory limit (14 GB, with other builds running).
 
+``bkn_cmdq`` has 4,451 ports, so it was run at ``CORE_UTILIZATION=25``
+with port delays of half the period and the descriptor address registered.
+After global routing its setup slack was -132.5 ps on the single path from
+the abort input to STATUS.ABORTING (``o_status[3]``), the path that also fails
+before placement, and 854 hold violations were found before repair. Detailed
+routing had not finished when this was written.
+

@@ -31,7 +31,7 @@ Working and tested at the top level, bit for bit against the C reference model:
 
 - Descriptor ring with the descriptor check, state tables and pass copies. APB4 registers with interrupts and the thirteen performance counters (`top_regs`, `regs_random`, `regs_busy`). The register header `sw/include/bkn_regs.h` is checked against the register table.
 - Frame binning: culls (zero area, facing, scissor and render area, no sample in the box), tile box, conservative tile test, large-primitive list, record blocks, list chunks and tile headers in memory.
-- Strip binning at every tile size with 1 to 4 tile rows per strip, empty strips, an early TLAST, a large list per strip and beats after the last strip (`top_strip_bin`). A strip's headers are written only after every entry write of the strip has been issued.
+- Strip binning at every tile size with 1 to 4 tile rows per strip, empty strips, an early TLAST, a large list per strip and beats after the last strip (`top_strip_bin`). A strip's headers are written beside its entries, and its lists are complete once every write of the strip, headers included, has its response.
 - Rendering with exact edge functions and the top-left rule, the fused FP32 depth interpolation, early depth and stencil with every function and operation, quads to the shader array with the primitive side channel, in-order retire, blending with every factor and equation, write masks, fast clear and tile store.
 - Quads of disjoint coverage: a quad whose sample mask misses the coverage of the 1 to 16 quads pending at its position takes no credit and retires as soon as its beats return, and a retire in turn passes the whole run of tickets retired early in the same clock (`top_order_disjoint`, `top_order_reverse_masks` with 64 quads at one position newest first, overlapping and disjoint, `top_order_mixed`, `top_retire_latency_independent`, `top_order_late_retire_independent`, and the order unit's tests of the review cases R3-1 and R3-5).
 - Quad parking: a quad that finds an earlier quad pending at its position and meets its coverage takes parking credits and is parked in its lane until its predecessor has retired, dispatch stalls only when the credits run out, and woken quads retire within the specification's bound (`top_order_reverse` with 64 quads at one position returned newest first, `top_order_credits`, `top_order_wake_run`, `top_order_wake_interval`, `top_order_beat_parked`, `top_order_parked_bound`).
@@ -39,15 +39,18 @@ Working and tested at the top level, bit for bit against the C reference model:
 - The register block with its performance counters checked pass by pass against counts made at the ports, through a frame, a strip, a rejected descriptor, pool exhaustion, a bus error and a return-rule abort (`top_regs_counters`). A tile's store starts within 40 cycles of its last retire under the review case R2-6 conditions (`top_retire_store_busy`).
 - 2x and 4x MSAA, every tile size and tile order, a triangle at the coordinate limits at every tile size and sample count, and slivers and fans on tile boundaries at 2x and 4x (`top_msaa_2x`, `top_msaa_4x`, `top_tile_sizes`, `top_tile_orders`, `top_limits_images`, `top_msaa_edges`).
 - Every colour format (RGBA8, RGB10A2, RGBA16F, R32F blended in FP32), up to four targets, FP16 and FP32 resolve, and D32F_S8X24 (`top_formats_color`, `top_targets_four`, `top_depth_d32f`).
-- A linear or blocked layout for each target and for depth. A blocked surface is stored and loaded in whole 256-byte granules of 8 beats, with linear and blocked surfaces mixed in one pass and in incremental render (`top_layout_linear`, `top_layout_blocked`, `top_layout_incremental`, `top_layout_incremental_linear`, `resolve_store_blocked`, `resolve_store_blocked_mixed`).
+- A linear or blocked layout for each target and for depth. A blocked surface is stored and loaded in whole 256-byte granules of 8 beats, with linear and blocked surfaces mixed in one pass and in incremental render (`top_layout_linear`, `top_layout_blocked`, `top_layout_incremental`, `top_layout_incremental_linear`, `top_layout_incremental_formats`, `resolve_store_blocked`, `resolve_store_blocked_mixed`).
 - Hierarchical Z: a minimum and maximum per 8x8 block of each tile slot, kept from per-quad ranges, rejects a block wherever the specification's conditions hold, at every depth function, both depth formats and every sample count, also in the third block column and row of a rasterizer window (`top_hiz`, `top_hiz_bounds`, counted exactly against the edge functions).
-- Store start within 40 cycles also for a pass whose every colour target is discarded, with late-tested quads in the bank, because depth and stencil store reads have their own copy of the RAM (`top_retire_store_depth`, `top_store_start_depth`). A store engine starts no burst of a pass copy while 64 of its bursts wait for their acknowledgement (`tile_load_scratch`, `resolve_store_held_acks`).
-- Passes with new modes back to back, one starting while the previous one stores (`top_pass_modes`), and loads and stores of a pass held behind the previous pass's stores when their target or depth regions overlap (`top_pass_overlap`).
+- Store start within 40 cycles also for a pass whose every colour target is discarded, with late-tested quads in the bank, because depth and stencil store reads have their own copy of the RAM (`top_retire_store_depth`, `top_store_start_depth`, `top_store_start_depth_write`). A store engine starts no burst of a pass copy while 64 of its bursts wait for their acknowledgement (`tile_load_scratch`, `resolve_store_held_acks`).
+- Passes with new modes back to back, one starting while the previous one stores (`top_pass_modes`, and `top_pass_change` and `top_hiz_pass_change`, where the second pass dispatches while quads of the first are in flight or its tiles store, with hierarchical Z on in both passes or off in one), and loads and stores of a pass held behind the previous pass's stores when their target or depth regions overlap (`top_pass_overlap`).
 - Abort of every started pass by CTRL.ABORT in mid-binning, mid-render and mid-store and with two passes in flight, by SLVERR or DECERR on each stream kind of either manager, and by a return beat that breaks the interval or reserved-clock rule, each followed by a pass bit for bit (`top_abort`, `top_abort_bus`).
 - Incremental render: a segment ends when the pool runs out and binning resumes with the interrupted triangle's record written again, in frame and strip binning (`list_writer_exhaust`, 44 segments, `list_writer_exhaust_strip`, 85 segments), tiles are stored unresolved to scratch and loaded back (`resolve_store_segments`), and a segment renders only the tiles with entries in its headers and the tiles inside its large primitives' tile box (`tile_sched_segments`, `tile_sched_random`). At the top level, frame binning matches the unbroken pass bit for bit when the pool runs out inside a triangle's hits and among small triangles, at 1x and 4x with both depth formats and large primitives in the segments (`top_incremental`, `top_incremental_4x`, `top_incremental_4x_records`, `top_incremental_split`, `top_incremental_hits`), and strip binning ends a segment of a strip that alone exhausts the pool (`top_incremental_strip`).
-- Reset in mid-traffic in every mode, with an access in the first clock after reset (`top_reset_modes`, `top_reset_traffic`).
+- Reset in mid-traffic in every mode, with an access in the first clock after reset (`top_reset_modes`, `top_reset_traffic`, `top_reset_first_cycle`).
+- Interleaved open tiles: the list reader keeps up to 16 tiles open, takes one item of each per turn in its own submission order, admits a tile only once its slot is ready, and ends and stores tiles in the order their lists end (`top_open_long_list`, `top_open_footprint`, `top_open_large`, `top_open_strip`, `top_open_abort`, `top_open_layout_change`, `top_open_load_wait`, and the list reader's unit tests).
+- A lane of the early depth test whose quads all fail still sends a marker at least every 64 primitive tokens, so dispatch never waits for it (`top_failed_lanes`, `zs_markers`, `quad_order_idle_lane_wide`).
+- Store reads of two words per lane and clock: a second colour store read port per lane, words of slots of two or more parts interleaved over pairs of parts, and store engines that read both lane pairs of a granule at once (`tile_buffer_ports`, `resolve_store_*`).
 
-Not built yet, from the revision of the architecture for the raster rate and the strip latency: interleaved open tiles, separate colour and depth-stencil slots, the strip flush budget with the store place cap, two-part resolve reads, and the memory port's urgent grant of a tile's first store burst.
+Not built yet, from the revision of the architecture for the raster rate and the strip latency: separate colour and depth-stencil slots. The strip flush is built to the budget in the specification (dirty-line cap of 10 per manager, headers beside the entries, the next strip held until the last flush write is launched, stores capped at 12 places while binning is in the list writer), but the budget's first step does not hold at the top level (see Known issues).
 
 ## Running
 
@@ -73,36 +76,40 @@ The software register header is `sw/include/bkn_regs.h`.
 | Figure | Target | Measured | Conditions | Make target |
 |---|---|---|---|---|
 | Binning rate, mesh order | 1 triangle/clock | 0.999 triangles/clock | 4,000 triangles of at most two 16x16 tiles in mesh order, memory 100 cycles | `make test-top_bin_rate_mesh` |
-| Binning rate, scattered | 90% of the write bound R_max (0.200 in this run) | 0.182 triangles/clock (91%) | triangles of at most two tiles placed at random over 2,048 tiles, memory 100 cycles | `make test-top_bin_rate` |
-| Binning rate, strip binning | 1 triangle/clock | 0.923 triangles/clock | strips of 4 tile rows in mesh order, memory 100 cycles | `make test-top_strip_rate_mesh` |
+| Binning rate, scattered | 90% of the write bound R_max (0.200 in this run) | 0.194 triangles/clock (97%) | triangles of at most two tiles placed at random over 2,048 tiles, memory 100 cycles | `make test-top_bin_rate` |
+| Binning rate, strip binning | 1 triangle/clock | 0.875 triangles/clock (0.923 before the next strip was held behind the flush) | strips of 4 tile rows in mesh order, memory 100 cycles | `make test-top_strip_rate_mesh` |
 | Bin setup and tile overlap | 1 triangle/clock | 1.000 triangles/clock | 1- to 2-tile triangles | `make test-tile_overlap_rate` |
-| List writer alone | 1 triangle/clock | 0.995 triangles/clock from the pass start | two-tile triangles on a random walk, memory 100 cycles | `make test-list_writer_rate` |
-| Strip latency | 320 cycles | worst 458, mean 412.6 cycles over 8 strips | 60-tile strips, memory 100 cycles, the renderer loading and storing | `make test-top_strip_latency` |
-| Strip flush latency, list writer alone | 320 cycles | max 269, mean 237.8 cycles | 60-tile strips, memory 100 cycles | `make test-list_writer_strip_latency` |
+| List writer alone | 1 triangle/clock | 0.994 triangles/clock from the pass start | two-tile triangles on a random walk, memory 100 cycles | `make test-list_writer_rate` |
+| Strip latency | 320 cycles | worst 370, mean 349.2 cycles over 8 strips | 60-tile strips, memory 100 cycles, the renderer loading and storing, dirty-line cap 10 per manager | `make test-top_strip_latency` |
+| Strip flush latency, list writer alone | 320 cycles | max 252, mean 228.6 cycles | 60-tile strips, memory 100 cycles, from the last hit accepted | `make test-list_writer_strip_latency` |
 | Rasterizer alone, 1x | 13.6 px/clock | 14.23 / 15.09 / 15.32 / 15.33 px/clock (4 per quad) | 16 / 64 / 256 / 1,024-pixel triangles, 16x16 tiles, ready always | `make test-raster_perf_1x` |
 | Rasterizer alone, 2x | 13.6 px/clock | 14.48 / 14.99 / 15.20 / 15.25 px/clock | as above | `make test-raster_perf_2x` |
 | Rasterizer alone, 4x | 6.8 px/clock | 9.22 / 8.70 / 8.30 / 8.05 px/clock | as above | `make test-raster_perf_4x` |
-| Raster rate at the top level, 1x | 13.6 px/clock | 2.21 px/clock (1.64 covered samples/clock) | 32x32 tiles, 16- to 1,024-pixel triangles, shader 64 to 256 cycles out of order, colour and depth stored, memory 100 cycles | `make test-top_raster_rate` |
-| Raster rate at the top level, 2x | 13.6 px/clock | 1.91 px/clock | as above at 2x | `make test-top_raster_rate_2x` |
-| Raster rate at the top level, 4x | 6.8 px/clock | 1.16 px/clock | as above at 4x | `make test-top_raster_rate_4x` |
-| Raster rate per triangle size, 32x32 tiles | 13.6 px/clock | 5.01 / 3.91 / 3.71 / 4.02 px/clock | right triangles of 16 / 64 / 256 / 1,024 pixels on 256 x 256 pixels | `make test-top_raster_rate_32x32` |
-| Raster rate per triangle size, 16x16 tiles | 13.6 px/clock | 2.90 / 2.85 / 2.73 / 2.47 px/clock | as above at 16x16 tiles | `make test-top_raster_rate_16x16` |
-| List reader | (feeds the rasterizer) | 0.632 triangle-tile pairs/clock, 0.99 read beats/clock | 16x16 tiles, mean list 138, memory 100 cycles | `make test-list_reader_rate` |
+| Raster rate at the top level, 1x | 13.6 px/clock | 2.07 px/clock (1.53 covered samples/clock), 0.8 open tiles and 19.9 parking credits in use | 32x32 tiles, 16- to 1,024-pixel triangles, shader 64 to 256 cycles out of order, colour and depth stored linear, memory 100 cycles | `make test-top_raster_rate` |
+| Raster rate at the top level, 2x | 13.6 px/clock | 2.01 px/clock | as above at 2x | `make test-top_raster_rate_2x` |
+| Raster rate at the top level, 4x | 6.8 px/clock | 1.13 px/clock | as above at 4x | `make test-top_raster_rate_4x` |
+| Raster rate per triangle size, 32x32 tiles | 13.6 px/clock | 4.47 / 4.15 / 3.93 / 4.63 px/clock | right triangles of 16 / 64 / 256 / 1,024 pixels on 256 x 256 pixels | `make test-top_raster_rate_32x32` |
+| Raster rate per triangle size, 16x16 tiles | 13.6 px/clock | 3.22 / 2.82 / 2.82 / 2.83 px/clock | as above at 16x16 tiles | `make test-top_raster_rate_16x16` |
+| Raster rate, mixed scene at the target's conditions | 13.6 px/clock (6.8 at 4x) | 6.03 px/clock at 1x (4.22 with linear targets), 3.24 at 2x, 1.44 at 4x; 1.8, 1.1 and 0.5 open tiles | the `top_raster_rate` scene, 32x32 tiles, colour blocked and stored, depth discarded, shader 64 to 256 cycles, memory 100 cycles | `make test-top_raster_mixed`, `make test-top_raster_mixed_2x`, `make test-top_raster_mixed_4x` |
+| Raster rate, meshes | 13.6 px/clock | 10.56 / 12.90 / 12.28 / 11.51 px/clock at 16x16 tiles, 10.63 / 10.88 / 10.27 / 10.37 at 32x32 | meshes of 16- / 64- / 256- / 1,024-pixel triangles over the render area, 1x, colour blocked and stored, depth discarded | `make test-top_raster_mesh_16x16`, `make test-top_raster_mesh_32x32` |
+| Raster rate, random triangles | 13.6 px/clock | 4.80 / 10.33 / 10.15 / 7.04 px/clock at 16x16 tiles, 5.49 / 10.16 / 8.76 / 9.22 at 32x32 | random 16- to 1,024-pixel triangles at depth complexity 2, 1x, as above | `make test-top_raster_random_16x16`, `make test-top_raster_random_32x32` |
+| List reader | (feeds the rasterizer) | 0.746 triangle-tile pairs/clock, 0.975 read beats/clock | 16x16 tiles, mean list 138, memory 100 cycles | `make test-list_reader_rate` |
 | Return to retire beat, unparked quad, order unit | 3 of the 10 cycles | 3 cycles | 24,947 beats | `make test-quad_order_random` |
 | Return to tile buffer, unparked quad, top level | 10 cycles | worst 8 cycles for early quads (487) and for late quads (507), last return to last colour write | 256 x 256, 1x RGBA8, early and late states, random return order | `make test-top_order_late_retire` |
 | Return to tile buffer write, blend and late test alone | 10 cycles with the order unit's 3 | 5 cycles in blend, also for blended R32F; the late test's last depth write 6 cycles after the beat (the second depth word of a 4x quad), so 9 with the order unit | every format; late quads of one to four beats at 1x, 2x and 4x, D24S8 and D32F_S8X24, 2,000 quads per phase | `make test-blend_r32f`, `make test-zs_late_random` |
 | Retire latency at the top level, unparked quad | 10 cycles from the last return to the tile buffer | worst 8 cycles at 1x and 2x, early and late alike, and 9 at 4x (early only); 12,972 quads | one and four RGBA8 targets, D24S8, shader 1 to 256 cycles in random order, last return to the colour write of the quad's last beat | `make test-top_retire_latency` |
 | Parked quad, ready to retire pipeline | 64 x (p + 1) + 6 clocks | worst 23 clocks (one beat ahead), least slack 48 clocks | 1,775 parked beats in two steps | `make test-top_order_parked_bound` |
-| Store start | 40 cycles from the later of the last retire and the tile end at the order unit | worst 24, mean 15.8 cycles over 256 tiles (last return to first burst: worst 30 against 50) | random triangles, 16x16 tiles, memory 20 cycles | `make test-top_retire_store` |
+| Store start | 40 cycles from the later of the last retire and the tile end at the order unit | worst 21, mean 14.1 cycles over 256 tiles (last return to first burst: worst 25 against 50) | random triangles, 16x16 tiles, memory 20 cycles | `make test-top_retire_store` |
 | Store start, depth only | 40 cycles | worst 20 (D24S8) and 28 (D32F_S8X24) cycles, means 14.2 and 17.0, over 64 tiles each | every colour target discarded, depth stored, 16x16 tiles, memory 20 cycles | `make test-top_retire_store_depth` |
 | Store start, two tiles on one clock | 50 cycles from the last return | worst 37 cycles | two 32x32 tiles, 1x and 4x RGBA8, 1x RGBA16F, memory 20 cycles | `make test-top_store_together` |
 | Store start, review case R2-6 | 40 cycles | worst 20 cycles, mean 15.2 over 64 tiles; two tiles on one clock while others render: worst 19 | full 16x16 tiles blended, four lanes busy, tiles of one bank rendering, memory 20 cycles | `make test-top_retire_store_busy` |
-| Resolve and store rate | 8 px/clock | 3.89 px/clock for RGBA16F at 4x, 4.97 at 2x, 7.07 to 7.42 for the 32-bit formats | every format at 2x and 4x, 16x16 tiles, memory 20 cycles | `make test-top_resolve_rate` |
+| Resolve and store rate | 8 px/clock | 7.09 to 7.50 px/clock for the 32-bit formats (7.56 for tiles only cleared), 4.98 at 2x and 5.05 at 4x for RGBA16F | every format at 2x and 4x, 16x16 tiles, memory 20 cycles, always ready | `make test-top_resolve_rate` |
 | Layout of `bkn_depth_sum` on ASAP7 | 320 MHz | routed, 0 DRC, setup slack +48.8 ps, hold slack +50.8 ps, 15,881 cells | slow and fast corners | `make pnr PNR_TOP=bkn_depth_sum PNR_LIST=rtl/common.f` |
 | Layout of `bkn_regs` on ASAP7 | 320 MHz | routed, 0 DRC, 0 antenna violations, setup slack +956.1 ps, hold slack +35.6 ps, 6,201 cells, 777.8 um2 | slow and fast corners | `make pnr PNR_TOP=bkn_regs PNR_LIST=rtl/bkn_top.f` |
 | Layout of `bkn_tile_overlap` on ASAP7, up to global route | 320 MHz | setup slack +955.7 ps (fmax 461 MHz) after global route, no hold violation after repair, 82,460 cells; detailed routing was stopped at 17 GB | slow corner | `make pnr PNR_TOP=bkn_tile_overlap PNR_LIST=rtl/bkn_top.f` |
 | Layout of `bkn_tile_load` on ASAP7, up to global route | 320 MHz | setup slack +11.4 ps, no hold violation after global route, 27,467 instances at 10% utilization (6,457 ports); detailed routing ended by the memory limit at 50% | slow and fast corners, port delays 30% | `CORE_UTILIZATION=10 make pnr PNR_TOP=bkn_tile_load PNR_LIST=rtl/bkn_top.f` |
-| Timing of each unit before placement, port delays of half the period | 320 MHz | passing: `bkn_regs` +1072.8 ps, `bkn_tile_overlap` +968.6; failing: `bkn_bin_setup` -255.8 (+2008.4 between flops), `bkn_tri_setup` -348.4 (+549.1), `bkn_zs_lane` -1181.5 (+1563.4), `bkn_zs_late` -592.6 (+407.5); no result for `bkn_zs`. Other units only from earlier runs with 30% port delays (`doc/implementation.rst`) | slow corner, full size, RAMs on macros, each unit alone, pre-placement buffering | `make synth` |
+| Layout of `bkn_cmdq` on ASAP7, up to global route | 320 MHz | setup slack -132.5 ps after global route (abort input to STATUS.ABORTING), 4,451 ports at 25% utilization | slow corner, port delays of half the period | `CORE_UTILIZATION=25 make pnr PNR_TOP=bkn_cmdq PNR_LIST=rtl/bkn_top.f` |
+| Timing of each unit before placement, port delays of half the period | 320 MHz | passing: `bkn_regs` +1072.8 ps, `bkn_tile_overlap` +968.6, `bkn_bin_setup` +836.2, `bkn_tri_setup` +581.6, `bkn_zs_late` +302.0; failing: `bkn_cmdq` -88.3 (one endpoint), `bkn_zs_lane` -785.4, `bkn_zs` -813.7 (against its lanes' timing models), `bkn_blend` -1015.6, `bkn_tile_sched` -785.8, `bkn_tile_load` -438.5, `bkn_mem_port` -1298.9, `bkn_quad_dispatch` -1736.1, each on paths from input ports (between flops each passes, `doc/implementation.rst`); seven units not run on this revision | slow corner, full size, RAMs on macros, each unit alone, pre-placement buffering | `make synth`, `syn/synth.sh <unit>` |
 
 The quad ordering protocol, with quads of disjoint coverage, the pass of the retire ticket over a run of early retires and the early give-back of credits, is model-checked in Murphi (`make model`, and `make model-neg` for the variants that must fail, among them the review cases R3-1 and R3-5); `doc/ordering_model.rst` gives the models, what each leaves out and the bound on parked quads. `make formal` proves, at a 4x4-pixel tile with 2 tile slots, 16 tags and 4 parking credits, that one lane of the order unit with its parking never flags or drops a legal return beat, retires quads per position in issue order with none lost or duplicated, sends every beat once and in its quad's turn, retires a quad without credits within 10 clocks and a parked quad within 272 clocks of its turn, and returns each quad's credits once (k-induction, `formal_order_lane` and `formal_order_lane_bound`). These proofs leave out independent quads, which are checked to 16 clocks in the lane (`formal_order_lane_independent`) and to 17 clocks with dispatch (`formal_quad_order`), and in simulation. The lane's cover task reaches parked quads retiring, an early give-back and an early retire passed over. The pool allocator never hands out a unit twice (k-induction; the proof assumes that no segment ends). That every hit appears exactly once and in order in its tile's list is checked to a depth of 13 clocks and in simulation (`doc/formal.rst`).
 
@@ -110,13 +117,13 @@ The quad ordering protocol, with quads of disjoint coverage, the pass of the ret
 
 Every failing test is listed in `dv/known_failures.txt` with its reason; CI reports them as known failures and does not fail on them.
 
-- Raster rate at the top level is far below its target in every scene (`top_raster_rate`, `top_raster_rate_2x`, `top_raster_rate_4x`, `top_raster_rate_16x16`, `top_raster_rate_32x32`, `top_raster_mesh_16x16`, `top_raster_mesh_32x32`, `top_raster_random_16x16`, `top_raster_random_32x32`, `top_raster_mixed`, `top_raster_mixed_2x`, `top_raster_mixed_4x`; figures in the table above and in `dv/known_failures.txt`). Quads of disjoint coverage no longer take credits, but one tile is still rendered at a time, so the quads of one position still follow each other within a shader latency: the performance counters show parking credits binding on small-triangle meshes and on random scenes, and the 16 write places of each manager binding on the others. Interleaved open tiles, separate colour and depth-stencil slots and a faster list reader are not built. The open tiles are not visible at the ports, so the tests print the tiles with quads at the shader array instead.
-- A 1x pass submitted while a one-tile 4x RGBA16F pass of 400 triangles renders stops on the watchdog (`top_pass_change`, round 2) with no quad in flight and all 128 parking credits in use, so dispatch waits for credits that are never given back. The leak is not found yet. Rounds 0 and 1 pass. `top_hiz_pass_change` matches every image and rejection count, but its second pass does not start dispatching while the first stores, so the case it is meant to test is not reached.
-- Strip binning runs at 0.923 triangles/clock (`top_strip_rate_mesh`) and a strip's lists complete up to 458 cycles after its end against 320 while tiles load and store (`top_strip_latency`). The strip flush budget of the architecture revision (headers beside the entries, the store place cap of 12 per manager, early write-back) is not built, so the strip tests that check the cap fail on it (`top_strip_sizes_16x16`, `top_strip_sizes_32x16`, `top_strip_sizes_32x32`, `top_strip_partial`, `top_strip_store_flush`), and with 2 and 4 tile rows per strip they also measure 321 cycles against 320. In `top_strip_retire_end` a strip whose last 32 tiles are empty gets the second granule of its header area written only with the next strip's flush, 525 cycles after its end.
-- Resolve rate: 3.89 px/clock for RGBA16F at 4x, 4.97 at 2x and 7.07 to 7.42 for the 32-bit formats against 8 (`top_resolve_rate`). The store reads one word per lane RAM and clock. Two-part reads are not built.
-- Store start for blocked surfaces: the first burst of a blocked 4-byte format at 2x or 4x, or of RGBA16F at 4x, reads for 16 clocks, and the memory port's urgent grant of a tile's first burst is not built, so the specification gives no 40-cycle bound for such a tile and it is not measured. Depth and stencil store reads have a copy of each depth-stencil RAM, which costs 80 register file macros.
+- Raster rate at the top level is below its target in every scene (table above). In the target's conditions (blocked colour stored, depth discarded) the mixed scene gives 6.03 px/clock at 1x, 3.24 at 2x and 1.44 at 4x, and meshes 10.3 to 12.9. At 32x32 tiles every tile slot is in use (8 at 1x with D24S8) and held by tiles whose quads are still at the shader array, so few tiles are open. Separate colour and depth-stencil slots, which would free a tile's depth-stencil slot at its list end, are not built. With 16-pixel random triangles the list reader binds (0.302 triangle pairs per clock in that scene, a record burst and often an ID burst per entry against 64 reads outstanding; 0.746 in `list_reader_rate`). With linear targets and depth stored, as in `top_raster_rate`, the 16 write places of each manager bind. Interleaved open tiles did not raise these figures by themselves. These figures are the result of the second attempt at the structure of the revision.
+- Strip latency: worst 370 cycles against 320 (`top_strip_latency`, and 353 to 372 in `top_strip_latency_cases`). The flush budget in the specification counts from the `end_of_strip` beat reaching the list writer, but for about 125 cycles after its handshake the triangles still in bin setup and tile overlap reach the list writer only as binning write places free. Giving the strip flush priority from the stream handshake is not built. Strip binning runs at 0.875 triangles/clock against 1 (`top_strip_rate_mesh`, 0.923 before the next strip was held behind the flush). These are the figures of the second attempt.
+- In strip binning the memory port caps tile stores at 12 write places only while binning is in the list writer, and the strip tests count over the whole strip pass, so `top_strip_sizes_16x16`, `top_strip_sizes_32x16`, `top_strip_sizes_32x32`, `top_strip_partial`, `top_strip_store_flush` and `top_strip_retire_end` fail on it. Their header-read check also reports read cycles of an earlier step from the second step on, which points at the test. While a flush runs, a tile's store start reached 66 cycles against 40 (`top_strip_store_flush`). A strip whose last 32 tiles are empty gets the second granule of its header area written 516 cycles after its end, and 4,209 when the next strip ends late (`top_strip_retire_end`).
+- Resolve rate: 7.09 to 7.50 px/clock for the 32-bit formats and about 5 for RGBA16F against 8 (`top_resolve_rate`). The store reads two words per lane and clock, but a store engine's beat queues, which hold two 8-beat bursts from their start to their last W beat, limit each manager to about 0.47 store beats per clock. This is the figure of the second attempt.
 - The order lane proofs run at 2 tile slots (at 4 the proof ran out of its 900 s twice). Independent quads are checked by a bounded run only (16 clocks for the lane, 17 for dispatch and order), and the dispatch and order cover task no longer reaches all its points within its time limit (`formal_quad_order_cover`). The dispatch unit is not proved for every reachable state. The list contents of the list writer are bounded to 13 clocks, which reach no completed domain (`doc/formal.rst`).
-- Timing at 320 MHz before placement (`make synth`), now with port delays of half the period so that the two halves of a path between units add up to one period: `bkn_regs` (+1072.8 ps) and `bkn_tile_overlap` (+968.6) pass, `bkn_bin_setup` fails by 255.8 ps on paths from the abort input to two outputs, `bkn_tri_setup` by 348.4 ps from its pair input, `bkn_zs_lane` by 1,181.5 ps and `bkn_zs_late` by 592.6 ps on paths through the unit. `bkn_zs` has no result after three runs: with its lanes kept apart its netlist is written, but the pre-placement buffering of the linked design did not finish in 40 minutes. The units changed by the ordering, hierarchical Z, retire and store work have not been run again, and their earlier figures were taken with 30% port delays (`bkn_quad_dispatch` -356 ps, `bkn_list_writer` -413 ps between flops, `bkn_raster` -2,673 ps on the hierarchical-Z reject path, which is now registered). The layout of `bkn_tile_load` reached global routing with +11.4 ps setup slack and no hold violation and was ended in detailed routing by the memory limit; only `bkn_depth_sum` and `bkn_regs` have been laid out to the end. The RAM macros' collision rule (a read of the word being written returns the old word) is assumed, because their LIB states none.
+- Timing at 320 MHz before placement (`make synth`, port delays of half the period, `doc/implementation.rst`): `bkn_bin_setup` (+836.2 ps), `bkn_tri_setup` (+581.6), `bkn_zs_late` (+302.0), `bkn_regs` and `bkn_tile_overlap` pass. After two runs each, `bkn_zs_lane` fails by 785.4 ps (tile buffer read data through the early test to the hierarchical-Z update in one clock), `bkn_zs` by 813.7 ps on the same path (timed against timing models of its lanes), and `bkn_cmdq` by 88.3 ps on one endpoint (abort input to STATUS.ABORTING). In their first run at half the period `bkn_blend` fails by 1,015.6 ps (retire beat to the colour read address), `bkn_quad_dispatch` by 1,736.1 (abort input), `bkn_mem_port` by 1,298.9 (request valids to the other requests' readies), `bkn_tile_sched` by 785.8 and `bkn_tile_load` by 438.5, all on paths from an input port; the register each needs is named in `doc/implementation.rst`. `bkn_raster`, `bkn_hiz`, `bkn_list_reader`, `bkn_resolve_store`, `bkn_tile_buffer`, `bkn_list_writer` and `bkn_quad_order` were not synthesized on this revision.
+- Layout: only `bkn_depth_sum` and `bkn_regs` have been laid out to the end. `bkn_cmdq` (at 25% utilization for its 4,451 ports) reached global routing with a setup slack of -132.5 ps on the abort path above; `bkn_tile_overlap` and `bkn_tile_load` reached global routing and were ended in detailed routing by the memory limit. The RAM macros' collision rule (a read of the word being written returns the old word) is assumed, because their LIB states none.
 - The list writer's mutant rows M09, M13 and M15 survive: M09 weakens an elaboration check that no legal size trips, and M13 and M15 run a loop one step past a two-element array whose extra writes are dropped. They need an equivalence proof, so the list writer stays out of the CI mutant run.
-- A run of `.ci/run` on eight cores takes over its 30-minute aim: 53 minutes to the end of the tests in the last run, of which about 20 are the C++ compile of the top-level test program (one coroutine of about 150,000 generated lines) and 13 the longest incremental-render test. The ten slowest tests are in `doc/verification.rst`.
+- CI_RUN_TIME_PLACEHOLDER
 - Coverage and the SymbiYosys proofs are not run in CI.
