@@ -659,22 +659,22 @@ The test program of ``tb_top`` (its initial block, with every task of the module
 
 Each test prints its wall-clock time and limit, and the summary lists the ten slowest and every test that used more than a third of its limit. The wall-clock limit is only a safety net, because the cycle watchdog of each testbench finds a hang. It is 1800 s by default and 2700 s for the longest incremental-render tests, at least three times each test's time in the run below. A test that runs past about eight minutes is split by step with ``+first_step`` and ``+last_step``: top_incremental runs as three tests, each 4x step alone with its own seed, and top_incremental_hits as three tests (step 0, step 1, steps 2 and 3) with one seed, where each part draws and drops the scenes of the steps before its first, so that every step keeps the scene of a full run. Steps that take several minutes on their own (top_incremental_4x and top_incremental_4x_records) set the shortest time a run can take after the top-level build.
 
-The table below gives the ten slowest tests of the last complete ``.ci/run``, on eight cores of a machine shared with other builds, before the changes above. Its lint, top-level build and tests took 53 minutes. Lint and the top-level build took about 25 of them before the first top-level test ran, and the C++ compile of the test program alone about 13. top_incremental_hits has since been split into three tests, whose steps took about 17%, 68% and 15% of its cycles in that run.
+The table below gives the ten slowest tests of the last complete ``.ci/run``, in a clean clone with an empty HOME on eight cores of a machine that also ran one layout. The run took 3,029 s (50.5 minutes), of which ``make test`` took 2,593 s and the mutants about 7 minutes. The top-level build took 340 s with eight compile jobs (verilation 179 s of it). Lint took 187 s beside the tests, and elaboration, at a lower priority beside them, 2,401 s. The two longest tests are 4x incremental-render steps of about 18 minutes each, which cannot be split further because each is one step. Elaboration failed in that run on a false logic loop in the list writer's launch stage (a variable not assigned on every path through a loop), which was then fixed and elaborated again alone. The wall times of all 252 tests add up to 12,926 s and those of the 39 builds to 7,563 s. A run on two cores has not been measured, and by these sums it is at risk of exceeding 120 minutes. The limits of top_incremental_4x and top_incremental_4x_records were raised to 3600 s and that of top_incremental_strip to 2700 s after this run, so that each is at least three times the time it took.
 
-============================  =======  =======
-Test                          Seconds  Limit
-============================  =======  =======
-top_incremental_4x            787      2700
-top_incremental_4x_records    762      2700
-top_incremental_hits          689      2700
-top_incremental               381      2700
-top_incremental_strip         378      1800
-top_incremental_split         316      1800
-top_strip_sizes_32x32         270      1800
-top_raster_random_16x16       186      1800
-tile_load_scratch             182      1800
-top_strip_retire_end          173      1800
-============================  =======  =======
+================================  =======  =======
+Test                              Seconds  Limit
+================================  =======  =======
+top_incremental_4x                1093     3600
+top_incremental_4x_records        1074     3600
+top_incremental_hits_4x           661      2700
+top_incremental                   619      2700
+top_incremental_strip             607      2700
+top_incremental_split             540      1800
+top_layout_incremental_formats    510      2700
+tile_load_scratch                 311      1800
+top_strip_retire_end              311      1800
+top_strip_sizes_32x16             277      1800
+================================  =======  =======
 
 The changes were measured piece by piece on the shared machine, at a load of 20 to 45 on its eight cores, so every time below is an upper bound.
 
@@ -696,10 +696,6 @@ The changes were measured piece by piece on the shared machine, at a load of 20 
    * - Split of top_incremental_hits
      - ``make test-top_incremental_hits test-top_incremental_hits_4x test-top_incremental_hits_records``
      - all pass, with the segment and pool unit counts of the full run in every step (780 s, 1,188 s and 687 s wall at a load of about 35)
-
-One ``.ci/run`` of the changes above, in a clean clone with an empty HOME on eight cores, started at a load of 35 to 45 from other builds and had not finished when this was written. Its top-level build waited about six minutes for a build place, because the self-tests and the unit builds had taken all four. Since then the self-tests run with the unit tests, and those builds leave the first place to the top-level build. The build then took 1,473 s (verilation 301 s of it) with eight compile jobs on the loaded machine, and the first top-level test started 31 minutes after the run began. The run was stopped 38 minutes in, when the eight slowest top-level tests were running at about a fifth of a core each. Neither a run on an idle eight-core machine nor a run on two cores has been measured.
-
-An estimate from the CPU times above, for an idle machine, follows. The top-level build takes 19 minutes of CPU, 2.5 of them to verilate, the top-level tests about 124 (their times in the run before the changes, at most 13 minutes each), the unit tests about 14, and elaboration, lint and the mutants about 27. The unit builds are not measured and are the largest unknown. On eight cores the top-level path (build, then the tests spread over eight cores, then the mutants) comes to about 25 minutes. If the unit builds take 60 minutes of CPU, the run takes about 245 minutes of CPU in all, which is about 31 minutes on eight cores and 122 on two. These are estimates, and both limits are at risk until the unit builds or the top-level tests use less CPU.
 
 Mutants
 -------

@@ -461,6 +461,7 @@ module bkn_list_writer_launch
   always_comb begin
     fill_t slot;
     for (int m = 0; m < 2; m++) begin
+      slot = '0;
       data_push[m].data = '0;
       data_push[m].strb = '0;
       data_push[m].last = l1_last_r[m];

@@ -33,10 +33,10 @@ top_incremental_ARGS += +last_step=1
 top_incremental_TIMEOUT := 2700
 $(eval $(call bin_top_test,top_incremental_4x,incremental,pool_exhaustion_4x))
 top_incremental_4x_ARGS += +first_step=2 +last_step=2
-top_incremental_4x_TIMEOUT := 2700
+top_incremental_4x_TIMEOUT := 3600
 $(eval $(call bin_top_test,top_incremental_4x_records,incremental,pool_exhaustion_4x_records))
 top_incremental_4x_records_ARGS += +first_step=3
-top_incremental_4x_records_TIMEOUT := 2700
+top_incremental_4x_records_TIMEOUT := 3600
 
 # Incremental render with the pool running out inside the hits of listed triangles over many
 # tiles, at 1x D24S8, 4x D32F_S8X24 with a large primitive, and 1x D32F_S8X24

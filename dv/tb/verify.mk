@@ -34,6 +34,7 @@ $(eval $(call bin_top_test,top_retire_latency,retire_latency,return_to_tile_buff
 
 # Pool exhaustion inside one strip's hits in strip binning, 1x D24S8 and 4x D32F_S8X24
 $(eval $(call bin_top_test,top_incremental_strip,incremental_strip,strip_exhaustion))
+top_incremental_strip_TIMEOUT := 2700
 
 # Late depth and stencil tests at 4x, discarding and depth-writing shaders, both depth formats
 $(eval $(call bin_top_test,top_late_msaa,late_msaa,late_tests_4x))

@@ -125,5 +125,5 @@ Every failing test is listed in `dv/known_failures.txt` with its reason; CI repo
 - Timing at 320 MHz before placement (`make synth`, port delays of half the period, `doc/implementation.rst`): `bkn_bin_setup` (+836.2 ps), `bkn_tri_setup` (+581.6), `bkn_zs_late` (+302.0), `bkn_regs` and `bkn_tile_overlap` pass. After two runs each, `bkn_zs_lane` fails by 785.4 ps (tile buffer read data through the early test to the hierarchical-Z update in one clock), `bkn_zs` by 813.7 ps on the same path (timed against timing models of its lanes), and `bkn_cmdq` by 88.3 ps on one endpoint (abort input to STATUS.ABORTING). In their first run at half the period `bkn_blend` fails by 1,015.6 ps (retire beat to the colour read address), `bkn_quad_dispatch` by 1,736.1 (abort input), `bkn_mem_port` by 1,298.9 (request valids to the other requests' readies), `bkn_tile_sched` by 785.8 and `bkn_tile_load` by 438.5, all on paths from an input port; the register each needs is named in `doc/implementation.rst`. `bkn_raster`, `bkn_hiz`, `bkn_list_reader`, `bkn_resolve_store`, `bkn_tile_buffer`, `bkn_list_writer` and `bkn_quad_order` were not synthesized on this revision.
 - Layout: only `bkn_depth_sum` and `bkn_regs` have been laid out to the end. `bkn_cmdq` (at 25% utilization for its 4,451 ports) reached global routing with a setup slack of -132.5 ps on the abort path above; `bkn_tile_overlap` and `bkn_tile_load` reached global routing and were ended in detailed routing by the memory limit. The RAM macros' collision rule (a read of the word being written returns the old word) is assumed, because their LIB states none.
 - The list writer's mutant rows M09, M13 and M15 survive: M09 weakens an elaboration check that no legal size trips, and M13 and M15 run a loop one step past a two-element array whose extra writes are dropped. They need an equivalence proof, so the list writer stays out of the CI mutant run.
-- CI_RUN_TIME_PLACEHOLDER
+- A run of `.ci/run` on eight cores takes over its 30-minute aim: 50.5 minutes in the last run, on a machine that also ran one layout. The top-level build now takes under 6 minutes (the test program compiles at -O0), and the two 4x incremental-render steps of about 18 minutes each are the longest tests. A run on two cores has not been measured and may exceed 120 minutes. The ten slowest tests are in `doc/verification.rst`.
 - Coverage and the SymbiYosys proofs are not run in CI.
