@@ -117,10 +117,10 @@ The quad ordering protocol, with quads of disjoint coverage, the pass of the ret
 
 Every failing test is listed in `dv/known_failures.txt` with its reason; CI reports them as known failures and does not fail on them.
 
-- Raster rate at the top level is below its target in every scene (table above). In the target's conditions (blocked colour stored, depth discarded) the mixed scene gives 6.03 px/clock at 1x, 3.24 at 2x and 1.44 at 4x, and meshes 10.3 to 12.9. At 32x32 tiles every tile slot is in use (8 at 1x with D24S8) and held by tiles whose quads are still at the shader array, so few tiles are open. Separate colour and depth-stencil slots, which would free a tile's depth-stencil slot at its list end, are not built. With 16-pixel random triangles the list reader binds (0.302 triangle pairs per clock in that scene, a record burst and often an ID burst per entry against 64 reads outstanding; 0.746 in `list_reader_rate`). With linear targets and depth stored, as in `top_raster_rate`, the 16 write places of each manager bind. Interleaved open tiles did not raise these figures by themselves. These figures are the result of the second attempt at the structure of the revision.
-- Strip latency: worst 370 cycles against 320 (`top_strip_latency`, and 353 to 372 in `top_strip_latency_cases`). The flush budget in the specification counts from the `end_of_strip` beat reaching the list writer, but for about 125 cycles after its handshake the triangles still in bin setup and tile overlap reach the list writer only as binning write places free. Giving the strip flush priority from the stream handshake is not built. Strip binning runs at 0.875 triangles/clock against 1 (`top_strip_rate_mesh`, 0.923 before the next strip was held behind the flush). These are the figures of the second attempt.
+- Raster rate at the top level is below its target in every scene (table above). In the target's conditions (blocked colour stored, depth discarded) the mixed scene gives 6.03 px/clock at 1x, 3.24 at 2x and 1.44 at 4x, and meshes 10.3 to 12.9. At 32x32 tiles every tile slot is in use (8 at 1x with D24S8) and held by tiles whose quads are still at the shader array, so few tiles are open. Separate colour and depth-stencil slots, which would free a tile's depth-stencil slot at its list end, are not built. With 16-pixel random triangles the list reader binds (0.302 triangle pairs per clock in that scene, a record burst and often an ID burst per entry against 64 reads outstanding; 0.746 in `list_reader_rate`). With linear targets and depth stored, as in `top_raster_rate`, the 16 write places of each manager bind. Interleaved open tiles did not raise these figures by themselves.
+- Strip latency: worst 370 cycles against 320 (`top_strip_latency`, and 353 to 372 in `top_strip_latency_cases`). The flush budget in the specification counts from the `end_of_strip` beat reaching the list writer, but for about 125 cycles after its handshake the triangles still in bin setup and tile overlap reach the list writer only as binning write places free. Giving the strip flush priority from the stream handshake is not built. Strip binning runs at 0.875 triangles/clock against 1 (`top_strip_rate_mesh`, 0.923 before the next strip was held behind the flush).
 - In strip binning the memory port caps tile stores at 12 write places only while binning is in the list writer, and the strip tests count over the whole strip pass, so `top_strip_sizes_16x16`, `top_strip_sizes_32x16`, `top_strip_sizes_32x32`, `top_strip_partial`, `top_strip_store_flush` and `top_strip_retire_end` fail on it. Their header-read check also reports read cycles of an earlier step from the second step on, which points at the test. While a flush runs, a tile's store start reached 66 cycles against 40 (`top_strip_store_flush`). A strip whose last 32 tiles are empty gets the second granule of its header area written 516 cycles after its end, and 4,209 when the next strip ends late (`top_strip_retire_end`).
-- Resolve rate: 7.09 to 7.50 px/clock for the 32-bit formats and about 5 for RGBA16F against 8 (`top_resolve_rate`). The store reads two words per lane and clock, but a store engine's beat queues, which hold two 8-beat bursts from their start to their last W beat, limit each manager to about 0.47 store beats per clock. This is the figure of the second attempt.
+- Resolve rate: 7.09 to 7.50 px/clock for the 32-bit formats and about 5 for RGBA16F against 8 (`top_resolve_rate`). The store reads two words per lane and clock, but a store engine's beat queues, which hold two 8-beat bursts from their start to their last W beat, limit each manager to about 0.47 store beats per clock.
 - The order lane proofs run at 2 tile slots (at 4 the proof ran out of its 900 s twice). Independent quads are checked by a bounded run only (16 clocks for the lane, 17 for dispatch and order), and the dispatch and order cover task no longer reaches all its points within its time limit (`formal_quad_order_cover`). The dispatch unit is not proved for every reachable state. The list contents of the list writer are bounded to 13 clocks, which reach no completed domain (`doc/formal.rst`).
 - Timing at 320 MHz before placement (`make synth`, port delays of half the period, `doc/implementation.rst`): `bkn_bin_setup` (+836.2 ps), `bkn_tri_setup` (+581.6), `bkn_zs_late` (+302.0), `bkn_regs` and `bkn_tile_overlap` pass. After two runs each, `bkn_zs_lane` fails by 785.4 ps (tile buffer read data through the early test to the hierarchical-Z update in one clock), `bkn_zs` by 813.7 ps on the same path (timed against timing models of its lanes), and `bkn_cmdq` by 88.3 ps on one endpoint (abort input to STATUS.ABORTING). In their first run at half the period `bkn_blend` fails by 1,015.6 ps (retire beat to the colour read address), `bkn_quad_dispatch` by 1,736.1 (abort input), `bkn_mem_port` by 1,298.9 (request valids to the other requests' readies), `bkn_tile_sched` by 785.8 and `bkn_tile_load` by 438.5, all on paths from an input port; the register each needs is named in `doc/implementation.rst`. `bkn_raster`, `bkn_hiz`, `bkn_list_reader`, `bkn_resolve_store`, `bkn_tile_buffer`, `bkn_list_writer` and `bkn_quad_order` were not synthesized on this revision.
 - Layout: only `bkn_depth_sum` and `bkn_regs` have been laid out to the end. `bkn_cmdq` (at 25% utilization for its 4,451 ports) reached global routing with a setup slack of -132.5 ps on the abort path above; `bkn_tile_overlap` and `bkn_tile_load` reached global routing and were ended in detailed routing by the memory limit. The RAM macros' collision rule (a read of the word being written returns the old word) is assumed, because their LIB states none.
