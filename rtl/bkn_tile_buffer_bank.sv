@@ -167,6 +167,8 @@ module bkn_tile_buffer_bank
 
   // Arbitrate the write port of each part
   logic                    wr_conflict;
+  part_t                   a_wr_part;
+  part_t                   b_wr_part;
   logic                    a_write;
   logic                    b_write;
   ram_word_t               a_wr_data;
@@ -174,8 +176,9 @@ module bkn_tile_buffer_bank
   logic       [GROUPS-1:0] a_wr_groups;
   logic       [GROUPS-1:0] b_wr_groups;
 
-  assign wr_conflict = i_a_wr_en && i_b_wr_en
-      && (part_of(i_a_wr_addr, interleave) == part_of(i_b_wr_addr, interleave));
+  assign a_wr_part = part_of(i_a_wr_addr, interleave);
+  assign b_wr_part = part_of(i_b_wr_addr, interleave);
+  assign wr_conflict = i_a_wr_en && i_b_wr_en && (a_wr_part == b_wr_part);
   assign o_b_wr_grant = i_rst_n && i_b_wr_en && !wr_conflict;
   assign a_write = i_rst_n && i_a_wr_en;
   assign b_write = o_b_wr_grant;
@@ -224,8 +227,8 @@ module bkn_tile_buffer_bank
     assign rd_a = o_a_rd_grant && (a_rd_part == part_t'(part));
     assign rd_b = o_b_rd_grant && (b_rd_part == part_t'(part));
     assign rd_c = o_c_rd_grant && (c_rd_part == part_t'(part));
-    assign wr_a = a_write && (part_of(i_a_wr_addr, interleave) == part_t'(part));
-    assign wr_b = b_write && (part_of(i_b_wr_addr, interleave) == part_t'(part));
+    assign wr_a = a_write && (a_wr_part == part_t'(part));
+    assign wr_b = b_write && (b_wr_part == part_t'(part));
 
     // Pick the reader and writer of the part
     always_comb begin
@@ -322,7 +325,7 @@ module bkn_tile_buffer_bank
   a_wr_grant_parts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_a_wr_en && o_b_wr_grant
-      |-> part_of(i_a_wr_addr, interleave) != part_of(i_b_wr_addr, interleave));
+      |-> a_wr_part != b_wr_part);
 
   a_priority_reader :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_a_rd_en |-> o_a_rd_grant);

@@ -145,7 +145,6 @@ module bkn_zs_late
       : STATE_ADDR_WIDTH'({i_retire_beat.copy, i_retire_beat.state_id});
   assign place_slot = second_valid_r ? second_slot_r : i_retire_beat.prim_slot;
 
-
   zs_state_t            state;
   fp32_t     [     2:0] planes;
   quad_mask_t           kept_read;
