@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Apply each mutant of the given units to a copy of the tree and run its catching test
-# usage: run.sh [UNIT...]   (default: the units listed in units.txt)
+# usage: run.sh [UNIT|ID...]   (default: the units listed in units.txt)
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
@@ -30,19 +30,58 @@ while IFS=$'\t' read -r id file line old new test; do
   case $id in '#'* | id | '') continue ;; esac
   unit=$(python3 dv/mutants/draw.py --unit-of "$file")
   for wanted in "${units[@]}"; do
-    if [ "$unit" = "$wanted" ]; then
+    if [ "$unit" = "$wanted" ] || [ "$id" = "$wanted" ]; then
       printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$file" "$line" "$old" "$new" "$test" >>"$rows"
     fi
   done
 done <"$table"
 count=$(wc -l <"$rows")
-echo "mutants: $count rows for units ${units[*]:-(none)}, $jobs at a time"
+echo "mutants: $count rows for ${units[*]:-(none)}, $jobs at a time"
 
-# One mutant: copy, apply, build and run its test
+# Prove a mutant equivalent with eqy: the tree's own RTL is the gold design under gold/
+# and the mutated copy the gate. Proofs run one at a time and each process is limited to
+# 6 GB, because a layout run may hold half of the memory. A proof that stops on that limit,
+# times out or cannot start counts as not run.
+run_eqy() {
+  local id=$1 tree=$2 name=$3
+  local config=$root/dv/formal/eqy/$name.eqy
+  local start=$SECONDS rc
+  if ! command -v eqy >/dev/null 2>&1; then
+    echo "eqy not found" >"$out/$id.log"
+    echo eqy-missing
+    return
+  fi
+  if [ ! -f "$config" ]; then
+    echo "$config missing" >"$out/$id.log"
+    echo eqy-missing
+    return
+  fi
+  (
+    cd "$tree" &&
+      ulimit -v $((6 * 1024 * 1024)) &&
+      flock "$out/eqy.lock" timeout "${EQY_TIMEOUT:-900}" eqy -f -d eqy "$config"
+  ) >"$out/$id.log" 2>&1
+  rc=$?
+  echo "eqy exit $rc after $((SECONDS - start)) s" >>"$out/$id.log"
+  if [ $rc -eq 0 ] && grep -q 'DONE (PASS' "$out/$id.log"; then
+    echo proved
+  elif [ $rc -eq 124 ]; then
+    echo eqy-timeout
+  elif grep -q 'DONE (FAIL' "$out/$id.log"; then
+    echo survived
+  else
+    echo eqy-error
+  fi
+}
+export -f run_eqy
+export root
+
+# One mutant: copy, apply, build and run its test or its proof
 run_one() {
   local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
   local tree=$out/$id
   local outcome
+  local start=$SECONDS
   if [[ $test == waived* ]]; then
     outcome=waived
   else
@@ -52,6 +91,10 @@ run_one() {
     [ -d sw ] && cp -r sw "$tree"/
     if ! python3 dv/mutants/draw.py --apply "$tree/$file" "$line" "$old" "$new"; then
       outcome=stale
+    elif [[ $test == eqy:* ]]; then
+      mkdir -p "$tree/gold"
+      cp -r rtl "$tree/gold/"
+      outcome=$(run_eqy "$id" "$tree" "${test#eqy:}")
     else
       (cd "$tree" && VTEST_TIMEOUT=${VTEST_TIMEOUT:-300} make --no-print-directory "test-$test") \
         >"$out/$id.log" 2>&1
@@ -69,12 +112,15 @@ run_one() {
     rm -rf "$tree"
   fi
   printf '%s\t%s\t%s\t%s\n' "$id" "$unit" "$outcome" "$test" >"$out/$id.outcome"
+  local took="$((SECONDS - start)) s"
   case $outcome in
-    killed) echo "[$id] killed by $test ($file:$line)" ;;
+    killed) echo "[$id] killed by $test in $took ($file:$line)" ;;
+    proved) echo "[$id] proved equivalent by eqy ($test) in $took ($file:$line)" ;;
     waived) echo "[$id] ${test}" ;;
     stale) echo "[$id] STALE: $file:$line no longer reads as in the table" ;;
     build-error) echo "[$id] NOT KILLED: build error, see build/mutants/$id.log ($file:$line)" ;;
-    *) echo "[$id] SURVIVED $test ($file:$line: $old => $new)" ;;
+    eqy-*) echo "[$id] NOT PROVED: $outcome after $took, see build/mutants/$id.log ($file:$line)" ;;
+    *) echo "[$id] SURVIVED $test after $took ($file:$line: $old => $new)" ;;
   esac
 }
 export -f run_one
@@ -85,6 +131,7 @@ tr '\t\n' '\0\0' <"$rows" | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _
 
 # Summary in table order
 killed=0
+proved=0
 survived=0
 waived=0
 other=0
@@ -103,11 +150,15 @@ while IFS=$'\t' read -r id _; do
     "$(cut -f4 "$out/$id.outcome")" >>"$out/summary.tsv"
   case $outcome in
     killed) killed=$((killed + 1)) ;;
+    proved)
+      killed=$((killed + 1))
+      proved=$((proved + 1))
+      ;;
     survived) survived=$((survived + 1)) ;;
     waived) waived=$((waived + 1)) ;;
     *) other=$((other + 1)) ;;
   esac
 done <"$rows"
 touch "$out/summary.tsv"
-echo "mutants: $killed killed, $survived survived, $other not run or not built, $waived waived"
+echo "mutants: $killed killed, $survived survived, $other not run or not built, $waived waived ($proved of the killed proved by eqy)"
 [ $survived -eq 0 ] && [ $other -eq 0 ]
