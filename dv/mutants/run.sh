@@ -46,11 +46,14 @@ run_eqy() {
   local id=$1 tree=$2 name=$3
   local config=$root/dv/formal/eqy/$name.eqy
   local start=$SECONDS rc
-  if ! command -v eqy >/dev/null 2>&1; then
-    echo "eqy not found" >"$out/$id.log"
-    echo eqy-missing
-    return
-  fi
+  local tool
+  for tool in eqy sby yosys yosys-smtbmc bitwuzla; do
+    if ! command -v "$tool" >/dev/null 2>&1; then
+      echo "$tool not found" >"$out/$id.log"
+      echo eqy-missing
+      return
+    fi
+  done
   if [ ! -f "$config" ]; then
     echo "$config missing" >"$out/$id.log"
     echo eqy-missing
