@@ -700,4 +700,203 @@ The changes were measured piece by piece on the shared machine, at a load of 20 
 Mutants
 -------
 
-``dv/mutants/draw.py --count N`` draws N lines of the units that have a unit testbench, with ``shuf`` on a fixed random source, half of them control lines. It gives each line one fault from a fixed list (flip ``==`` and ``!=``, make a comparison strict or loose, swap ``&&`` and ``||``, invert an ``if``, add one to a sized constant, swap ``_nxt`` and ``_r`` on the right-hand side, drop a reset, swap ``+`` and ``-``, swap ``&`` and ``|``) and appends the rows to ``dv/mutants/mutants.tsv``, with the unit's first test as the catching test. Later draws only add rows. ``dv/mutants/run.sh [UNIT...]`` applies each row to a copy of the tree, runs its test and reports it killed, survived, not built or stale. A build error is not a kill, and a failing test, the cycle watchdog included, is. A row whose test column starts with ``waived:`` is not run, and at most two may be. The table holds 30 rows, each a deliberate test bug that is applied only to a copy of the tree, and two of them are waived. A row follows its line when the code above it moves and the line still reads as in the table.
+``dv/mutants/draw.py --count N`` draws N lines of the units that have a unit testbench, with ``shuf`` on a fixed random source, half of them control lines. It gives each line one fault from a fixed list (flip ``==`` and ``!=``, make a comparison strict or loose, swap ``&&`` and ``||``, invert an ``if``, add one to a sized constant, swap ``_nxt`` and ``_r`` on the right-hand side, drop a reset, swap ``+`` and ``-``, swap ``&`` and ``|``) and appends the rows to ``dv/mutants/mutants.tsv``, with the unit's first test as the catching test. Later draws only add rows. Each row is a deliberate test bug that is applied only to a copy of the tree.
+
+``dv/mutants/run.sh [UNIT|ID...]`` applies each row of the given units, or the given rows, to a copy of the tree, runs its test and reports it killed, survived, not built or stale, with the time it took. A build error is not a kill, and a failing test, the cycle watchdog and an assertion included, is. A row whose test column starts with ``waived:`` is not run, and at most two may be. A row follows its line when the code above it moves and the line still reads as in the table. CI runs the rows of every unit listed in ``dv/mutants/units.txt`` whose own tests all passed, and every unit that has a row is listed there.
+
+The table holds 32 rows: 30 drawn rows and two that bring back faults whose lines were rewritten. Of these, 27 are killed by a test, three are proved equivalent with eqy and two are waived.
+
+Equivalence proofs
+^^^^^^^^^^^^^^^^^^
+
+A row whose test column reads ``eqy:<ID>`` is proved rather than simulated. ``run.sh`` copies the unmutated RTL to ``gold/`` in the mutant's copy of the tree, applies the fault and runs ``dv/formal/eqy/<ID>.eqy`` there with eqy. Both designs are read by ``read_slang``, with the RAM wrapper as a black box (``dv/formal/eqy/ram_box.sv``) or with every module around the mutated one as a black box. All matched signals of a module are collected into one partition, which smtbmc with Bitwuzla proves by induction at depth 1, because every register has the same name in both designs. The row counts as killed only when eqy ends with PASS. A missing eqy, an eqy error, a run past ``EQY_TIMEOUT`` (900 s) or a process above 6 GB counts as not run. Proofs run one at a time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Module proved
+     - Why the fault cannot be seen at the ports
+   * - M09
+     - ``bkn_list_writer``
+     - The weakened size check is false at the shipped sizes either way, so the same design is built.
+   * - M13
+     - ``bkn_list_writer_image``
+     - The extra loop pass reads a third write lane, which does not exist, so it sets no slot.
+   * - M15
+     - ``bkn_list_writer_records``
+     - The third generate pass adds a record RAM whose read data drives nothing, and its other writes fall outside the arrays.
+
+Note that M09 is proved only at the default sizes of the list writer. At other sizes the fault changes which sizes are refused at elaboration. It accepts ``LINES=70`` with 64 ways and 8 retire entries, and it refuses every size with more retire entries than ways, which the unmutated check accepts when ``LINES`` is large enough. No simulation of a built design can see that.
+
+Rows that left the table
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+A row leaves the table only when its mutant does not build or its line is gone. A fault whose line was rewritten comes back as a new row on the line that now does the same job, with the same operator change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - File
+     - Reason
+     - New row
+   * - M07
+     - ``rtl/bkn_list_reader_merge.sv``
+     - The open-context flag (``started_r``) became one flag per open tile, cleared by ``o_context_done``.
+     - M36
+   * - M14
+     - ``rtl/bkn_list_writer_launch.sv``
+     - Beats are now formatted by a case on the job kind, and a header job is marked at issue (``hdr_job``).
+     - M37
+   * - M21
+     - ``rtl/bkn_resolve_store.sv``
+     - The mutant did not build.
+     - none
+   * - M22
+     - ``rtl/bkn_resolve_store_engine.sv``
+     - The per-lane read flag became one bit per word (``word_done_r``), with no step term left.
+     - none
+
+M36 swaps ``&&`` for ``||`` in ``o_context_done = step && both_end``, the term that closes a tile's context. M37 inverts the header comparison of ``hdr_job``, which drives the tail-table walk, the clears and the header capture. The case that formats the beat has no condition to invert. M22 is not brought back, because the resolve-store engine now records each lane's reads per word. A grant sets a bit and the issued beat clears all of them, through the branches of one ``if`` statement, so no line holds the step-done term whose ``&&`` the fault swapped. The table has never held a row M32.
+
+Waived rows
+^^^^^^^^^^^
+
+M01 narrows a cast in the bounding-box span of bin setup, which changes the span only for a box edge beyond 16,383 pixels. Such a box with a span of at most one pixel lies off screen, so the clip cull removes the triangle either way. The argument has not been checked by a tool.
+
+M06 runs the queue-link loop of a list chain once past its last context. The extra pass touches only element ``CONTEXTS``, which does not exist, so Verilator drops every write it makes and no simulation can kill it. An eqy proof of ``bkn_list_reader`` with both chains was started. With each module in one partition, the partition of the first chain was still unsolved after 8 minutes, and without that grouping eqy cut the design into 715 partitions. Both are too slow for CI, so the row stays waived.
+
+Run times
+^^^^^^^^^
+
+The times below come from one run of ``dv/mutants/run.sh`` over ``units.txt`` with three rows at a time (``JOBS=3``), on the shared eight-core machine at a load of 18 to 30. The run took about 54 minutes and ended with 30 rows killed (three of them proved), none surviving, none not run and two waived. A test row's time is almost all the build of its unit testbench, because every mutant made its test fail within 12 s of simulation, apart from M05 at 110 s. The test of each row is a test of its own unit, whose build is the smallest that contains the line. An eqy row's time includes the wait for the proof before it, and the figure in parentheses is the proof alone. CI did not run M09 to M15, M35, M36 and M37 before. Together they take 2,417 s of row time, about 13 minutes of the run at three rows at a time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Unit
+     - Test or proof
+     - Seconds
+   * - M02
+     - blend
+     - ``blend_mixed``
+     - 265
+   * - M03
+     - cmdq
+     - ``cmdq_random``
+     - 94
+   * - M04
+     - cmdq
+     - ``cmdq_random``
+     - 100
+   * - M05
+     - cmdq
+     - ``cmdq_random``
+     - 220
+   * - M08
+     - list_reader
+     - ``list_reader_random``
+     - 230
+   * - M09
+     - list_writer
+     - ``eqy:M09``
+     - 222 (eqy 219)
+   * - M10
+     - list_writer
+     - ``list_writer_frame``
+     - 274
+   * - M11
+     - list_writer
+     - ``list_writer_frame``
+     - 277
+   * - M12
+     - list_writer
+     - ``list_writer_rate``
+     - 236
+   * - M13
+     - list_writer
+     - ``eqy:M13``
+     - 352 (eqy 347)
+   * - M15
+     - list_writer
+     - ``eqy:M15``
+     - 493 (eqy 159)
+   * - M16
+     - mem_port
+     - ``mem_port_random``
+     - 99
+   * - M17
+     - raster
+     - ``raster_directed``
+     - 546
+   * - M18
+     - raster
+     - ``raster_directed``
+     - 704
+   * - M19
+     - regs
+     - ``regs_random``
+     - 183
+   * - M20
+     - regs
+     - ``regs_random``
+     - 186
+   * - M23
+     - tile_overlap
+     - ``tile_overlap_directed``
+     - 173
+   * - M24
+     - zs
+     - ``zs_reset``
+     - 1479
+   * - M25
+     - common
+     - ``common_fp``
+     - 251
+   * - M26
+     - common
+     - ``common_fifo``
+     - 185
+   * - M27
+     - common
+     - ``common_fp``
+     - 265
+   * - M28
+     - common
+     - ``common_fp``
+     - 259
+   * - M29
+     - common
+     - ``common_fp``
+     - 221
+   * - M30
+     - common
+     - ``common_fp``
+     - 232
+   * - M31
+     - common
+     - ``common_fifo``
+     - 168
+   * - M33
+     - mem_port
+     - ``mem_port_random``
+     - 197
+   * - M34
+     - common
+     - ``common_fp``
+     - 186
+   * - M35
+     - quad_order
+     - ``quad_order_random``
+     - 482
+   * - M36
+     - list_reader
+     - ``list_reader_random``
+     - 244
+   * - M37
+     - list_writer
+     - ``list_writer_frame``
+     - 179
+
