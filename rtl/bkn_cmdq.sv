@@ -50,7 +50,6 @@ module bkn_cmdq
   localparam int unsigned STATUS_BUSY_BIT = 0;
   localparam int unsigned STATUS_BINNING_BIT = 1;
   localparam int unsigned STATUS_RENDERING_BIT = 2;
-  localparam int unsigned STATUS_ABORTING_BIT = 3;
   localparam int unsigned STATUS_FETCHING_BIT = 4;
   localparam int unsigned DESC_BEATS = DESC_BYTES / (AXI_DATA_WIDTH / 8);
   localparam int unsigned STATE_BEATS = STATE_RECORD_BYTES / (AXI_DATA_WIDTH / 8);
@@ -615,11 +614,11 @@ module bkn_cmdq
     o_events = '0;
     o_events.pass_done = pass_done_r;
     o_events.desc_error = desc_error_r;
+    // ABORTING is left to the abort sequencer's flop
     o_status = '0;
     o_status[STATUS_BUSY_BIT] = busy;
     o_status[STATUS_BINNING_BIT] = bin_valid_r || bin_drop_r;
     o_status[STATUS_RENDERING_BIT] = |rnd_valid_r;
-    o_status[STATUS_ABORTING_BIT] = i_abort.cancel || i_abort.clear;
     o_status[STATUS_FETCHING_BIT] = (fetch_r != FETCH_IDLE);
   end
 

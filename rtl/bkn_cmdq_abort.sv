@@ -23,6 +23,7 @@ module bkn_cmdq_abort
 
     // Sequence
     output abort_t o_abort,
+    output logic   o_aborting,
     output logic   o_abort_done
 );
 
@@ -37,6 +38,7 @@ module bkn_cmdq_abort
   abort_e state_r;
   logic [SETTLE_WIDTH-1:0] settle_r;
   logic done_r;
+  logic aborting_r;
   logic trigger;
   logic quiet;
 
@@ -46,19 +48,25 @@ module bkn_cmdq_abort
   // the shader array still owes, from the dispatch handshake on.
   assign quiet = i_fetch_quiet && i_mem_quiet && i_order_quiet && !i_prim_valid && (i_quad_valid == '0);
 
-  // Sequence the phases
+  // Sequence the phases. STATUS.ABORTING has a flop of its own that moves with the phase, so that
+  // the status read path starts at a register and the bit never lags ABORT_DONE.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r  <= ABORT_IDLE;
-      settle_r <= '0;
-      done_r   <= 1'b0;
+      state_r    <= ABORT_IDLE;
+      settle_r   <= '0;
+      done_r     <= 1'b0;
+      aborting_r <= 1'b0;
     end else begin
       done_r <= 1'b0;
       case (state_r)
         ABORT_IDLE: begin
           settle_r <= '0;
-          if (trigger && !i_busy) done_r <= 1'b1;
-          else if (trigger) state_r <= ABORT_CANCEL;
+          if (trigger && !i_busy) begin
+            done_r <= 1'b1;
+          end else if (trigger) begin
+            state_r    <= ABORT_CANCEL;
+            aborting_r <= 1'b1;
+          end
         end
 
         // Clear once every quiet term has held for SETTLE_CLOCKS
@@ -69,8 +77,9 @@ module bkn_cmdq_abort
         end
 
         default: begin
-          done_r  <= 1'b1;
-          state_r <= ABORT_IDLE;
+          done_r     <= 1'b1;
+          aborting_r <= 1'b0;
+          state_r    <= ABORT_IDLE;
         end
       endcase
     end
@@ -78,6 +87,7 @@ module bkn_cmdq_abort
 
   assign o_abort.cancel = (state_r == ABORT_CANCEL);
   assign o_abort.clear = (state_r == ABORT_CLEAR);
+  assign o_aborting = aborting_r;
   assign o_abort_done = done_r;
 
 `ifdef BKN_ASSERT
@@ -87,6 +97,9 @@ module bkn_cmdq_abort
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_abort.clear |-> $past(o_abort.cancel));
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_abort.cancel && o_abort.clear));
+
+  // The status flop follows the phases
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_aborting == (o_abort.cancel || o_abort.clear));
 `endif
 
 endmodule

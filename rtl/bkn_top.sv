@@ -116,6 +116,7 @@ module bkn_top
 );
 
   localparam int unsigned WORD_BYTES = RAM_WORD_WIDTH / 8;
+  localparam int unsigned STATUS_ABORTING_BIT = 3;
 
   typedef logic [WORD_BYTES-1:0] byte_enable_t;
 
@@ -124,6 +125,7 @@ module bkn_top
   logic abort;
   abort_t abort_seq;
   logic abort_done;
+  logic aborting;
   logic [1:0] abort_cancelled;
   logic fetch_quiet;
   logic mem_quiet;
@@ -136,6 +138,7 @@ module bkn_top
   logic [5:0] qos_override;
   status_events_t cmdq_events;
   status_events_t events;
+  logic [4:0] cmdq_status;
   logic [4:0] status;
   logic [31:0] last_pass_id;
   logic [31:0] error_info;
@@ -383,15 +386,22 @@ module bkn_top
       .i_abort_write   (abort),
       .i_bus_error     (bus_error),
       .i_protocol_error(protocol_error),
-      .i_busy          (status[0]),
+      .i_busy          (cmdq_status[0]),
       .i_fetch_quiet   (fetch_quiet),
       .i_mem_quiet     (mem_quiet),
       .i_order_quiet   (order_quiet),
       .i_quad_valid    (o_quad_valid),
       .i_prim_valid    (o_prim_valid),
       .o_abort         (abort_seq),
+      .o_aborting      (aborting),
       .o_abort_done    (abort_done)
   );
+
+  // Take STATUS.ABORTING from the sequencer
+  always_comb begin
+    status = cmdq_status;
+    status[STATUS_ABORTING_BIT] = aborting;
+  end
 
   assign unit_rst_n = i_rst_n && !abort_seq.clear;
 
@@ -437,7 +447,7 @@ module bkn_top
       .o_abort_cancelled  (abort_cancelled),
       .o_fetch_quiet      (fetch_quiet),
       .o_events           (cmdq_events),
-      .o_status           (status),
+      .o_status           (cmdq_status),
       .o_last_pass_id     (last_pass_id),
       .o_cmd_rd_req_valid (cmd_rd_req_valid),
       .i_cmd_rd_req_ready (cmd_rd_req_ready),

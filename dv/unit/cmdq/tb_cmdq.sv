@@ -65,6 +65,7 @@ module tb_cmdq;
   status_events_t cmdq_events;
   abort_t abort_seq;
   logic abort_done;
+  logic aborting;
   logic [1:0] abort_cancelled;
   logic fetch_quiet;
 
@@ -82,6 +83,7 @@ module tb_cmdq;
       .i_quad_valid    ('0),
       .i_prim_valid    (1'b0),
       .o_abort         (abort_seq),
+      .o_aborting      (aborting),
       .o_abort_done    (abort_done)
   );
 
