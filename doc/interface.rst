@@ -447,13 +447,13 @@ Total                                                                           
 Step                                                                           Clocks  Reached
 =============================================================================  ======  =======
 ``end_of_strip`` beat through bin setup, tile overlap and the update stage     24      24
-First write-back picked, launched and granted on each manager                  6       30
-21 more grants, one per 7 clocks                                               147     177
-AWVALID of the last flush burst                                                1       178
-Its 4 beats, the memory latency of 100 clocks and the B response               106     284
+First write-back picked, launched, taken by the memory port and granted        7       31
+21 more grants, one per 7 clocks                                               147     178
+AWVALID of the last flush burst                                                1       179
+Its 4 beats, the memory latency of 100 clocks and the B response               106     285
 =============================================================================  ======  =======
 
-The cap of 10 dirty lines per manager, 20 for the strip, is what fits this budget, and the 36 clocks to spare cover 5 more write-backs forced at the cap. The cap is ``DIRTY_CAP`` + 2 of ``bkn_list_writer``. A strip with more than 20 tiles keeps every line beyond the cap clean by writing lines back during binning, which costs write bursts but no bound. Headers and record halves are launched ahead of chunks, so the last flush burst is a chunk of at most 4 beats.
+The cap of 10 dirty lines per manager, 20 for the strip, is what fits this budget, and the 35 clocks to spare cover 5 more write-backs forced at the cap. The cap is ``DIRTY_CAP`` + 2 of ``bkn_list_writer``. A strip with more than 20 tiles keeps every line beyond the cap clean by writing lines back during binning, which costs write bursts but no bound. Headers and record halves are launched ahead of chunks, so the last flush burst is a chunk of at most 4 beats.
 
 The bound assumes that at most 4 hits of each manager that are still in bin setup and tile overlap when the ``end_of_strip`` beat is accepted open a line there, which holds for triangles sent in tile order, such as a mesh, with up to two tiles each. Each further hit that opens a line adds about 7 clocks.
 

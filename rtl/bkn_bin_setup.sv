@@ -192,17 +192,24 @@ module bkn_bin_setup
   logic pipe_rst_n;
   abort_t abort_r;
 
-  // Take the abort phases one clock late. Used straight from the port, cancel and clear reached
-  // the pass end and output valid in the same clock, which leaves no time for the unit behind.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       active_r <= 1'b0;
-      abort_r  <= '0;
     end else begin
       active_r <= 1'b1;
-      abort_r  <= i_abort;
     end
   end
+
+  // Take the abort phases one clock late. Used straight from the port, cancel and clear reached
+  // the pass end and output valid in the same clock, which leaves no time for the unit behind.
+  bkn_abort_stage u_abort (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_cancel(i_abort.cancel),
+      .i_clear (i_abort.clear),
+      .o_cancel(abort_r.cancel),
+      .o_clear (abort_r.clear)
+  );
 
   // Clear the stages and the output on an abort; the input buffer and the pass state stay,
   // because the buffer can hold beats of a pass that has not started.

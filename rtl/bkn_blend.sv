@@ -82,6 +82,27 @@ module bkn_blend
       .i_wr_data(record_write)
   );
 
+  // Take the beat and the late test's survivors through registers, so that the read address and the
+  // write mask start at flops. The whole pipeline runs one clock behind the retire beat.
+  logic               arrived_r;
+  retire_beat_t       arrived_beat_r;
+  quad_mask_t         survivors_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      arrived_r <= 1'b0;
+    end else begin
+      arrived_r <= i_retire_beat_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_retire_beat_valid) begin
+      arrived_beat_r <= i_retire_beat;
+    end
+    survivors_r <= i_survivors;
+  end
+
   // Issue stage: one word per clock, held beats continue with their next word
   logic               beat_in;
   retire_beat_t       beat_r;
@@ -98,8 +119,8 @@ module bkn_blend
   logic         [2:0] issue_quad_bytes_log2;
   logic         [1:0] issue_last_word;
 
-  assign beat_in = i_rst_n && i_retire_beat_valid;
-  assign current = beat_in ? i_retire_beat : beat_r;
+  assign beat_in = i_rst_n && arrived_r;
+  assign current = beat_in ? arrived_beat_r : beat_r;
   assign current_word = beat_in ? 2'd0 : word_r;
   assign issue_layout = layout_r[current.copy];
   assign issue_quad = lane_quad_index(issue_layout, current.qx, current.qy);
@@ -130,7 +151,7 @@ module bkn_blend
 
   always_ff @(posedge i_clk) begin
     if (beat_in) begin
-      beat_r <= i_retire_beat;
+      beat_r <= arrived_beat_r;
     end
   end
 
@@ -359,7 +380,7 @@ module bkn_blend
   always_comb begin
     write_mask = stage_r[5].mask;
     for (int slot = 0; slot < NARROW_SLOTS; slot++) begin
-      if (!i_survivors[stage_r[5].sample_bit[slot]]) begin
+      if (!survivors_r[stage_r[5].sample_bit[slot]]) begin
         if (!is_wide(stage_r[5].format)) begin
           write_mask[4*slot+:4] = '0;
         end else if (slot < WIDE_SLOTS) begin
@@ -404,7 +425,7 @@ module bkn_blend
 `ifdef BKN_ASSERT
   // A beat occupies the lane for its words, so none arrives while words remain
   a_beat_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire_beat_valid |-> !pending_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) arrived_r |-> !pending_r)
   else
     $error(
         "bkn_blend: beat arrived while %0d words of the last beat remain", last_word_r - word_r + 1

@@ -185,18 +185,51 @@ module bkn_mem_port
   logic                               wr_quiet;
   logic                               clear_rst_n;
 
+  // Take the abort phases through a register, one clock after the sequencer
+  abort_t abort_r;
+
+  bkn_abort_stage u_abort (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_cancel(i_abort.cancel),
+      .i_clear (i_abort.clear),
+      .o_cancel(abort_r.cancel),
+      .o_clear (abort_r.clear)
+  );
+
   // Reset both sides on the clear of an abort. BREADY and RREADY follow i_rst_n alone.
-  assign clear_rst_n = i_rst_n && !i_abort.clear;
+  assign clear_rst_n = i_rst_n && !abort_r.clear;
   logic       [             1:0]      rd_error_valid;
   logic       [             1:0][2:0] rd_error_stream;
   logic       [             1:0][1:0] rd_error_resp;
 
-  assign rd_req_valid = {i_load_rd_req_valid, i_list_rd_req_valid, i_cmd_rd_req_valid};
-  assign rd_req = {i_load_rd_req, i_list_rd_req, i_cmd_rd_req};
+  logic       [READ_STREAMS-1:0]      rd_in_valid;
+  logic       [READ_STREAMS-1:0]      rd_in_ready;
+  mem_req_t   [READ_STREAMS-1:0]      rd_in;
+
+  assign rd_in_valid = {i_load_rd_req_valid, i_list_rd_req_valid, i_cmd_rd_req_valid};
+  assign rd_in = {i_load_rd_req, i_list_rd_req, i_cmd_rd_req};
   assign rd_data_ready = {i_load_rd_data_ready, i_list_rd_data_ready, i_cmd_rd_data_ready};
-  assign o_cmd_rd_req_ready = rd_req_ready[2'(STREAM_CMD)];
-  assign o_list_rd_req_ready = rd_req_ready[2'(STREAM_LIST)];
-  assign o_load_rd_req_ready = rd_req_ready[2'(STREAM_LOAD)];
+  assign o_cmd_rd_req_ready = rd_in_ready[2'(STREAM_CMD)];
+  assign o_list_rd_req_ready = rd_in_ready[2'(STREAM_LIST)];
+  assign o_load_rd_req_ready = rd_in_ready[2'(STREAM_LOAD)];
+
+  // Take each request through a skid buffer, so that every ready is a register and no request's
+  // valid reaches the arbitration of another in the same clock
+  for (genvar s = 0; s < READ_STREAMS; s++) begin : g_rd_skid
+    bkn_skid #(
+        .WIDTH($bits(mem_req_t))
+    ) u_skid (
+        .i_clk  (i_clk),
+        .i_rst_n(clear_rst_n),
+        .i_valid(rd_in_valid[s]),
+        .o_ready(rd_in_ready[s]),
+        .i_data (rd_in[s]),
+        .o_valid(rd_req_valid[s]),
+        .i_ready(rd_req_ready[s]),
+        .o_data (rd_req[s])
+    );
+  end
   assign o_cmd_rd_data_valid = rd_data_valid[2'(STREAM_CMD)];
   assign o_list_rd_data_valid = rd_data_valid[2'(STREAM_LIST)];
   assign o_load_rd_data_valid = rd_data_valid[2'(STREAM_LOAD)];
@@ -221,7 +254,7 @@ module bkn_mem_port
       .i_data_ready  (rd_data_ready),
       .o_data        (rd_data),
       .i_qos         (qos[2:0]),
-      .i_cancel      (i_abort.cancel),
+      .i_cancel      (abort_r.cancel),
       .o_quiet       (rd_quiet),
       .o_arvalid     (arvalid),
       .i_arready     (arready),
@@ -270,14 +303,51 @@ module bkn_mem_port
   logic       [              1:0][2:0] wr_error_stream;
   logic       [              1:0][1:0] wr_error_resp;
 
-  assign wr_req_valid = {i_store_wr_req_valid, i_bin_wr_req_valid};
-  assign wr_req = {i_store_wr_req, i_bin_wr_req};
-  assign wr_data_valid = {i_store_wr_data_valid, i_bin_wr_data_valid};
-  assign wr_data = {i_store_wr_data, i_bin_wr_data};
-  assign o_bin_wr_req_ready = wr_req_ready[1:0];
-  assign o_store_wr_req_ready = wr_req_ready[WRITE_LANES-1:WRITE_STREAMS];
-  assign o_bin_wr_data_ready = wr_data_ready[1:0];
-  assign o_store_wr_data_ready = wr_data_ready[WRITE_LANES-1:WRITE_STREAMS];
+  logic       [  WRITE_LANES-1:0]      wr_in_req_valid;
+  logic       [  WRITE_LANES-1:0]      wr_in_req_ready;
+  mem_wreq_t  [  WRITE_LANES-1:0]      wr_in_req;
+  logic       [  WRITE_LANES-1:0]      wr_in_data_valid;
+  logic       [  WRITE_LANES-1:0]      wr_in_data_ready;
+  mem_wdata_t [  WRITE_LANES-1:0]      wr_in_data;
+
+  assign wr_in_req_valid = {i_store_wr_req_valid, i_bin_wr_req_valid};
+  assign wr_in_req = {i_store_wr_req, i_bin_wr_req};
+  assign wr_in_data_valid = {i_store_wr_data_valid, i_bin_wr_data_valid};
+  assign wr_in_data = {i_store_wr_data, i_bin_wr_data};
+  assign o_bin_wr_req_ready = wr_in_req_ready[1:0];
+  assign o_store_wr_req_ready = wr_in_req_ready[WRITE_LANES-1:WRITE_STREAMS];
+  assign o_bin_wr_data_ready = wr_in_data_ready[1:0];
+  assign o_store_wr_data_ready = wr_in_data_ready[WRITE_LANES-1:WRITE_STREAMS];
+
+  // Skid buffers on the write requests, as on the reads, and on the data, whose acceptance
+  // otherwise follows the address handshake and WREADY in the same clock
+  for (genvar c = 0; c < WRITE_LANES; c++) begin : g_wr_skid
+    bkn_skid #(
+        .WIDTH($bits(mem_wreq_t))
+    ) u_req (
+        .i_clk  (i_clk),
+        .i_rst_n(clear_rst_n),
+        .i_valid(wr_in_req_valid[c]),
+        .o_ready(wr_in_req_ready[c]),
+        .i_data (wr_in_req[c]),
+        .o_valid(wr_req_valid[c]),
+        .i_ready(wr_req_ready[c]),
+        .o_data (wr_req[c])
+    );
+
+    bkn_skid #(
+        .WIDTH($bits(mem_wdata_t))
+    ) u_data (
+        .i_clk  (i_clk),
+        .i_rst_n(clear_rst_n),
+        .i_valid(wr_in_data_valid[c]),
+        .o_ready(wr_in_data_ready[c]),
+        .i_data (wr_in_data[c]),
+        .o_valid(wr_data_valid[c]),
+        .i_ready(wr_data_ready[c]),
+        .o_data (wr_data[c])
+    );
+  end
   assign o_bin_wr_ack_valid = wr_ack_valid[0];
   assign o_store_wr_ack_valid = wr_ack_valid[1];
   assign o_bin_wr_ack_tag = wr_ack_tag[0];
@@ -298,7 +368,7 @@ module bkn_mem_port
       .o_ack_valid   (wr_ack_valid),
       .o_ack_tag     (wr_ack_tag),
       .i_qos         (qos[5:3]),
-      .i_cancel       (i_abort.cancel),
+      .i_cancel       (abort_r.cancel),
       .i_strip_binning(i_strip_binning),
       .o_quiet        (wr_quiet),
       .o_awvalid     (awvalid),

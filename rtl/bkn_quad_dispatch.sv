@@ -60,10 +60,22 @@ module bkn_quad_dispatch
     $error("bkn_quad_dispatch: PRIM_SLOT_COUNT must be a power of two up to 256");
   end
 
+  // Take the abort phases through a register, one clock after the sequencer
+  abort_t abort_r;
+
+  bkn_abort_stage u_abort (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_cancel(i_abort.cancel),
+      .i_clear (i_abort.clear),
+      .o_cancel(abort_r.cancel),
+      .o_clear (abort_r.clear)
+  );
+
   // An abort's clear returns every table and count to its reset value
   logic rst_n;
 
-  assign rst_n = i_rst_n && !i_abort.clear;
+  assign rst_n = i_rst_n && !abort_r.clear;
 
   // Clear the ticket tables after reset
   logic                        init_valid_r;
@@ -100,10 +112,10 @@ module bkn_quad_dispatch
     end
   end
 
-  // Apply each retire notice four clocks late. Blend writes a retired beat five clocks after the
+  // Apply each retire notice five clocks late. Blend writes a retired beat six clocks after the
   // notice and a quad leaves at the earliest two clocks after dispatch sees it, so a quad that finds
   // its position free is handed out only after its predecessor's last tile buffer write.
-  localparam int unsigned NOTICE_DELAY = 4;
+  localparam int unsigned NOTICE_DELAY = 5;
 
   logic    [NOTICE_DELAY-1:0][LANES-1:0] notice_valid_r;
   retire_t [NOTICE_DELAY-1:0][LANES-1:0] notice_r;
@@ -152,7 +164,7 @@ module bkn_quad_dispatch
     ) u_lane (
         .i_clk            (i_clk),
         .i_rst_n          (rst_n),
-        .i_cancel         (i_abort.cancel),
+        .i_cancel         (abort_r.cancel),
         .i_init_valid     (init_valid_r),
         .i_init_addr      (init_addr_r),
         .i_zs_quad_valid  (i_zs_quad_valid[lane]),
@@ -256,8 +268,8 @@ module bkn_quad_dispatch
 
   // Take and drop tokens while an abort cancels
   assign o_prim_token_ready = rst_n && !init_valid_r &&
-      (i_abort.cancel || (slot_free && (!prim_valid_r || i_prim_ready)));
-  assign take = i_prim_token_valid && o_prim_token_ready && !i_abort.cancel;
+      (abort_r.cancel || (slot_free && (!prim_valid_r || i_prim_ready)));
+  assign take = i_prim_token_valid && o_prim_token_ready && !abort_r.cancel;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -320,14 +332,21 @@ module bkn_quad_dispatch
   end
 
   // Count parked quads and credit stalls for the register block
-  always_comb begin
-    o_perf_parked = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      o_perf_parked = o_perf_parked + 3'(credit_grant[lane]);
+  logic [2:0] perf_parked_r;
+  logic       perf_credit_stall_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      perf_parked_r       <= '0;
+      perf_credit_stall_r <= 1'b0;
+    end else begin
+      perf_parked_r       <= 3'($countones(credit_grant));
+      perf_credit_stall_r <= |(credit_request & ~credit_grant);
     end
   end
 
-  assign o_perf_credit_stall = |(credit_request & ~credit_grant);
+  assign o_perf_parked = perf_parked_r;
+  assign o_perf_credit_stall = perf_credit_stall_r;
 
   // Credits come back with the delayed retire notices, and at once from quads that can no longer park
   always_comb begin
@@ -376,15 +395,15 @@ module bkn_quad_dispatch
   // A quad's token was taken and its slot has not been given to a later token, outside an abort
   for (genvar lane = 0; lane < LANES; lane++) begin : g_check
     a_quad_after_token :
-    assert property (@(posedge i_clk) disable iff (!rst_n || i_abort.cancel)
+    assert property (@(posedge i_clk) disable iff (!rst_n || abort_r.cancel)
         i_zs_quad_valid[lane] && i_zs_quad[lane].kind == PAIR_TRIANGLE
         |-> 8'(tokens_r[7:0] - i_zs_quad[lane].prim_sequence) != 8'd0);
     a_closed_order :
-    assert property (@(posedge i_clk) disable iff (!rst_n || i_abort.cancel)
+    assert property (@(posedge i_clk) disable iff (!rst_n || abort_r.cancel)
         i_zs_quad_valid[lane] && i_zs_quad[lane].kind == PAIR_TRIANGLE
         |-> (tokens_r - closed_r[lane]) >= count_t'(8'(tokens_r[7:0] - i_zs_quad[lane].prim_sequence)));
     a_copy_live :
-    assert property (@(posedge i_clk) disable iff (!rst_n || i_abort.cancel)
+    assert property (@(posedge i_clk) disable iff (!rst_n || abort_r.cancel)
         i_zs_quad_valid[lane] && o_zs_quad_ready[lane] |-> i_rnd_valid[i_zs_quad[lane].job.copy]);
   end
 

@@ -65,50 +65,53 @@ module bkn_quad_dispatch_lane
   } lookup_t;
 
   // Input stage
+  logic     in_keep;
+  logic     in_valid;
+  logic     in_ready;
   logic     accept;
-  logic     a_valid_r;
-  zs_quad_t a_quad_r;
+  logic     a_valid;
+  zs_quad_t a_quad;
   logic     a_to_b;
   pass_t    a_pass;
   logic     a_late;
   lookup_t  a_lookup;
 
-  // Take and drop quads while an abort cancels
-  assign o_zs_quad_ready = i_rst_n && !i_init_valid && (i_cancel || !a_valid_r || a_to_b);
+  // Tile starts and other tokens end here, once their sequence stamp has been seen
+  assign in_keep = (i_zs_quad.kind == PAIR_TRIANGLE) || (i_zs_quad.kind == PAIR_TILE_END);
+  assign in_valid = i_zs_quad_valid && in_keep && !i_init_valid;
+  assign o_zs_quad_ready = in_ready && !i_init_valid;
   assign accept = i_zs_quad_valid && o_zs_quad_ready && !i_cancel;
 
   // Count the primitive reference as soon as the quad is taken
   assign o_accept_valid = accept && (i_zs_quad.kind == PAIR_TRIANGLE);
   assign o_accept_slot = prim_slot_t'(i_zs_quad.prim_sequence[PRIM_SLOT_BITS-1:0]);
 
-  // Tile starts and other tokens end here, once their sequence stamp has been seen
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_cancel) begin
-      a_valid_r <= 1'b0;
-    end else if (accept && ((i_zs_quad.kind == PAIR_TRIANGLE) || (i_zs_quad.kind == PAIR_TILE_END))) begin
-      a_valid_r <= 1'b1;
-    end else if (a_to_b) begin
-      a_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (accept) begin
-      a_quad_r <= i_zs_quad;
-    end
-  end
+  // Take quads through a skid buffer, so that the ready to the depth unit is a register. While an
+  // abort cancels, the buffer keeps taking quads and drops them at its output.
+  bkn_skid #(
+      .WIDTH($bits(zs_quad_t))
+  ) u_in (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(in_valid),
+      .o_ready(in_ready),
+      .i_data (i_zs_quad),
+      .o_valid(a_valid),
+      .i_ready(a_to_b || i_cancel),
+      .o_data (a_quad)
+  );
 
   // Interval from the quad's pass copy and state
-  assign o_state_index = STATE_INDEX_WIDTH'({a_quad_r.job.copy, a_quad_r.state_id});
-  assign a_pass = i_rnd_pass[a_quad_r.job.copy];
+  assign o_state_index = STATE_INDEX_WIDTH'({a_quad.job.copy, a_quad.state_id});
+  assign a_pass = i_rnd_pass[a_quad.job.copy];
 
   // Shaders that write depth or discard always test late
-  assign a_late = a_quad_r.late || i_state_flags.writes_depth || i_state_flags.may_discard;
+  assign a_late = a_quad.late || i_state_flags.writes_depth || i_state_flags.may_discard;
 
   always_comb begin
-    a_lookup.quad = a_quad_r;
+    a_lookup.quad = a_quad;
     a_lookup.quad.late = a_late;
-    a_lookup.addr = position_addr(a_quad_r.job.slot, a_quad_r.qx, a_quad_r.qy);
+    a_lookup.addr = position_addr(a_quad.job.slot, a_quad.qx, a_quad.qy);
     a_lookup.interval = beat_interval(a_pass, i_state_flags.blend_enable, a_late);
     a_lookup.targets_m1 = a_pass.desc.targets_m1;
   end
@@ -144,7 +147,7 @@ module bkn_quad_dispatch_lane
   table_addr_t retire_addr;
   logic        [TAG_BITS-1:0] tag_pick;
 
-  assign a_to_b = a_valid_r && (!b_valid_r || b_to_c) && !i_cancel;
+  assign a_to_b = a_valid && (!b_valid_r || b_to_c) && !i_cancel;
   assign retire_addr = position_addr(i_retire.slot, i_retire.qx, i_retire.qy);
 
   assign issue_write = i_init_valid || (b_to_c && b_triangle);

@@ -6,7 +6,7 @@ module bkn_resolve_store
   import bkn_resolve_store_pkg::*;
 #(
     parameter int unsigned TILE_SLOT_COUNT = TILE_SLOTS,
-    parameter int unsigned SETTLE = 6,
+    parameter int unsigned SETTLE = 7,
     parameter int unsigned BEAT_DEPTH = 16,
     parameter int unsigned OUTSTANDING = 64
 ) (
@@ -169,7 +169,7 @@ module bkn_resolve_store
   end
 
   // Hold a finished slot back until its last blend write has landed: slot_done comes at least two
-  // clocks after the last retire beat, whose last word is written up to 5 + 3 clocks after the beat
+  // clocks after the last retire beat, whose last word is written up to 6 + 3 clocks after the beat
   // and is seen by reads of the following clock
   logic       [SETTLE-1:0] settle_valid_r;
   tile_slot_t [SETTLE-1:0] settle_slot_r;

@@ -403,7 +403,19 @@ module bkn_top
     status[STATUS_ABORTING_BIT] = aborting;
   end
 
-  assign unit_rst_n = i_rst_n && !abort_seq.clear;
+  // Clear the units from a register one clock after the phase, together with the units that take the
+  // phases through their own register (bin setup, dispatch and the memory port)
+  logic unit_clear_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      unit_clear_r <= 1'b0;
+    end else begin
+      unit_clear_r <= abort_seq.clear;
+    end
+  end
+
+  assign unit_rst_n = i_rst_n && !unit_clear_r;
 
   bkn_regs u_regs (
       .i_clk         (i_clk),

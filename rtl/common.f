@@ -5,6 +5,7 @@ rtl/common/bkn_ram_1r1w.sv
 rtl/common/bkn_ram_1r1w_mask.sv
 rtl/common/bkn_fifo.sv
 rtl/common/bkn_skid.sv
+rtl/common/bkn_abort_stage.sv
 rtl/common/bkn_arb_rr.sv
 rtl/common/bkn_arb_age.sv
 rtl/common/bkn_fp_add_align.sv

@@ -26,7 +26,7 @@ formal-%:
 	@FORMAL_TIMEOUT=$${FORMAL_TIMEOUT:-900} $(FORMAL_DIR)/run_proof.sh $* $(formal_$*_SBY)
 
 # Concurrent assertions of the proofs, run in Verilator with random legal stimulus
-FORMAL_QUAD_ORDER_FILES := -I$(FORMAL_DIR) rtl/bkn_pkg.sv rtl/common/bkn_ram_1r1w.sv rtl/common/bkn_arb_rr.sv rtl/common/bkn_skid.sv \
+FORMAL_QUAD_ORDER_FILES := -I$(FORMAL_DIR) rtl/bkn_pkg.sv rtl/common/bkn_ram_1r1w.sv rtl/common/bkn_arb_rr.sv rtl/common/bkn_skid.sv rtl/common/bkn_abort_stage.sv \
   rtl/bkn_quad_dispatch_pkg.sv rtl/bkn_quad_dispatch_lane.sv rtl/bkn_quad_dispatch.sv rtl/bkn_quad_order_pkg.sv \
   rtl/bkn_quad_order_park.sv rtl/bkn_quad_order_link.sv rtl/bkn_quad_order_lane.sv rtl/bkn_quad_order.sv $(FORMAL_DIR)/formal_ram_probe.sv $(FORMAL_DIR)/quad_order/formal_quad_order.sv \
   $(FORMAL_DIR)/quad_order/formal_quad_order_sva.sv $(FORMAL_DIR)/quad_order/tb_formal_quad_order.sv

@@ -51,10 +51,10 @@ module formal_quad_order
 
   // Bounds: the specification's retire latency, and the parked bound of the ordering model at CREDITS entries
   localparam int unsigned RETIRE_BOUND = 10;
-  localparam int unsigned BLEND_WRITE = 5;
+  localparam int unsigned BLEND_WRITE = 6;
   localparam int unsigned PARK_BOUND = RETURN_FRAME_CLOCKS * CREDITS + 6 + RETIRE_BOUND;
   localparam int unsigned AGE_WIDTH = $clog2(PARK_BOUND + 2);
-  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned QUEUE_DEPTH = 5;
   localparam int unsigned COUNT_WIDTH = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned LAST_BEAT_END = RETURN_FRAME_CLOCKS - RETURN_RESERVED_CLOCKS;
   localparam int unsigned HELD_WIDTH = $clog2(LANES * TAGS * MAX_TARGETS + CREDITS + 1);
@@ -594,9 +594,9 @@ module formal_quad_order
     end
   end
 
-  // Retire notices on their way to dispatch, which applies them four clocks late and frees their
+  // Retire notices on their way to dispatch, which applies them five clocks late and frees their
   // tags and credits then
-  localparam int unsigned NOTICE_DELAY = 4;
+  localparam int unsigned NOTICE_DELAY = 5;
 
   logic    [NOTICE_DELAY-1:0][LANES-1:0] notice_valid_r;
   retire_t [NOTICE_DELAY-1:0][LANES-1:0] notice_r;

@@ -1,4 +1,4 @@
-BIN_SETUP_FILES := rtl/bkn_pkg.sv rtl/common/bkn_fifo.sv rtl/bkn_bin_cross.sv rtl/bkn_bin_setup.sv \
+BIN_SETUP_FILES := rtl/bkn_pkg.sv rtl/common/bkn_fifo.sv rtl/common/bkn_abort_stage.sv rtl/bkn_bin_cross.sv rtl/bkn_bin_setup.sv \
   dv/unit/bin_setup/tb_bin_model_pkg.sv dv/unit/bin_setup/tb_bin_setup.sv
 
 UNIT_TESTS += bin_setup_directed

@@ -11,6 +11,7 @@ module tb_blend;
   localparam int WATCHDOG_CYCLES = 400_000;
   localparam int RAM_WORDS = COLOR_LANE_WORDS;
   localparam int LATENCY = 5;
+  localparam int WRITE_LATENCY = 6;
   localparam int PHASES = 3;
 
   logic     clk = 1'b0;
@@ -713,8 +714,8 @@ module tb_blend;
     if (r32f_blend && (r32f_samples == 0)) report_error("no blended R32F sample checked");
     if (((mode == "forward") || (mode == "landing")) && (forwarded == 0))
       report_error("no beat reused a position five clocks later");
-    if ((latency_min != LATENCY) || (latency_max != LATENCY))
-      report_error("latency differs from five clocks");
+    if ((latency_min != WRITE_LATENCY) || (latency_max != WRITE_LATENCY))
+      report_error($sformatf("latency differs from %0d clocks", WRITE_LATENCY));
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;

@@ -312,11 +312,27 @@ module tb_mem_port;
       .o_rlast           (rlast[1])
   );
 
+  // Requests wait in the port's input skid buffers, so the grant is the handshake behind them
+  logic     [READ_STREAMS-1:0] rd_grant_valid;
+  logic     [READ_STREAMS-1:0] rd_grant_ready;
+  mem_req_t [READ_STREAMS-1:0] rd_grant;
+  logic     [ WRITE_LANES-1:0] wr_grant_valid;
+  logic     [ WRITE_LANES-1:0] wr_grant_ready;
+  mem_wreq_t [WRITE_LANES-1:0] wr_grant;
+
+  assign rd_grant_valid = u_dut.rd_req_valid;
+  assign rd_grant_ready = u_dut.rd_req_ready;
+  assign rd_grant = u_dut.rd_req;
+  assign wr_grant_valid = u_dut.wr_req_valid;
+  assign wr_grant_ready = u_dut.wr_req_ready;
+  assign wr_grant = u_dut.wr_req;
+
   // Expected behaviour, written from the specification
   exp_request_t exp_ar[READ_STREAMS][2][$];
   exp_request_t exp_aw[WRITE_STREAMS][2][$];
   exp_beat_t exp_read[READ_STREAMS][$];
   write_t write_queue[WRITE_LANES][$];
+  write_t write_taken[WRITE_LANES][$];
   mem_wdata_t write_beats[WRITE_LANES][$];
   write_t write_outstanding[WRITE_STREAMS][int unsigned];
   bit word_busy[longint unsigned];
@@ -433,8 +449,10 @@ module tb_mem_port;
       end
       if (!clash) begin
         for (int l = 0; l < WRITE_LANES; l++) begin
-          if (lane_client(l) == client)
+          if (lane_client(l) == client) begin
             foreach (write_queue[l][i]) tag_used[write_queue[l][i].request.tag] = 1'b1;
+            foreach (write_taken[l][i]) tag_used[write_taken[l][i].request.tag] = 1'b1;
+          end
         end
         foreach (write_outstanding[client][t]) tag_used[t] = 1'b1;
         do tag = $urandom_range(255, 0); while (tag_used[tag]);
@@ -468,6 +486,7 @@ module tb_mem_port;
     end
     for (int l = 0; l < WRITE_LANES; l++) begin
       write_queue[l].delete();
+      write_taken[l].delete();
       write_beats[l].delete();
     end
     for (int c = 0; c < WRITE_STREAMS; c++) begin
@@ -484,7 +503,8 @@ module tb_mem_port;
     int unsigned count;
     count = exp_error.size();
     for (int s = 0; s < READ_STREAMS; s++) count += exp_read[s].size();
-    for (int l = 0; l < WRITE_LANES; l++) count += write_queue[l].size() + write_beats[l].size();
+    for (int l = 0; l < WRITE_LANES; l++)
+      count += write_queue[l].size() + write_taken[l].size() + write_beats[l].size();
     for (int c = 0; c < WRITE_STREAMS; c++) count += write_outstanding[c].size();
     return count;
   endfunction
@@ -562,18 +582,18 @@ module tb_mem_port;
 
       // Read clients
       for (int s = 0; s < READ_STREAMS; s++) begin
-        if (rd_req_valid[s] && rd_req_ready[s]) begin
+        if (rd_grant_valid[s] && rd_grant_ready[s]) begin
           exp_request_t expect_request;
-          expect_request.addr = rd_req[s].addr;
-          expect_request.beats_m1 = rd_req[s].beats_m1;
+          expect_request.addr = rd_grant[s].addr;
+          expect_request.beats_m1 = rd_grant[s].beats_m1;
           expect_request.id = axi_id_t'(s);
           expect_request.qos = expected_qos(s);
-          exp_ar[s][rd_req[s].addr[8]].push_back(expect_request);
-          for (int b = 0; b <= int'(rd_req[s].beats_m1); b++) begin
+          exp_ar[s][rd_grant[s].addr[8]].push_back(expect_request);
+          for (int b = 0; b <= int'(rd_grant[s].beats_m1); b++) begin
             exp_beat_t beat;
-            beat.addr   = rd_req[s].addr + addr_t'(32 * b);
-            beat.last   = (b == int'(rd_req[s].beats_m1));
-            beat.error  = error_resp(rd_req[s].addr, error_one_in) [1];
+            beat.addr   = rd_grant[s].addr + addr_t'(32 * b);
+            beat.last   = (b == int'(rd_grant[s].beats_m1));
+            beat.error  = error_resp(rd_grant[s].addr, error_one_in) [1];
             beat.issued = (b == 0) ? cycle : -1;
             exp_read[s].push_back(beat);
           end
@@ -583,10 +603,10 @@ module tb_mem_port;
           if (others_granted[s] > others_granted_max[s]) others_granted_max[s] = others_granted[s];
           others_granted[s] = 0;
           for (int o = 0; o < READ_STREAMS; o++) begin
-            if (o != s && rd_req_valid[o] && !rd_req_ready[o] && rd_req[o].addr[8] == rd_req[s].addr[8])
+            if (o != s && rd_grant_valid[o] && !rd_grant_ready[o] && rd_grant[o].addr[8] == rd_grant[s].addr[8])
               others_granted[o]++;
           end
-        end else if (rd_req_valid[s]) begin
+        end else if (rd_grant_valid[s]) begin
           wait_now[s]++;
           wait_cycles[s]++;
         end
@@ -637,10 +657,11 @@ module tb_mem_port;
       for (int l = 0; l < WRITE_LANES; l++) begin
         int unsigned c;
         c = lane_client(l);
-        if (wr_req_valid[l] && wr_req_ready[l]) begin
+        if (wr_req_valid[l] && wr_req_ready[l]) write_taken[l].push_back(write_queue[l].pop_front());
+        if (wr_grant_valid[l] && wr_grant_ready[l]) begin
           write_t write;
           exp_request_t expect_request;
-          write = write_queue[l].pop_front();
+          write = write_taken[l].pop_front();
           expect_request.addr = write.request.addr;
           expect_request.beats_m1 = write.request.beats_m1;
           expect_request.id = (c == 1) ? AXI_ID_STORE : (write.request.urgent ? AXI_ID_FLUSH : AXI_ID_BIN);
@@ -651,14 +672,14 @@ module tb_mem_port;
           if (c == 1) begin
             int unsigned m;
             m = int'(write.request.addr[8]);
-            if (wr_req_valid[m] && wr_req[m].urgent) begin
+            if (wr_grant_valid[m] && wr_grant[m].urgent) begin
               if (!write.request.urgent)
                 fail($sformatf("manager %0d: store burst granted while a flush write waits", m));
               else if (first_places[m] >= 2)
                 fail($sformatf("manager %0d: first store burst granted beside a flush with %0d kept places taken",
                                m, first_places[m]));
               if (write.request.urgent) firsts_beside_flush++;
-            end else if (strip_binning && wr_req_valid[m] && !write.request.urgent) begin
+            end else if (strip_binning && wr_grant_valid[m] && !write.request.urgent) begin
               fail($sformatf("manager %0d: older store burst granted while a list write waits in strip binning", m));
             end else if (pending_flush(m)) begin
               stores_beside_flush++;
@@ -671,7 +692,7 @@ module tb_mem_port;
           write_bursts[l]++;
           if (wait_now[3+c] > wait_max[3+c]) wait_max[3+c] = wait_now[3+c];
           wait_now[3+c] = 0;
-        end else if (wr_req_valid[l]) begin
+        end else if (wr_grant_valid[l]) begin
           wait_now[3+c]++;
           wait_cycles[3+c]++;
         end

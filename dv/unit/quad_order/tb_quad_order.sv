@@ -1632,6 +1632,9 @@ module tb_quad_order;
         cancelling = 1'b0;
         @(posedge i_clk);
         cycle++;
+        // Dispatch takes the phases through a register, so its clear comes one clock later
+        @(posedge i_clk);
+        cycle++;
         if (u_dispatch.credits_r != $bits(u_dispatch.credits_r)'(PARK_CREDITS)) fail("credits not returned by the clear");
         for (int lane = 0; lane < LANES; lane++) begin
           if (u_order.lane_parked[lane] != '0) fail($sformatf("lane %0d parking not empty after the clear", lane));

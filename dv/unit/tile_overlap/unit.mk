@@ -18,6 +18,6 @@ tile_overlap_rate_ARGS  := +seed_name=overlap_small_triangles +mode=rate
 
 UNIT_TESTS += tile_overlap_chain
 tile_overlap_chain_TOP   := tb_bin_chain
-tile_overlap_chain_FILES := rtl/bkn_pkg.sv rtl/common/bkn_fifo.sv rtl/bkn_bin_cross.sv rtl/bkn_bin_setup.sv \
+tile_overlap_chain_FILES := rtl/bkn_pkg.sv rtl/common/bkn_fifo.sv rtl/common/bkn_abort_stage.sv rtl/bkn_bin_cross.sv rtl/bkn_bin_setup.sv \
   rtl/bkn_tile_overlap.sv dv/unit/bin_setup/tb_bin_model_pkg.sv dv/unit/tile_overlap/tb_bin_chain.sv
 tile_overlap_chain_ARGS  := +seed_name=chain_frames_and_strips
