@@ -168,7 +168,7 @@ The environment follows the specification. The rasterizer hands out primitive to
    * - Property
      - Assertions
    * - Dispatch meets the issue assumptions of the lane proof
-     - ``a_issue_after_walk``, ``a_issue_ticket``, ``a_issue_interval``, ``a_dispatch_tag_free``, ``a_dispatch_quad``. ``a_issue_predecessor``: a quad with credits names the last quad issued at its position, and that tag is either retired and not handed out again or still at the position. ``a_unparked_first``, ``a_unparked_written``: a quad without credits finds no earlier quad pending, and its predecessor's retire notice is at least 5 clocks old, after blend's last write of it.
+     - ``a_issue_after_walk``, ``a_issue_ticket``, ``a_issue_interval``, ``a_dispatch_tag_free``, ``a_dispatch_quad``. ``a_issue_predecessor``: a quad with credits names the last quad issued at its position, and that tag is either retired and not handed out again or still at the position. ``a_unparked_first``, ``a_unparked_written``: a quad without credits finds no earlier quad pending, and its predecessor's retire notice is at least 6 clocks old, after blend's last write of it.
    * - Dispatch forwards the accepted quads in order
      - ``a_dispatch_expected``, ``a_issue_with_quad``, ``a_issue_fields``
    * - Tags and credits are conserved

@@ -235,34 +235,42 @@ not comparable with those of the earlier tables.
 Unit                   Cells    Macros  Area     Slack    Failing  Worst path                                                      Between  Time
                                                                                                                                    flops
 =====================  =======  ======  =======  =======  =======  ==============================================================  =======  ====
-``bkn_cmdq_abort``     85       0       10       +1377.0  0        ``i_quad_valid[2]`` to ``settle_r[0]``                          +2802.4  94
-``bkn_cmdq``           29,767   0       3,802    -88.3    1        ``i_abort[1]`` to ``o_status[3]``                               +1944.4  501
+``bkn_cmdq_abort``     89       0       11       +1387.3  0        ``i_fetch_quiet`` to ``settle_r[4]``                            +2813.6  28
+``bkn_cmdq``           29,996   0       3,799    +872.2   0        ``i_ring_base[8]`` to ``desc_addr_r[38]``                       +1914.0  129
 ``bkn_bin_setup``      46,026   0       6,321    +836.2   0        ``i_bin_pass[1188]`` to ``clip_y1_r[14]``                       +2081.8  463
 ``bkn_tile_sched``     20,334   8       4,844    -785.8   9        ``i_rnd_valid[0]`` to ``o_slot_done[1]``                        +1639.7  218
 ``bkn_tile_load``      27,603   0       3,127    -438.5   3,085    ``i_load_rd_data[152]`` to ``o_load_color_wr_data[950]``        +1582.1  1695
-``bkn_mem_port``       56,995   60      13,861   -1298.9  129      ``i_bin_wr_req[8]`` to ``o_store_wr_req_ready[1]``              +1424.8  533
-``bkn_quad_dispatch``  90,407   56      26,790   -1736.1  2,505    ``i_abort[0]`` to ``o_zs_quad_ready[0]``                        +112.7   365
+``bkn_mem_port``       73,097   60      16,120   +113.5   0        ``i_strip_binning`` to ``u_write.store_beats_r[7]``             +1308.4  438
+``bkn_quad_dispatch``  92,433   56      27,098   -141.1   5        ``i_prim_ready`` to ``o_prim_token_ready``                      +198.6   481
 ``bkn_depth_sum``      16,098   0       1,781    -826.5   65       ``i_dy[14]`` to ``sticky_any_r``                                +1067.3  370
 ``bkn_tri_setup``      161,147  13      21,935   +581.6   0        ``u_scale_delay.o_data[90]`` to ``u_plane_c.sticky_any_r``      +581.6   685
 ``bkn_zs_late``        179,182  5       22,605   +302.0   0        ``g_unit[2].u_sum`` result to ``o_hiz_update[529]``             +430.2   872
 ``bkn_zs_lane``        100,520  2       13,435   -785.4   33       ``i_zs_stencil_rd_data[197]`` to ``o_hiz_update[529]``          +1582.6  1896
 ``bkn_zs``             10,891   8       145,027  -813.7   2,120    ``i_zs_stencil_rd_data[453]`` to ``o_hiz_update[1073]``         +1596.3  51
-``bkn_blend_pixel``    33,061   0       3,595    -611.7   128      ``i_color_equation[2]`` to ``encode_value_r[13]``               +963.7   403
-``bkn_blend_f32``      20,021   0       2,247    -182.7   36       ``u_sum.sum_r[16]`` to ``o_result[10]``                         +349.0   423
-``bkn_blend``          445,091  4       50,226   -1015.6  328      ``i_retire_beat_valid`` to ``o_color_rd_addr[8]``               +270.9   1579
+``bkn_blend_pixel``    33,061   0       3,595    -611.7   128      ``i_color_equation[2]`` to ``encode_value_r[13]``               +963.7   668
+``bkn_blend_f32``      20,021   0       2,247    -182.7   36       ``u_sum.sum_r[16]`` to ``o_result[10]``                         +349.0   454
+``bkn_blend``          445,953  4       50,375   -254.1   271      ``g_pixel[3].u_wide`` ``u_sum.sum_r[16]`` to                    +260.0   1809
+                                                                   ``o_color_wr_data[102]``
 =====================  =======  ======  =======  =======  =======  ==============================================================  =======  ====
 
 ``bkn_depth_sum`` fails alone only from its input ports. Inside ``bkn_raster``
 and ``bkn_zs_late`` its inputs come from flops of the unit, and the linked
 timing of those units covers its instances in context. ``bkn_blend_pixel``
-and ``bkn_blend_f32`` fail alone for the same reason, from equation inputs
-that come from blend's stage registers and into a result that blend
-registers.
+fails alone for the same reason, from equation inputs that come from blend's
+stage registers. ``bkn_blend_f32`` fails alone from its sum register through
+the rounding into its result, and blend drives that result to the tile
+buffer's write data without a register, so the path fails in blend as well.
 
-The wrappers of ``bkn_quad_dispatch``, ``bkn_zs_lane``, ``bkn_zs_late`` and
-``bkn_tri_setup`` were stopped from outside while Yosys was still running.
-Yosys finished and wrote the netlist, and the timing was then run by
-``syn/synth.sh``, so Time gives the timing step alone for these units.
+The wrappers of ``bkn_zs_lane``, ``bkn_zs_late`` and ``bkn_tri_setup`` were
+stopped from outside while Yosys was still running. Yosys finished and wrote
+the netlist, and the timing was then run by ``syn/synth.sh``, so Time gives
+the timing step alone for these units. The same holds for
+``bkn_quad_dispatch``, whose Yosys run (21 minutes) reached the wall-clock
+limit of 25 minutes after it had written the netlist. The rows of
+``bkn_cmdq_abort``, ``bkn_cmdq``, ``bkn_quad_dispatch``, ``bkn_mem_port`` and
+the three blend modules come from the runs after the changes listed below.
+``bkn_bin_setup`` was not run again after its abort register moved into
+``bkn_abort_stage``, which holds the same two flops.
 
 Three units of this area still fail:
 
@@ -273,18 +281,25 @@ Three units of this area still fail:
   early and the late lane together, so that they keep their order and never
   meet in one clock, and lets hierarchical Z count its four clocks from the
   registered report.
-* ``bkn_blend`` (-1015.6, 328 endpoints, its first run at half the period).
-  The colour word is read in the clock in which the retire beat arrives, so
-  the beat input reaches the read address output in one clock. Registering
-  the beat moves the colour write, and with it the late lane's survivors, one
-  clock later, so a quad reaches the tile buffer one clock later (9 of the
-  specification's 10 cycles for an early quad, 10 for a late 4x quad), and the
-  rules of the order unit and the store that count from the colour write must
-  be checked again. This change was not made.
-* ``bkn_cmdq`` (-683.6 before, -88.3 now, one endpoint, second run).
-  STATUS.ABORTING is the OR of the two abort phases straight from the port. It needs a register
-  of its own in ``bkn_cmdq_abort``, set with the phase, so that it does not
-  lag ABORT_DONE.
+* ``bkn_blend`` (-1015.6 before, -254.1 now, 271 endpoints, second run).
+  The paths from the retire beat and the survivors are gone. What fails now
+  is the R32F path from the sum register of ``bkn_blend_f32`` through its
+  rounding and the write data selection to ``o_color_wr_data``. A register
+  on the write data would cost a clock that a 4x quad does not have (it
+  reaches the tile buffer in 10 of the specification's 10 cycles in
+  ``make test-top_retire_latency``), so the
+  change it needs moves the rounding ahead of that register inside
+  ``bkn_blend_f32``, whose stages have 349 ps to spare between flops.
+* ``bkn_quad_dispatch`` (-1736.1 before, -141.1 now, 5 endpoints, second
+  run). What fails are two paths of three or four cells from an input port
+  straight to an output port. ``i_prim_ready`` reaches ``o_prim_token_ready``,
+  because a token is taken in the clock in which the planes register empties.
+  ``i_quad_ready`` reaches ``o_issue_valid``, because the order unit learns a
+  quad at its handshake with the shader array. The first needs the planes
+  output to hold two tokens, with a quad waiting while its planes are in
+  either, and the second needs the order unit to take the issue notice one
+  clock after the handshake, which is also the clock of the quad's earliest
+  return.
 
 ``bkn_zs`` was timed as described under Kept modules, against the models of
 ``bkn_zs_lane`` and ``bkn_zs_late`` (``syn/synth.sh bkn_zs``). Its cells
@@ -302,8 +317,8 @@ period already used. Each was registered or moved one stage in the RTL:
 =====================  ======================================================  ============================================================
 Unit                   Path that failed                                        Change
 =====================  ======================================================  ============================================================
-``bkn_bin_setup``      ``i_abort`` to ``o_bin_pass_end`` and                   ``abort_t`` is taken through a register, so bin setup drops
-                       ``o_bin_tri_valid`` (-255.8)                            and clears one clock after the other units
+``bkn_bin_setup``      ``i_abort`` to ``o_bin_pass_end`` and                   ``abort_t`` is taken through ``bkn_abort_stage``, so bin
+                       ``o_bin_tri_valid`` (-255.8)                            setup drops and clears one clock after the phase
 ``bkn_tri_setup``      ``i_pair`` into the first adder of the depth plane      The accepted pair is registered before setup starts, and the
                        (-348.4)                                                output buffers hold one more pair (24)
 ``bkn_zs_lane``        ``i_layout`` and the slot ready and grants to           The raise is registered, and quads enter through a
@@ -312,7 +327,28 @@ Unit                   Path that failed                                        C
                                                                                beat, from the first stage, and the test keeps its clock
 ``bkn_cmdq``           ``i_ring_base`` to ``o_cmd_rd_req`` (-683.6)            The descriptor address is formed in a register one clock
                                                                                ahead of the request
+``bkn_cmdq``           ``i_abort`` to ``o_status[3]`` (-88.3)                  STATUS.ABORTING comes from a flop of ``bkn_cmdq_abort`` that
+                                                                               moves with the phase, and ``bkn_top`` puts it into STATUS
+``bkn_quad_dispatch``  ``i_abort`` to ``o_zs_quad_ready`` (-1736.1), to the    ``abort_t`` through ``bkn_abort_stage``, quads enter each
+                       parking and stall counter pulses, and into the          lane through a ``bkn_skid`` buffer whose output register is
+                       credit count (-556.9)                                   the input stage, and the counter pulses are registered
+``bkn_mem_port``       A request valid to the readies of the other requests    ``abort_t`` through ``bkn_abort_stage``, and a ``bkn_skid``
+                       (-1298.9 to -1134.9), ``i_abort`` to the write data     buffer on every request and write data input. The issued
+                       readies and read data valids (-1181.4 to -174.2),       pulse has been removed from the port since that run. Then
+                       ``i_m1_axi_awready`` to ``o_bin_wr_issued`` (-99.6),    ``i_qos_override`` into the grant (-58.2, 31 endpoints), so
+                       and in the next run                                     each stream's QoS choice is registered
+``bkn_blend``          ``i_retire_beat_valid`` to ``o_color_rd_addr``          The beat and the survivors are registered at the input, so
+                       (-1015.6), ``i_survivors`` to ``o_color_wr_en`` and     the colour word is read one clock after the beat and written
+                       ``o_color_wr_mask`` (-428.1)                            six clocks after it
 =====================  ======================================================  ============================================================
+
+The abort phases already leave ``bkn_cmdq_abort`` from flops, so one more
+register in ``bkn_top`` would shorten no real path, and a unit timed alone
+would still see half the period used on ``i_abort``. Bin setup, dispatch and
+the memory port therefore take the phases through their own instance of
+``bkn_abort_stage`` (``rtl/common``). The other cleared units take their reset
+from one register of ``clear`` in ``bkn_top``, so that every cleared unit
+except the order unit leaves the clear in the same clock.
 
 The failing paths of the other units are port to port as well, and need the
 same kind of change in their RTL:
@@ -324,15 +360,8 @@ Unit                   Failing paths                                           C
                        (-785.8 to -336.5), ``i_domain`` to ``o_domain_ready``  a registered store end pulse
                        (-176.1), ``i_store_job_ready`` to
                        ``o_store_end_valid`` (-53.9)
-``bkn_mem_port``       A request valid to the readies of the other requests    A ``bkn_skid`` buffer on each request input, ``abort_t``
-                       (-1298.9 to -1134.9), ``i_abort`` to the write data     through a register, and a registered issued pulse
-                       readies and read data valids (-1181.4 to -174.2),
-                       ``i_m1_axi_awready`` to ``o_bin_wr_issued`` (-99.6)
 ``bkn_tile_load``      ``i_load_rd_data`` to the colour and depth write data   The unpacked beat registered before the tile buffer write
                        of the tile buffer (-438.5, 3,085 endpoints)            port
-``bkn_quad_dispatch``  ``i_abort`` to ``o_zs_quad_ready`` (-1736.1), to the    ``abort_t`` through a register at the unit input, and
-                       parking and stall counter pulses, and into the          registered counter pulses
-                       credit count (-556.9)
 =====================  ======================================================  ============================================================
 
 The following units were not synthesized on this revision, and their last

@@ -91,7 +91,7 @@ Memory clients
 
 Read clients (``cmd``, ``list``, ``load``) have ``o_<client>_rd_req_valid``, ``i_<client>_rd_req_ready``, ``o_<client>_rd_req`` (``mem_req_t``) and the data channel ``i_<client>_rd_data_valid``, ``o_<client>_rd_data_ready``, ``i_<client>_rd_data`` (``mem_rdata_t``). Data returns in request order, one beat per clock at most, with ``last`` on each burst's final beat. Write clients (``bin``, ``store``) have the request channel (``mem_wreq_t``), the data channel ``o_<client>_wr_data_*`` (``mem_wdata_t``) in request order, and the pulse ``i_<client>_wr_ack_valid`` with ``i_<client>_wr_ack_tag``, one per acknowledged burst, in any order. A request must not cross a 256-byte boundary or exceed eight beats. The ``bin`` client has two request and data channels, element ``m`` carrying only bursts whose address bit 8 is ``m`` (the bursts of manager ``m``), each in request order, so that binning can write two beats per clock. Its acknowledgements stay one channel. The ``store`` client also has two request and data channels, one per store engine, each carrying bursts for either manager in its own request order. Its acknowledgements are one channel too. The ``urgent`` flag of a waiting ``bin`` request can rise when the strip of the write ends, and the port takes the stream (binning or flush) from the flag at the handshake. The other request fields are held until the handshake. On a ``store`` request ``urgent`` marks the first burst of a newly finished tile. The list writer drives ``o_strip_binning`` into the port while a strip-binning pass is in it.
 
-A write place of a manager is taken at the grant, one clock before AWVALID, and is free again in the clock of the burst's B handshake, so the next grant can use it at once. The first W beat of a burst moves in the clock of its AW handshake when no earlier burst of that manager is still sending data. These are the earliest times that the specification's Binning rate allows.
+Every request and write data channel enters the port through a ``bkn_skid`` buffer, so each ready is a register and no client's valid reaches the arbitration of another in its clock. A request is granted at the earliest in the clock after its handshake. The abort phases and each stream's QoS choice reach the arbitration through registers, so a write of the QOS register applies one clock later. A write place of a manager is taken at the grant, one clock before AWVALID, and is free again in the clock of the burst's B handshake, so the next grant can use it at once. The first W beat of a burst moves in the clock of its AW handshake when no earlier burst of that manager is still sending data. These are the earliest times that the specification's Binning rate allows.
 
 Each manager counts its store W beats from grant to data (``STORE_LEAD_BEATS``, 8), its store places and its first-burst places from grant to the registered B response (``STRIP_STORE_PLACES``, 12, and ``FLUSH_FIRST_PLACES``, 2). The specification's store rules are masks on the store lanes' requests, and a first store burst is given the highest arbitration level. Without the lead in beats the store addresses would run ahead of their data by as many bursts as there are write places, and the first burst of a newly finished tile would wait behind all of them. The counts look at store bursts alone, so binning and flush writes never wait for them. In strip binning a waiting request on a ``bin`` channel masks the older store bursts of its manager as a flush write does, because a write-back forced by the dirty-line cap stalls the update stage until it is launched.
 
@@ -173,7 +173,7 @@ The late lane holds the ports in the clock of its read (clock 1) and in clock 3,
 
 The pending count stays per position, whatever the masks of the quads. An early quad is therefore demoted behind every pending late quad at its position, also one that shares none of its samples, and the count falls once per late quad in whatever order the quads of the position retire. Late quads of one position with disjoint masks report on ``hiz_update`` in consecutive beat clocks, each with its own samples.
 
-A late 4x quad has two depth words, one for pixels 0 and 1 and one for pixels 2 and 3. The late lane tests the first word in the beat's own clock and the second one clock later, each through the table above, which the quad's interval of two leaves free. Blend's first colour word meets the first half's survivors and its later words meet the whole quad's, one clock behind. The kept mask is written from the second half, so a late 4x quad reaches the tile buffer 9 clocks after its return.
+A late 4x quad has two depth words, one for pixels 0 and 1 and one for pixels 2 and 3. The late lane tests the first word in the beat's own clock and the second one clock later, each through the table above, which the quad's interval of two leaves free. Blend's first colour word meets the first half's survivors and its later words meet the whole quad's, one clock behind. The kept mask is written from the second half, so a late 4x quad reaches the tile buffer 10 clocks after its return.
 
 Hierarchical Z
 --------------
@@ -228,11 +228,11 @@ Unit                         While ``cancel`` is high
 ``bkn_quad_order``           Takes every return and retires its quads as usual, but sends no beat to blend
 ===========================  ==========================================================================================
 
-A tile store burst can only start at a grant of the memory port, which follows the trigger by at most four clocks, so no tile store AWVALID rises later than 8 clocks after the trigger. Loads, list reads and binning writes that are waiting at the port stay waiting, and a finished tile is never stored.
+A tile store burst can only start at a grant of the memory port, which follows the trigger by at most five clocks, so no tile store AWVALID rises later than 8 clocks after the trigger. Loads, list reads and binning writes that are waiting at the port stay waiting, and a finished tile is never stored.
 
 The sequencer moves to the second phase once the command queue has no descriptor read open, both managers have no transaction outstanding, no quad or planes valid is up and the order unit is quiet, and all of this has held for 16 clocks. The order unit's ``o_quiet`` stands for the quads in the shader array: it is high while the shader array owes no beat and the unit's intake holds none, counted from the dispatch handshake, which also writes the quad into the order unit.
 
-In the second phase ``clear`` is high for one clock and acts as a synchronous reset of every unit except the register block, the command queue and the input buffer and pass state of bin setup. Bin setup takes ``abort_t`` through a register, so it starts dropping and clears its stages one clock after the other units. The tile overlap unit may take one item from it in the clock of ``clear``, and that item is reset with the tile overlap unit. Every pool pointer, tile slot, tag, primitive slot, credit, ticket and late-Z count therefore returns to its reset value, and the units that clear a table by a walk after reset (dispatch, order and the list writer's tail table) walk again and hold their inputs until done, as after ``i_rst_n``. In the same clock the command queue frees both rendering copies and reports the cancelled passes (the rendering copies that were valid and the fetches consumed during ``cancel``) to ABORT_COUNT, and ABORT_DONE is raised in the next clock. Bin setup keeps dropping the stream up to the TLAST of each cancelled pass, so a descriptor fetched after the abort binds to the right beats.
+In the second phase ``clear`` is high for one clock and acts as a synchronous reset of every unit except the register block, the command queue and the input buffer and pass state of bin setup. Bin setup, dispatch and the memory port take ``abort_t`` through a ``bkn_abort_stage`` register, so they see both phases one clock after the command queue and the order unit. The reset of the other cleared units comes from a register of ``clear`` in ``bkn_top``, so every cleared unit except the order unit is reset in the clock after ``clear``, together with its neighbours. Every pool pointer, tile slot, tag, primitive slot, credit, ticket and late-Z count therefore returns to its reset value, and the units that clear a table by a walk after reset (dispatch, order and the list writer's tail table) walk again and hold their inputs until done, as after ``i_rst_n``. In the same clock the command queue frees both rendering copies and reports the cancelled passes (the rendering copies that were valid and the fetches consumed during ``cancel``) to ABORT_COUNT, and ABORT_DONE is raised in the next clock. Bin setup keeps dropping the stream up to the TLAST of each cancelled pass, so a descriptor fetched after the abort binds to the right beats.
 
 A return beat that breaks a timing rule of the return channel goes through the order unit with an empty mask, so it writes nothing and its quad retires. A beat dropped for its tag or target order ends its quad when ``last`` is set. Either way the abort that the beat starts finds every returned quad accounted for.
 
@@ -248,7 +248,7 @@ Quad dispatch and parking
 
 Each dispatch lane reads one word per quad position from its issue table: the next issue ticket, the union of the masks of the quads issued there since the position last drained, the tag of the last ordered (free or dependent) quad, and the count of independent quads issued after that one. A quad whose issue ticket equals dispatch's copy of the retire ticket is free, and its mask starts the union. A quad whose mask misses the union and whose ticket is at most 16 after the copy is independent. Any other quad is dependent: it asks the shared pool for one credit per target and leaves only with them. The pool grants lanes in a rotating order. When the lane at the head of that order is short, no lane is granted in that clock, so the credits it waits for collect in the pool. The issue record carries ``parked`` (dependent), ``independent``, the last ordered quad's tag as predecessor, and ``linked``, which is set when that quad is still pending in dispatch's view, so that its tag has not been handed out again.
 
-The lane's output register is a ``bkn_skid`` buffer, so the shader array's ready reaches only the buffer's output stage and the ticket lookup never waits for it. The primitive reference counts take each accepted quad one clock after dispatch takes it. A slot is reused only once every lane has closed its token, which a quad of a later token shows no earlier than that count.
+The lane's output register is a ``bkn_skid`` buffer, so the shader array's ready reaches only the buffer's output stage and the ticket lookup never waits for it. Quads from the depth unit also enter through a ``bkn_skid`` buffer, whose output register is the lane's input stage, so the ready to the depth unit is a register and no longer waits for the credit grant. The parking and credit stall counts for the register block leave from registers. The primitive reference counts take each accepted quad one clock after dispatch takes it. A slot is reused only once every lane has closed its token, which a quad of a later token shows no earlier than that count.
 
 In the order unit each lane keeps a retire state per position: the retire ticket, a bitmap of the 16 tickets after it whose quads have retired early, and one waiting dependent quad (tag and ticket). The state is read in the clock before the retire decision, for the returned beat of the intake or for the parked beat that is picked, and written by the retire stage, with the writes of both clocks forwarded. When a quad's last beat enters the retire stage in its turn, the retire ticket passes it and the run of set bits after it in the same clock, and the bitmap shifts. An independent quad that retires ahead of its turn sets its bit. A dependent quad links behind its predecessor (the last ordered quad) when that quad has not reached the retire decision at the issue. When the predecessor retires and the ticket lands on the linked quad, it is woken at once; otherwise the link moves into the position's waiting entry and the retire that later lands the ticket on it wakes it. A dependent quad issued without a link reads a copy of the retire tickets at its issue. In the next clock it either holds the ticket already, is reached by the retire of that clock, or is registered in a table written only at issue, whose entry is valid while the quad's own flag is set and its position matches. A wake splices the quad's parked beats onto the ready list and starts its early credit check. Every lane keeps its own parking storage:
 
@@ -265,9 +265,9 @@ Quad flags               256 tags   Successor link (tag and ticket), credits, re
 Ready list               1          Head, tail and count of the lane's ready parked beats, oldest first
 =======================  =========  ===========================================================================
 
-A returned beat reads its tag entry in the clock after its return and the position's retire state in the clock after that. A beat of a free or independent quad goes straight to the retire stage. A beat of a dependent quad goes straight when its quad holds the ticket and has no beat parked. Otherwise it is written into a free entry and appended to the ready list if its quad holds the ticket, or to its quad's own list if not. Parked beats leave from the head of the ready list through a one-clock read of the parking RAM, so a pick is made only for a clock whose beat slot (the clock before the pick) carries no return and no running interval. A beat longer than one clock is picked only for a slot in the reserved clocks of a frame from which its interval ends with the frame. Blend forwards a stored word only from the write of the clock in which it reads it, so beats of one position and target whose samples meet must enter blend at least five clocks apart. The order unit keeps the keys (position and target) and masks of the last four beats that entered the retire stage. A returned beat of a dependent quad whose dispatched mask meets one of them too closely is parked as a ready beat, and a pick whose head meets one waits. Free and independent quads never meet this case: dispatch applies each retire notice 4 clocks after the order unit sends it, and a quad leaves dispatch at the earliest 2 clocks after the notice is applied, so a free quad is handed out after its predecessor's last colour write (5 clocks after the retire beat), and an independent quad's samples miss those of every quad that can still be in blend. The delay also holds the tag, the credits and the primitive reference 4 clocks longer. The return path takes 3 clocks from the return to the retire beat (``o_retire_beat``).
+A returned beat reads its tag entry in the clock after its return and the position's retire state in the clock after that. A beat of a free or independent quad goes straight to the retire stage. A beat of a dependent quad goes straight when its quad holds the ticket and has no beat parked. Otherwise it is written into a free entry and appended to the ready list if its quad holds the ticket, or to its quad's own list if not. Parked beats leave from the head of the ready list through a one-clock read of the parking RAM, so a pick is made only for a clock whose beat slot (the clock before the pick) carries no return and no running interval. A beat longer than one clock is picked only for a slot in the reserved clocks of a frame from which its interval ends with the frame. Blend forwards a stored word only from the write of the clock in which it reads it, so beats of one position and target whose samples meet must enter blend at least five clocks apart. The order unit keeps the keys (position and target) and masks of the last four beats that entered the retire stage. A returned beat of a dependent quad whose dispatched mask meets one of them too closely is parked as a ready beat, and a pick whose head meets one waits. Free and independent quads never meet this case: dispatch applies each retire notice 5 clocks after the order unit sends it, and a quad leaves dispatch at the earliest 2 clocks after the notice is applied, so a free quad is handed out after its predecessor's last colour write (6 clocks after the retire beat), and an independent quad's samples miss those of every quad that can still be in blend. The delay also holds the tag, the credits and the primitive reference 5 clocks longer. The return path takes 3 clocks from the return to the retire beat (``o_retire_beat``).
 
-A dependent quad gives its credits back early when it can no longer park. Let T be the later of its issue and the clock in which the retire ticket reaches it. The check runs in clock T + 2: a wake queues it from the wake's clock, and a quad found holding the ticket one clock after its issue joins the check's second stage. Its beats go straight to retire from then on unless one of them arrived by clock T + 1: such a beat meets the spacing behind the last beat before it, or holds no ticket yet. A per-tag flag records every beat that reaches the intake, and the check also looks at the beat in the intake stage of clock T + 2. If neither shows a beat, the credits go to dispatch on ``credit_return`` and a second per-tag flag zeroes the credits of the quad's retire notice. Two checks can end in a clock, so the count can reach 8 per lane. Dispatch adds the count to its pool in the next clock, without the 4-clock delay of the retire notices, because a credit does not guard a position.
+A dependent quad gives its credits back early when it can no longer park. Let T be the later of its issue and the clock in which the retire ticket reaches it. The check runs in clock T + 2: a wake queues it from the wake's clock, and a quad found holding the ticket one clock after its issue joins the check's second stage. Its beats go straight to retire from then on unless one of them arrived by clock T + 1: such a beat meets the spacing behind the last beat before it, or holds no ticket yet. A per-tag flag records every beat that reaches the intake, and the check also looks at the beat in the intake stage of clock T + 2. If neither shows a beat, the credits go to dispatch on ``credit_return`` and a second per-tag flag zeroes the credits of the quad's retire notice. Two checks can end in a clock, so the count can reach 8 per lane. Dispatch adds the count to its pool in the next clock, without the 5-clock delay of the retire notices, because a credit does not guard a position.
 
 The spacing delays a ready parked beat only behind an earlier beat of its position whose samples meet its own, and such a beat entered the retire stage no later than the clock in which the ready beat's quad was reached by the retire ticket. Later quads of the position whose samples meet it are dependent and retire after it. A pick is therefore free of the spacing from 3 clocks after that, and every beat ahead of it in the ready list is too, because it became ready earlier. The window argument of the ordering model then holds from that clock, which gives the specification's 64 x (p + 1) + 6 clocks. The unit tests measure every ready parked beat against it, counting the beats without samples that leave no retire beat.
 
@@ -291,7 +291,7 @@ A depth or stencil bank is one RAM and a mirror of it. Every write goes to both,
 Blend
 -----
 
-Each lane's blend reads a colour word in the clock in which a retire beat, or the next word of a beat, enters, and writes it five clocks later. RGBA8, RGB10A2 and RGBA16F samples are blended in FP16 by ``bkn_blend_pixel``, eight slots per word. R32F samples are blended beside them by ``bkn_blend_f32`` with the same five clocks, so the write clock never depends on the format. Only red is computed, because alpha is not stored. Its factors take the source alpha from the upper word of the shader colour, 1.0 as the destination alpha, and the constant's red and alpha as FP32 from the state record, and the colour factors and equation apply.
+Each lane's blend takes the retire beat and the late lane's survivors through registers, so that the read address and the write mask start at flops. It reads a colour word in the clock after a retire beat arrives, or in the clock of the next word of a beat, and writes it five clocks later, six clocks after the beat. RGBA8, RGB10A2 and RGBA16F samples are blended in FP16 by ``bkn_blend_pixel``, eight slots per word. R32F samples are blended beside them by ``bkn_blend_f32`` with the same five clocks, so the write clock never depends on the format. Only red is computed, because alpha is not stored. Its factors take the source alpha from the upper word of the shader colour, 1.0 as the destination alpha, and the constant's red and alpha as FP32 from the state record, and the colour factors and equation apply.
 
 The FP32 path uses the shared add and multiply halves, one half per clock:
 
@@ -321,12 +321,12 @@ Masks meet, same target                                                 5 clocks
 Masks meet, both first beats of late quads                              5 clocks
 =====================================================================  ============================================
 
-The interval of a late 4x beat already includes the clock of its second depth word. The masks are the beats' masks as the order unit sends them, so a check on the dispatched masks of the quads is stricter and also holds. ``a_same_bytes`` in ``bkn_blend`` and the spacing assertions of ``bkn_zs_late`` check the rule on the bytes and samples that meet. The latency does not change: the colour write comes five clocks after the beat and the late test's last depth write six clocks after it.
+The interval of a late 4x beat already includes the clock of its second depth word. The masks are the beats' masks as the order unit sends them, so a check on the dispatched masks of the quads is stricter and also holds. ``a_same_bytes`` in ``bkn_blend`` and the spacing assertions of ``bkn_zs_late`` check the rule on the bytes and samples that meet. The latency does not change: the colour write and the late test's last depth write both come six clocks after the beat.
 
 Resolve and store
 -----------------
 
-A finished slot waits six clocks after ``slot_done`` so that its last blend writes have landed, and then joins the store. Two engines write it out, each with its own request and data channel into the memory port. An engine works one burst at a time. Every beat of a burst takes its pixels from one tile row or two neighbouring rows, whose quads lie on lanes 0 and 1 or on lanes 2 and 3, so the engine reads the words of each beat from one pair of lanes, assembles the 32-byte beat, and requests the burst once all its beats are queued. A newly finished slot is taken ahead of the bursts of older slots, so two slots that finish in one clock start at once, one on each engine.
+A finished slot waits seven clocks after ``slot_done`` so that its last blend writes have landed, and then joins the store. Two engines write it out, each with its own request and data channel into the memory port. An engine works one burst at a time. Every beat of a burst takes its pixels from one tile row or two neighbouring rows, whose quads lie on lanes 0 and 1 or on lanes 2 and 3, so the engine reads the words of each beat from one pair of lanes, assembles the 32-byte beat, and requests the burst once all its beats are queued. A newly finished slot is taken ahead of the bursts of older slots, so two slots that finish in one clock start at once, one on each engine.
 
 An engine has two halves, each with two readers, a beat assembly and its own beat queues. A granule of a 4-byte format has its first four beats on lanes 0 and 1 and its last four on lanes 2 and 3, so half 0 reads the first four and half 1 the last four at the same time, and the data channel sends the four beats of half 0 and then the four of half 1. Every other burst is read by half 0 alone, and when its beats take two words per lane, the readers of half 1 read the second word of each step pair on the second store port of the same lanes.
 

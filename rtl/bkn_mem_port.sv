@@ -149,15 +149,16 @@ module bkn_mem_port
     input  logic            i_m1_axi_rlast
 );
 
-  // Pick each stream's QoS, from the register where its override bit is set
+  // Pick each stream's QoS, from the register where its override bit is set. The choice is
+  // registered, so a write of the QOS register applies one clock later.
   logic [5:0][3:0] qos_default;
   logic [5:0][3:0] qos;
 
   assign qos_default = {QOS_STORE, QOS_FLUSH, QOS_BIN, QOS_LOAD, QOS_LIST, QOS_CMD};
 
-  always_comb begin
+  always_ff @(posedge i_clk) begin
     for (int unsigned i = 0; i < 6; i++) begin
-      qos[i] = i_qos_override[i] ? i_qos[4*i+:4] : qos_default[i];
+      qos[i] <= i_qos_override[i] ? i_qos[4*i+:4] : qos_default[i];
     end
   end
 

@@ -383,8 +383,17 @@ module tb_mem_port;
   endfunction
 
   // QoS of a register nibble: 0 ID 0, 1 ID 1, 2 ID 2, 3 ID 8, 4 ID 9, 5 ID 10
+  // The port registers its QoS choice, so a grant carries the QOS register of the clock before
+  logic [23:0] qos_q;
+  logic [ 5:0] qos_override_q;
+
+  always @(posedge i_clk) begin
+    qos_q <= qos;
+    qos_override_q <= qos_override;
+  end
+
   function automatic logic [3:0] expected_qos(int unsigned index);
-    return qos_override[index] ? qos[4*index+:4] : default_qos(index);
+    return qos_override_q[index] ? qos_q[4*index+:4] : default_qos(index);
   endfunction
 
   function automatic void fail(string what);
