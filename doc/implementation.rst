@@ -116,7 +116,13 @@ against the port delays of ``syn/constraint.sdc``. Every input and output has
 a maximum delay of half the period outside the unit, so the two halves of a
 path between units add up to one period, and a path from an input straight to
 an output of a unit gets no time and must be registered. The minimum delay is
-5% of the period. The tables below give, for each run, the port delay it was
+5% of the period. The reset input ``i_rst_n`` alone has a maximum delay of 10%
+of the period, because it comes straight from the flop of the integrator's
+reset synchronizer. A valid or ready that is gated with the reset therefore
+reaches an output port within the period in a layout, where the reset is
+timed. The layout of ``bkn_bin_setup`` at half the period on every input
+ended global routing at -246.4 ps on such a path (``i_rst_n`` through six
+gates to ``o_bin_pass_end``), before this delay was set. The tables below give, for each run, the port delay it was
 timed against. A flat ``bkn_top`` is not synthesized,
 because its first step grew past the memory that the machine allows.
 

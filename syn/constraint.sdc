@@ -12,3 +12,11 @@ set_input_delay -max [expr $clk_period * 0.50] -clock core_clock $inputs
 set_input_delay -min [expr $clk_period * 0.05] -clock core_clock $inputs
 set_output_delay -max [expr $clk_period * 0.50] -clock core_clock [all_outputs]
 set_output_delay -min [expr $clk_period * 0.05] -clock core_clock [all_outputs]
+
+# The reset input comes straight from the flop of the integrator's reset synchronizer, so it gets
+# that flop's delay, a tenth of the period, instead of half. Inside the block its net is buffered,
+# and a valid or ready gated with it reaches an output port through a few gates.
+set reset_port [get_ports -quiet i_rst_n]
+if { [llength $reset_port] > 0 } {
+  set_input_delay -max [expr $clk_period * 0.10] -clock core_clock $reset_port
+}
