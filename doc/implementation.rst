@@ -164,7 +164,9 @@ logic is optimized across a kept module's ports. The module's own run is
 timed against the port delays like a unit, and its row is printed above the
 unit's in the summary. ``bkn_raster`` and ``bkn_zs`` also keep their four lanes
 (``bkn_raster_lane``, ``bkn_zs_lane``), and ``bkn_raster_lane`` keeps its own
-depth interpolators in turn.
+depth interpolators in turn. ``bkn_hiz`` keeps its four ``bkn_depth_sum``
+instances and its four lanes (``bkn_hiz_lane``), because flattened it ran out
+of memory in ABC.
 
 Every instance of a kept module must use the default parameters, because
 one netlist serves them all. ``bkn_tri_setup`` uses ``bkn_depth_sum`` with a
@@ -250,6 +252,8 @@ Unit                   Cells    Macros  Area     Slack    Failing  Worst path   
 ``bkn_blend_pixel``    33,061   0       3,595    -611.7   128      ``i_color_equation[2]`` to ``encode_value_r[13]``               +963.7   403
 ``bkn_blend_f32``      20,021   0       2,247    -182.7   36       ``u_sum.sum_r[16]`` to ``o_result[10]``                         +349.0   423
 ``bkn_blend``          445,091  4       50,226   -1015.6  328      ``i_retire_beat_valid`` to ``o_color_rd_addr[8]``               +270.9   1579
+``bkn_raster_lane``    154,633  0       17,978   -846.1   2        ``i_entry[116]`` to ``o_entry_pop``                             +627.9   200
+``bkn_raster``         888,881  0       104,764  +237.5   0        ``u_cover.answered_r[257]`` to ``o_hiz_deal[133]``              +627.9   3024
 =====================  =======  ======  =======  =======  =======  ==============================================================  =======  ====
 
 ``bkn_depth_sum`` fails alone only from its input ports. Inside ``bkn_raster``
@@ -258,6 +262,17 @@ timing of those units covers its instances in context. ``bkn_blend_pixel``
 and ``bkn_blend_f32`` fail alone for the same reason, from equation inputs
 that come from blend's stage registers and into a result that blend
 registers.
+
+``bkn_raster`` passes with its four lanes and their interpolators linked in,
+now that ``i_hiz_reject`` goes straight into a register. Its worst path runs
+from the answered window in ``u_cover`` through the quad count per block to
+``o_hiz_deal``. ``bkn_raster_lane`` fails alone only from the head entry of
+its queue to the queue's pop (``i_entry`` to ``o_entry_pop``), which gets no
+time between two port delays. Inside ``bkn_raster`` both ends are flops of the
+lane's queue, and the unit's linked timing covers that path. The run of
+``bkn_raster`` was stopped by the wall-clock limit in its timing step, and its
+netlist was then timed again, so its Time is the Yosys run (2,148 s) plus the
+second timing step (876 s).
 
 The wrappers of ``bkn_quad_dispatch``, ``bkn_zs_lane``, ``bkn_zs_late`` and
 ``bkn_tri_setup`` were stopped from outside while Yosys was still running.
@@ -338,8 +353,6 @@ Unit                   Failing paths                                           C
 The following units were not synthesized on this revision, and their last
 results are those of the earlier tables:
 
-* ``bkn_raster`` and ``bkn_raster_lane``, whose hierarchical-Z reject input now
-  goes straight into a register, were not started for lack of time.
 * ``bkn_hiz`` was started, and its Yosys run ended in ABC without a netlist
   after its wrapper was stopped from outside.
 * ``bkn_list_reader`` reached the limit of 2,400 s in ABC, and
@@ -458,11 +471,9 @@ and these copies with their read selection make up most of its cells.
 32 ``bkn_depth_sum`` instances linked in. It passes between flops, and its
 failing paths run from the hierarchical Z reject input (``i_hiz_reject``)
 through the unit to the deal output (``o_hiz_deal``), 145 cells deep, against
-30% of the period at each port. That run predates the registered answer: the
+30% of the period at each port. That run predates the registered answer. The
 rasterizer now takes ``i_hiz_reject`` straight into a register and computes the
-deal from registers one clock later, so no path runs from the input to the
-output. The table row is the result of the earlier run, and the unit has not
-been synthesized again since.
+deal from registers one clock later, and its run at half the period passes.
 
 ``bkn_zs`` has no result. With only its ``bkn_depth_sum`` instances kept, ABC
 ran for more than 19 minutes on the rest and the run was stopped, because it

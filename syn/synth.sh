@@ -31,11 +31,13 @@ fi
 # modules that it keeps itself. Flattened, the 32 depth interpolators of bkn_raster gave ABC
 # about a million gates and did not finish in the time limit. bkn_zs did not finish with only
 # its interpolators kept, nor with its early lanes kept as well, so it keeps its early and late
-# lanes, each with the interpolators inside. The eight pixel datapaths of bkn_blend took Yosys past the memory limit. Every instance of a
+# lanes, each with the interpolators inside. The eight pixel datapaths of bkn_blend took Yosys past the memory limit. Flattened,
+# bkn_hiz ran out of memory in ABC, so it keeps its four interpolators and its four lanes. Every instance of a
 # kept module has its default parameters, so one netlist serves them all.
 kept_modules() {
   case $1 in
     bkn_raster) echo bkn_depth_sum bkn_raster_lane ;;
+    bkn_hiz) echo bkn_depth_sum bkn_hiz_lane ;;
     bkn_zs) echo bkn_zs_lane bkn_zs_late ;;
     bkn_zs_late) echo bkn_depth_sum ;;
     bkn_raster_lane) echo bkn_depth_sum ;;
