@@ -254,6 +254,8 @@ Unit                   Cells    Macros  Area     Slack    Failing  Worst path   
 ``bkn_blend``          445,091  4       50,226   -1015.6  328      ``i_retire_beat_valid`` to ``o_color_rd_addr[8]``               +270.9   1579
 ``bkn_raster_lane``    154,633  0       17,978   -846.1   2        ``i_entry[116]`` to ``o_entry_pop``                             +627.9   200
 ``bkn_raster``         888,881  0       104,764  +237.5   0        ``u_cover.answered_r[257]`` to ``o_hiz_deal[133]``              +627.9   3024
+``bkn_list_writer``    316,307  256     112,609  -316.0   4,668    ``u_cache.o_tail_read_tile[5]`` to                              -316.0   2746
+                                                                   ``u_tail.g_bank[1].stage_addr_r[5]``
 =====================  =======  ======  =======  =======  =======  ==============================================================  =======  ====
 
 ``bkn_depth_sum`` fails alone only from its input ports. Inside ``bkn_raster``
@@ -273,6 +275,16 @@ lane's queue, and the unit's linked timing covers that path. The run of
 ``bkn_raster`` was stopped by the wall-clock limit in its timing step, and its
 netlist was then timed again, so its Time is the Yosys run (2,148 s) plus the
 second timing step (876 s).
+
+``bkn_list_writer`` fails between flops, 134 cells deep. The path starts at
+the tile of the cache's first stage (``s1_slice_r``, which drives
+``o_tail_read_tile``), runs through the hit test of the ways, the choice of
+the victim and the selection of the victim's tile, and ends at the staged
+write address of every tail table bank (``u_tail.g_bank[*].stage_addr_r``).
+The cut it needs takes the tail write address from a register, either by
+choosing the victim one clock ahead, as the launcher's chunks already are, or
+by staging the tail write a second clock, with reads of both staged entries
+forwarded. This change was not made, so the unit is listed as a miss.
 
 The wrappers of ``bkn_quad_dispatch``, ``bkn_zs_lane``, ``bkn_zs_late`` and
 ``bkn_tri_setup`` were stopped from outside while Yosys was still running.
@@ -431,7 +443,8 @@ this path. The cache also decides whether a way may be written back from the
 update stage's cap and pool flags rather than from its commit, so the retire
 queue's free count, the spare lines and the record block no longer reach the
 launcher's selection and tag writes. The chunk images are kept twice, one copy per manager, so the
-image banks doubled. ``bkn_list_writer`` has not been synthesized again.
+image banks doubled. The run of ``bkn_list_writer`` at half the period, in the
+first table, no longer has the path to the chunk tags.
 
 Since that run, each dispatch lane hands its quads to the shader array through
 a ``bkn_skid`` buffer, so ``i_quad_ready`` reaches only the buffer's output
