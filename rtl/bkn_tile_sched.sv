@@ -88,6 +88,11 @@ module bkn_tile_sched
     logic      pass_last;
   } store_entry_t;
 
+  typedef struct packed {
+    tile_job_t job;
+    logic      loads;
+  } prep_entry_t;
+
   // Slots of each layout in a bank: log2 of the slot count
   function automatic bank_mask_t layout_mask(layout_t layout);
     bank_mask_t mask;
@@ -139,8 +144,26 @@ module bkn_tile_sched
   logic reader_push_ready;
   logic domain_fire;
 
-  assign o_domain_ready = i_rst_n && setup_r == SETUP_IDLE && reader_push_ready && i_rnd_valid[i_domain.copy];
-  assign domain_fire = i_domain_valid && o_domain_ready;
+  // Take domains through a skid buffer, so that the domain ready is a register
+  logic domain_valid;
+  logic domain_ready;
+  domain_t domain;
+
+  bkn_skid #(
+      .WIDTH($bits(domain_t))
+  ) u_domain (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_domain_valid),
+      .o_ready(o_domain_ready),
+      .i_data (i_domain),
+      .o_valid(domain_valid),
+      .i_ready(domain_ready),
+      .o_data (domain)
+  );
+
+  assign domain_ready = setup_r == SETUP_IDLE && reader_push_ready && i_rnd_valid[domain.copy];
+  assign domain_fire = domain_valid && domain_ready;
   assign walk_start = (setup_r == SETUP_COUNT && !scan_r) || (setup_r == SETUP_SCAN && !scan_busy);
 
   always_ff @(posedge i_clk) begin
@@ -153,7 +176,7 @@ module bkn_tile_sched
           if (domain_fire) begin
             setup_r <= SETUP_ROWS;
             // The domain after a segment loads the tiles that the segment rendered
-            continuing_r[i_domain.copy] <= i_domain.segment;
+            continuing_r[domain.copy] <= domain.segment;
           end
         end
         SETUP_ROWS:  setup_r <= SETUP_END;
@@ -170,20 +193,20 @@ module bkn_tile_sched
     case (setup_r)
       SETUP_IDLE: begin
         if (domain_fire) begin
-          domain_copy_r <= i_domain.copy;
-          domain_index_r <= i_domain.index;
-          domain_strip_r <= i_domain.strip;
-          domain_final_r <= i_domain.final_segment;
-          order_r <= i_rnd_pass[i_domain.copy].desc.tile_order;
-          tiles_x_r <= i_rnd_pass[i_domain.copy].derived.tiles_x;
-          tiles_y_r <= i_rnd_pass[i_domain.copy].derived.tiles_y;
-          strip_rows_r <= i_rnd_pass[i_domain.copy].desc.strip_rows;
-          domain_layout_r <= layout_of(i_rnd_pass[i_domain.copy].derived.slots_per_bank);
-          loaded_r <= continuing_r[i_domain.copy];
-          scan_r <= i_domain.segment;
-          header_base_r <= i_rnd_pass[i_domain.copy].desc.header_base;
-          header_stride_r <= i_rnd_pass[i_domain.copy].derived.strip_header_stride;
-          large_box_r <= {i_domain.large_y1, i_domain.large_x1, i_domain.large_y0, i_domain.large_x0};
+          domain_copy_r <= domain.copy;
+          domain_index_r <= domain.index;
+          domain_strip_r <= domain.strip;
+          domain_final_r <= domain.final_segment;
+          order_r <= i_rnd_pass[domain.copy].desc.tile_order;
+          tiles_x_r <= i_rnd_pass[domain.copy].derived.tiles_x;
+          tiles_y_r <= i_rnd_pass[domain.copy].derived.tiles_y;
+          strip_rows_r <= i_rnd_pass[domain.copy].desc.strip_rows;
+          domain_layout_r <= layout_of(i_rnd_pass[domain.copy].derived.slots_per_bank);
+          loaded_r <= continuing_r[domain.copy];
+          scan_r <= domain.segment;
+          header_base_r <= i_rnd_pass[domain.copy].desc.header_base;
+          header_stride_r <= i_rnd_pass[domain.copy].derived.strip_header_stride;
+          large_box_r <= {domain.large_y1, domain.large_x1, domain.large_y0, domain.large_x0};
         end
       end
       SETUP_ROWS: begin
@@ -210,7 +233,7 @@ module bkn_tile_sched
       .i_rst_n     (i_rst_n),
       .i_push_valid(domain_fire),
       .o_push_ready(reader_push_ready),
-      .i_push_data (i_domain),
+      .i_push_data (domain),
       .o_pop_valid (o_reader_domain_valid),
       .i_pop_ready (i_reader_domain_ready),
       .o_pop_data  (o_reader_domain),
@@ -390,8 +413,8 @@ module bkn_tile_sched
 
   // Steer the last tiles of a layout into one bank when a domain of another layout waits,
   // so that the other bank empties and the next pass can start while these tiles finish.
-  assign pending_layout = layout_of(i_rnd_pass[i_domain.copy].derived.slots_per_bank);
-  assign switch_ahead = (i_domain_valid && (pending_layout != tile.layout))
+  assign pending_layout = layout_of(i_rnd_pass[domain.copy].derived.slots_per_bank);
+  assign switch_ahead = (domain_valid && (pending_layout != tile.layout))
       || ((setup_r != SETUP_IDLE) && (domain_layout_r != tile.layout));
   assign few_left = (domain_layout_r != tile.layout)
       || (walk_left <= (TILE_INDEX_WIDTH + 1)'(1 << tile.layout));
@@ -521,7 +544,7 @@ module bkn_tile_sched
       .i_rnd_valid      (i_rnd_valid),
       .i_rnd_pass       (i_rnd_pass),
       .i_domain_fire    (domain_fire),
-      .i_domain_copy    (i_domain.copy),
+      .i_domain_copy    (domain.copy),
       .i_allocate       (allocate),
       .i_allocate_slot  (slot),
       .i_allocate_copy  (tile.copy),
@@ -532,34 +555,41 @@ module bkn_tile_sched
       .o_hold           (hold)
   );
 
+  // Find at allocation whether the prep loads, so that the prep outputs do not hang on the pass
+  // state inputs
+  prep_entry_t prep_entry;
+  prep_entry_t prep_out;
+
   always_comb begin
     // verilator lint_off UNUSEDSIGNAL
     // Only the load actions of the pass are read here
     pass_t pass;
     // verilator lint_on UNUSEDSIGNAL
-    pass = i_rnd_pass[o_prep.copy];
-    prep_loads = o_prep.loaded
-        || ((pass.desc.depth_format != DEPTH_NONE) && pass.desc.depth_load);
+    pass = i_rnd_pass[tile.copy];
+    prep_loads = tile.loaded || ((pass.desc.depth_format != DEPTH_NONE) && pass.desc.depth_load);
     for (int target = 0; target < MAX_TARGETS; target++) begin
       if ((2'(target) <= pass.desc.targets_m1) && pass.desc.target[target].load) prep_loads = 1'b1;
     end
+    prep_entry.job   = job;
+    prep_entry.loads = prep_loads;
   end
 
-  assign prep_held = prep_loads && hold[o_prep.copy];
+  assign o_prep = prep_out.job;
+  assign prep_held = prep_out.loads && hold[o_prep.copy];
   assign o_prep_valid = prep_valid && !prep_held;
 
   bkn_fifo #(
-      .WIDTH($bits(tile_job_t)),
+      .WIDTH($bits(prep_entry_t)),
       .DEPTH(2)
   ) u_prep (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push_valid(allocate),
       .o_push_ready(prep_push_ready),
-      .i_push_data (job),
+      .i_push_data (prep_entry),
       .o_pop_valid (prep_valid),
       .i_pop_ready (i_prep_ready && !prep_held),
-      .o_pop_data  (o_prep),
+      .o_pop_data  (prep_out),
       // verilator lint_off PINCONNECTEMPTY
       // Ready alone paces this queue
       .o_count     ()
@@ -584,14 +614,25 @@ module bkn_tile_sched
       // verilator lint_on PINCONNECTEMPTY
   );
 
-  assign o_store_job       = store_out.job;
-  assign o_store_end_valid = o_store_job_valid && i_store_job_ready && store_out.pass_last;
-  assign o_store_end       = store_out.job.copy;
+  assign o_store_job = store_out.job;
+
+  // Send the end of a copy's store jobs one clock after the handshake of its last job
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_store_end_valid <= 1'b0;
+    end else begin
+      o_store_end_valid <= o_store_job_valid && i_store_job_ready && store_out.pass_last;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_store_end <= store_out.job.copy;
+  end
 
 `ifdef BKN_ASSERT
   // Domains arrive for live copies
   a_domain_copy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) domain_fire |-> i_rnd_valid[i_domain.copy]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) domain_fire |-> i_rnd_valid[domain.copy]);
 
   // Only slots in use are freed, and only existing ones
   a_free_used :

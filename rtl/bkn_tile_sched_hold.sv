@@ -80,6 +80,7 @@ module bkn_tile_sched_hold
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  logic [PASS_COPIES-1:0] valid_r;
   logic [PASS_COPIES-1:0] valid_q_r;
   logic compare_r;
   logic compared_r;
@@ -97,12 +98,16 @@ module bkn_tile_sched_hold
   region_t region_second;
   logic compare_start;
 
-  assign compare_start = (i_rnd_valid == '1) && ((i_rnd_valid & ~valid_q_r) != '0);
+  // Start the comparison from the registered valids, so that the hold and the slot done outputs
+  // depend on flops only. A newer pass is marked one clock after its first domain at the
+  // earliest, which is also when its compare start shows.
+  assign compare_start = (valid_r == '1) && ((valid_r & ~valid_q_r) != '0);
   assign region_first = region_of(i_rnd_pass[0], first_r);
   assign region_second = region_of(i_rnd_pass[1], second_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      valid_r <= '0;
       valid_q_r <= '0;
       compare_r <= 1'b0;
       compared_r <= 1'b0;
@@ -112,7 +117,8 @@ module bkn_tile_sched_hold
       stage_valid_r <= '0;
       stage_done_r <= '0;
     end else begin
-      valid_q_r <= i_rnd_valid;
+      valid_r   <= i_rnd_valid;
+      valid_q_r <= valid_r;
 
       // Step the pair counters
       if (compare_start) begin
@@ -200,9 +206,19 @@ module bkn_tile_sched_hold
     end
   end
 
-  // Pass a slot that is not held straight through
-  assign o_slot_done_valid = (i_slot_done_valid && !done_held) || release_valid;
-  assign o_slot_done = (i_slot_done_valid && !done_held) ? i_slot_done : tile_slot_t'(release_index);
+  // Pass a slot that is not held on through a register, so that no path runs from the order
+  // unit to the store in one clock. The store settles one clock less for it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_slot_done_valid <= 1'b0;
+    end else begin
+      o_slot_done_valid <= (i_slot_done_valid && !done_held) || release_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_slot_done <= (i_slot_done_valid && !done_held) ? i_slot_done : tile_slot_t'(release_index);
+  end
 
 `ifdef BKN_ASSERT
   // A slot finishes once per allocation

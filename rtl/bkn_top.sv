@@ -963,7 +963,10 @@ module bkn_top
   tile_job_t scratch_query;
   logic      scratch_wait;
 
-  bkn_resolve_store u_resolve_store (
+  // Settle one clock less, because the tile scheduler registers slot_done on its way here
+  bkn_resolve_store #(
+      .SETTLE(5)
+  ) u_resolve_store (
       .i_clk                  (i_clk),
       .i_rst_n                (unit_rst_n),
       .i_rnd_valid            (rnd_valid),

@@ -580,6 +580,11 @@ module tb_tile_sched;
 
   bit domain_taken, in_reset, first_after_reset;
 
+  // The store end follows the handshake of its store job by one clock
+  bit end_due;
+  copy_t end_copy;
+  ts_pass end_pass;
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     domain_taken = 1'b0;
@@ -587,10 +592,12 @@ module tb_tile_sched;
       if (first_after_reset && domain_valid && !domain_ready)
         fail("domain not taken in the first clock after reset");
       first_after_reset = 1'b0;
-      if (domain_valid && domain_ready) begin
+      if (domain_valid && domain_ready) domain_taken = 1'b1;
+
+      // Follow the domain that the scheduler starts, which can sit in its input buffer for a while
+      if (dut.domain_fire) begin
         ts_pass p;
-        domain_taken = 1'b1;
-        foreach (passes[i]) if (passes[i].copy == domain.copy) p = passes[i];
+        foreach (passes[i]) if (passes[i].copy == dut.domain.copy) p = passes[i];
         if (p == null) fail("domain of a copy without a live pass");
         p.scanning++;
       end
@@ -664,25 +671,33 @@ module tb_tile_sched;
         take_slot(prep_index, prep);
         prep_index++;
       end
+      // Check the store end of the previous clock's store job
+      if (store_end_valid != end_due)
+        fail($sformatf("store end %0d, expected %0d", store_end_valid, end_due));
+      if (end_due) begin
+        if (store_end != end_copy) fail("store end names another copy");
+        end_pass.end_seen = 1'b1;
+        finish_pass_if_done(end_pass);
+      end
+      end_due = 1'b0;
+
       if (store_valid && store_ready) begin
         free_t  f;
         ts_pass p;
         compare_job("store", store_index, store_job);
         take_slot(store_index, store_job);
-        if (store_end_valid != expect_tiles[store_index].mark.pass_last)
-          fail($sformatf(
-               "store end %0d with the store job of tile %0d", store_end_valid, store_index));
-        if (store_end_valid && store_end != store_job.copy) fail("store end names another copy");
         p = pass_of(expect_tiles[store_index].pass_number);
         if (p == null) fail("store job of a pass that is not live");
         p.stores_seen++;
-        if (store_end_valid) p.end_seen = 1'b1;
+        if (expect_tiles[store_index].mark.pass_last) begin
+          end_due  = 1'b1;
+          end_copy = store_job.copy;
+          end_pass = p;
+        end
         f.slot = int'(store_job.slot);
         f.due  = cycle + longint'(rnd.between(cfg_store_min, cfg_store_max));
         frees.push_back(f);
         store_index++;
-      end else if (store_end_valid) begin
-        fail("store end without a store job");
       end
 
       if (free_valid) begin
@@ -778,6 +793,7 @@ module tb_tile_sched;
     store_index    = 0;
     @(negedge clk);
     in_reset = 1'b1;
+    end_due  = 1'b0;
     repeat (length) @(negedge clk);
     // A domain is offered in the first clock out of reset
     start_step();
