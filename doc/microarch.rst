@@ -109,7 +109,7 @@ The list reader keeps up to 16 tiles in contexts, from the job to the end of the
 
 Open tiles take turns, round robin. In each turn a tile gives one item: its next entry, merged from its tile list and the large list by ordering key, or its end. A tile's pairs therefore stay in its own submission order between its tile start and tile end, while its consecutive pairs are spaced by the pairs of the other open tiles. A tile ends its merge when both lists are at their end, and its context is free again at once, so a tile with a far longer list than its neighbours stays open while new tiles join behind it.
 
-Open tiles are kept close together in submission order. Every clock the smallest key of the open tiles' next entries (the domain's age, then the block distance) is found in two registered stages, and a tile whose next entry lies more than ``KEY_WINDOW`` (64) record blocks past it waits for its turn. Without this, tiles drift apart along the submission order and a triangle's entries in two neighbouring tiles are read twice, in different groups. The window applies among the tiles of the domain of the smallest key. Tiles of other domains take their turns freely, so a long tile at the end of a strip does not hold the next strip back.
+Open tiles are kept close together in submission order. Every clock the smallest key of the open tiles' next entries (the domain's age, then the block distance) is found in two registered stages, and a tile whose next entry lies more than ``KEY_WINDOW`` (8) record blocks past it waits for its turn. Without this, tiles drift apart along the submission order and a triangle's entries in two neighbouring tiles are read twice, in different groups. The window applies among the tiles of the domain of the smallest key. Tiles of other domains take their turns freely, so a long tile at the end of a strip does not hold the next strip back.
 
 ==========================  ======================================================================
 Storage                     Contents

@@ -18,7 +18,7 @@ module bkn_list_reader
     parameter int unsigned PAIR_QUEUE = 256,
     parameter int unsigned OPEN_TILES = 16,
     parameter int unsigned OPEN_GROUPS = 16,
-    parameter int unsigned KEY_WINDOW = 64
+    parameter int unsigned KEY_WINDOW = 8
 ) (
     input  logic                         i_clk,
     input  logic                         i_rst_n,

@@ -12,7 +12,7 @@ module bkn_list_reader_merge
     parameter int unsigned RECORD_BEATS = 256,
     parameter int unsigned ID_BEATS = 128,
     parameter int unsigned IDLE_LIMIT = 40,
-    parameter int unsigned KEY_WINDOW = 64
+    parameter int unsigned KEY_WINDOW = 8
 ) (
     input  logic                                 i_clk,
     input  logic                                 i_rst_n,
