@@ -340,6 +340,11 @@ The store counts the bursts of each pass copy from their start to their acknowle
 
 Every captured colour word passes through ``bkn_resolve_store_average``, which adds sample pairs and then pairs of pairs with the shared FP16 and FP32 adders, scales by 0.5 or 0.25 with the shared multipliers and makes NaN canonical. It places each pixel's average where that pixel's sample 0 was, so the beat assembly takes the same bytes for every format. UNORM channels are summed and rounded in the assembly itself. Every word, floating-point or not, spends ``RESOLVE_LATENCY`` (6) clocks in this pipeline, so captures of different shapes never overtake each other.
 
+Tile load
+^^^^^^^^^
+
+The load turns a prep job into a clear of the slot and then into read bursts, one tile row or granule each, for every surface that the job loads. Returned beats enter through a skid buffer, so ``o_load_rd_data_ready`` comes from a register. Each beat is written to its pair of lanes one word per lane and step, and every word goes through a write register per lane before the tile buffer, so the load's write ports are driven from flops only. A step moves into its lane's register once the word there has been granted, which keeps one word per clock and lane while the tile buffer grants every write. The slot's ``slot_ready`` rises only after the words of the job's last beat have left these registers, because a quad of the tile may otherwise retire into a word that a load write still has to overwrite.
+
 Scratch store and load
 ^^^^^^^^^^^^^^^^^^^^^^
 

@@ -20,10 +20,7 @@ module bkn_tile_load
     output mem_req_t                            o_load_rd_req,
     input  logic                                i_load_rd_data_valid,
     output logic                                o_load_rd_data_ready,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // A read error raises the bus error in the memory port and aborts the pass
     input  mem_rdata_t                          i_load_rd_data,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic          [          LANES-1:0] o_load_color_wr_en,
     input  logic          [          LANES-1:0] i_load_color_wr_grant,
     output color_addr_t   [          LANES-1:0] o_load_color_wr_addr,
@@ -338,22 +335,40 @@ module bkn_tile_load
   assign generate_room = (32'(request_count) + 32'(address_in_r) + 32'(product_valid_r) < 4)
       && (32'(record_count) < BURST_DEPTH);
 
+  // Take each returned beat into a register, so that no input reaches a tile buffer write port
+  logic       beat_valid;
+  logic       beat_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // A read error raises the bus error in the memory port and aborts the pass
+  mem_rdata_t beat;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bkn_skid #(
+      .WIDTH($bits(mem_rdata_t))
+  ) u_beat (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_load_rd_data_valid),
+      .o_ready(o_load_rd_data_ready),
+      .i_data (i_load_rd_data),
+      .o_valid(beat_valid),
+      .i_ready(beat_ready),
+      .o_data (beat)
+  );
+
   // Data side: each beat is written to its two lanes, one word per lane and step
   logic                 data_valid;
   logic [     2:0]      beat_r;
   logic [PAIR-1:0][1:0] step_r;
-  logic [PAIR-1:0]      main_done_r;
-  logic [PAIR-1:0]      stencil_done_r;
   logic [     1:0]      steps;
   logic                 two_rams;
   logic                 lane_high;
-  logic [PAIR-1:0]      main_grant;
-  logic [PAIR-1:0]      stencil_grant;
-  logic [PAIR-1:0]      step_done;
+  logic [PAIR-1:0]      write_free;
+  logic [PAIR-1:0]      step_issue;
   logic [PAIR-1:0][1:0] step_next;
   logic                 beat_done;
 
-  assign data_valid = i_rst_n && record_valid && i_load_rd_data_valid;
+  assign data_valid = i_rst_n && record_valid && beat_valid;
   assign steps = steps_of(record.shape);
   assign two_rams = (record.shape.kind == STORE_D32F);
   beat_place_t place;
@@ -362,8 +377,6 @@ module bkn_tile_load
   assign lane_high = place.row[1];
 
   // Words, data and masks of one lane at its current step
-  logic          [PAIR-1:0] main_en;
-  logic          [PAIR-1:0] stencil_en;
   color_addr_t   [PAIR-1:0] color_addr;
   depth_addr_t   [PAIR-1:0] depth_addr;
   stencil_addr_t [PAIR-1:0] stencil_addr;
@@ -412,28 +425,96 @@ module bkn_tile_load
               && (!record.shape.unresolved || (2'(sample) == record.shape.sample))) begin
             case (record.shape.kind)
               STORE_WIDE: begin
-                main_data[lane][64*(slot%WIDE_SLOTS)+:64] = i_load_rd_data.data[64*(pixel%WIDE_SLOTS)+:64];
+                main_data[lane][64*(slot%WIDE_SLOTS)+:64] = beat.data[64*(pixel%WIDE_SLOTS)+:64];
                 main_mask[lane][8*(slot%WIDE_SLOTS)+:8] = '1;
               end
               STORE_D32F: begin
-                main_data[lane][32*(slot%NARROW_SLOTS)+:32] = i_load_rd_data.data[64*(pixel%WIDE_SLOTS)+:32];
+                main_data[lane][32*(slot%NARROW_SLOTS)+:32] = beat.data[64*(pixel%WIDE_SLOTS)+:32];
                 main_mask[lane][4*(slot%NARROW_SLOTS)+:4] = '1;
-                stencil_data[lane][8*(position%WORD_BYTES)+:8] = i_load_rd_data.data[64*(pixel%WIDE_SLOTS)+32+:8];
+                stencil_data[lane][8*(position%WORD_BYTES)+:8] = beat.data[64*(pixel%WIDE_SLOTS)+32+:8];
                 stencil_mask[lane][position%WORD_BYTES] = 1'b1;
               end
               default: begin
-                main_data[lane][32*(slot%NARROW_SLOTS)+:32] = i_load_rd_data.data[32*pixel+:32];
+                main_data[lane][32*(slot%NARROW_SLOTS)+:32] = beat.data[32*pixel+:32];
                 main_mask[lane][4*(slot%NARROW_SLOTS)+:4]   = '1;
               end
             endcase
           end
         end
       end
+    end
+  end
 
-      // A step outside the render area writes nothing but still counts
-      main_en[lane] = data_valid && (step_r[lane] != steps) && !main_done_r[lane] && (main_mask[lane] != '0);
-      stencil_en[lane] = data_valid && two_rams && (step_r[lane] != steps) && !stencil_done_r[lane]
-          && (stencil_mask[lane] != '0);
+  // Write registers, one per lane of the pair. A step moves into its lane's register once the
+  // word there has been granted. A step outside the render area writes nothing but still counts.
+  typedef struct packed {
+    logic          lane_high;
+    logic          depth;
+    color_addr_t   color_addr;
+    depth_addr_t   depth_addr;
+    ram_word_t     data;
+    word_mask_t    mask;
+    stencil_addr_t stencil_addr;
+    ram_word_t     stencil_data;
+    word_mask_t    stencil_mask;
+  } write_t;
+
+  logic   [PAIR-1:0] write_main_r;
+  logic   [PAIR-1:0] write_stencil_r;
+  write_t [PAIR-1:0] write_r;
+  logic   [PAIR-1:0] main_granted;
+  logic   [PAIR-1:0] stencil_granted;
+  logic   [PAIR-1:0] write_busy_nxt;
+
+  always_comb begin
+    for (int lane = 0; lane < PAIR; lane++) begin
+      logic [1:0] target_lane;
+      target_lane = {write_r[lane].lane_high, 1'(lane)};
+      main_granted[lane] = write_main_r[lane] && (write_r[lane].depth
+          ? i_load_depth_wr_grant[target_lane] : i_load_color_wr_grant[target_lane]);
+      stencil_granted[lane] = write_stencil_r[lane] && i_load_stencil_wr_grant[target_lane];
+      write_free[lane] = (!write_main_r[lane] || main_granted[lane])
+          && (!write_stencil_r[lane] || stencil_granted[lane]);
+      step_issue[lane] = data_valid && (step_r[lane] != steps) && write_free[lane];
+      step_next[lane] = step_r[lane] + 2'(step_issue[lane]);
+      write_busy_nxt[lane] = step_issue[lane]
+          ? ((main_mask[lane] != '0) || (two_rams && (stencil_mask[lane] != '0)))
+          : ((write_main_r[lane] && !main_granted[lane]) || (write_stencil_r[lane] && !stencil_granted[lane]));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_main_r <= '0;
+      write_stencil_r <= '0;
+    end else begin
+      for (int lane = 0; lane < PAIR; lane++) begin
+        if (step_issue[lane]) begin
+          write_main_r[lane] <= (main_mask[lane] != '0);
+          write_stencil_r[lane] <= two_rams && (stencil_mask[lane] != '0);
+        end else begin
+          if (main_granted[lane]) write_main_r[lane] <= 1'b0;
+          if (stencil_granted[lane]) write_stencil_r[lane] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < PAIR; lane++) begin
+      if (step_issue[lane]) begin
+        write_r[lane] <= '{
+            lane_high: lane_high,
+            depth: record.shape.depth,
+            color_addr: color_addr[lane],
+            depth_addr: depth_addr[lane],
+            data: main_data[lane],
+            mask: main_mask[lane],
+            stencil_addr: stencil_addr[lane],
+            stencil_data: stencil_data[lane],
+            stencil_mask: stencil_mask[lane]
+        };
+      end
     end
   end
 
@@ -443,64 +524,69 @@ module bkn_tile_load
     o_load_stencil_wr_en = '0;
     for (int lane = 0; lane < PAIR; lane++) begin
       logic [1:0] target_lane;
-      target_lane = {lane_high, 1'(lane)};
-      o_load_color_wr_en[target_lane] = main_en[lane] && !record.shape.depth;
-      o_load_depth_wr_en[target_lane] = main_en[lane] && record.shape.depth;
-      o_load_stencil_wr_en[target_lane] = stencil_en[lane];
+      target_lane = {write_r[lane].lane_high, 1'(lane)};
+      o_load_color_wr_en[target_lane] = write_main_r[lane] && !write_r[lane].depth;
+      o_load_depth_wr_en[target_lane] = write_main_r[lane] && write_r[lane].depth;
+      o_load_stencil_wr_en[target_lane] = write_stencil_r[lane];
     end
     for (int target_lane = 0; target_lane < LANES; target_lane++) begin
       int unsigned lane;
       lane = target_lane % PAIR;
-      o_load_color_wr_addr[target_lane] = color_addr[lane];
-      o_load_color_wr_data[target_lane] = main_data[lane];
-      o_load_color_wr_mask[target_lane] = main_mask[lane];
-      o_load_depth_wr_addr[target_lane] = depth_addr[lane];
-      o_load_depth_wr_data[target_lane] = main_data[lane];
-      o_load_depth_wr_mask[target_lane] = main_mask[lane];
-      o_load_stencil_wr_addr[target_lane] = stencil_addr[lane];
-      o_load_stencil_wr_data[target_lane] = stencil_data[lane];
-      o_load_stencil_wr_mask[target_lane] = stencil_mask[lane];
-    end
-  end
-
-  always_comb begin
-    for (int lane = 0; lane < PAIR; lane++) begin
-      logic [1:0] target_lane;
-      target_lane = {lane_high, 1'(lane)};
-      main_grant[lane] = (main_mask[lane] == '0)
-          || (record.shape.depth ? i_load_depth_wr_grant[target_lane] : i_load_color_wr_grant[target_lane]);
-      stencil_grant[lane] = !two_rams || (stencil_mask[lane] == '0) || i_load_stencil_wr_grant[target_lane];
-      step_done[lane] = data_valid && (step_r[lane] != steps) && (main_done_r[lane] || main_grant[lane])
-          && (stencil_done_r[lane] || stencil_grant[lane]);
-      step_next[lane] = step_r[lane] + 2'(step_done[lane]);
+      o_load_color_wr_addr[target_lane] = write_r[lane].color_addr;
+      o_load_color_wr_data[target_lane] = write_r[lane].data;
+      o_load_color_wr_mask[target_lane] = write_r[lane].mask;
+      o_load_depth_wr_addr[target_lane] = write_r[lane].depth_addr;
+      o_load_depth_wr_data[target_lane] = write_r[lane].data;
+      o_load_depth_wr_mask[target_lane] = write_r[lane].mask;
+      o_load_stencil_wr_addr[target_lane] = write_r[lane].stencil_addr;
+      o_load_stencil_wr_data[target_lane] = write_r[lane].stencil_data;
+      o_load_stencil_wr_mask[target_lane] = write_r[lane].stencil_mask;
     end
   end
 
   assign beat_done = data_valid && (step_next[0] == steps) && (step_next[1] == steps);
-  assign o_load_rd_data_ready = beat_done;
+  assign beat_ready = beat_done;
   assign record_pop = beat_done && (beat_r == record.shape.beats_m1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       beat_r <= '0;
       step_r <= '0;
-      main_done_r <= '0;
-      stencil_done_r <= '0;
     end else if (beat_done) begin
       beat_r <= record_pop ? 3'd0 : beat_r + 3'd1;
       step_r <= '0;
-      main_done_r <= '0;
-      stencil_done_r <= '0;
     end else if (data_valid) begin
       step_r <= step_next;
-      for (int lane = 0; lane < PAIR; lane++) begin
-        main_done_r[lane] <= !step_done[lane] && (main_done_r[lane] || (main_en[lane] && main_grant[lane]));
-        stencil_done_r[lane] <= !step_done[lane] && (stencil_done_r[lane] || (stencil_en[lane] && stencil_grant[lane]));
-      end
     end
   end
 
-  // Slots become ready after their clear, or after the last beat of their last burst
+  // Hold a loaded slot's ready until the words of its last beat have left the write registers.
+  // Each lane holds at most one word, so the slot waits only for the words there at its last beat.
+  logic            ready_wait_r;
+  tile_slot_t      ready_wait_slot_r;
+  logic [PAIR-1:0] ready_fence_r;
+  logic            ready_release;
+
+  assign ready_release = ready_wait_r && ((ready_fence_r & ~write_free) == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_wait_r <= 1'b0;
+      ready_fence_r <= '0;
+    end else if (record_pop && record.last) begin
+      ready_wait_r <= 1'b1;
+      ready_fence_r <= write_busy_nxt;
+    end else begin
+      ready_wait_r <= ready_wait_r && !ready_release;
+      ready_fence_r <= ready_fence_r & ~write_free;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (record_pop && record.last) ready_wait_slot_r <= record.slot;
+  end
+
+  // Slots become ready after their clear, or after the last words of their last burst
   logic [TILE_SLOT_COUNT-1:0] ready_r;
 
   always_ff @(posedge i_clk) begin
@@ -512,7 +598,7 @@ module bkn_tile_load
           ready_r[slot] <= 1'b0;
         end else if (clear_r && (surface_r == 3'(SURFACES)) && (job_r.slot[SLOT_WIDTH-1:0] == SLOT_WIDTH'(slot))) begin
           ready_r[slot] <= 1'b1;
-        end else if (record_pop && record.last && (record.slot[SLOT_WIDTH-1:0] == SLOT_WIDTH'(slot))) begin
+        end else if (ready_release && (ready_wait_slot_r[SLOT_WIDTH-1:0] == SLOT_WIDTH'(slot))) begin
           ready_r[slot] <= 1'b1;
         end
       end
@@ -537,11 +623,23 @@ module bkn_tile_load
   assert property (@(posedge i_clk) disable iff (!i_rst_n) generate_burst |-> record_push_ready);
 
   a_data_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load_rd_data_valid |-> record_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_valid |-> record_valid);
 
   a_burst_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      beat_done |-> (i_load_rd_data.last == (beat_r == record.shape.beats_m1)));
+      beat_done |-> (beat.last == (beat_r == record.shape.beats_m1)));
+
+  // A slot's last burst ends only after the words of the slot before it have landed
+  a_ready_wait_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      record_pop && record.last |-> !ready_wait_r || ready_release);
+
+  // A word waits in its register until the tile buffer takes it
+  for (genvar lane = 0; lane < PAIR; lane++) begin : g_check
+    a_write_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        write_main_r[lane] && !main_granted[lane] |=> write_main_r[lane] && $stable(write_r[lane]));
+  end
 `endif
 
 endmodule

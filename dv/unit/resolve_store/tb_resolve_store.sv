@@ -89,6 +89,7 @@ module tb_resolve_store;
   logic                                  load_req_ready = 1'b0;
   mem_req_t                              load_req;
   logic                                  load_data_valid = 1'b0;
+  bit                                    load_data_held = 1'b0;
   logic                                  load_data_ready;
   mem_rdata_t                            load_data = '0;
 
@@ -533,6 +534,7 @@ module tb_resolve_store;
         end
       end
       if (u_load.job_valid_r && u_load.job_r.loaded && scratch_wait) scratch_waits++;
+      load_data_held = load_data_valid && !load_data_ready;
       if (load_data_valid && load_data_ready) begin
         load_beats++;
         read_beat++;
@@ -583,10 +585,10 @@ module tb_resolve_store;
       end
     end
     load_req_ready  <= rst_n && random.chance(ready_percent);
-    load_data_valid <= 1'b0;
-    if (rst_n && (read_queue.size() > 0) && (read_queue[0].due <= cycle) && random.chance(
-            ready_percent
-        )) begin
+    // Keep a beat that was not taken, as the memory port does
+    if (!(rst_n && load_data_held)) load_data_valid <= 1'b0;
+    if (rst_n && !load_data_held && (read_queue.size() > 0) && (read_queue[0].due <= cycle)
+        && random.chance(ready_percent)) begin
       longint base;
       base = read_queue[0].addr + 32 * read_beat;
       load_data_valid <= 1'b1;
