@@ -340,6 +340,22 @@ The store counts the bursts of each pass copy from their start to their acknowle
 
 Every captured colour word passes through ``bkn_resolve_store_average``, which adds sample pairs and then pairs of pairs with the shared FP16 and FP32 adders, scales by 0.5 or 0.25 with the shared multipliers and makes NaN canonical. It places each pixel's average where that pixel's sample 0 was, so the beat assembly takes the same bytes for every format. UNORM channels are summed and rounded in the assembly itself. Every word, floating-point or not, spends ``RESOLVE_LATENCY`` (6) clocks in this pipeline, so captures of different shapes never overtake each other.
 
+The store is split into these modules:
+
+================================  ==================================================================
+Module                            Contents
+================================  ==================================================================
+``bkn_resolve_store``             Slot jobs, settling, fresh and per-engine slot queues, picks, burst counts, slot free
+``bkn_resolve_store_burst``       Burst of an engine's pick and the engine's next position in the slot
+``bkn_resolve_store_ports``       Crossbar from the engines' readers to the tile buffer's store ports
+``bkn_resolve_store_engine``      Reads of one burst, beat queues, request queues and the data channel
+``bkn_resolve_store_assembly``    Capture, averaging delay and assembly of the beats with their strobes
+``bkn_resolve_store_beats``       Beat queues of one engine half, urgent and older
+``bkn_resolve_store_average``     Floating-point averages of the captured words
+================================  ==================================================================
+
+The burst of a surface row (address, pitch and shape) comes from ``surface_burst`` in ``bkn_resolve_store_pkg``, which the load uses as well. The store cuts a linear row of more than four beats into two bursts after it.
+
 Tile load
 ^^^^^^^^^
 

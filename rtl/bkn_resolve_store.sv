@@ -67,32 +67,6 @@ module bkn_resolve_store
 
   typedef logic [SLOT_WIDTH-1:0] slot_index_t;
 
-  // Store position of one engine inside a slot: surface, then the engine's rows
-  typedef struct packed {
-    logic       done;
-    logic [2:0] surface;
-    logic [1:0] sample;
-    logic [3:0] row;
-    logic       half;
-  } position_t;
-
-  // First tile row of the k-th burst row of an engine. Linear rows alternate between the engines
-  // in pairs, and blocked granule rows one by one, so a granule is read by one engine alone
-  function automatic logic [6:0] row_of(logic [3:0] index, logic engine, logic blocked,
-                                        logic narrow);
-    if (!blocked) return {2'b00, index[3:1], engine, index[0]};
-    if (narrow) return {index, engine, 2'b00};
-    return {1'b0, index, engine, 1'b0};
-  endfunction
-
-
-  function automatic logic [2:0] first_surface(logic [SURFACES-1:0] surfaces, logic [2:0] after);
-    for (int surface = 0; surface < SURFACES; surface++) begin
-      if (surfaces[surface] && (3'(surface) >= after)) return 3'(surface);
-    end
-    return 3'(SURFACES);
-  endfunction
-
   // Placement of each rendering copy
   layout_t [PASS_COPIES-1:0] layout_r;
 
@@ -304,9 +278,6 @@ module bkn_resolve_store
   position_t   [        ENGINES-1:0]               pick_position;
   position_t   [        ENGINES-1:0]               next_position;
   burst_t      [        ENGINES-1:0]               pick_burst;
-  logic        [        ENGINES-1:0]               pick_split;
-  logic        [        ENGINES-1:0]               pick_blocked;
-  logic        [        ENGINES-1:0]               pick_narrow;
   logic        [        ENGINES-1:0]               engine_busy;
   tile_slot_t  [        ENGINES-1:0]               engine_slot;
 
@@ -351,157 +322,30 @@ module bkn_resolve_store
     end
   end
 
-  // Next position after a burst: the next row of the engine, else the next sample of a scratch
-  // store, else the next surface
-  always_comb begin
-    for (int engine = 0; engine < ENGINES; engine++) begin
-      logic [2:0] surface;
-      logic [1:0] last_sample;
-      copy_t      copy;
-      copy = job_r[pick_slot[engine]].copy;
-      last_sample = job_r[pick_slot[engine]].segment_final ? 2'd0
-          : 2'((3'd1 << layout_r[copy].samples_log2) - 3'd1);
-      surface = '0;
-      next_position[engine] = pick_position[engine];
-      next_position[engine].half = 1'b0;
-      if (pick_split[engine] && !pick_position[engine].half) begin
-        next_position[engine].half = 1'b1;
-      end else if ((row_of(
-              pick_position[engine].row + 4'd1, 1'(engine), pick_blocked[engine], pick_narrow[engine]
-          ) < 7'(rows_r[pick_slot[engine]])) && (pick_position[engine].row != 4'd15)) begin
-        next_position[engine].row = pick_position[engine].row + 4'd1;
-      end else if (pick_position[engine].sample != last_sample) begin
-        next_position[engine].row = '0;
-        next_position[engine].sample = pick_position[engine].sample + 2'd1;
-      end else begin
-        surface = first_surface(surfaces_r[pick_slot[engine]][engine],
-                                pick_position[engine].surface + 3'd1);
-        next_position[engine].row = '0;
-        next_position[engine].sample = '0;
-        next_position[engine].surface = surface;
-        next_position[engine].done = (surface == 3'(SURFACES));
-      end
-    end
+  // Burst and next position of each engine's pick
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_burst
+    bkn_resolve_store_burst #(
+        .ENGINE(engine)
+    ) u_burst (
+        .i_job          (job_r[pick_slot[engine]]),
+        .i_pass         (i_rnd_pass[job_r[pick_slot[engine]].copy]),
+        .i_layout       (layout_r[job_r[pick_slot[engine]].copy]),
+        .i_position     (pick_position[engine]),
+        .i_rows         (rows_r[pick_slot[engine]]),
+        .i_surfaces     (surfaces_r[pick_slot[engine]][engine]),
+        .i_scratch_area (scratch_area_r[pick_slot[engine]]),
+        .o_burst        (pick_burst[engine]),
+        .o_next_position(next_position[engine])
+    );
   end
 
-  // Burst of the picked position
-  always_comb begin
-    for (int engine = 0; engine < ENGINES; engine++) begin
-      /* verilator lint_off UNUSEDSIGNAL */
-      // A burst takes the copy, slot and tile position of the job, and the addresses of the pass
-      tile_job_t            job;
-      pass_t                pass;
-      /* verilator lint_on UNUSEDSIGNAL */
-      layout_t              layout;
-      logic          [ 2:0] surface;
-      logic                 depth;
-      color_format_e        format;
-      logic          [ 1:0] bytes_log2;
-      logic          [ 5:0] width;
-      logic          [12:0] columns_left;
-      logic          [ 4:0] row;
-      logic          [ 5:0] columns;
-      logic          [PIXEL_COORD_WIDTH-1:0] block_column;
-      job = job_r[pick_slot[engine]];
-      pass = i_rnd_pass[job.copy];
-      layout = layout_r[job.copy];
-      surface = pick_position[engine].surface;
-      depth = (surface == 3'(SURFACE_DEPTH));
-      format = pass.desc.target[surface[1:0]].format;
-      pick_blocked[engine] = job.segment_final && surface_blocked(pass, surface);
-      pick_narrow[engine] = surface_narrow(pass, surface);
-      row = 5'(row_of(pick_position[engine].row, 1'(engine), pick_blocked[engine], pick_narrow[engine]));
-      columns = 6'd1 << layout.tile_width_log2;
-      columns_left = pass.desc.width - (13'(job.tile_x) << layout.tile_width_log2);
-      width = (columns_left < 13'(columns)) ? 6'(columns_left) : columns;
-      if (depth) begin
-        bytes_log2 = (pass.desc.depth_format == DEPTH_D32F_S8) ? 2'd3 : 2'd2;
-        pick_burst[engine].shape.kind = (pass.desc.depth_format == DEPTH_D32F_S8) ? STORE_D32F : STORE_NARROW;
-        pick_burst[engine].pitch = pass.desc.depth_pitch;
-        pick_burst[engine].offset = pass.desc.depth_base;
-      end else begin
-        bytes_log2 = bytes_log2_of(format);
-        pick_burst[engine].shape.kind = is_wide(format) ? STORE_WIDE : STORE_NARROW;
-        pick_burst[engine].pitch = pass.desc.target[surface[1:0]].pitch;
-        pick_burst[engine].offset = pass.desc.target[surface[1:0]].base;
-      end
-      pick_burst[engine].offset = pick_burst[engine].offset
-          + (addr_t'(job.tile_x) << (4'(layout.tile_width_log2) + 4'(bytes_log2)));
-      pick_burst[engine].copy = job.copy;
-      pick_burst[engine].row_abs = PIXEL_COORD_WIDTH'((13'(job.tile_y) << layout.tile_height_log2) + 13'(row));
-      pick_burst[engine].shape.unresolved = !job.segment_final;
-      pick_burst[engine].shape.sample = pick_position[engine].sample;
-
-      // A scratch row holds one sample of a tile row, and the sample's rows follow each other
-      if (!job.segment_final) begin
-        pick_burst[engine].offset = scratch_area_r[pick_slot[engine]]
-            + addr_t'(scratch_surface(depth, layout.target_base[surface[1:0]],
-                                  pass.derived.color_footprint));
-        pick_burst[engine].pitch = 24'(1) << (4'(layout.tile_width_log2) + 4'(bytes_log2));
-        pick_burst[engine].row_abs =
-            (PIXEL_COORD_WIDTH'(pick_position[engine].sample) << layout.tile_height_log2)
-            + PIXEL_COORD_WIDTH'(row);
-      end
-      pick_burst[engine].shape.depth = depth;
-      pick_burst[engine].shape.format = format;
-      pick_burst[engine].shape.samples_log2 = layout.samples_log2;
-      pick_burst[engine].shape.tile_width_log2 = layout.tile_width_log2;
-      pick_burst[engine].shape.tile_height_log2 = layout.tile_height_log2;
-      pick_burst[engine].shape.row = row;
-      pick_burst[engine].shape.width = width;
-      // Rows of more than four beats go as two bursts, so that a new tile's first burst reads
-      // for at most eight clocks and starts within the store budget
-      pick_burst[engine].shape.beats_m1 = 3'(((9'(width) << bytes_log2) - 9'd1) >> 5);
-      pick_burst[engine].shape.first_beat = '0;
-      pick_split[engine] = (pick_burst[engine].shape.beats_m1 > 3'(STORE_BURST_BEATS - 1));
-      if (pick_split[engine] && !pick_position[engine].half) begin
-        pick_burst[engine].shape.beats_m1 = 3'(STORE_BURST_BEATS - 1);
-      end else if (pick_split[engine]) begin
-        pick_burst[engine].shape.first_beat = 3'(STORE_BURST_BEATS);
-        pick_burst[engine].shape.beats_m1 = pick_burst[engine].shape.beats_m1 - 3'(STORE_BURST_BEATS);
-      end
-      pick_burst[engine].shape.blocked = pick_blocked[engine];
-      pick_burst[engine].shape.rows = rows_r[pick_slot[engine]];
-
-      // A blocked granule is one full burst. A tile 32 pixels wide has two block columns, taken
-      // one after the other as the halves of a position
-      block_column = '0;
-      if (pick_blocked[engine]) begin
-        block_column = PIXEL_COORD_WIDTH'((13'(job.tile_x) << (layout.tile_width_log2 - 3'd4))
-            + 13'(pick_position[engine].half));
-        pick_split[engine] = (layout.tile_width_log2 == 3'd5) && (width > 6'd16);
-        pick_burst[engine].shape.beats_m1 = 3'd7;
-        pick_burst[engine].shape.first_beat = 3'(pick_position[engine].half) << (bytes_log2 - 2'd1);
-        pick_burst[engine].offset = (depth ? pass.desc.depth_base : pass.desc.target[surface[1:0]].base)
-            + blocked_offset(block_column, row, bytes_log2);
-        pick_burst[engine].row_abs = PIXEL_COORD_WIDTH'((13'(job.tile_y) << layout.tile_height_log2)
-            + 13'({row[4], 4'd0}));
-      end
-      pick_burst[engine].shape.color_base = color_word(layout, job.slot, surface[1:0], 6'd0, 2'd0);
-      pick_burst[engine].shape.depth_base = depth_word(layout, job.slot, 6'd0, 2'd0);
-      pick_burst[engine].shape.stencil_base = stencil_word(layout, job.slot, 6'd0);
-    end
-  end
-
-  // Read ports of the engines. A beat reads one pair of lanes, lanes 0 and 1 or 2 and 3, and an
-  // engine reads with two groups of two readers: group 0 reads the beats of half 0, and group 1
-  // the beats of half 1 on the other pair, or the second word of a step pair of group 0. Each
-  // lane has two colour store ports. Engine 0 takes the first port of a pair whenever it reads
-  // there, and engine 1 the second, so both engines read at once where their words lie in
-  // different parts, as they do in different slots. Otherwise engine 1 waits, which lets it fall
-  // one tile behind engine 0 and then read beside it. A port that no primary read takes serves a
-  // second word. The depth and stencil store ports have one reader per pair, the pair's owner
-  // first, and the owner changes whenever it starts a burst.
+  // Read ports of the engines, shared through the crossbar
   localparam int unsigned PAIR = 2;
-  localparam int unsigned PAIRS = LANES / PAIR;
   localparam int unsigned GROUPS = 2;
   localparam int unsigned READERS = GROUPS * PAIR;
 
   logic          [ENGINES-1:0][ GROUPS-1:0] engine_pair;
-  logic          [ENGINES-1:0][ GROUPS-1:0] engine_pair_r;
   logic          [ENGINES-1:0]              engine_second;
-  logic          [ENGINES-1:0][ GROUPS-1:0] engine_on_second;
-  logic          [ENGINES-1:0][ GROUPS-1:0] engine_on_second_r;
   logic          [ENGINES-1:0][READERS-1:0] engine_color_rd_en;
   logic          [ENGINES-1:0][READERS-1:0] engine_color_rd_grant;
   color_addr_t   [ENGINES-1:0][READERS-1:0] engine_color_rd_addr;
@@ -515,132 +359,41 @@ module bkn_resolve_store
   stencil_addr_t [ENGINES-1:0][   PAIR-1:0] engine_stencil_rd_addr;
   ram_word_t     [ENGINES-1:0][   PAIR-1:0] engine_stencil_rd_data;
 
-  // Port users of each pair
-  typedef struct packed {
-    logic valid;
-    logic engine;
-    logic group;
-  } port_user_t;
-
-  logic       [PAIRS-1:0] pair_owner_r;
-  port_user_t [PAIRS-1:0] first_user;
-  port_user_t [PAIRS-1:0] second_user;
-  port_user_t [PAIRS-1:0] ds_user;
-
-  always_comb begin
-    for (int pair = 0; pair < PAIRS; pair++) begin
-      port_user_t [ENGINES-1:0] primary;
-      port_user_t [ENGINES-1:0] secondary;
-      port_user_t [ENGINES-1:0] ds;
-      logic                     owner;
-      for (int engine = 0; engine < ENGINES; engine++) begin
-        logic [GROUPS-1:0] color_wants;
-        logic [GROUPS-1:0] ds_wants;
-        for (int group = 0; group < GROUPS; group++) begin
-          color_wants[group] = (engine_color_rd_en[engine][PAIR*group+:PAIR] != '0)
-              && (engine_pair[engine][group] == 1'(pair));
-          ds_wants[group] = ((engine_depth_rd_en[engine][PAIR*group+:PAIR] != '0)
-              || ((group == 0) && (engine_stencil_rd_en[engine] != '0)))
-              && (engine_pair[engine][group] == 1'(pair));
-        end
-        primary[engine] = '{valid: 1'b0, engine: 1'(engine), group: 1'b0};
-        if (color_wants[0]) primary[engine].valid = 1'b1;
-        else if (color_wants[1] && !engine_second[engine]) primary[engine] = '{1'b1, 1'(engine), 1'b1};
-        secondary[engine] = '{valid: color_wants[1] && engine_second[engine], engine: 1'(engine),
-                              group: 1'b1};
-        ds[engine] = '{valid: ds_wants != '0, engine: 1'(engine), group: !ds_wants[0]};
-      end
-
-      // Give the first port to engine 0, the second to engine 1 or to a second word
-      first_user[pair] = primary[0].valid ? primary[0] : primary[1];
-      second_user[pair] = '0;
-      if (primary[0].valid && primary[1].valid) second_user[pair] = primary[1];
-      else if (primary[0].valid && secondary[0].valid) second_user[pair] = secondary[0];
-      else if (primary[1].valid && secondary[1].valid) second_user[pair] = secondary[1];
-
-      owner = pair_owner_r[pair];
-      ds_user[pair] = ds[owner].valid ? ds[owner] : ds[!owner];
-    end
-  end
-
-  // Route the requests of each port's user to the lanes
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      port_user_t first;
-      port_user_t second;
-      port_user_t ds;
-      int unsigned first_reader;
-      int unsigned second_reader;
-      int unsigned ds_reader;
-      first = first_user[lane/PAIR];
-      second = second_user[lane/PAIR];
-      ds = ds_user[lane/PAIR];
-      first_reader = PAIR * int'(first.group) + lane % PAIR;
-      second_reader = PAIR * int'(second.group) + lane % PAIR;
-      ds_reader = PAIR * int'(ds.group) + lane % PAIR;
-      o_store_color_rd_en[lane] = first.valid && engine_color_rd_en[first.engine][first_reader];
-      o_store_color_rd_addr[lane] = engine_color_rd_addr[first.engine][first_reader];
-      o_store_color2_rd_en[lane] = second.valid && engine_color_rd_en[second.engine][second_reader];
-      o_store_color2_rd_addr[lane] = engine_color_rd_addr[second.engine][second_reader];
-      o_store_depth_rd_en[lane] = ds.valid && engine_depth_rd_en[ds.engine][ds_reader];
-      o_store_depth_rd_addr[lane] = engine_depth_rd_addr[ds.engine][ds_reader];
-      o_store_stencil_rd_en[lane] = ds.valid && !ds.group
-          && engine_stencil_rd_en[ds.engine][lane%PAIR];
-      o_store_stencil_rd_addr[lane] = engine_stencil_rd_addr[ds.engine][lane%PAIR];
-    end
-  end
-
-  // Return grants now and data a clock later, from the port each group used
-  always_comb begin
-    for (int engine = 0; engine < ENGINES; engine++) begin
-      for (int group = 0; group < GROUPS; group++) begin
-        logic       pair;
-        logic       on_first;
-        logic       on_second;
-        logic       on_ds;
-        pair = engine_pair[engine][group];
-        on_first = first_user[pair].valid && (first_user[pair].engine == 1'(engine))
-            && (first_user[pair].group == 1'(group));
-        on_second = second_user[pair].valid && (second_user[pair].engine == 1'(engine))
-            && (second_user[pair].group == 1'(group));
-        on_ds = ds_user[pair].valid && (ds_user[pair].engine == 1'(engine))
-            && (ds_user[pair].group == 1'(group));
-        engine_on_second[engine][group] = on_second;
-        for (int lane = 0; lane < PAIR; lane++) begin
-          logic [1:0] physical;
-          logic [1:0] captured;
-          physical = {pair, 1'(lane)};
-          captured = {engine_pair_r[engine][group], 1'(lane)};
-          engine_color_rd_grant[engine][PAIR*group+lane] = (on_first && i_store_color_rd_grant[physical])
-              || (on_second && i_store_color2_rd_grant[physical]);
-          engine_depth_rd_grant[engine][PAIR*group+lane] = on_ds && i_store_depth_rd_grant[physical];
-          engine_color_rd_data[engine][PAIR*group+lane] = engine_on_second_r[engine][group]
-              ? i_store_color2_rd_data[captured] : i_store_color_rd_data[captured];
-          engine_depth_rd_data[engine][PAIR*group+lane] = i_store_depth_rd_data[captured];
-          if (group == 0) begin
-            engine_stencil_rd_grant[engine][lane] = on_ds && i_store_stencil_rd_grant[physical];
-            engine_stencil_rd_data[engine][lane] = i_store_stencil_rd_data[captured];
-          end
-        end
-      end
-    end
-  end
-
-  // Pass the depth and stencil ports of a pair on when their owner starts a burst
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pair_owner_r <= '0;
-    end else begin
-      for (int pair = 0; pair < PAIRS; pair++) begin
-        if (start[pair_owner_r[pair]]) pair_owner_r[pair] <= !pair_owner_r[pair];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    engine_pair_r <= engine_pair;
-    engine_on_second_r <= engine_on_second;
-  end
+  bkn_resolve_store_ports u_ports (
+      .i_clk                   (i_clk),
+      .i_rst_n                 (i_rst_n),
+      .i_start                 (start),
+      .i_pair                  (engine_pair),
+      .i_second                (engine_second),
+      .i_color_rd_en           (engine_color_rd_en),
+      .o_color_rd_grant        (engine_color_rd_grant),
+      .i_color_rd_addr         (engine_color_rd_addr),
+      .o_color_rd_data         (engine_color_rd_data),
+      .i_depth_rd_en           (engine_depth_rd_en),
+      .o_depth_rd_grant        (engine_depth_rd_grant),
+      .i_depth_rd_addr         (engine_depth_rd_addr),
+      .o_depth_rd_data         (engine_depth_rd_data),
+      .i_stencil_rd_en         (engine_stencil_rd_en),
+      .o_stencil_rd_grant      (engine_stencil_rd_grant),
+      .i_stencil_rd_addr       (engine_stencil_rd_addr),
+      .o_stencil_rd_data       (engine_stencil_rd_data),
+      .o_store_color_rd_en     (o_store_color_rd_en),
+      .i_store_color_rd_grant  (i_store_color_rd_grant),
+      .o_store_color_rd_addr   (o_store_color_rd_addr),
+      .i_store_color_rd_data   (i_store_color_rd_data),
+      .o_store_color2_rd_en    (o_store_color2_rd_en),
+      .i_store_color2_rd_grant (i_store_color2_rd_grant),
+      .o_store_color2_rd_addr  (o_store_color2_rd_addr),
+      .i_store_color2_rd_data  (i_store_color2_rd_data),
+      .o_store_depth_rd_en     (o_store_depth_rd_en),
+      .i_store_depth_rd_grant  (i_store_depth_rd_grant),
+      .o_store_depth_rd_addr   (o_store_depth_rd_addr),
+      .i_store_depth_rd_data   (i_store_depth_rd_data),
+      .o_store_stencil_rd_en   (o_store_stencil_rd_en),
+      .i_store_stencil_rd_grant(i_store_stencil_rd_grant),
+      .o_store_stencil_rd_addr (o_store_stencil_rd_addr),
+      .i_store_stencil_rd_data (i_store_stencil_rd_data)
+  );
 
   // Engines, each on one channel of the memory port
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine

@@ -49,6 +49,43 @@ package bkn_resolve_store_pkg;
     addr_t                        offset;
   } burst_t;
 
+  // Store position of one engine inside a slot: surface, then the engine's rows
+  typedef struct packed {
+    logic       done;
+    logic [2:0] surface;
+    logic [1:0] sample;
+    logic [3:0] row;
+    logic       half;
+  } position_t;
+
+  // A read word on its way to the beat assembly
+  typedef struct packed {
+    shape_t     shape;
+    logic       first;
+    logic       half;
+    logic       final_beat;
+    logic [2:0] beat;
+    logic [2:0] burst_beat;
+    logic [1:0] step;
+  } capture_t;
+
+  // First tile row of the k-th burst row of an engine. Linear rows alternate between the engines
+  // in pairs, and blocked granule rows one by one, so a granule is read by one engine alone
+  function automatic logic [6:0] row_of(logic [3:0] index, logic engine, logic blocked,
+                                        logic narrow);
+    if (!blocked) return {2'b00, index[3:1], engine, index[0]};
+    if (narrow) return {index, engine, 2'b00};
+    return {1'b0, index, engine, 1'b0};
+  endfunction
+
+  // Lowest surface of a set at or after a given one, or SURFACES when there is none
+  function automatic logic [2:0] first_surface(logic [SURFACES-1:0] surfaces, logic [2:0] after);
+    for (int surface = 0; surface < SURFACES; surface++) begin
+      if (surfaces[surface] && (3'(surface) >= after)) return 3'(surface);
+    end
+    return 3'(SURFACES);
+  endfunction
+
   /* verilator lint_off UNUSEDSIGNAL */
   // Read steps per beat and lane, from the kind and sample count of the shape
   function automatic logic [1:0] steps_of(shape_t shape);
@@ -182,6 +219,81 @@ package bkn_resolve_store_pkg;
   function automatic logic [16:0] scratch_surface(logic depth, logic [9:0] target_base,
                                                   logic [16:0] color_footprint);
     return depth ? color_footprint : (17'(target_base) << 7);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Row burst of one surface of a tile, as a store or a load makes it: a linear tile row, a row
+  // of one sample in the tile's scratch area, or a blocked granule in one block column. A linear
+  // row is one burst here, however many beats it has.
+  function automatic burst_t surface_burst(pass_t pass, layout_t layout, tile_job_t job,
+                                           logic [2:0] surface, logic [4:0] row,
+                                           logic [1:0] sample, logic column, logic blocked,
+                                           logic unresolved, addr_t scratch_area,
+                                           logic [5:0] rows);
+    burst_t                         burst;
+    logic                           depth;
+    color_format_e                  format;
+    logic [1:0]                     bytes_log2;
+    logic [12:0]                    columns_left;
+    logic [5:0]                     columns;
+    logic [5:0]                     width;
+    logic [PIXEL_COORD_WIDTH-1:0] block_column;
+    depth = (surface == 3'(SURFACE_DEPTH));
+    format = pass.desc.target[surface[1:0]].format;
+    columns = 6'd1 << layout.tile_width_log2;
+    columns_left = pass.desc.width - (13'(job.tile_x) << layout.tile_width_log2);
+    width = (columns_left < 13'(columns)) ? 6'(columns_left) : columns;
+    if (depth) begin
+      bytes_log2 = (pass.desc.depth_format == DEPTH_D32F_S8) ? 2'd3 : 2'd2;
+      burst.shape.kind = (pass.desc.depth_format == DEPTH_D32F_S8) ? STORE_D32F : STORE_NARROW;
+      burst.pitch = pass.desc.depth_pitch;
+      burst.offset = pass.desc.depth_base;
+    end else begin
+      bytes_log2 = bytes_log2_of(format);
+      burst.shape.kind = is_wide(format) ? STORE_WIDE : STORE_NARROW;
+      burst.pitch = pass.desc.target[surface[1:0]].pitch;
+      burst.offset = pass.desc.target[surface[1:0]].base;
+    end
+    burst.offset = burst.offset + (addr_t'(job.tile_x) << (4'(layout.tile_width_log2) + 4'(bytes_log2)));
+    burst.copy = job.copy;
+    burst.row_abs = PIXEL_COORD_WIDTH'((13'(job.tile_y) << layout.tile_height_log2) + 13'(row));
+    burst.shape.unresolved = unresolved;
+    burst.shape.sample = sample;
+
+    // Place a scratch row by its sample, inside the tile's scratch area
+    if (unresolved) begin
+      burst.offset = scratch_area
+          + addr_t'(scratch_surface(depth, layout.target_base[surface[1:0]], pass.derived.color_footprint));
+      burst.pitch = 24'(1) << (4'(layout.tile_width_log2) + 4'(bytes_log2));
+      burst.row_abs = (PIXEL_COORD_WIDTH'(sample) << layout.tile_height_log2) + PIXEL_COORD_WIDTH'(row);
+    end
+    burst.shape.depth = depth;
+    burst.shape.format = format;
+    burst.shape.samples_log2 = layout.samples_log2;
+    burst.shape.tile_width_log2 = layout.tile_width_log2;
+    burst.shape.tile_height_log2 = layout.tile_height_log2;
+    burst.shape.row = row;
+    burst.shape.width = width;
+    burst.shape.first_beat = '0;
+    burst.shape.beats_m1 = 3'(((9'(width) << bytes_log2) - 9'd1) >> 5);
+    burst.shape.blocked = blocked;
+    burst.shape.rows = rows;
+
+    // Address a granule from its block column and the rows above it in the block
+    if (blocked) begin
+      block_column = PIXEL_COORD_WIDTH'((13'(job.tile_x) << (layout.tile_width_log2 - 3'd4))
+          + 13'(column));
+      burst.shape.beats_m1 = 3'd7;
+      burst.shape.first_beat = 3'(column) << (bytes_log2 - 2'd1);
+      burst.offset = (depth ? pass.desc.depth_base : pass.desc.target[surface[1:0]].base)
+          + blocked_offset(block_column, row, bytes_log2);
+      burst.row_abs = PIXEL_COORD_WIDTH'((13'(job.tile_y) << layout.tile_height_log2) + 13'({row[4], 4'd0}));
+    end
+    burst.shape.color_base = color_word(layout, job.slot, surface[1:0], 6'd0, 2'd0);
+    burst.shape.depth_base = depth_word(layout, job.slot, 6'd0, 2'd0);
+    burst.shape.stencil_base = stencil_word(layout, job.slot, 6'd0);
+    return burst;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -94,13 +94,6 @@ module bkn_tile_load
   logic                     last_burst;
   logic      [         2:0] next_surface;
 
-  function automatic logic [2:0] first_surface(logic [SURFACES-1:0] surfaces, logic [2:0] after);
-    for (int surface = 0; surface < SURFACES; surface++) begin
-      if (surfaces[surface] && (3'(surface) >= after)) return 3'(surface);
-    end
-    return 3'(SURFACES);
-  endfunction
-
   assign prep_pass = i_rnd_pass[i_prep.copy];
   assign prep_height = (prep_pass.desc.tile_size == TILE_32X32) ? 6'd32 : 6'd16;
   assign prep_rows_left = prep_pass.desc.height - ((13'(i_prep.tile_y) << 4) << (prep_height == 6'd32));
@@ -190,70 +183,9 @@ module bkn_tile_load
   record_t generate_record;
 
   always_comb begin
-    logic                 depth;
-    color_format_e        format;
-    logic          [ 1:0] bytes_log2;
-    logic          [12:0] columns_left;
-    logic          [ 5:0] columns;
-    logic          [ 5:0] width;
-    logic          [PIXEL_COORD_WIDTH-1:0] block_column;
-    depth = (surface_r == 3'(SURFACE_DEPTH));
-    format = job_pass.desc.target[surface_r[1:0]].format;
-    columns = 6'd1 << job_layout.tile_width_log2;
-    columns_left = job_pass.desc.width - (13'(job_r.tile_x) << job_layout.tile_width_log2);
-    width = (columns_left < 13'(columns)) ? 6'(columns_left) : columns;
-    if (depth) begin
-      bytes_log2 = (job_pass.desc.depth_format == DEPTH_D32F_S8) ? 2'd3 : 2'd2;
-      generate_data.shape.kind = (job_pass.desc.depth_format == DEPTH_D32F_S8) ? STORE_D32F : STORE_NARROW;
-      generate_data.pitch = job_pass.desc.depth_pitch;
-      generate_data.offset = job_pass.desc.depth_base;
-    end else begin
-      bytes_log2 = bytes_log2_of(format);
-      generate_data.shape.kind = is_wide(format) ? STORE_WIDE : STORE_NARROW;
-      generate_data.pitch = job_pass.desc.target[surface_r[1:0]].pitch;
-      generate_data.offset = job_pass.desc.target[surface_r[1:0]].base;
-    end
-    generate_data.offset = generate_data.offset
-        + (addr_t'(job_r.tile_x) << (4'(job_layout.tile_width_log2) + 4'(bytes_log2)));
-    generate_data.copy = job_r.copy;
-    generate_data.row_abs = PIXEL_COORD_WIDTH'((13'(job_r.tile_y) << job_layout.tile_height_log2) + 13'(row_r));
-    generate_data.shape.unresolved = job_r.loaded;
-    generate_data.shape.sample = sample_r;
-
-    // Scratch rows: one sample of a tile row each, inside the tile's scratch area
-    if (job_r.loaded) begin
-      generate_data.offset = job_pass.desc.scratch_base + (addr_t'(scratch_units_r) << 8)
-          + addr_t'(scratch_surface(depth, job_layout.target_base[surface_r[1:0]],
-                                  job_pass.derived.color_footprint));
-      generate_data.pitch = 24'(1) << (4'(job_layout.tile_width_log2) + 4'(bytes_log2));
-      generate_data.row_abs = (PIXEL_COORD_WIDTH'(sample_r) << job_layout.tile_height_log2)
-          + PIXEL_COORD_WIDTH'(row_r);
-    end
-    generate_data.shape.depth = depth;
-    generate_data.shape.format = format;
-    generate_data.shape.samples_log2 = job_layout.samples_log2;
-    generate_data.shape.tile_width_log2 = job_layout.tile_width_log2;
-    generate_data.shape.tile_height_log2 = job_layout.tile_height_log2;
-    generate_data.shape.row = row_r;
-    generate_data.shape.width = width;
-    generate_data.shape.first_beat = '0;
-    generate_data.shape.beats_m1 = 3'(((9'(width) << bytes_log2) - 9'd1) >> 5);
-    generate_data.shape.blocked = job_blocked;
-    generate_data.shape.rows = rows_r;
-    block_column = '0;
-    if (job_blocked) begin
-      block_column = PIXEL_COORD_WIDTH'((13'(job_r.tile_x) << (job_layout.tile_width_log2 - 3'd4))
-          + 13'(column_r));
-      generate_data.shape.beats_m1 = 3'd7;
-      generate_data.shape.first_beat = 3'(column_r) << (bytes_log2 - 2'd1);
-      generate_data.offset = (depth ? job_pass.desc.depth_base : job_pass.desc.target[surface_r[1:0]].base)
-          + blocked_offset(block_column, row_r, bytes_log2);
-      generate_data.row_abs = PIXEL_COORD_WIDTH'((13'(job_r.tile_y) << job_layout.tile_height_log2)
-          + 13'({row_r[4], 4'd0}));
-    end
-    generate_data.shape.color_base = color_word(job_layout, job_r.slot, surface_r[1:0], 6'd0, 2'd0);
-    generate_data.shape.depth_base = depth_word(job_layout, job_r.slot, 6'd0, 2'd0);
-    generate_data.shape.stencil_base = stencil_word(job_layout, job_r.slot, 6'd0);
+    generate_data = surface_burst(job_pass, job_layout, job_r, surface_r, row_r, sample_r, column_r,
+                                  job_blocked, job_r.loaded,
+                                  job_pass.desc.scratch_base + (addr_t'(scratch_units_r) << 8), rows_r);
     generate_record.shape = generate_data.shape;
     generate_record.slot = job_r.slot;
     generate_record.last = last_burst;

@@ -32,8 +32,8 @@ rtl/bkn_list_writer_pkg.sv
 rtl/bkn_quad_dispatch_pkg.sv
 rtl/bkn_quad_order_pkg.sv
 rtl/bkn_raster_pkg.sv
-rtl/bkn_resolve_store_pkg.sv
 rtl/bkn_tile_buffer_pkg.sv
+rtl/bkn_resolve_store_pkg.sv
 rtl/bkn_tile_sched_pkg.sv
 rtl/bkn_zs_pkg.sv
 rtl/bkn_hiz_pkg.sv
@@ -73,7 +73,10 @@ rtl/bkn_raster_lane.sv
 rtl/bkn_raster_walk.sv
 rtl/bkn_regs.sv
 rtl/bkn_resolve_store.sv
+rtl/bkn_resolve_store_burst.sv
+rtl/bkn_resolve_store_ports.sv
 rtl/bkn_resolve_store_engine.sv
+rtl/bkn_resolve_store_assembly.sv
 rtl/bkn_resolve_store_beats.sv
 rtl/bkn_resolve_store_average.sv
 rtl/bkn_tile_buffer.sv

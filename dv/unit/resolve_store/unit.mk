@@ -3,7 +3,8 @@
 RESOLVE_STORE_FILES := rtl/bkn_pkg.sv $(shell cat rtl/common.f) rtl/bkn_tile_buffer_pkg.sv \
   rtl/bkn_resolve_store_pkg.sv rtl/bkn_blend_pixel.sv rtl/bkn_blend_f32.sv rtl/bkn_blend.sv rtl/bkn_tile_buffer_ram.sv \
   rtl/bkn_tile_buffer_bank.sv rtl/bkn_tile_buffer.sv rtl/bkn_resolve_store_average.sv \
-  rtl/bkn_resolve_store_beats.sv rtl/bkn_resolve_store_engine.sv rtl/bkn_resolve_store.sv \
+  rtl/bkn_resolve_store_beats.sv rtl/bkn_resolve_store_assembly.sv rtl/bkn_resolve_store_engine.sv \
+  rtl/bkn_resolve_store_burst.sv rtl/bkn_resolve_store_ports.sv rtl/bkn_resolve_store.sv \
   rtl/bkn_tile_load.sv dv/unit/blend/tb_blend_pkg.sv dv/unit/tile_buffer/tb_buffer_pkg.sv \
   dv/tb/bkn_tb_model_pkg.sv dv/unit/resolve_store/tb_resolve_store.sv
 
