@@ -328,7 +328,7 @@ Resolve and store
 
 A finished slot waits six clocks after ``slot_done`` so that its last blend writes have landed, and then joins the store. Two engines write it out, each with its own request and data channel into the memory port. An engine works one burst at a time. Every beat of a burst takes its pixels from one tile row or two neighbouring rows, whose quads lie on lanes 0 and 1 or on lanes 2 and 3, so the engine reads the words of each beat from one pair of lanes, assembles the 32-byte beat, and requests the burst once all its beats are queued. A newly finished slot is taken ahead of the bursts of older slots, so two slots that finish in one clock start at once, one on each engine.
 
-An engine has two halves, each with two readers, a beat assembly and its own beat queues. A granule of a 4-byte format has its first four beats on lanes 0 and 1 and its last four on lanes 2 and 3, so half 0 reads the first four and half 1 the last four at the same time, and the data channel sends the four beats of half 0 and then the four of half 1. Every other burst is read by half 0 alone, and when its beats take two words per lane, the readers of half 1 read the second word of each step pair on the second store port of the same lanes.
+An engine has two halves, each with two readers, a beat assembly and its own beat queues. A granule of a 4-byte format has its first four beats on lanes 0 and 1 and its last four on lanes 2 and 3, so half 0 reads the first four and half 1 the last four at the same time, and the data channel sends the four beats of half 0 and then the four of half 1. Every other burst is read by half 0 alone, and when its beats take two words per lane, the readers of half 1 read the second word of each step pair on the second store port of the same lanes. The beat queue of half 0 holds 32 beats and that of half 1 holds 16 (``BEAT_DEPTH``). A burst takes its places at its start and gives them back with its W beats, about 34 clocks later at a memory latency of 20, so a queue of 16 beats held only two 8-beat bursts in that time and limited RGBA16F to about 5 pixels per clock.
 
 Bursts of a linear surface are tile rows, and the engines take them in pairs of rows: engine 0 rows 4k and 4k+1, engine 1 rows 4k+2 and 4k+3, so each engine stays on its own pair of lanes. A burst of a blocked surface is one granule, four rows of a 16-pixel block column for a 4-byte format and two rows for an 8-byte one. The engines take the granule rows of a slot in turn, engine 0 the even ones and engine 1 the odd ones, and a tile 32 pixels wide gives each granule row two bursts, one per block column.
 
@@ -375,7 +375,7 @@ Store start
 
 Because store reads of colour, depth and stencil are never refused (see Tile buffer), and the engines of a linear surface never want the same pair of lanes, the time from a slot's last retire beat to its first burst request depends only on the shapes involved. It is 2 clocks to ``slot_done``, 6 to settle, up to one burst of an older slot still being read by the engine, the first burst's own reads, 1 clock of capture, 6 of averaging and 2 to queue the request. Engines start no burst of an older slot while a finished slot settles, so the older burst overlaps the settling clocks.
 
-The first burst of a slot is the one that an engine takes from the queue of fresh slots. Its beats and address go into the engine's urgent queues (room for four requests and 16 beats), and the engine presents an urgent request ahead of its queued requests of older slots, with the request's ``urgent`` flag set so that the memory port grants it ahead of older store bursts. A request already presented stays until the memory port takes it, and the beats leave in the order in which the requests were taken, which a one-bit queue per engine records. The urgent path is what keeps the start bound when stores fall behind rendering: the engine reads up to 16 beats ahead of the memory port, and without it the first burst of a new tile would queue behind them. A burst reads for beats x steps clocks, which is 4 for a 32-pixel RGBA8 row at 1x. A linear row of more than four beats is cut into two bursts, so no linear burst reads for more than 8 clocks (4 beats of two words per lane, as for RGBA16F at 4x). A granule of a 4-byte format reads its two halves at once, in 4 clocks, or in 8 when its beats take two words per lane. An 8-byte granule reads for 8 clocks, or for 16 when its beats take two words per lane and the second port is refused. The unit figures are in the README.
+The first burst of a slot is the one that an engine takes from the queue of fresh slots. Its beats and address go into the engine's urgent queues (room for four requests and 16 beats), and the engine presents an urgent request ahead of its queued requests of older slots, with the request's ``urgent`` flag set so that the memory port grants it ahead of older store bursts. A request already presented stays until the memory port takes it, and the beats leave in the order in which the requests were taken, which a one-bit queue per engine records. The urgent path is what keeps the start bound when stores fall behind rendering: the engine reads up to 48 beats ahead of the memory port, and without it the first burst of a new tile would queue behind them. A burst reads for beats x steps clocks, which is 4 for a 32-pixel RGBA8 row at 1x. A linear row of more than four beats is cut into two bursts, so no linear burst reads for more than 8 clocks (4 beats of two words per lane, as for RGBA16F at 4x). A granule of a 4-byte format reads its two halves at once, in 4 clocks, or in 8 when its beats take two words per lane. An 8-byte granule reads for 8 clocks, or for 16 when its beats take two words per lane and the second port is refused. The unit figures are in the README.
 
 Performance counters
 --------------------

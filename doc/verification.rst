@@ -320,7 +320,7 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - fail, listed (1.73 and 1.16 px/clock)
    * - top_resolve_rate
      - Store rate per format on a 128 x 128 area, 16x16 tiles, at 4x and 2x, with the area drawn by two triangles and then cleared only
-     - fails, listed (7.11 to 7.45 px/clock for the 32-bit formats, 5.06 for RGBA16F at 2x and 5.02 at 4x)
+     - fails, listed (7.10 to 7.48 px/clock for the 32-bit formats, 7.13 for RGBA16F at 2x and 6.92 at 4x)
    * - top_store_together
      - One quad in each of two 32x32 tiles, held in the shader model and returned on one clock, at 1x, at 4x with D24S8 and with RGBA16F
      - passes (worst 37 cycles)

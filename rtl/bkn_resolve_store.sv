@@ -7,7 +7,7 @@ module bkn_resolve_store
 #(
     parameter int unsigned TILE_SLOT_COUNT = TILE_SLOTS,
     parameter int unsigned SETTLE = 6,
-    parameter int unsigned BEAT_DEPTH = 16,
+    parameter int unsigned BEAT_DEPTH = 32,
     parameter int unsigned OUTSTANDING = 64
 ) (
     input  logic                                i_clk,
