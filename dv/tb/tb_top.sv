@@ -4384,6 +4384,7 @@ module tb_top;
   `include "tb_top_pass.svh"
   `include "tb_top_strip_trace.svh"
   `include "tb_top_open.svh"
+  `include "tb_top_slots.svh"
 
   initial begin
     int unsigned step = 0;
@@ -4435,6 +4436,12 @@ module tb_top;
       scene_steps(test_name);
     end else if (strip_test(test_name)) begin
       strip_steps(test_name);
+    end else if (slots_test(test_name)) begin
+      slots_steps(test_name);
+    end else if (test_name == "slots_pass_change") begin
+      test_slots_pass_change();
+    end else if (test_name == "slots_rate_2x") begin
+      test_slots_rate();
     end else begin
       bit rendered = 1;
       int unsigned last_step = '1;
