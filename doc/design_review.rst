@@ -160,14 +160,14 @@ Review of the throughput revision
      - Pass N+1 loads the target of pass N, so its loads wait for pass N to be stored. Its tile Y is open in the interleave and its first quad stalls for lack of a ready slot, while pass N's last tile W has pairs queued behind Y. W never ends and Y never loads. A segment's tile that waits for the store of the same tile from the segment before loops the same way.
      - deadlock
      - A tile joins the list reader's rotation, in job order, only once its slot is ready (cleared or loaded). No pair of it, not even its tile start, leaves the reader before then, and every wait of a load is on a tile that joined earlier.
-     - ``list_reader_load_wait`` (unit: slots that become ready only after an earlier open tile has ended, every pair checked against its slot's ready flag), ``top_pass_overlap``, ``top_incremental``, ``top_incremental_split``
+     - ``list_reader_load_wait`` (unit: slots that become ready only after an earlier open tile has ended, every pair checked against its slot's ready flag). ``top_open_load_wait``: a pass that loads and blends onto the target that the pass before it stores, submitted back to back, whose first load must follow the last store response of the earlier pass, with both images checked. ``top_incremental``, ``top_incremental_split``, ``top_layout_incremental_formats``, ``top_slots_incremental``: a tile of a later segment loads from scratch behind the store of the same tile in the segment before, and the image must match the unbroken pass. A deadlock fails these tests on the cycle watchdog
    * - R3-3
      - Each store engine reads two lanes, which are two of the four pixel rows of a blocked granule, so it can build only 4-beat bursts. Re-split for 8-beat bursts, the store-start sum, which assumed at most three 4-beat bursts ahead at the port, grows to about 49 cycles against 40.
      - throughput, latency
      - Each engine takes whole granules, alternating by granule row, so every burst of a blocked surface is one full 8-beat granule. The urgent grant of a tile's first burst and the lead counted in beats are not built in the memory port, so the specification does not give the 40 cycles for a tile whose first burst is of a blocked surface.
-     - ``resolve_store_blocked``, ``resolve_store_blocked_mixed``, ``top_layout_blocked``, ``top_layout_incremental``. Store start with blocked surfaces is not measured.
+     - ``resolve_store_blocked`` and ``resolve_store_blocked_mixed`` (unit: every blocked store and load burst must be one 8-beat granule, in every format, with linear surfaces beside them in the second). ``top_layout_blocked``, ``top_layout_incremental`` and ``top_layout_incremental_formats`` store and load blocked surfaces of every format at the top level, images bit for bit. ``top_raster_mesh_16x16``, ``top_raster_mesh_32x32`` and ``top_raster_mixed`` measure the raster rate with blocked stores. The burst length is not checked at the top level, and store start with blocked surfaces is not measured.
    * - R3-4
      - At 2x, 16x16, RGBA8 and D24S8 there are 16 slots in all. At 13.6 px/clk a tile finishes every 19 cycles and holds its slot about 280 cycles more, so about 15 slots drain and one tile is open where 16 were assumed.
      - throughput
      - Colour and depth-stencil slots are allocated separately, and a tile frees its depth-stencil slot once its list has ended, no late quad is pending and its depth is stored or discarded. Not built.
-     - None yet.
+     - ``top_slots_small``, ``top_slots_incremental`` and ``top_slots_pass_change`` would catch a slot freed too early: RGBA8 and D24S8 on 16x16 tiles, so that many tiles are open, with a late-tested triangle last in every tile. They cover depth stored, discarded, and loaded and stored (also through incremental-render segments), hierarchical Z rejecting blocks, and a pass of new modes starting while the tiles of the one before drain. Every target, depth and stencil word is checked against the model. ``top_slots_rate_2x`` measures the raster rate at the modes of the case (2x, 16x16, RGBA8, D24S8 discarded).

@@ -100,7 +100,7 @@
           random_scene(random, 450, 192, 128, 16, 300, 4, plan_beats);
         end
         slots_late_ends(plan_beats, 192, 128, 0);
-        plan_beats[$].tlast = 1'b1;
+        open_finish_beats();
         note("slots", $sformatf("step %0d: %0dx, depth %0s, %0d beats, late triangle last in every tile",
              step, sample_count_of(plan_pass),
              plan_pass.depth_discard ? "discarded" : (plan_pass.depth_load ? "loaded and stored" : "stored"),
@@ -115,7 +115,7 @@
         plan_lists = 0;
         random_scene(random, 250, 128, 128, 16, 200, 4, plan_beats);
         slots_late_ends(plan_beats, 128, 128, 0);
-        plan_beats[$].tlast = 1'b1;
+        open_finish_beats();
       end
       "layout_incremental_linear_formats": begin
         // Linear loads in an incremental render of RGBA16F, R32F and RGB10A2 with D24S8
@@ -207,7 +207,7 @@
         end
         random_scene(random, second ? 200 : 400, 192, 128, 16, 300, 4, plan_beats);
         slots_late_ends(plan_beats, 192, 128, tile_size);
-        plan_beats[$].tlast = 1'b1;
+        open_finish_beats();
         group_pass[k] = plan_pass;
         group_states[k] = plan_states;
         group_beats[k] = plan_beats;
