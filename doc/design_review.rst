@@ -169,5 +169,5 @@ Review of the throughput revision
    * - R3-4
      - At 2x, 16x16, RGBA8 and D24S8 there are 16 slots in all. At 13.6 px/clk a tile finishes every 19 cycles and holds its slot about 280 cycles more, so about 15 slots drain and one tile is open where 16 were assumed.
      - throughput
-     - Colour and depth-stencil slots are allocated separately, and a tile frees its depth-stencil slot once its list has ended, no late quad is pending and its depth is stored or discarded. Not built.
-     - ``top_slots_small``, ``top_slots_incremental`` and ``top_slots_pass_change`` would catch a slot freed too early: RGBA8 and D24S8 on 16x16 tiles, so that many tiles are open, with a late-tested triangle last in every tile. They cover depth stored, discarded, and loaded and stored (also through incremental-render segments), hierarchical Z rejecting blocks, and a pass of new modes starting while the tiles of the one before drain. Every target, depth and stencil word is checked against the model. ``top_slots_rate_2x`` measures the raster rate at the modes of the case (2x, 16x16, RGBA8, D24S8 discarded).
+     - Colour and depth-stencil slots are allocated separately, each kind by its own footprint, and a tile opens with one of each. It frees its depth-stencil slot once its tile end has passed every early lane, no late quad of it is pending and its depth is stored or discarded, and its colour slot when its store has read it out.
+     - ``tile_sched_random``, ``tile_sched_layouts`` and ``tile_sched_reset`` (unit: the depth-stencil slot comes back only after the tile end and, when depth is stored, after the colour slot). ``top_slots_small``, ``top_slots_incremental`` and ``top_slots_pass_change`` would catch a slot freed too early: RGBA8 and D24S8 on 16x16 tiles, so that many tiles are open, with a late-tested triangle last in every tile. They cover depth stored, discarded, and loaded and stored (also through incremental-render segments), hierarchical Z rejecting blocks, and a pass of new modes starting while the tiles of the one before drain. Every target, depth and stencil word is checked against the model. ``top_slots_rate_2x`` measures the raster rate at the modes of the case (2x, 16x16, RGBA8, D24S8 discarded).

@@ -470,10 +470,30 @@ For each tile, every sample of every target starts as the clear value or as the 
 
 The result equals processing every sample strictly in submission order, whatever the order in which the shader array returns quads. At the end of the tile each target with a store end action is resolved (Arithmetic) and written to memory, and depth-stencil with a store end action is written as sample 0. Pixels outside the render area are neither stored nor loaded. The pass completes when every tile has been stored and every write acknowledged.
 
+Tile slots
+^^^^^^^^^^
+
+The tile buffer holds the tiles in flight in slots of two kinds. A colour slot holds every target of one tile, and a depth-stencil slot holds its depth and stencil. Each bank (64 KB of colour and 16 KB of depth-stencil) is cut into slots of each kind by the pass's footprint of that kind:
+
+=============  =====================================================================  ================================================================
+Kind           Footprint of one tile                                                  Slots per bank
+=============  =====================================================================  ================================================================
+Colour         Pixels x samples x the bytes per sample of all targets                 65,536 / footprint, rounded down to a power of two, at most 16
+Depth-stencil  Pixels x samples x 4 (D24S8) or 8 (D32F_S8X24), 0 without depth        16,384 / footprint, rounded down to a power of two, at most 16
+=============  =====================================================================  ================================================================
+
+A tile takes one slot of each kind when the tile scheduler opens it, and its pairs reach triangle setup only once both slots are cleared or loaded. The tile gives its depth-stencil slot back once all of these hold:
+
+1. Its tile end has passed the early depth and stencil test on every lane, so its list has ended.
+2. No late-Z quad of the tile is pending.
+3. Its depth has been read out by its store, or the pass discards depth (``depth_discard``) and the tile is not stored to scratch.
+
+It gives its colour slot back when its store has read it out. A bank takes a new pass's layout of a kind only when every slot of that kind in it is free. At most 16 tiles are open at once, and no more than the free slots of each kind allow, so with depth discarded the depth-stencil slots bound the open tiles while the tiles that wait for their last returns and their store hold only colour slots.
+
 Hierarchical Z
 ^^^^^^^^^^^^^^
 
-Hierarchical Z never changes the image. It keeps a conservative minimum and maximum depth per 8x8 pixel block of a tile slot and rejects a block for a triangle only when the depth function is LESS, LEQUAL, GREATER or GEQUAL, no stencil operation of the state can write, and no quad that could still move the block's range is in flight between the block's acceptance and its range update. The last condition covers quads in the lane queues, quads waiting for a late test, and quads of a state with ALWAYS or NOTEQUAL that write depth. A clear sets the range to the clear value and a load sets it to the full range. The range of a block is the union of the ranges of its 16 quads. A depth write that covers every sample of a quad sets that quad's range to the values written, and a partial one widens it to include them. Rejection is required as well as allowed: when the conditions above hold and the triangle's depth over the block fails the depth function against every value of the block's range, the block is rejected and counted in PERF_HIZ_REJECTS.
+Hierarchical Z never changes the image. It keeps a conservative minimum and maximum depth per 8x8 pixel block of a depth-stencil slot and rejects a block for a triangle only when the depth function is LESS, LEQUAL, GREATER or GEQUAL, no stencil operation of the state can write, and no quad that could still move the block's range is in flight between the block's acceptance and its range update. The last condition covers quads in the lane queues, quads waiting for a late test, and quads of a state with ALWAYS or NOTEQUAL that write depth. A clear sets the range to the clear value and a load sets it to the full range. The range of a block is the union of the ranges of its 16 quads. A depth write that covers every sample of a quad sets that quad's range to the values written, and a partial one widens it to include them. Rejection is required as well as allowed: when the conditions above hold and the triangle's depth over the block fails the depth function against every value of the block's range, the block is rejected and counted in PERF_HIZ_REJECTS.
 
 The triangle's depth over a block is its depth interpolation (see Arithmetic) at the four corners of the block's sample box. The box spans the centres of the block's pixels, widened by 64 at 2x and by 96 at 4x in 1/256 pixel, and the plane counts there whether or not the triangle reaches it. After a load the range is 0 to 16777215 for D24S8, and every 32-bit value compared as unsigned for D32F_S8X24, because loaded depth is not clamped. A state whose shader returns depth (``writes_depth``) is never rejected. PERF_HIZ_REJECTS counts a triangle and block once per tile, in the first window of the triangle that rejects the block and covers one of its samples.
 

@@ -15,7 +15,7 @@ Unit                   Job
 ``bkn_tile_overlap``   Walk of the tile box in 4x4-tile blocks, one block per clock, conservative tile test, up to four hits per clock
 ``bkn_list_writer``    Record blocks, list chunks, tail table, write-combining buffer, pool allocator, flush and headers, domain completion
 ``bkn_mem_port``       Two AXI4 managers, stream arbitration with aging, read reorder per stream, write acknowledgement routing
-``bkn_tile_sched``     Tile visit order, tile slot allocation by footprint, domain sequencing, store bookkeeping per slot
+``bkn_tile_sched``     Tile visit order, colour and depth-stencil slot allocation by footprint, domain sequencing, store bookkeeping per slot
 ``bkn_list_reader``    Header, chunk and record prefetch for up to 16 tiles, merge with the large list, pool release
 ``bkn_tri_setup``      Edge coefficients at the tile origin, top-left bias, depth plane, pixel box in the tile
 ``bkn_raster``         8x8-block tests, quads into four lane queues, sample masks, depth interpolation
@@ -67,7 +67,9 @@ Channel             Producer                 Consumer                  Payload  
 ``retire_beat``     quad_order               blend, zs                 ``retire_beat_t``   Pulse per lane, from the retire pipeline
 ``survivors``       zs                       blend                     ``quad_mask_t``     Level per lane. Samples of the beat in blend's write stage that passed the late test
 ``slot_done``       quad_order               tile_sched, then store    ``tile_slot_t``     Pulse. Every quad of the slot has retired and the tile end has passed
-``slot_free``       resolve_store            tile_sched, hiz           ``tile_slot_t``     Pulse. The slot's store has been issued and read out of the buffer
+``slot_free``       resolve_store            tile_sched, tile_load     ``tile_slot_t``     Pulse. The colour slot's store has been issued and read out of the buffer
+``zs_end``          zs                       tile_sched                ``tile_slot_t``     Pulse. Depth-stencil slot whose tile end has passed every early lane and which has no late quad pending
+``zs_free``         tile_sched               hiz                       ``tile_slot_t``     Pulse. Depth-stencil slot given back
 ``pass_stored``     resolve_store            cmdq                      ``copy_t``          Pulse. Every store of the pass copy is acknowledged
 ``slot_ready``      tile_load                zs, resolve_store         32-bit mask         Level. Slot prepared (cleared or loaded)
 ==================  =======================  ========================  ==================  =================================================
@@ -98,7 +100,7 @@ Each manager counts its store W beats from grant to data (``STORE_LEAD_BEATS``, 
 Tile scheduler
 --------------
 
-The tile scheduler turns each completed domain into tiles in visit order, gives every tile a slot of the tile buffer, and hands the same job to three places at once: the list reader (``job``), the clear or load (``prep``) and the store (``store_job``). A tile holds its slot from this allocation until its store has read it out (``slot_free``). The scheduler does not wait for a tile to render before it allocates the next one, so as many tiles are in flight as the slots of the pass allow, and they finish in any order. Slots are taken lowest first in the bank that was not used last, and a bank takes a new pass's slot layout only once all its slots are free (see Passes in flight).
+The tile scheduler turns each completed domain into tiles in visit order, gives every tile a colour slot (``slot``) and a depth-stencil slot (``zs_slot``) of the tile buffer, and hands the same job to three places at once: the list reader (``job``), the clear or load (``prep``) and the store (``store_job``). The scheduler does not wait for a tile to render before it allocates the next one, so as many tiles are in flight as the slots of the pass allow, and they finish in any order. ``bkn_tile_sched_slots`` keeps the slots of one kind, and the scheduler has one for each kind. A tile is allocated in the clock in which both find a slot. Slots are taken lowest first in the bank that was not used last, and a bank takes a new pass's layout of a kind only once all its slots of that kind are free (see Passes in flight).
 
 Rendering order among the allocated tiles is not decided here. The list reader interleaves their pairs, so tiles end, and are stored, in the order in which their lists end. The scheduler therefore keeps no order among slots. It parks ``slot_done`` only for the pass-overlap hold, and stores, ``slot_free`` and ``store_end`` work per slot.
 
@@ -148,9 +150,22 @@ Both run 6,000 triangles per pass, two passes, at a memory latency of 100 clocks
 Separate colour and depth-stencil slots
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-This part of the design is not built. A tile holds one slot of both kinds from allocation to the end of its store. At 2x with 16x16 tiles, RGBA8 and D24S8 there are 16 slots in all, and a tile holds its slot for about 280 cycles after its list ends (its last returns, then its store), so at the raster target most slots drain and few tiles are open. The design that removes this allocates colour and depth-stencil slots separately. A tile takes one of each when it is allocated. It frees its depth-stencil slot once its list has ended, no late quad of it is pending (the depth unit's pending counts of its positions are zero) and its depth has been stored or is discarded, and it frees its colour slot when its store has read the colour out. Open tiles are then limited by the depth-stencil slots, and the draining tiles sit in colour slots only. The slot index that flows with every quad splits into a colour slot and a depth-stencil slot, so the tile buffer, the depth unit, hierarchical Z and the order unit's per-position tables must take the kind of slot that they address, and the store must report depth read out apart from colour.
+A tile holds its colour slot from allocation until its store has read it out (``slot_free``). It holds its depth-stencil slot only while depth can still change or be read, so the tiles that wait for their last returns and their store do not keep others from opening. The rule of the specification (Tile slots) is kept as follows:
+
+=========================================  ===============================================================================================
+Condition                                  Where it is seen
+=========================================  ===============================================================================================
+Tile end passed on every lane              Each early lane reports a tile end item when it leaves the compute stage. ``bkn_zs`` gathers the four lanes per depth-stencil slot
+No late-Z quad pending                     Each early lane counts its pending late quads per depth-stencil slot, raised and lowered with the per-position counts
+Depth stored or discarded                  Set at allocation from the pass's ``depth_discard`` and ``segment_final``, cleared by the ``slot_free`` of the tile's colour slot
+=========================================  ===============================================================================================
+
+``bkn_zs`` reports one finished depth-stencil slot a clock on ``zs_end``. The tile scheduler acts on the report ``END_DELAY`` (8) clocks later, because the last early test's hierarchical-Z update and the last count fall land four clocks after they are reported, and hierarchical Z marks the slot's blocks fresh at the free (``zs_free``). Without that delay the next tile of the slot could start from the previous tile's range.
+
+A quad, a tile token and every job carry both slots. The tile buffer's colour banks take their layout from the colour slot of a clear and the depth and stencil banks from its depth-stencil slot. Depth and stencil addresses of the early lane, the load and the store use ``zs_slot``, and the colour addresses of blend, the load and the store use ``slot``. The order unit and blend see only the colour slot, so a retire notice and a retire beat name the colour slot. Each early lane therefore keeps the depth-stencil slot of every colour slot, learned from its tile tokens, and the late lane of the same lane and the pending counts look it up there. The entry stays valid while the tile has late quads, because the tile keeps both slots until then. ``slot_ready`` stays indexed by the colour slot and rises once both slots of the tile are prepared.
 
 Rasterizer
+----------Rasterizer
 ----------
 
 The rasterizer walks each pair in windows 16 pixels wide and 16, 8 or 4 rows tall (1x, 2x, 4x), one window per clock. A window starts on a block column (a multiple of 8 pixels), and at 1x also on a block row, so it touches at most two block columns and two block rows. Windows of 8 and 4 rows start on the pair's first quad row, because they touch at most two block rows from any quad row, and a start on a block row would add a row of windows. Within a 16-pixel tile this start adds no window. In a 32-pixel tile it can add a window column or row to a pair, which costs rate only where windows and not lanes bound it. A triangle window asks hierarchical Z which 8x8 blocks of the tile reject it in the clock it enters the cover stage (``hiz_query``), and its coverage waits ``HIZ_LATENCY`` clocks for the answer. The answer is registered with the window on arrival, and the samples in rejected blocks are cleared in the next clock, when the window is dealt to the lane queues and ``hiz_deal`` reports the quads that each lane takes. The lane queues and the token queue are ``HIZ_LATENCY`` entries deeper to keep one window per clock. Windows that are held for the answer are not yet counted in ``hiz_deal``, so hierarchical Z reads its counts again just before it answers and counts the two windows that are answered but not yet dealt from their covered and rejected blocks (see Hierarchical Z).
@@ -197,7 +212,7 @@ A late 4x quad has two depth words, one for pixels 0 and 1 and one for pixels 2 
 Hierarchical Z
 --------------
 
-``bkn_hiz`` keeps a depth range per 8x8 block and answers each window query ``HIZ_LATENCY`` (6) clocks after it. The blocks of a slot are numbered within its bank the way the slots divide the depth RAM: slot ``s`` starts at block ``s[3:0]`` x 64 / slots per bank of bank ``s[4]``. A bank therefore holds at most 64 blocks while the pass has a depth attachment, and slots of two layouts in one bank never share a block. Each lane keeps its own part of every block:
+``bkn_hiz`` keeps a depth range per 8x8 block and answers each window query ``HIZ_LATENCY`` (6) clocks after it. The blocks of a depth-stencil slot are numbered within its bank the way the slots divide the depth RAM: slot ``s`` starts at block ``s[3:0]`` x 64 / depth-stencil slots per bank of bank ``s[4]``. A bank therefore holds at most 64 blocks while the pass has a depth attachment, and slots of two layouts in one bank never share a block. Each lane keeps its own part of every block:
 
 =======================  =========  ===========================================================================
 Storage                  Entries    Contents
@@ -208,7 +223,7 @@ Fresh flags              128        The block still holds the start range of its
 Busy counts              128        Quads that can still move the block's range, 10 bits
 =======================  =========  ===========================================================================
 
-The depth unit reports every quad whose test wrote depth on ``hiz_update``: the early lane in its compute stage on the quad's last word, and the late lane in its test clock. The two reports never meet in one clock, because they share the lane's depth write port. The lane reduces the written samples to a range in two clocks and then reads the block's quad ranges. A write that covers every sample of the quad replaces the quad's range, and a partial one widens it. The quad ranges and the lane's block range are written four clocks after the report, and a read that misses the two writes before it takes them by forwarding. Reset and the free of a slot (``slot_free``, once the store has read the tile out) mark the slot's blocks fresh in every lane. A query reads a fresh block as the start range of its own tile: the clear depth of its pass copy, converted as a shader depth, or for a loaded tile the range from 0 to the largest value of the format. For D32F that is all ones, because loaded depth is not clamped. A write into a fresh block starts from the range that the slot's prep handshake recorded. A bank takes a new layout only once all its slots are free, so all its blocks are fresh then.
+The depth unit reports every quad whose test wrote depth on ``hiz_update``: the early lane in its compute stage on the quad's last word, and the late lane in its test clock. The two reports never meet in one clock, because they share the lane's depth write port. The lane reduces the written samples to a range in two clocks and then reads the block's quad ranges. A write that covers every sample of the quad replaces the quad's range, and a partial one widens it. The quad ranges and the lane's block range are written four clocks after the report, and a read that misses the two writes before it takes them by forwarding. Reset and the free of a depth-stencil slot (``zs_free``) mark the slot's blocks fresh in every lane. A query reads a fresh block as the start range of its own tile: the clear depth of its pass copy, converted as a shader depth, or for a loaded tile the range from 0 to the largest value of the format. For D32F that is all ones, because loaded depth is not clamped. A write into a fresh block starts from the range that the slot's prep handshake recorded. A bank takes a new layout only once all its slots are free, so all its blocks are fresh then.
 
 A lane's busy count of a block rises by the quads that the lane takes from a window (``hiz_deal``, one clock after the answer) when the window's state writes depth, and falls when the early lane passes such a quad (``hiz_release``). It also rises for every quad that leaves the early lane late, whatever its state (``hiz_raise``, registered one clock after the quad leaves the lane's input stage), and falls when the depth unit lowers that quad's pending count (``hiz_lower``), six clocks after its retire. Falls take effect four clocks after their report, in the clock in which the range write of the same quad lands, so a block whose counts read zero already holds every write reported before. The counts are read in clock 1 with the block ranges, and again in clock 5, because the windows that were between query and deal in clock 1 have been dealt since. The window one stage ahead (answered, dealt next clock) and the window two stages ahead (being dealt) are not in the counts yet. A window deals quads to exactly the blocks where it covers a sample and that it did not reject, so the unit takes these two windows' quads from their ``covered`` bits and their answers. A window that was rejected deals no quad and leaves its blocks free, so consecutive triangles over one block are each rejected. Quads dealt after clock 1 cannot have their range writes land before clock 5, so the ranges read in clock 1 hold for them.
 
@@ -297,9 +312,9 @@ Tile buffer
 
 A tile's store start is counted from the later of its last retire and the clock in which its tile end reaches the order unit (the ``issue`` pulse of kind tile end), because triangles that produce no quad can still hold the tile open after its last quad has retired. A beat reaches the tile buffer in the clock in which blend writes its colour words, on the lane's colour write port (``color_wr_en`` at the top level). The retire latency of the specification is measured there.
 
-Each lane owns one colour RAM of 1,024 words, one depth RAM of 256 words and one stencil RAM of 64 words (256-bit words, 1R1W). The upper half of each RAM is bank 1. A pass cuts each bank into slots by its footprint, at most 16 per bank, and slot ``s`` lies in bank ``s[4]``.
+Each lane owns one colour RAM of 1,024 words, one depth RAM of 256 words and one stencil RAM of 64 words (256-bit words, 1R1W). The upper half of each RAM is bank 1. A pass cuts each bank into colour slots and depth-stencil slots, each kind by its own footprint, at most 16 of a kind per bank, and slot ``s`` of either kind lies in bank ``s[4]``.
 
-Within a slot, a lane's quads of the tile are numbered in raster order of the lane's quad positions, and their data is packed by bytes, so two quads can share a word at 1x. Depth sample ``i`` of lane quad ``q`` sits at byte (q x 4 x samples + i) x 4 of the slot, and a slot starts at byte ``slot[4]`` x 4096 + ``slot[3:0]`` x (4096 / slots per bank) of the lane's depth RAM. D24S8 keeps stencil in byte 3 of each depth sample. D32F_S8X24 keeps stencil at byte q x 4 x samples + i of the lane's stencil RAM, whose banks are 1,024 bytes. Colour is packed the same way per target, each target in its own region of the slot.
+Within a slot, a lane's quads of the tile are numbered in raster order of the lane's quad positions, and their data is packed by bytes, so two quads can share a word at 1x. Depth sample ``i`` of lane quad ``q`` sits at byte (q x 4 x samples + i) x 4 of the slot, and a depth-stencil slot starts at byte ``slot[4]`` x 4096 + ``slot[3:0]`` x (4096 / depth-stencil slots per bank) of the lane's depth RAM. D24S8 keeps stencil in byte 3 of each depth sample. D32F_S8X24 keeps stencil at byte q x 4 x samples + i of the lane's stencil RAM, whose banks are 1,024 bytes. Colour is packed the same way per target, each target in its own region of the slot.
 
 Each colour bank of a lane is built from 16 part RAMs, one per smallest slot (32 words), and every part has its own read and write port. A slot of a larger footprint takes several whole parts, so no two slots share a part. Requests of one clock meet only when they address the same part, and there retire has priority over store reads and load writes. A slot that is being stored or loaded has no quad in flight, so its colour store reads and load writes are granted in every clock in which they are made, however busy the other slots of the bank are. The parts are 1R1W arrays of 32 words in 32-bit write groups.
 

@@ -146,6 +146,7 @@ module bkn_cmdq
   logic [16:0] color_footprint_r;
   logic [14:0] ds_footprint_r;
   logic [2:0] slots_log2_r;
+  logic [2:0] zs_slots_log2_r;
   logic [8:0] divide_num_r;
   logic [7:0] divide_rem_r;
   logic [7:0] divide_quot_r;
@@ -423,7 +424,8 @@ module bkn_cmdq
               row_tiles_r <= tiles_x_r * desc.strip_rows;
               color_footprint_r <= color_footprint[16:0];
               ds_footprint_r <= ds_footprint[14:0];
-              slots_log2_r <= (color_slots_log2 < ds_slots_log2) ? color_slots_log2 : ds_slots_log2;
+              slots_log2_r <= color_slots_log2;
+              zs_slots_log2_r <= ds_slots_log2;
               reject_r <= reject_r || (color_footprint > 18'(COLOR_BANK_BYTES))
                   || (ds_footprint > 16'(DS_BANK_BYTES));
               divide_num_r <= 9'(tiles_y_r) + 9'(desc.strip_rows) - 9'd1;
@@ -464,6 +466,7 @@ module bkn_cmdq
               rnd_pass_r[copy_r].derived.color_footprint <= color_footprint_r;
               rnd_pass_r[copy_r].derived.ds_footprint <= ds_footprint_r;
               rnd_pass_r[copy_r].derived.slots_per_bank <= 5'd1 << slots_log2_r;
+              rnd_pass_r[copy_r].derived.zs_slots_per_bank <= 5'd1 << zs_slots_log2_r;
               rnd_pass_r[copy_r].derived.tile_slot_stride <= 17'(COLOR_BANK_BYTES) >> slots_log2_r;
               rnd_pass_r[copy_r].derived.strip_header_stride <= desc.strip_mode ? 32'(strip_stride_r) : '0;
               rnd_pass_r[copy_r].derived.scratch_tile_stride <= 32'(scratch_stride_r);

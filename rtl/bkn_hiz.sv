@@ -21,11 +21,11 @@ module bkn_hiz
     input  logic                          i_prep_valid,
     input  logic                          i_prep_ready,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the slot, copy and load flag of a prepared job matter
+    // Only the depth-stencil slot, copy and load flag of a prepared job matter
     input  tile_job_t                     i_prep,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                          i_slot_free_valid,
-    input  tile_slot_t                    i_slot_free,
+    input  logic                          i_zs_free_valid,
+    input  tile_slot_t                    i_zs_free,
     input  logic         [      LANES-1:0] i_update_valid,
     input  update_t      [      LANES-1:0] i_update,
     input  logic         [      LANES-1:0] i_release_valid,
@@ -107,7 +107,7 @@ module bkn_hiz
     end
   end
 
-  // Remember how each slot was prepared
+  // Remember how each depth-stencil slot was prepared
   logic                        prep_take;
   logic   [              2:0]  free_slots_log2;
   logic   [ TILE_SLOTS-1:0]    slot_loaded_r;
@@ -116,15 +116,15 @@ module bkn_hiz
   logic   [BLOCK_COUNT-1:0]    free_blocks;
 
   assign prep_take       = i_prep_valid && i_prep_ready;
-  assign free_slots_log2 = layout_r[slot_copy_r[i_slot_free]].slots_log2;
+  assign free_slots_log2 = layout_r[slot_copy_r[i_zs_free]].zs_slots_log2;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slot_loaded_r <= '0;
       slot_copy_r   <= '0;
     end else if (prep_take) begin
-      slot_loaded_r[i_prep.slot] <= i_rnd_pass[i_prep.copy].desc.depth_load || i_prep.loaded;
-      slot_copy_r[i_prep.slot]   <= i_prep.copy;
+      slot_loaded_r[i_prep.zs_slot] <= i_rnd_pass[i_prep.copy].desc.depth_load || i_prep.loaded;
+      slot_copy_r[i_prep.zs_slot]   <= i_prep.copy;
     end
   end
 
@@ -136,8 +136,8 @@ module bkn_hiz
     for (int block = 0; block < BLOCK_COUNT; block++) begin
       logic [BANK_BLOCK_BITS-1:0] in_bank;
       in_bank = BANK_BLOCK_BITS'(block);
-      free_blocks[block] = (1'(block >> BANK_BLOCK_BITS) == i_slot_free[TILE_SLOT_WIDTH-1])
-          && (4'(in_bank >> (3'(BANK_BLOCK_BITS) - free_slots_log2)) == i_slot_free[3:0]);
+      free_blocks[block] = (1'(block >> BANK_BLOCK_BITS) == i_zs_free[TILE_SLOT_WIDTH-1])
+          && (4'(in_bank >> (3'(BANK_BLOCK_BITS) - free_slots_log2)) == i_zs_free[3:0]);
     end
   end
 
@@ -174,7 +174,7 @@ module bkn_hiz
     end else begin
       for (int lane = 0; lane < LANES; lane++) begin
         for (int block = 0; block < BLOCK_COUNT; block++) begin
-          if (i_slot_free_valid && free_blocks[block]) begin
+          if (i_zs_free_valid && free_blocks[block]) begin
             fresh_r[lane][block] <= 1'b1;
           end else if (write_valid[lane] && (write_block[lane] == block_t'(block))) begin
             fresh_r[lane][block] <= 1'b0;
@@ -308,10 +308,10 @@ module bkn_hiz
     s1_info.writes = (s1_depth_format != DEPTH_NONE) && state.depth_enable
         && state.depth_write;
     s1_info.first = s1_r.first;
-    s1_info.slot = s1_r.job.slot;
+    s1_info.slot = s1_r.job.zs_slot;
     s1_info.func = state.depth_func;
     s1_info.covered = s1_r.covered;
-    s1_info.slots_log2 = s1_layout.slots_log2;
+    s1_info.slots_log2 = s1_layout.zs_slots_log2;
     s1_info.narrow = s1_narrow;
 
     // Every block of the tile that the window touches
@@ -338,7 +338,7 @@ module bkn_hiz
       block_y = wide_y[1:0];
       s1_info.tested[c] = (wide_x <= s1_last_x) && (wide_x < s1_blocks_x)
           && (wide_y <= s1_last_y) && (wide_y < s1_blocks_y);
-      s1_info.block[c] = tile_block(s1_layout, s1_r.job.slot, block_x, block_y);
+      s1_info.block[c] = tile_block(s1_layout, s1_r.job.zs_slot, block_x, block_y);
       s1_info.tile_block_index[c] = {block_y, block_x};
       counted = 1'b0;
       for (int lane = 0; lane < LANES; lane++) begin

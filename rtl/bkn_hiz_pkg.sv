@@ -52,10 +52,10 @@ package bkn_hiz_pkg;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The helpers take whole structures and coordinates and use only some of their bits
-  // First block of a slot within its bank
+  // First block of a depth-stencil slot within its bank
   function automatic logic [BANK_BLOCK_BITS-1:0] slot_first_block(
       bkn_tile_buffer_pkg::layout_t layout, tile_slot_t slot);
-    return BANK_BLOCK_BITS'(slot[3:0]) << (3'(BANK_BLOCK_BITS) - layout.slots_log2);
+    return BANK_BLOCK_BITS'(slot[3:0]) << (3'(BANK_BLOCK_BITS) - layout.zs_slots_log2);
   endfunction
 
   // Block of a tile slot. Slots divide their bank's blocks as they divide its depth RAM, so

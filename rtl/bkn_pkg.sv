@@ -224,6 +224,7 @@ package bkn_pkg;
     logic [16:0]             color_footprint;
     logic [14:0]             ds_footprint;
     logic [4:0]              slots_per_bank;
+    logic [4:0]              zs_slots_per_bank;
     logic [16:0]             tile_slot_stride;
     logic [31:0]             strip_header_stride;
     logic [31:0]             scratch_tile_stride;
@@ -465,6 +466,7 @@ package bkn_pkg;
   typedef struct packed {
     copy_t                      copy;
     tile_slot_t                 slot;
+    tile_slot_t                 zs_slot;
     tile_index_t                tile;
     logic [TILE_COORD_WIDTH-1:0] tile_x;
     logic [TILE_COORD_WIDTH-1:0] tile_y;
@@ -474,7 +476,8 @@ package bkn_pkg;
   } tile_job_t;
 
   // A job with segment_final low stores every sample unresolved to scratch and writes no
-  // target. A job with loaded high fills its slot from scratch instead of clear or load.
+  // target. A job with loaded high fills its slot from scratch instead of clear or load. Colour
+  // lives in the colour slot (slot) and depth and stencil in the depth-stencil slot (zs_slot).
 
   // Triangle-tile pair from the list reader to triangle setup
   typedef enum logic [1:0] {
@@ -758,6 +761,18 @@ package bkn_pkg;
     return {qy[0], qx[0]};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Lowest slot set in a mask of tile slots
+  function automatic tile_slot_t lowest_slot(logic [TILE_SLOTS-1:0] mask);
+    logic [TILE_SLOTS-1:0] pick;
+    tile_slot_t            slot;
+    pick = mask & (~mask + 1'b1);
+    slot = '0;
+    for (int i = 0; i < TILE_SLOTS; i++) begin
+      if (pick[i]) slot = slot | tile_slot_t'(i);
+    end
+    return slot;
+  endfunction
 
 endpackage
 /* verilator lint_on UNUSEDPARAM */

@@ -277,7 +277,7 @@ module bkn_raster_cover
     for (int lane = 0; lane < LANES; lane++) begin
       o_hiz_deal_valid[lane] = item_push[lane] && triangle;
       o_hiz_deal[lane].copy = answer_info.job.copy;
-      o_hiz_deal[lane].slot = answer_info.job.slot;
+      o_hiz_deal[lane].slot = answer_info.job.zs_slot;
       for (int block = 0; block < HIZ_BLOCKS; block++) begin
         logic [HIZ_DEAL_WIDTH-1:0] count;
         count = '0;

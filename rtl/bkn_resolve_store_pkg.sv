@@ -291,8 +291,8 @@ package bkn_resolve_store_pkg;
       burst.row_abs = PIXEL_COORD_WIDTH'((13'(job.tile_y) << layout.tile_height_log2) + 13'({row[4], 4'd0}));
     end
     burst.shape.color_base = color_word(layout, job.slot, surface[1:0], 6'd0, 2'd0);
-    burst.shape.depth_base = depth_word(layout, job.slot, 6'd0, 2'd0);
-    burst.shape.stencil_base = stencil_word(layout, job.slot, 6'd0);
+    burst.shape.depth_base = depth_word(layout, job.zs_slot, 6'd0, 2'd0);
+    burst.shape.stencil_base = stencil_word(layout, job.zs_slot, 6'd0);
     return burst;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

@@ -64,6 +64,7 @@ module bkn_tile_buffer
     input  word_mask_t    [      LANES-1:0] i_load_stencil_wr_mask,
     input  logic                            i_clear_valid,
     input  tile_slot_t                      i_clear_slot,
+    input  tile_slot_t                      i_clear_zs_slot,
     input  copy_t                           i_clear_copy
 );
 
@@ -109,22 +110,37 @@ module bkn_tile_buffer
     end
   end
 
-  // Slot layout and owner copy of each bank, taken at the clear of a slot
-  logic  [          BANKS-1:0][           2:0] slots_log2_r;
-  copy_t [          BANKS-1:0][BANK_SLOTS-1:0] slot_copy_r;
-  logic  [          BANKS-1:0][           2:0] slots_log2;
-  copy_t [          BANKS-1:0][BANK_SLOTS-1:0] slot_copy;
-  logic  [          BANKS-1:0]                 bank_clear;
-  logic  [BANK_SLOT_WIDTH-1:0]                 clear_index;
+  // Slot layout and owner copy of each bank, taken at the clear of a slot. Colour banks follow
+  // the colour slot of the clear and depth and stencil banks its depth-stencil slot.
+  localparam int unsigned KINDS = 2;
+  localparam int unsigned KIND_COLOR = 0;
+  localparam int unsigned KIND_ZS = 1;
 
-  assign clear_index = i_clear_slot[BANK_SLOT_WIDTH-1:0];
+  logic  [KINDS-1:0][          BANKS-1:0][           2:0] slots_log2_r;
+  copy_t [KINDS-1:0][          BANKS-1:0][BANK_SLOTS-1:0] slot_copy_r;
+  logic  [KINDS-1:0][          BANKS-1:0][           2:0] slots_log2;
+  copy_t [KINDS-1:0][          BANKS-1:0][BANK_SLOTS-1:0] slot_copy;
+  logic  [KINDS-1:0][          BANKS-1:0]                 bank_clear;
+  logic  [KINDS-1:0][BANK_SLOT_WIDTH-1:0]                 clear_index;
+  tile_slot_t [KINDS-1:0]                                 clear_slot;
+  logic  [KINDS-1:0][                2:0]                 clear_slots_log2;
+
+  assign clear_slot[KIND_COLOR] = i_clear_slot;
+  assign clear_slot[KIND_ZS] = i_clear_zs_slot;
+  assign clear_slots_log2[KIND_COLOR] = layout_r[i_clear_copy].slots_log2;
+  assign clear_slots_log2[KIND_ZS] = layout_r[i_clear_copy].zs_slots_log2;
 
   always_comb begin
-    for (int bank = 0; bank < BANKS; bank++) begin
-      bank_clear[bank] = i_rst_n && i_clear_valid && (i_clear_slot[TILE_SLOT_WIDTH-1] == 1'(bank));
-      slots_log2[bank] = bank_clear[bank] ? layout_r[i_clear_copy].slots_log2 : slots_log2_r[bank];
-      slot_copy[bank]  = slot_copy_r[bank];
-      if (bank_clear[bank]) slot_copy[bank][clear_index] = i_clear_copy;
+    for (int kind = 0; kind < KINDS; kind++) begin
+      clear_index[kind] = clear_slot[kind][BANK_SLOT_WIDTH-1:0];
+      for (int bank = 0; bank < BANKS; bank++) begin
+        bank_clear[kind][bank] = i_rst_n && i_clear_valid
+            && (clear_slot[kind][TILE_SLOT_WIDTH-1] == 1'(bank));
+        slots_log2[kind][bank] = bank_clear[kind][bank] ? clear_slots_log2[kind]
+            : slots_log2_r[kind][bank];
+        slot_copy[kind][bank] = slot_copy_r[kind][bank];
+        if (bank_clear[kind][bank]) slot_copy[kind][bank][clear_index[kind]] = i_clear_copy;
+      end
     end
   end
 
@@ -173,12 +189,12 @@ module bkn_tile_buffer
       ) u_color (
           .i_clk(i_clk),
           .i_rst_n(i_rst_n),
-          .i_slots_log2(slots_log2[bank]),
-          .i_slot_copy(slot_copy[bank]),
+          .i_slots_log2(slots_log2[KIND_COLOR][bank]),
+          .i_slot_copy(slot_copy[KIND_COLOR][bank]),
           .i_region_base(color_base),
           .i_pattern(color_pattern),
-          .i_clear_valid(bank_clear[bank]),
-          .i_clear_slot(clear_index),
+          .i_clear_valid(bank_clear[KIND_COLOR][bank]),
+          .i_clear_slot(clear_index[KIND_COLOR]),
           .i_a_rd_en(i_color_rd_en[lane] && (i_color_rd_addr[lane][COLOR_BANK_BITS] == 1'(bank))),
           .i_a_rd_addr(i_color_rd_addr[lane][COLOR_BANK_BITS-1:0]),
           /* verilator lint_off PINCONNECTEMPTY */
@@ -215,12 +231,12 @@ module bkn_tile_buffer
       ) u_depth (
           .i_clk(i_clk),
           .i_rst_n(i_rst_n),
-          .i_slots_log2(slots_log2[bank]),
-          .i_slot_copy(slot_copy[bank]),
+          .i_slots_log2(slots_log2[KIND_ZS][bank]),
+          .i_slot_copy(slot_copy[KIND_ZS][bank]),
           .i_region_base(single_base),
           .i_pattern(depth_pattern),
-          .i_clear_valid(bank_clear[bank]),
-          .i_clear_slot(clear_index),
+          .i_clear_valid(bank_clear[KIND_ZS][bank]),
+          .i_clear_slot(clear_index[KIND_ZS]),
           .i_a_rd_en    (i_zs_depth_rd_en[lane] && (i_zs_depth_rd_addr[lane][DEPTH_BANK_BITS] == 1'(bank))),
           .i_a_rd_addr(i_zs_depth_rd_addr[lane][DEPTH_BANK_BITS-1:0]),
           .o_a_rd_grant(depth_a_rd_grant[bank]),
@@ -256,12 +272,12 @@ module bkn_tile_buffer
       ) u_stencil (
           .i_clk(i_clk),
           .i_rst_n(i_rst_n),
-          .i_slots_log2(slots_log2[bank]),
-          .i_slot_copy(slot_copy[bank]),
+          .i_slots_log2(slots_log2[KIND_ZS][bank]),
+          .i_slot_copy(slot_copy[KIND_ZS][bank]),
           .i_region_base(single_base),
           .i_pattern(stencil_pattern),
-          .i_clear_valid(bank_clear[bank]),
-          .i_clear_slot(clear_index),
+          .i_clear_valid(bank_clear[KIND_ZS][bank]),
+          .i_clear_slot(clear_index[KIND_ZS]),
           .i_a_rd_en    (i_zs_stencil_rd_en[lane] && (i_zs_stencil_rd_addr[lane][STENCIL_BANK_BITS] == 1'(bank))),
           .i_a_rd_addr(i_zs_stencil_rd_addr[lane][STENCIL_BANK_BITS-1:0]),
           .o_a_rd_grant(stencil_a_rd_grant[bank]),
@@ -336,7 +352,7 @@ module bkn_tile_buffer
     a_color_load_waits :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_color_wr_en[lane] && i_load_color_wr_en[lane]
-        && (32'(slots_log2_r[i_load_color_wr_addr[lane][COLOR_BANK_BITS]]) == BANK_SLOT_WIDTH)
+        && (32'(slots_log2_r[KIND_COLOR][i_load_color_wr_addr[lane][COLOR_BANK_BITS]]) == BANK_SLOT_WIDTH)
         && (i_color_wr_addr[lane][COLOR_BANK_BITS-:BANK_SLOT_WIDTH+1]
             == i_load_color_wr_addr[lane][COLOR_BANK_BITS-:BANK_SLOT_WIDTH+1])
         |-> !o_load_color_wr_grant[lane]);

@@ -42,6 +42,7 @@ package bkn_tile_buffer_pkg;
     logic [1:0]                      samples_log2;
     logic [2:0]                      quads_log2;
     logic [2:0]                      slots_log2;
+    logic [2:0]                      zs_slots_log2;
     logic [1:0]                      targets_m1;
     color_format_e [MAX_TARGETS-1:0] format;
     region_t [MAX_TARGETS-1:0]       target_base;
@@ -91,6 +92,7 @@ package bkn_tile_buffer_pkg;
     layout.tile_height_log2 = (pass.desc.tile_size == TILE_32X32) ? 3'd5 : 3'd4;
     layout.quads_log2 = layout.tile_width_log2 + layout.tile_height_log2 - 3'd4;
     layout.slots_log2 = slots_log2_of(pass.derived.slots_per_bank);
+    layout.zs_slots_log2 = slots_log2_of(pass.derived.zs_slots_per_bank);
     layout.targets_m1 = pass.desc.targets_m1;
     layout.depth_format = pass.desc.depth_format;
     base = '0;
@@ -144,13 +146,13 @@ package bkn_tile_buffer_pkg;
     return {slot[TILE_SLOT_WIDTH-1], offset};
   endfunction
 
-  // Depth word: four bytes per sample
+  // Depth word of a depth-stencil slot: four bytes per sample
   function automatic depth_addr_t depth_word(layout_t layout, tile_slot_t slot, logic [5:0] quad,
                                              logic [1:0] word);
     quad_place_t                       place;
     logic        [DEPTH_BANK_BITS-1:0] offset;
     place = quad_place(quad, 3'd4 + 3'(layout.samples_log2));
-    offset = DEPTH_BANK_BITS'(slot_base(slot, layout.slots_log2, DEPTH_BANK_BITS)) +
+    offset = DEPTH_BANK_BITS'(slot_base(slot, layout.zs_slots_log2, DEPTH_BANK_BITS)) +
         DEPTH_BANK_BITS'(place.word) + DEPTH_BANK_BITS'(word);
     return {slot[TILE_SLOT_WIDTH-1], offset};
   endfunction
@@ -161,7 +163,7 @@ package bkn_tile_buffer_pkg;
     quad_place_t                         place;
     logic        [STENCIL_BANK_BITS-1:0] offset;
     place = quad_place(quad, 3'd2 + 3'(layout.samples_log2));
-    offset = STENCIL_BANK_BITS'(slot_base(slot, layout.slots_log2, STENCIL_BANK_BITS)) +
+    offset = STENCIL_BANK_BITS'(slot_base(slot, layout.zs_slots_log2, STENCIL_BANK_BITS)) +
         STENCIL_BANK_BITS'(place.word);
     return {slot[TILE_SLOT_WIDTH-1], offset};
   endfunction

@@ -38,6 +38,7 @@ module bkn_tile_load
     output word_mask_t    [          LANES-1:0] o_load_stencil_wr_mask,
     output logic                                o_clear_valid,
     output tile_slot_t                          o_clear_slot,
+    output tile_slot_t                          o_clear_zs_slot,
     output copy_t                               o_clear_copy,
     output logic          [TILE_SLOT_COUNT-1:0] o_slot_ready,
     output tile_job_t                           o_scratch_query,
@@ -176,6 +177,7 @@ module bkn_tile_load
 
   assign o_clear_valid = clear_r;
   assign o_clear_slot  = job_r.slot;
+  assign o_clear_zs_slot = job_r.zs_slot;
   assign o_clear_copy  = job_r.copy;
 
   // Shape and address of the burst

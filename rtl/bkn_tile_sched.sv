@@ -47,22 +47,27 @@ module bkn_tile_sched
     input  logic                         i_slot_done_valid,
     input  tile_slot_t                   i_slot_done,
     output logic                         o_slot_done_valid,
-    output tile_slot_t                   o_slot_done
+    output tile_slot_t                   o_slot_done,
+    // Depth-stencil slots whose tile has ended in the depth unit, and their free
+    input  logic                         i_zs_end_valid,
+    input  tile_slot_t                   i_zs_end,
+    output logic                         o_zs_free_valid,
+    output tile_slot_t                   o_zs_free
 );
 
   localparam int unsigned BANK_SLOTS = TILE_SLOT_COUNT / BANKS;
-  localparam int unsigned BANK_INDEX_WIDTH = $clog2(BANK_SLOTS);
   localparam int unsigned SLOT_WIDTH = $clog2(TILE_SLOT_COUNT);
   localparam int unsigned TILE_QUEUE = 4;
+  localparam int unsigned END_DELAY = 8;
 
   if (TILE_SLOT_COUNT < 2 || TILE_SLOT_COUNT > TILE_SLOTS || (TILE_SLOT_COUNT & (TILE_SLOT_COUNT - 1)) != 0)
   begin : g_slot_check
     $error("bkn_tile_sched: TILE_SLOT_COUNT must be a power of two from 2 to TILE_SLOTS");
   end
 
-  typedef logic [BANK_SLOTS-1:0] bank_mask_t;
-  typedef logic [2:0] layout_t;
   typedef logic [TILE_COORD_WIDTH:0] row_t;
+  typedef logic [SLOT_WIDTH-1:0] slot_index_t;
+  typedef slot_layout_t [SLOT_KINDS-1:0] layouts_t;
 
   // Tile on its way from the walk to slot allocation
   typedef struct packed {
@@ -75,7 +80,7 @@ module bkn_tile_sched
     logic                        loaded;
     logic                        domain_last;
     logic                        pass_last;
-    layout_t                     layout;
+    layouts_t                    layout;
   } walk_tile_t;
 
   typedef struct packed {
@@ -93,21 +98,25 @@ module bkn_tile_sched
     logic      loads;
   } prep_entry_t;
 
-  // Slots of each layout in a bank: log2 of the slot count
-  function automatic bank_mask_t layout_mask(layout_t layout);
-    bank_mask_t mask;
-    for (int i = 0; i < BANK_SLOTS; i++) mask[i] = 32'(i) < (32'd1 << layout);
-    return mask;
-  endfunction
-
-  function automatic layout_t layout_of(logic [4:0] slots_per_bank);
-    layout_t layout;
+  // Layout of one kind from its slots per bank
+  function automatic slot_layout_t layout_of(logic [4:0] slots_per_bank);
+    slot_layout_t layout;
     layout = '0;
     for (int i = 1; i <= 4; i++) begin
-      if (slots_per_bank >= 5'(1 << i) && (1 << i) <= BANK_SLOTS) layout = layout_t'(i);
+      if (slots_per_bank >= 5'(1 << i) && (1 << i) <= BANK_SLOTS) layout = slot_layout_t'(i);
     end
     return layout;
   endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the slot counts of the pass are read
+  function automatic layouts_t layouts_of(pass_t pass);
+    layouts_t layouts;
+    layouts[KIND_COLOR] = layout_of(pass.derived.slots_per_bank);
+    layouts[KIND_ZS]    = layout_of(pass.derived.zs_slots_per_bank);
+    return layouts;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // -------------------------------------------------------------------------
   // Domain intake and walk setup
@@ -128,7 +137,7 @@ module bkn_tile_sched
   tile_order_e order_r;
   row_t tiles_x_r, tiles_y_r;
   logic [7:0] strip_rows_r;
-  layout_t domain_layout_r;
+  layouts_t domain_layout_r;
   logic [PASS_COPIES-1:0] continuing_r;
   logic loaded_r;
   logic scan_r;
@@ -201,7 +210,7 @@ module bkn_tile_sched
           tiles_x_r <= i_rnd_pass[domain.copy].derived.tiles_x;
           tiles_y_r <= i_rnd_pass[domain.copy].derived.tiles_y;
           strip_rows_r <= i_rnd_pass[domain.copy].desc.strip_rows;
-          domain_layout_r <= layout_of(i_rnd_pass[domain.copy].derived.slots_per_bank);
+          domain_layout_r <= layouts_of(i_rnd_pass[domain.copy]);
           loaded_r <= continuing_r[domain.copy];
           scan_r <= domain.segment;
           header_base_r <= i_rnd_pass[domain.copy].desc.header_base;
@@ -400,65 +409,59 @@ module bkn_tile_sched
   // -------------------------------------------------------------------------
   // Slot allocation
 
-  bank_mask_t [BANKS-1:0] used_r;
-  layout_t [BANKS-1:0] layout_r;
-  logic last_bank_r;
-  logic drain_r;
-  logic keep_bank_r;
-  logic switch_ahead;
-  logic few_left;
-  logic draining;
-  logic keep_bank;
-  layout_t pending_layout;
+  // A tile opens with a colour slot and a depth-stencil slot, each taken by its own footprint
+  layouts_t pending_layout;
+  logic [SLOT_KINDS-1:0] switch_ahead;
+  logic [SLOT_KINDS-1:0] few_left;
+  logic [SLOT_KINDS-1:0] found;
+  tile_slot_t [SLOT_KINDS-1:0] kind_slot;
+  logic [SLOT_KINDS-1:0] free_valid;
+  tile_slot_t [SLOT_KINDS-1:0] free_slot;
+  logic [SLOT_KINDS-1:0][TILE_SLOT_COUNT-1:0] used;
+  logic allocate;
 
-  // Steer the last tiles of a layout into one bank when a domain of another layout waits,
-  // so that the other bank empties and the next pass can start while these tiles finish.
-  assign pending_layout = layout_of(i_rnd_pass[domain.copy].derived.slots_per_bank);
-  assign switch_ahead = (domain_valid && (pending_layout != tile.layout))
-      || ((setup_r != SETUP_IDLE) && (domain_layout_r != tile.layout));
-  assign few_left = (domain_layout_r != tile.layout)
-      || (walk_left <= (TILE_INDEX_WIDTH + 1)'(1 << tile.layout));
-  assign draining = tile_valid && switch_ahead && few_left;
-  assign keep_bank = drain_r ? keep_bank_r : last_bank_r;
+  assign pending_layout = layouts_of(i_rnd_pass[domain.copy]);
 
-  bank_mask_t [BANKS-1:0] open_slots;
-  logic [BANKS-1:0] bank_ok;
-  logic bank;
-  bank_mask_t pick;
-  logic [BANK_INDEX_WIDTH-1:0] pick_index;
-  logic slot_found;
+  for (genvar kind = 0; kind < SLOT_KINDS; kind++) begin : g_kind
+    assign switch_ahead[kind] = (domain_valid && (pending_layout[kind] != tile.layout[kind]))
+        || ((setup_r != SETUP_IDLE) && (domain_layout_r[kind] != tile.layout[kind]));
+    assign few_left[kind] = (domain_layout_r[kind] != tile.layout[kind])
+        || (walk_left <= (TILE_INDEX_WIDTH + 1)'(1 << tile.layout[kind]));
 
-  // A bank takes a new layout only once it is empty
-  always_comb begin
-    for (int b = 0; b < BANKS; b++) begin
-      open_slots[b] = ~used_r[b] & layout_mask(tile.layout);
-      bank_ok[b]    = (used_r[b] == '0 || layout_r[b] == tile.layout) && open_slots[b] != '0
-          && !(draining && (b[0] != keep_bank));
-    end
-    bank = bank_ok[!last_bank_r] ? !last_bank_r : last_bank_r;
-    slot_found = bank_ok != '0;
-    pick = open_slots[bank] & (~open_slots[bank] + 1'b1);
-    pick_index = '0;
-    for (int i = 0; i < BANK_SLOTS; i++) begin
-      if (pick[i]) pick_index = pick_index | BANK_INDEX_WIDTH'(i);
-    end
+    bkn_tile_sched_slots #(
+        .TILE_SLOT_COUNT(TILE_SLOT_COUNT)
+    ) u_slots (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_tile_valid  (tile_valid),
+        .i_layout      (tile.layout[kind]),
+        .i_switch_ahead(switch_ahead[kind]),
+        .i_few_left    (few_left[kind]),
+        .o_found       (found[kind]),
+        .o_slot        (kind_slot[kind]),
+        .i_allocate    (allocate),
+        .i_free_valid  (free_valid[kind]),
+        .i_free        (free_slot[kind]),
+        .o_used        (used[kind])
+    );
   end
 
   logic job_push_ready, prep_push_ready, store_push_ready;
-  logic allocate;
   tile_slot_t slot;
   tile_job_t job;
   marked_job_t marked_job;
   store_entry_t store_entry;
 
-  assign allocate = tile_valid && slot_found && job_push_ready && prep_push_ready && store_push_ready;
+  assign allocate = tile_valid && (found == '1) && job_push_ready && prep_push_ready
+      && store_push_ready;
   assign tile_pop = allocate;
-  assign slot = tile_slot_t'({bank, pick_index});
+  assign slot = kind_slot[KIND_COLOR];
 
   always_comb begin
     job = '0;
     job.copy = tile.copy;
     job.slot = slot;
+    job.zs_slot = kind_slot[KIND_ZS];
     job.tile = tile_index_t'(tile.y) * tile_index_t'(tile.width) + tile_index_t'(tile.x);
     job.tile_x = tile.x;
     job.tile_y = tile.y;
@@ -472,33 +475,77 @@ module bkn_tile_sched
     store_entry.pass_last = tile.pass_last;
   end
 
-  // Free bank and slot of a store that is done
-  logic free_bank;
-  logic [BANK_INDEX_WIDTH-1:0] free_index;
-  assign free_bank  = i_slot_free[SLOT_WIDTH-1];
-  assign free_index = i_slot_free[BANK_INDEX_WIDTH-1:0];
+  // Give a colour slot back when its store has read it out
+  assign free_valid[KIND_COLOR] = i_slot_free_valid;
+  assign free_slot[KIND_COLOR]  = i_slot_free;
+
+  // Give a depth-stencil slot back once its tile has ended in the depth unit, and for a tile that
+  // stores depth once its store has read it out. The end is taken END_DELAY clocks late, so that
+  // the last hierarchical-Z writes and count falls of the tile land before its blocks turn fresh.
+  logic [END_DELAY-1:0] end_valid_r;
+  tile_slot_t [END_DELAY-1:0] end_slot_r;
+  logic [TILE_SLOT_COUNT-1:0] zs_ended_r;
+  logic [TILE_SLOT_COUNT-1:0] zs_store_wait_r;
+  logic [TILE_SLOT_COUNT-1:0] color_stores_depth_r;
+  tile_slot_t [TILE_SLOT_COUNT-1:0] zs_of_color_r;
+  logic [TILE_SLOT_COUNT-1:0] zs_free_ready;
+  tile_slot_t zs_free_index;
+  logic stores_depth;
+
+  always_comb begin
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the depth fields of the pass are read here
+    pass_t pass;
+    // verilator lint_on UNUSEDSIGNAL
+    pass = i_rnd_pass[tile.copy];
+    stores_depth = (pass.desc.depth_format != DEPTH_NONE)
+        && (!tile.segment_final || !pass.desc.depth_discard);
+  end
+
+  always_comb begin
+    zs_free_ready = used[KIND_ZS] & zs_ended_r & ~zs_store_wait_r;
+    zs_free_index = lowest_slot(TILE_SLOTS'(zs_free_ready));
+  end
+
+  assign free_valid[KIND_ZS] = (zs_free_ready != '0);
+  assign free_slot[KIND_ZS]  = zs_free_index;
+  assign o_zs_free_valid     = free_valid[KIND_ZS];
+  assign o_zs_free           = zs_free_index;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      used_r      <= '0;
-      layout_r    <= '0;
-      last_bank_r <= 1'b1;
-      drain_r     <= 1'b0;
-      keep_bank_r <= 1'b0;
+      end_valid_r <= '0;
     end else begin
-      drain_r <= draining;
-      if (draining && !drain_r) keep_bank_r <= last_bank_r;
-      for (int b = 0; b < BANKS; b++) begin
-        for (int i = 0; i < BANK_SLOTS; i++) begin
-          if (i_slot_free_valid && free_bank == b[0] && free_index == BANK_INDEX_WIDTH'(i))
-            used_r[b][i] <= 1'b0;
-          if (allocate && bank == b[0] && pick_index == BANK_INDEX_WIDTH'(i)) used_r[b][i] <= 1'b1;
-        end
+      end_valid_r <= {end_valid_r[END_DELAY-2:0], i_zs_end_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    end_slot_r <= {end_slot_r[END_DELAY-2:0], i_zs_end};
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      zs_ended_r      <= '0;
+      zs_store_wait_r <= '0;
+    end else begin
+      if (free_valid[KIND_ZS]) zs_ended_r[slot_index_t'(zs_free_index)] <= 1'b0;
+      if (end_valid_r[END_DELAY-1]) zs_ended_r[slot_index_t'(end_slot_r[END_DELAY-1])] <= 1'b1;
+      // A tile that stores depth holds its depth-stencil slot until its colour slot is freed
+      if (i_slot_free_valid && color_stores_depth_r[slot_index_t'(i_slot_free)]) begin
+        zs_store_wait_r[slot_index_t'(zs_of_color_r[slot_index_t'(i_slot_free)])] <= 1'b0;
       end
       if (allocate) begin
-        layout_r[bank] <= tile.layout;
-        last_bank_r    <= bank;
+        zs_ended_r[slot_index_t'(kind_slot[KIND_ZS])]      <= 1'b0;
+        zs_store_wait_r[slot_index_t'(kind_slot[KIND_ZS])] <= stores_depth;
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (allocate) begin
+      zs_of_color_r[slot_index_t'(slot)]        <= kind_slot[KIND_ZS];
+      color_stores_depth_r[slot_index_t'(slot)] <= stores_depth;
     end
   end
 
@@ -634,20 +681,17 @@ module bkn_tile_sched
   a_domain_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) domain_fire |-> i_rnd_valid[domain.copy]);
 
-  // Only slots in use are freed, and only existing ones
-  a_free_used :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_free_valid |-> used_r[free_bank][free_index]);
-  a_free_range :
+  // A tile end names a depth-stencil slot in use that has not ended yet
+  a_end_used :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_slot_free_valid |-> 32'(i_slot_free) < TILE_SLOT_COUNT);
+      end_valid_r[END_DELAY-1] |-> used[KIND_ZS][slot_index_t'(end_slot_r[END_DELAY-1])]
+      && !zs_ended_r[slot_index_t'(end_slot_r[END_DELAY-1])]);
 
-  // Every slot in use belongs to its bank's layout
-  a_layout_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (used_r[0] & ~layout_mask(
-      layout_r[0]
-  )) == '0 && (used_r[1] & ~layout_mask(
-      layout_r[1]
-  )) == '0);
+  // A colour slot outlives the depth-stencil slot of a tile that stores depth
+  a_depth_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_slot_free_valid && color_stores_depth_r[slot_index_t'(i_slot_free)]
+      |-> used[KIND_ZS][slot_index_t'(zs_of_color_r[slot_index_t'(i_slot_free)])]);
 
   // Outputs hold until taken
   a_job_hold :

@@ -178,7 +178,6 @@ module bkn_tile_sched_hold
   // Park finished slots of a held copy and release one per clock once the hold lifts
   logic [TILE_SLOT_COUNT-1:0] parked_r;
   logic [TILE_SLOT_COUNT-1:0] releasable;
-  logic [TILE_SLOT_COUNT-1:0] release_pick;
   slot_index_t release_index;
   logic done_held;
   logic release_valid;
@@ -189,11 +188,7 @@ module bkn_tile_sched_hold
     for (int slot = 0; slot < TILE_SLOT_COUNT; slot++) begin
       releasable[slot] = parked_r[slot] && !o_hold[slot_copy_r[slot]];
     end
-    release_pick = releasable & (~releasable + 1'b1);
-    release_index = '0;
-    for (int slot = 0; slot < TILE_SLOT_COUNT; slot++) begin
-      if (release_pick[slot]) release_index = release_index | slot_index_t'(slot);
-    end
+    release_index = slot_index_t'(lowest_slot(TILE_SLOTS'(releasable)));
     release_valid = (releasable != '0) && !(i_slot_done_valid && !done_held);
   end
 

@@ -85,6 +85,7 @@ rtl/bkn_tile_buffer_bank.sv
 rtl/bkn_tile_buffer_ram.sv
 rtl/bkn_tile_load.sv
 rtl/bkn_tile_overlap.sv
+rtl/bkn_tile_sched_slots.sv
 rtl/bkn_tile_sched_hold.sv
 rtl/bkn_tile_sched.sv
 rtl/bkn_tile_sched_walk.sv

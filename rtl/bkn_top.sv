@@ -348,7 +348,12 @@ module bkn_top
   byte_enable_t [LANES-1:0] load_stencil_wr_mask;
   logic clear_valid;
   tile_slot_t clear_slot;
+  tile_slot_t clear_zs_slot;
   copy_t clear_copy;
+  logic zs_end_valid;
+  tile_slot_t zs_end;
+  logic zs_free_valid;
+  tile_slot_t zs_free;
 
   // Collect status events
   always_comb begin
@@ -698,7 +703,11 @@ module bkn_top
       .i_slot_done_valid  (slot_done_valid),
       .i_slot_done        (slot_done),
       .o_slot_done_valid  (store_slot_done_valid),
-      .o_slot_done        (store_slot_done)
+      .o_slot_done        (store_slot_done),
+      .i_zs_end_valid     (zs_end_valid),
+      .i_zs_end           (zs_end),
+      .o_zs_free_valid    (zs_free_valid),
+      .o_zs_free          (zs_free)
   );
 
   bkn_list_reader u_list_reader (
@@ -815,7 +824,9 @@ module bkn_top
       .o_hiz_raise_valid   (hiz_raise_valid),
       .o_hiz_raise_block   (hiz_raise_block),
       .o_hiz_lower_valid   (hiz_lower_valid),
-      .o_hiz_lower_block   (hiz_lower_block)
+      .o_hiz_lower_block   (hiz_lower_block),
+      .o_zs_end_valid      (zs_end_valid),
+      .o_zs_end            (zs_end)
   );
 
   bkn_hiz u_hiz (
@@ -832,8 +843,8 @@ module bkn_top
       .i_prep_valid       (prep_valid),
       .i_prep_ready       (prep_ready),
       .i_prep             (prep),
-      .i_slot_free_valid  (slot_free_valid),
-      .i_slot_free        (slot_free),
+      .i_zs_free_valid    (zs_free_valid),
+      .i_zs_free          (zs_free),
       .i_update_valid     (hiz_update_valid),
       .i_update           (hiz_update),
       .i_release_valid    (hiz_release_valid),
@@ -978,6 +989,7 @@ module bkn_top
       .i_load_stencil_wr_mask (load_stencil_wr_mask),
       .i_clear_valid          (clear_valid),
       .i_clear_slot           (clear_slot),
+      .i_clear_zs_slot        (clear_zs_slot),
       .i_clear_copy           (clear_copy)
   );
 
@@ -1064,6 +1076,7 @@ module bkn_top
       .o_load_stencil_wr_mask (load_stencil_wr_mask),
       .o_clear_valid          (clear_valid),
       .o_clear_slot           (clear_slot),
+      .o_clear_zs_slot        (clear_zs_slot),
       .o_clear_copy           (clear_copy),
       .o_slot_ready           (slot_ready),
       .o_scratch_query        (scratch_query),

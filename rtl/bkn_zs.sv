@@ -53,7 +53,10 @@ module bkn_zs
     output logic          [      LANES-1:0] o_hiz_raise_valid,
     output bkn_hiz_pkg::block_t [LANES-1:0] o_hiz_raise_block,
     output logic          [      LANES-1:0] o_hiz_lower_valid,
-    output bkn_hiz_pkg::block_t [LANES-1:0] o_hiz_lower_block
+    output bkn_hiz_pkg::block_t [LANES-1:0] o_hiz_lower_block,
+    // Depth-stencil slots whose tile has ended on every lane and has no late quad pending
+    output logic                            o_zs_end_valid,
+    output tile_slot_t                      o_zs_end
 );
 
   localparam int unsigned STATE_DEPTH = PASS_COPIES * STATES;
@@ -82,7 +85,12 @@ module bkn_zs
 
   assign plane_wr_en = i_rst_n && i_prim_valid && i_prim_ready;
 
+  logic       [LANES-1:0]                 end_valid;
+  tile_slot_t [LANES-1:0]                 end_slot;
+  logic       [LANES-1:0][TILE_SLOTS-1:0] late_idle;
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    tile_slot_t [TILE_SLOTS-1:0] zs_slot_map;
     logic          early_depth_rd_en;
     logic          early_depth_wr_en;
     depth_addr_t   early_depth_rd_addr;
@@ -119,6 +127,7 @@ module bkn_zs
         .i_clk              (i_clk),
         .i_rst_n            (i_rst_n),
         .i_layout           (layout_r),
+        .i_zs_slot_map      (zs_slot_map),
         .i_state_wr_en      (state_wr_en),
         .i_state_wr_addr    (state_wr_addr),
         .i_state_wr_data    (state_wr_data),
@@ -206,7 +215,11 @@ module bkn_zs
         .o_hiz_raise_valid    (o_hiz_raise_valid[lane]),
         .o_hiz_raise_block    (o_hiz_raise_block[lane]),
         .o_hiz_lower_valid    (o_hiz_lower_valid[lane]),
-        .o_hiz_lower_block    (o_hiz_lower_block[lane])
+        .o_hiz_lower_block    (o_hiz_lower_block[lane]),
+        .o_zs_slot_map        (zs_slot_map),
+        .o_late_idle          (late_idle[lane]),
+        .o_end_valid          (end_valid[lane]),
+        .o_end_slot           (end_slot[lane])
     );
 
     // Depth written by either test, never both in one clock because they share the write port
@@ -225,6 +238,40 @@ module bkn_zs
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         late_depth_rd_en |-> i_zs_depth_rd_grant[lane]);
 `endif
+  end
+
+  // Gather the tile ends of the lanes per depth-stencil slot, and report one finished slot a clock
+  logic [TILE_SLOTS-1:0][LANES-1:0] ended_r;
+  logic [TILE_SLOTS-1:0]            finished;
+  tile_slot_t                       finished_slot;
+
+  always_comb begin
+    for (int slot = 0; slot < TILE_SLOTS; slot++) begin
+      finished[slot] = (ended_r[slot] == '1);
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (!late_idle[lane][slot]) finished[slot] = 1'b0;
+      end
+    end
+    finished_slot = lowest_slot(finished);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ended_r        <= '0;
+      o_zs_end_valid <= 1'b0;
+    end else begin
+      for (int slot = 0; slot < TILE_SLOTS; slot++) begin
+        if ((finished != '0) && (finished_slot == tile_slot_t'(slot))) ended_r[slot] <= '0;
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (end_valid[lane] && (end_slot[lane] == tile_slot_t'(slot))) ended_r[slot][lane] <= 1'b1;
+        end
+      end
+      o_zs_end_valid <= (finished != '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_zs_end <= finished_slot;
   end
 
 `ifdef BKN_ASSERT

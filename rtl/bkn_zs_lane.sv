@@ -51,13 +51,19 @@ module bkn_zs_lane
     output logic                                 o_hiz_raise_valid,
     output bkn_hiz_pkg::block_t                  o_hiz_raise_block,
     output logic                                 o_hiz_lower_valid,
-    output bkn_hiz_pkg::block_t                  o_hiz_lower_block
+    output bkn_hiz_pkg::block_t                  o_hiz_lower_block,
+    // Depth-stencil slot of each colour slot, and the tiles that leave the lane
+    output tile_slot_t    [      TILE_SLOTS-1:0] o_zs_slot_map,
+    output logic          [      TILE_SLOTS-1:0] o_late_idle,
+    output logic                                 o_end_valid,
+    output tile_slot_t                           o_end_slot
 );
 
   localparam int unsigned COUNT_WIDTH = $clog2(OUT_DEPTH + 1);
   localparam int unsigned DEPTH_BANK_BITS = $clog2(DEPTH_LANE_WORDS / BANKS);
   localparam int unsigned STENCIL_BANK_BITS = $clog2(STENCIL_LANE_WORDS / BANKS);
   localparam int unsigned RETIRE_DELAY = 6;
+  localparam int unsigned LATE_WIDTH = TAG_WIDTH + 1;
 
   // One quad between the state lookup and the compute stage
   typedef struct packed {
@@ -136,16 +142,23 @@ module bkn_zs_lane
     end
   end
 
-  // Learn the pass copy of each slot from the lane's own items
-  copy_t [TILE_SLOTS-1:0] slot_copy_r;
+  // Learn the pass copy and the depth-stencil slot of each colour slot from the lane's own items.
+  // A tile keeps its depth-stencil slot until its late quads have retired, and its colour slot
+  // longer, so a retire notice always finds its own tile here.
+  copy_t      [TILE_SLOTS-1:0] slot_copy_r;
+  tile_slot_t [TILE_SLOTS-1:0] zs_slot_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slot_copy_r <= '0;
+      zs_slot_r   <= '0;
     end else if (accept) begin
       slot_copy_r[offer.job.slot] <= offer.job.copy;
+      zs_slot_r[offer.job.slot]   <= offer.job.zs_slot;
     end
   end
+
+  assign o_zs_slot_map = zs_slot_r;
 
   // Decide the accesses and addresses of the quad
   pass_t               in_pass;
@@ -165,7 +178,7 @@ module bkn_zs_lane
 
   assign in_pass = i_rnd_pass[in_quad_r.job.copy];
   assign in_triangle = (in_quad_r.kind == PAIR_TRIANGLE);
-  assign in_slots_log2 = slots_log2(in_pass.derived.slots_per_bank);
+  assign in_slots_log2 = slots_log2(in_pass.derived.zs_slots_per_bank);
   assign in_quad_index = lane_quad_index(
       in_pass.desc.tile_size, in_quad_r.qx[3:1], in_quad_r.qy[3:1]
   );
@@ -183,8 +196,8 @@ module bkn_zs_lane
   logic                      lower;
   position_t                 lower_position;
 
-  assign in_position = position_of(i_layout[in_quad_r.job.copy], in_quad_r.job.slot, in_quad_r.qx,
-                                   in_quad_r.qy);
+  assign in_position = position_of(i_layout[in_quad_r.job.copy], in_quad_r.job.zs_slot,
+                                   in_quad_r.qx, in_quad_r.qy);
   assign in_pending = (pending_r[in_position] != '0);
   assign raise = in_to_op && in_triangle && in_late;
 
@@ -192,6 +205,10 @@ module bkn_zs_lane
   logic                [RETIRE_DELAY-1:0] retire_late_r;
   position_t           [RETIRE_DELAY-1:0] retire_position_r;
   bkn_hiz_pkg::block_t [RETIRE_DELAY-1:0] retire_block_r;
+  tile_slot_t          [RETIRE_DELAY-1:0] retire_zs_slot_r;
+  tile_slot_t                             retire_zs_slot;
+
+  assign retire_zs_slot = zs_slot_r[i_retire.slot];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -204,14 +221,15 @@ module bkn_zs_lane
   always_ff @(posedge i_clk) begin
     retire_position_r <= {
       retire_position_r[RETIRE_DELAY-2:0],
-      position_of(i_layout[slot_copy_r[i_retire.slot]], i_retire.slot, i_retire.qx, i_retire.qy)
+      position_of(i_layout[slot_copy_r[i_retire.slot]], retire_zs_slot, i_retire.qx, i_retire.qy)
     };
     retire_block_r <= {
       retire_block_r[RETIRE_DELAY-2:0],
       bkn_hiz_pkg::quad_block(
-          i_layout[slot_copy_r[i_retire.slot]], i_retire.slot, i_retire.qx, i_retire.qy
+          i_layout[slot_copy_r[i_retire.slot]], retire_zs_slot, i_retire.qx, i_retire.qy
       )
     };
+    retire_zs_slot_r <= {retire_zs_slot_r[RETIRE_DELAY-2:0], retire_zs_slot};
   end
 
   assign lower = retire_late_r[RETIRE_DELAY-1];
@@ -224,6 +242,26 @@ module bkn_zs_lane
       if (raise) pending_r[in_position] <= pending_r[in_position] + 1'b1;
       if (lower) pending_r[lower_position] <= pending_r[lower_position] - 1'b1;
     end
+  end
+
+  // Count the pending late quads of each depth-stencil slot, so that the slot is given back only
+  // once its tile's last late test has written
+  logic [TILE_SLOTS-1:0][LATE_WIDTH-1:0] late_r;
+  tile_slot_t                            lower_zs_slot;
+
+  assign lower_zs_slot = retire_zs_slot_r[RETIRE_DELAY-1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      late_r <= '0;
+    end else if (!(raise && lower && (in_quad_r.job.zs_slot == lower_zs_slot))) begin
+      if (raise) late_r[in_quad_r.job.zs_slot] <= late_r[in_quad_r.job.zs_slot] + 1'b1;
+      if (lower) late_r[lower_zs_slot] <= late_r[lower_zs_slot] - 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < TILE_SLOTS; slot++) o_late_idle[slot] = (late_r[slot] == '0);
   end
 
   // Report late quads to hierarchical Z one clock after the count rises. The raise depends on the
@@ -239,7 +277,7 @@ module bkn_zs_lane
 
   always_ff @(posedge i_clk) begin
     raise_block_r <= bkn_hiz_pkg::quad_block(
-        i_layout[in_quad_r.job.copy], in_quad_r.job.slot, in_quad_r.qx, in_quad_r.qy
+        i_layout[in_quad_r.job.copy], in_quad_r.job.zs_slot, in_quad_r.qx, in_quad_r.qy
     );
   end
 
@@ -251,12 +289,12 @@ module bkn_zs_lane
   // Slot base in the lane's half of the RAM, then the quad's word in the slot
   always_comb begin
     depth_slot_base = {
-      in_quad_r.job.slot[4],
-      DEPTH_BANK_BITS'(in_quad_r.job.slot[3:0]) << (3'(DEPTH_BANK_BITS) - in_slots_log2)
+      in_quad_r.job.zs_slot[4],
+      DEPTH_BANK_BITS'(in_quad_r.job.zs_slot[3:0]) << (3'(DEPTH_BANK_BITS) - in_slots_log2)
     };
     stencil_slot_base = {
-      in_quad_r.job.slot[4],
-      STENCIL_BANK_BITS'(in_quad_r.job.slot[3:0]) << (3'(STENCIL_BANK_BITS) - in_slots_log2)
+      in_quad_r.job.zs_slot[4],
+      STENCIL_BANK_BITS'(in_quad_r.job.zs_slot[3:0]) << (3'(STENCIL_BANK_BITS) - in_slots_log2)
     };
     case (in_pass.desc.samples)
       SAMPLES_2: begin
@@ -520,9 +558,9 @@ module bkn_zs_lane
   assign o_hiz_update_valid = compute_writes;
 
   always_comb begin
-    o_hiz_update.slot = compute_r.quad.job.slot;
+    o_hiz_update.slot = compute_r.quad.job.zs_slot;
     o_hiz_update.block = bkn_hiz_pkg::quad_block(
-        compute_layout, compute_r.quad.job.slot, compute_r.quad.qx, compute_r.quad.qy
+        compute_layout, compute_r.quad.job.zs_slot, compute_r.quad.qx, compute_r.quad.qy
     );
     o_hiz_update.quad = bkn_hiz_pkg::quad_in_block(compute_r.quad.qx, compute_r.quad.qy);
     o_hiz_update.full = (result_mask == bkn_hiz_pkg::full_mask(compute_r.samples));
@@ -546,6 +584,10 @@ module bkn_zs_lane
   assign push = compute_valid_r && compute_r.last_word
       && ((compute_r.quad.kind != PAIR_TRIANGLE) || (result_mask != '0) || marker);
   assign drop = compute_valid_r && compute_r.last_word && !push;
+
+  // Report a tile end once every earlier quad of the lane has been tested
+  assign o_end_valid = push && (compute_r.quad.kind == PAIR_TILE_END);
+  assign o_end_slot  = compute_r.quad.job.zs_slot;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -10,6 +10,7 @@ module bkn_zs_late
     input  logic                                                   i_clk,
     input  logic                                                   i_rst_n,
     input  bkn_tile_buffer_pkg::layout_t [     PASS_COPIES-1:0]    i_layout,
+    input  tile_slot_t                   [      TILE_SLOTS-1:0]    i_zs_slot_map,
     input  logic                                                   i_state_wr_en,
     input  logic                         [STATE_ADDR_WIDTH-1:0]    i_state_wr_addr,
     input  zs_state_t                                              i_state_wr_data,
@@ -83,6 +84,10 @@ module bkn_zs_late
   logic                         [STATE_ADDR_WIDTH-1:0] place_state_addr;
   prim_slot_t                                          place_slot;
 
+  // Find the beat's depth-stencil slot from its colour slot
+  tile_slot_t beat_zs_slot;
+
+  assign beat_zs_slot = i_zs_slot_map[i_retire_beat.slot];
   assign beat_layout = i_layout[i_retire_beat.copy];
   assign beat_test = i_retire_beat_valid && i_retire_beat.late && i_retire_beat.first
       && (beat_layout.depth_format != DEPTH_NONE);
@@ -103,14 +108,14 @@ module bkn_zs_late
     beat_carry.front = i_retire_beat.front;
     beat_carry.mask = i_retire_beat.mask;
     beat_carry.depth_addr = bkn_tile_buffer_pkg::depth_word(
-        beat_layout, i_retire_beat.slot, beat_carry.quad, 2'd0
+        beat_layout, beat_zs_slot, beat_carry.quad, 2'd0
     );
     beat_carry.stencil_addr = bkn_tile_buffer_pkg::stencil_word(
-        beat_layout, i_retire_beat.slot, beat_carry.quad
+        beat_layout, beat_zs_slot, beat_carry.quad
     );
-    beat_carry.slot = i_retire_beat.slot;
+    beat_carry.slot = beat_zs_slot;
     beat_carry.block = bkn_hiz_pkg::quad_block(
-        beat_layout, i_retire_beat.slot, i_retire_beat.qx, i_retire_beat.qy
+        beat_layout, beat_zs_slot, i_retire_beat.qx, i_retire_beat.qy
     );
     beat_carry.block_quad = bkn_hiz_pkg::quad_in_block(i_retire_beat.qx, i_retire_beat.qy);
     beat_carry.narrow = (beat_layout.tile_width_log2 == 3'd4);
@@ -131,7 +136,7 @@ module bkn_zs_late
       second_r.half <= 1'b1;
       second_r.last_half <= 1'b1;
       second_r.depth_addr <= bkn_tile_buffer_pkg::depth_word(
-          beat_layout, i_retire_beat.slot, beat_carry.quad, 2'd1
+          beat_layout, beat_zs_slot, beat_carry.quad, 2'd1
       );
       second_state_addr_r <= STATE_ADDR_WIDTH'({i_retire_beat.copy, i_retire_beat.state_id});
       second_slot_r <= i_retire_beat.prim_slot;

@@ -26,6 +26,7 @@
     PROBE_OPEN_TILES,
     PROBE_READER_TILES,
     PROBE_SLOTS_USED,
+    PROBE_ZS_SLOTS_USED,
     PROBE_SLOTS_READY,
     PROBE_SLOTS_DRAINING,
     PROBE_ADMIT_WAIT,
@@ -114,7 +115,8 @@
       now[PROBE_CREDITS] = PARK_CREDITS - dut.u_quad_dispatch.credits_r;
       now[PROBE_OPEN_TILES] = probe_open_tiles;
       now[PROBE_READER_TILES] = $countones(dut.u_list_reader.busy_r);
-      now[PROBE_SLOTS_USED] = $countones(dut.u_tile_sched.used_r);
+      now[PROBE_SLOTS_USED] = $countones(dut.u_tile_sched.used[0]);
+      now[PROBE_ZS_SLOTS_USED] = $countones(dut.u_tile_sched.used[1]);
       now[PROBE_SLOTS_READY] = $countones(dut.slot_ready);
       now[PROBE_SLOTS_DRAINING] = $countones(probe_draining);
       now[PROBE_ADMIT_WAIT] = dut.u_list_reader.admit_r != dut.u_list_reader.tile_start_r &&
@@ -183,8 +185,8 @@
          100.0 * probe_mean(PROBE_STALL_PLANES) / lanes,
          100.0 * probe_mean(PROBE_STALL_CREDIT) / lanes));
     note(source, $sformatf(
-         "probe slots and memory: %0.1f slots in use, %0.1f ready, %0.1f draining after their last retire, %0.1f list reader tiles, %0.1f write places in use, 16 writes on a manager %0.1f%%",
-         probe_mean(PROBE_SLOTS_USED), probe_mean(PROBE_SLOTS_READY),
+         "probe slots and memory: %0.1f colour slots and %0.1f depth-stencil slots in use, %0.1f ready, %0.1f draining after their last retire, %0.1f list reader tiles, %0.1f write places in use, 16 writes on a manager %0.1f%%",
+         probe_mean(PROBE_SLOTS_USED), probe_mean(PROBE_ZS_SLOTS_USED), probe_mean(PROBE_SLOTS_READY),
          probe_mean(PROBE_SLOTS_DRAINING), probe_mean(PROBE_READER_TILES),
          probe_mean(PROBE_WRITE_PLACES), 100.0 * probe_mean(PROBE_WRITES_FULL)));
   endfunction

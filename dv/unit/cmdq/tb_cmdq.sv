@@ -216,8 +216,12 @@ module tb_cmdq;
     d.derived.strips = d.fields.strip_mode ? 8'((longint'(d.derived.tiles_y) + rows - 1) / rows) : 8'd1;
     d.derived.color_footprint = 17'(color_fp);
     d.derived.ds_footprint = 15'(ds_fp);
+    // Colour and depth-stencil slots are counted apart, each up to 16 per bank
     slots = 16;
-    while (slots > 1 && (slots * color_fp > 65536 || slots * ds_fp > 16384)) slots = slots / 2;
+    while (slots > 1 && slots * ds_fp > 16384) slots = slots / 2;
+    d.derived.zs_slots_per_bank = 5'(slots);
+    slots = 16;
+    while (slots > 1 && slots * color_fp > 65536) slots = slots / 2;
     d.derived.slots_per_bank = 5'(slots);
     d.derived.tile_slot_stride = 17'(65536 / slots);
     d.derived.strip_header_stride = d.fields.strip_mode ?

@@ -54,8 +54,8 @@ module tb_hiz;
       .i_prep_valid       (prep_valid),
       .i_prep_ready       (1'b1),
       .i_prep             (prep),
-      .i_slot_free_valid  (slot_free_valid),
-      .i_slot_free        (slot_free),
+      .i_zs_free_valid    (slot_free_valid),
+      .i_zs_free          (slot_free),
       .i_update_valid     (update_valid),
       .i_update           (update),
       .i_release_valid    (release_valid),
@@ -597,6 +597,7 @@ module tb_hiz;
     p.state_id = rng.range(0, STATES_USED - 1);
     state = states[p.state_id];
     q.job.slot = tile_slot_t'(slot);
+    q.job.zs_slot = tile_slot_t'(slot);
     q.job.loaded = tile_loaded;
     q.first = 1'b1;
     q.window_x = 5'(p.window_x);
@@ -753,6 +754,7 @@ module tb_hiz;
     prep_valid <= 1'b1;
     prep <= '0;
     prep.slot <= tile_slot_t'(slot);
+    prep.zs_slot <= tile_slot_t'(slot);
     prep.loaded <= loaded;
     tile_loaded = loaded;
   endtask
@@ -838,6 +840,7 @@ module tb_hiz;
     rnd_pass[0].desc.target[0].format = FORMAT_RGBA8;
     rnd_pass[0].desc.hiz_off = hiz_off;
     rnd_pass[0].derived.slots_per_bank = 5'(slots);
+    rnd_pass[0].derived.zs_slots_per_bank = 5'(slots);
     rnd_pass[1] = rnd_pass[0];
     $display("tb_hiz: seed %s, %s, %0dx, %0dx%0d tiles, %0d slots per bank, hiz_off %0d", seed_name,
              d24 ? "D24S8" : "D32F_S8X24", samples, width, height, slots, hiz_off);

@@ -75,6 +75,7 @@ module tb_resolve_store;
   logic                                  scratch_wait;
   logic                                  clear_valid;
   tile_slot_t                            clear_slot;
+  tile_slot_t                            clear_zs_slot;
   copy_t                                 clear_copy;
 
   logic          [STORE_CHANNELS-1:0]       store_req_valid;
@@ -230,6 +231,7 @@ module tb_resolve_store;
       .i_load_stencil_wr_mask  (load_stencil_wr_mask),
       .i_clear_valid           (clear_valid),
       .i_clear_slot            (clear_slot),
+      .i_clear_zs_slot         (clear_zs_slot),
       .i_clear_copy            (clear_copy)
   );
 
@@ -309,6 +311,7 @@ module tb_resolve_store;
       .o_load_stencil_wr_mask (load_stencil_wr_mask),
       .o_clear_valid          (clear_valid),
       .o_clear_slot           (clear_slot),
+      .o_clear_zs_slot        (clear_zs_slot),
       .o_clear_copy           (clear_copy),
       .o_slot_ready           (slot_ready),
       .o_scratch_query        (scratch_query),
@@ -1173,6 +1176,7 @@ module tb_resolve_store;
       pass.desc.depth_load = 1'b0;
     end
     pass.derived.slots_per_bank = 5'(slots_for(pass));
+    pass.derived.zs_slots_per_bank = pass.derived.slots_per_bank;
     pass.derived.tile_slot_stride = 17'(65536 / slots_for(pass));
     pass.derived.color_footprint = 17'(color_footprint(pass));
     pass.desc.scratch_base = addr_t'(64'h30_0000_0000 + 64'h100_0000 * copy + 64'h10_0000 * number);
@@ -1258,6 +1262,7 @@ module tb_resolve_store;
           prep = '0;
           prep.copy = copy_t'(copy);
           prep.slot = tile_slot_t'(slot);
+          prep.zs_slot = tile_slot_t'(slot);
           prep.tile = tile_index_t'(tile.index);
           prep.tile_x = TILE_COORD_WIDTH'(tile.tile_x);
           prep.tile_y = TILE_COORD_WIDTH'(tile.tile_y);

@@ -227,6 +227,7 @@ module tb_tile_buffer;
       .i_load_stencil_wr_mask  (load_stencil_wr_mask),
       .i_clear_valid           (clear_valid),
       .i_clear_slot            (clear_slot),
+      .i_clear_zs_slot         (clear_slot),
       .i_clear_copy            (clear_copy)
   );
 
@@ -616,6 +617,7 @@ module tb_tile_buffer;
       pass.desc.depth_clear = depth_value(int'(random.below(8)), 32'(random.next()));
       pass.desc.stencil_clear = 8'(random.next());
       pass.derived.slots_per_bank = 5'(slots_for(pass));
+      pass.derived.zs_slots_per_bank = pass.derived.slots_per_bank;
       pass.derived.tile_slot_stride = 17'(65536 / slots_for(pass));
       rnd_pass[copy] = pass;
       layout[copy] = layout_of(pass);

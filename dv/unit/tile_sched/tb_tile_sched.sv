@@ -48,6 +48,8 @@ module tb_tile_sched;
     job_mark_t mark;
     int pass_number;
     int layout_slots;
+    int zs_layout_slots;
+    bit stores_depth;
     int domain_number;
   } expect_t;
 
@@ -59,10 +61,12 @@ module tb_tile_sched;
     int tiles_x;
     int tiles_y;
     int slots;
+    int zs_slots;
     int domains;
     int jobs;
     int stores_seen;
     int frees_done;
+    int zs_frees_done;
     bit end_seen;
     string name;
     // Segments: tiles with entries, large box, and tiles rendered so far
@@ -124,6 +128,10 @@ module tb_tile_sched;
   copy_t store_end;
   logic free_valid;
   tile_slot_t free_slot;
+  logic zs_end_valid;
+  tile_slot_t zs_end;
+  logic zs_free_valid;
+  tile_slot_t zs_free;
   logic scan_req_valid, scan_req_ready;
   mem_req_t scan_req;
   logic scan_data_valid;
@@ -170,7 +178,11 @@ module tb_tile_sched;
       .i_slot_done          ('0),
       // verilator lint_off PINCONNECTEMPTY
       .o_slot_done_valid    (),
-      .o_slot_done          ()
+      .o_slot_done          (),
+      .i_zs_end_valid       (zs_end_valid),
+      .i_zs_end             (zs_end),
+      .o_zs_free_valid      (zs_free_valid),
+      .o_zs_free            (zs_free)
       // verilator lint_on PINCONNECTEMPTY
   );
 
@@ -189,13 +201,7 @@ module tb_tile_sched;
   domain_t reader_expect[$];
   expect_t expect_tiles [$];
   int job_index, prep_index, store_index;
-  int tile_slot  [int];
-  int slot_tile  [int];
-  int slot_layout[int];
-  int slot_pass  [int];
   int domains_queued, tokens_taken;
-  int bank_layout[2];
-  int bank_pass  [2];
   int layout_changes, shared_banks;
 
   function automatic int morton_code(int x, int y);
@@ -230,6 +236,7 @@ module tb_tile_sched;
         color,
         ds,
         slots,
+        zs_slots,
         order,
         rows;
     p = new();
@@ -270,11 +277,15 @@ module tb_tile_sched;
       ds    = tw * th * (1 << samples) * ((depth == 0) ? 0 : ((depth == 1) ? 4 : 8));
     end while (color > 65536 || ds > 16384);
 
+    // Colour and depth-stencil slots are counted apart
     slots = 16;
     if (65536 / color < slots) slots = 65536 / color;
-    if (ds != 0 && 16384 / ds < slots) slots = 16384 / ds;
     slots = floor_pow2(slots);
     p.slots = (slots > BANK_SLOTS) ? BANK_SLOTS : slots;
+    zs_slots = 16;
+    if (ds != 0 && 16384 / ds < zs_slots) zs_slots = 16384 / ds;
+    zs_slots = floor_pow2(zs_slots);
+    p.zs_slots = (zs_slots > BANK_SLOTS) ? BANK_SLOTS : zs_slots;
 
     width = cfg_rate ? 1920 : rnd.between(1, cfg_width_max);
     height = cfg_rate ? 1080 : rnd.between(1, cfg_height_max);
@@ -309,11 +320,13 @@ module tb_tile_sched;
     p.pass.derived.color_footprint = 17'(color);
     p.pass.derived.ds_footprint = 15'(ds);
     p.pass.derived.slots_per_bank = 5'(slots);
+    p.pass.derived.zs_slots_per_bank = 5'(zs_slots);
+    p.pass.desc.depth_discard = rnd.percent(50);
     p.pass.derived.tile_slot_stride = 17'(65536 / slots);
     p.domains = p.pass.desc.strip_mode ?
         int'(p.pass.derived.strips) : (cfg_rate ? 1 : rnd.between(1, cfg_segments_max));
     p.name = $sformatf(
-        "%0dx%0d tiles of %0dx%0d, %0s order, %0s binning%0s, %0d slots a bank",
+        "%0dx%0d tiles of %0dx%0d, %0s order, %0s binning%0s, %0d colour and %0d depth-stencil slots a bank",
         p.tiles_x,
         p.tiles_y,
         tw,
@@ -323,7 +336,8 @@ module tb_tile_sched;
         p.pass.desc.strip_mode ? $sformatf(
             " of %0d rows", rows
         ) : "",
-        slots
+        slots,
+        zs_slots
     );
     return p;
   endfunction
@@ -379,6 +393,9 @@ module tb_tile_sched;
       e.mark.pass_last    = e.mark.domain_last && final_segment;
       e.pass_number       = p.number;
       e.layout_slots      = p.slots;
+      e.zs_layout_slots   = p.zs_slots;
+      e.stores_depth      = (p.pass.desc.depth_format != DEPTH_NONE)
+          && (!e.job.segment_final || !p.pass.desc.depth_discard);
       e.domain_number     = domains_queued;
       expect_tiles.push_back(e);
       p.jobs++;
@@ -465,7 +482,7 @@ module tb_tile_sched;
   endfunction
 
   function automatic void finish_pass_if_done(ts_pass p);
-    if (p.end_seen && p.frees_done == p.jobs) begin
+    if (p.end_seen && p.frees_done == p.jobs && p.zs_frees_done == p.jobs) begin
       rnd_valid[p.copy] = 1'b0;
       passes_done++;
       foreach (passes[i])
@@ -482,9 +499,10 @@ module tb_tile_sched;
 
   function automatic string job_text(tile_job_t j);
     return $sformatf(
-        "copy %0d slot %0d tile %0d (%0d,%0d) domain %0d final %0d loaded %0d",
+        "copy %0d slot %0d depth-stencil slot %0d tile %0d (%0d,%0d) domain %0d final %0d loaded %0d",
         j.copy,
         j.slot,
+        j.zs_slot,
         j.tile,
         j.tile_x,
         j.tile_y,
@@ -498,8 +516,9 @@ module tb_tile_sched;
     tile_job_t expected;
     if (index >= expect_tiles.size())
       fail($sformatf("%s: unexpected job %s", channel, job_text(seen)));
-    expected      = expect_tiles[index].job;
-    expected.slot = seen.slot;
+    expected         = expect_tiles[index].job;
+    expected.slot    = seen.slot;
+    expected.zs_slot = seen.zs_slot;
     if (seen !== expected) begin
       $display("expected %s", job_text(expected));
       $display("seen     %s", job_text(seen));
@@ -507,56 +526,101 @@ module tb_tile_sched;
     end
   endfunction
 
-  // A slot is taken by the first output that shows it, and must be free and fit its bank's layout
+  // Slots of one kind: a slot is taken by the first output that shows it, and must be free and
+  // fit its bank's layout
+  class slot_book;
+    string kind;
+    int tile_slot[int];
+    int slot_tile[int];
+    int slot_layout[int];
+    int slot_pass[int];
+    int bank_layout[2];
+    int bank_pass[2];
+
+    function new(string name);
+      kind = name;
+      clear();
+    endfunction
+
+    function void clear();
+      tile_slot.delete();
+      slot_tile.delete();
+      slot_layout.delete();
+      slot_pass.delete();
+      bank_layout = '{0, 0};
+      bank_pass   = '{-1, -1};
+    endfunction
+
+    function void take(int index, int slot, int layout_slots, int pass_number);
+      int bank, position;
+      if (tile_slot.exists(index)) begin
+        if (tile_slot[index] != slot)
+          fail($sformatf("tile %0d has %s slot %0d on one output and %0d on another", index, kind,
+                         tile_slot[index], slot));
+        return;
+      end
+      bank     = slot / BANK_SLOTS;
+      position = slot % BANK_SLOTS;
+      if (slot >= TILE_SLOT_COUNT) fail($sformatf("%s slot %0d does not exist", kind, slot));
+      if (position >= layout_slots)
+        fail($sformatf("%s slot %0d lies past the %0d slots a bank of its pass", kind, slot,
+                       layout_slots));
+      if (slot_tile.exists(slot))
+        fail($sformatf("%s slot %0d given to job %0d while job %0d holds it", kind, slot, index,
+                       slot_tile[slot]));
+      foreach (slot_layout[other]) begin
+        if (other / BANK_SLOTS == bank && slot_layout[other] != layout_slots)
+          fail($sformatf("%s bank %0d holds slots of %0d a bank and takes one of %0d", kind, bank,
+                         slot_layout[other], layout_slots));
+      end
+      if (bank_layout[bank] != layout_slots) begin
+        if (bank_layout[bank] != 0) layout_changes++;
+        bank_layout[bank] = layout_slots;
+      end
+      if (bank_pass[bank] != pass_number) begin
+        foreach (slot_pass[other])
+        if (other / BANK_SLOTS == bank && slot_pass[other] != pass_number) shared_banks++;
+        bank_pass[bank] = pass_number;
+      end
+      tile_slot[index]  = slot;
+      slot_tile[slot]   = index;
+      slot_layout[slot] = layout_slots;
+      slot_pass[slot]   = pass_number;
+    endfunction
+
+    // Give a slot back and return the tile that held it
+    function int give(int slot);
+      int index;
+      if (!slot_tile.exists(slot)) fail($sformatf("%s slot %0d freed while not in use", kind, slot));
+      index = slot_tile[slot];
+      slot_tile.delete(slot);
+      slot_layout.delete(slot);
+      slot_pass.delete(slot);
+      return index;
+    endfunction
+  endclass
+
+  slot_book color_book = new("colour");
+  slot_book zs_book = new("depth-stencil");
+
   function automatic void take_slot(int index, tile_job_t seen);
-    int slot, bank, position;
-    if (tile_slot.exists(index)) begin
-      if (tile_slot[index] != int'(seen.slot))
-        fail($sformatf(
-             "tile %0d has slot %0d on one output and %0d on another",
-             index,
-             tile_slot[index],
-             seen.slot
-             ));
-      return;
-    end
-    slot     = int'(seen.slot);
-    bank     = slot / BANK_SLOTS;
-    position = slot % BANK_SLOTS;
-    if (slot >= TILE_SLOT_COUNT) fail($sformatf("slot %0d does not exist", slot));
-    if (position >= expect_tiles[index].layout_slots)
-      fail($sformatf(
-           "slot %0d lies past the %0d slots a bank of its pass",
-           slot,
-           expect_tiles[index].layout_slots
-           ));
-    if (slot_tile.exists(slot))
-      fail($sformatf(
-           "slot %0d given to job %0d while job %0d holds it", slot, index, slot_tile[slot]));
-    foreach (slot_layout[other]) begin
-      if (other / BANK_SLOTS == bank && slot_layout[other] != expect_tiles[index].layout_slots)
-        fail($sformatf(
-             "bank %0d holds slots of %0d a bank and takes one of %0d",
-             bank,
-             slot_layout[other],
-             expect_tiles[index].layout_slots
-             ));
-    end
-    if (bank_layout[bank] != expect_tiles[index].layout_slots) begin
-      if (bank_layout[bank] != 0) layout_changes++;
-      bank_layout[bank] = expect_tiles[index].layout_slots;
-    end
-    if (bank_pass[bank] != expect_tiles[index].pass_number) begin
-      foreach (slot_pass[other])
-      if (other / BANK_SLOTS == bank && slot_pass[other] != expect_tiles[index].pass_number)
-        shared_banks++;
-      bank_pass[bank] = expect_tiles[index].pass_number;
-    end
-    tile_slot[index]  = slot;
-    slot_tile[slot]   = index;
-    slot_layout[slot] = expect_tiles[index].layout_slots;
-    slot_pass[slot]   = expect_tiles[index].pass_number;
+    color_book.take(index, int'(seen.slot), expect_tiles[index].layout_slots,
+                    expect_tiles[index].pass_number);
+    zs_book.take(index, int'(seen.zs_slot), expect_tiles[index].zs_layout_slots,
+                 expect_tiles[index].pass_number);
   endfunction
+
+  // The depth unit ends each tile after a random time, and the tile's depth-stencil slot comes back
+  // no earlier than END_DELAY clocks later, and for a tile that stores depth only after its colour
+  // slot
+  localparam int unsigned END_DELAY = 8;
+  typedef struct {
+    int slot;
+    longint unsigned due;
+  } end_t;
+  end_t ends[$];
+  longint unsigned tile_ended[int];
+  bit tile_color_freed[int];
 
   // Stores finish after a random time and give their slot back
   typedef struct {
@@ -662,6 +726,12 @@ module tb_tile_sched;
           fail($sformatf("job %0d offered before its domain reached the list reader", job_index));
         if (first_job_cycle == 0) first_job_cycle = cycle;
         last_job_cycle = cycle;
+        begin
+          end_t e;
+          e.slot = int'(job.zs_slot);
+          e.due  = cycle + longint'(rnd.between(1, cfg_store_max));
+          ends.push_back(e);
+        end
         job_index++;
         stats_tiles++;
         last_progress = cycle;
@@ -700,15 +770,38 @@ module tb_tile_sched;
         store_index++;
       end
 
+      // A depth-stencil slot comes back only after its tile's end, and after its colour slot when
+      // the tile stores depth
+      if (zs_free_valid) begin
+        int index;
+        ts_pass p;
+        if (!zs_book.slot_tile.exists(int'(zs_free)))
+          fail($sformatf("depth-stencil slot %0d freed while not in use", zs_free));
+        index = zs_book.slot_tile[int'(zs_free)];
+        if (!tile_ended.exists(index) || cycle < tile_ended[index] + END_DELAY)
+          fail($sformatf("depth-stencil slot %0d of tile %0d freed before its end", zs_free, index));
+        if (expect_tiles[index].stores_depth && !tile_color_freed.exists(index))
+          fail($sformatf("depth-stencil slot %0d of tile %0d freed before its depth is stored",
+                         zs_free, index));
+        void'(zs_book.give(int'(zs_free)));
+        p = pass_of(expect_tiles[index].pass_number);
+        p.zs_frees_done++;
+        finish_pass_if_done(p);
+      end
+
+      if (zs_end_valid) begin
+        if (!zs_book.slot_tile.exists(int'(zs_end))) fail("testbench ended a slot that is not in use");
+        tile_ended[zs_book.slot_tile[int'(zs_end)]] = cycle;
+      end
+
       if (free_valid) begin
         int index;
         ts_pass p;
-        if (!slot_tile.exists(int'(free_slot))) fail("testbench freed a slot that is not in use");
-        index = slot_tile[int'(free_slot)];
-        p = pass_of(slot_pass[int'(free_slot)]);
-        slot_tile.delete(int'(free_slot));
-        slot_layout.delete(int'(free_slot));
-        slot_pass.delete(int'(free_slot));
+        if (!color_book.slot_tile.exists(int'(free_slot)))
+          fail("testbench freed a slot that is not in use");
+        index = color_book.give(int'(free_slot));
+        tile_color_freed[index] = 1'b1;
+        p = pass_of(expect_tiles[index].pass_number);
         p.frees_done++;
         finish_pass_if_done(p);
       end
@@ -722,6 +815,15 @@ module tb_tile_sched;
   always @(negedge clk) begin
     if (rst_n) begin
       start_step();
+
+      // End the tile of the oldest due depth-stencil slot, one a clock
+      zs_end_valid = 1'b0;
+      if (ends.size() > 0 && ends[0].due <= cycle) begin
+        zs_end_valid = 1'b1;
+        zs_end       = tile_slot_t'(ends[0].slot);
+        void'(ends.pop_front());
+      end
+
       if (!domain_valid || domain_taken) begin
         domain_valid = 1'b0;
         if (domain_queue.size() > 0 && rnd_valid[domain_queue[0].copy] && !rnd.percent(
@@ -767,6 +869,7 @@ module tb_tile_sched;
     in_reset     = 1'b0;
     domain_valid = 1'b0;
     free_valid   = 1'b0;
+    zs_end_valid = 1'b0;
     scan_data_valid = 1'b0;
     scan_req_ready  = 1'b0;
     scan_beats.delete();
@@ -779,14 +882,13 @@ module tb_tile_sched;
     domain_queue.delete();
     reader_expect.delete();
     expect_tiles.delete();
-    tile_slot.delete();
-    slot_tile.delete();
-    slot_layout.delete();
-    slot_pass.delete();
+    color_book.clear();
+    zs_book.clear();
+    ends.delete();
+    tile_ended.delete();
+    tile_color_freed.delete();
     frees.delete();
     domains_queued = 0;
-    bank_layout    = '{0, 0};
-    bank_pass      = '{-1, -1};
     tokens_taken   = 0;
     job_index      = 0;
     prep_index     = 0;
@@ -852,6 +954,7 @@ module tb_tile_sched;
     rnd_pass  = '0;
     domain    = '0;
     free_slot = '0;
+    zs_end    = '0;
     do_reset(3);
 
     while (passes_done < cfg_passes) begin

@@ -244,6 +244,7 @@ module tb_zs;
     depth_bytes = (format == DEPTH_D24S8) ? 4 : (format == DEPTH_D32F_S8) ? 8 : 0;
     rnd_pass[copy].derived.slots_per_bank =
         5'(slots_per_bank(pixels, int'(sample_count(samples)), 4, depth_bytes));
+    rnd_pass[copy].derived.zs_slots_per_bank = rnd_pass[copy].derived.slots_per_bank;
     $display("copy %0d: %s, %0dx, %0dx%0d tiles, %0d slots per bank", copy, format.name(),
              sample_count(samples), tile_width(size), tile_height(size),
              rnd_pass[copy].derived.slots_per_bank);
@@ -395,6 +396,7 @@ module tb_zs;
       item.quad.kind = PAIR_TILE_START;
       item.quad.job.copy = copy_t'(copy);
       item.quad.job.slot = tile_slot_t'(slot);
+      item.quad.job.zs_slot = tile_slot_t'(slot);
       item.tile = tile;
       lane_items[lane].push_back(item);
     end
@@ -430,6 +432,7 @@ module tb_zs;
         item.quad.kind = PAIR_TRIANGLE;
         item.quad.job.copy = copy_t'(copy);
         item.quad.job.slot = tile_slot_t'(slot);
+        item.quad.job.zs_slot = tile_slot_t'(slot);
         item.quad.job.tile_x = TILE_COORD_WIDTH'(tile_x);
         item.quad.job.tile_y = TILE_COORD_WIDTH'(tile_y);
         item.quad.qx = quad_coord_t'(tile_x * width + local_x);
@@ -453,6 +456,7 @@ module tb_zs;
       item.quad.kind = PAIR_TILE_END;
       item.quad.job.copy = copy_t'(copy);
       item.quad.job.slot = tile_slot_t'(slot);
+      item.quad.job.zs_slot = tile_slot_t'(slot);
       item.tile = tile;
       lane_items[lane].push_back(item);
     end

@@ -340,9 +340,45 @@ module tb_zs_late;
     pixels = int'(tile_width(size)) * int'(tile_height(size));
     rnd_pass[0].derived.slots_per_bank = 5'(slots_per_bank(pixels, int'(sample_count(samples)), 4,
                                                             (format == DEPTH_D24S8) ? 4 : 8));
+    rnd_pass[0].derived.zs_slots_per_bank = rnd_pass[0].derived.slots_per_bank;
     rnd_pass[1] = rnd_pass[0];
     $display("pass: %s, %0dx, %0dx%0d tiles, %0d slots per bank", format.name(), sample_count(samples),
              tile_width(size), tile_height(size), rnd_pass[0].derived.slots_per_bank);
+    map_slots();
+  endtask
+
+  // Send a tile start of every slot down each early lane, so that the unit learns that every
+  // colour slot uses the depth-stencil slot of the same number. A token sent twice does no harm, so
+  // the slots go round until every lane has learned them all.
+  function automatic bit slots_mapped();
+    for (int slot = 0; slot < TILE_SLOTS; slot++) begin
+      if (u_zs.g_lane[0].zs_slot_map[slot] != tile_slot_t'(slot)) return 1'b0;
+      if (u_zs.g_lane[1].zs_slot_map[slot] != tile_slot_t'(slot)) return 1'b0;
+      if (u_zs.g_lane[2].zs_slot_map[slot] != tile_slot_t'(slot)) return 1'b0;
+      if (u_zs.g_lane[3].zs_slot_map[slot] != tile_slot_t'(slot)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic map_slots();
+    raster_quad_t token;
+    int rounds;
+    rounds = 0;
+    do begin
+      for (int slot = 0; slot < TILE_SLOTS; slot++) begin
+        token = '0;
+        token.kind = PAIR_TILE_START;
+        token.job.slot = tile_slot_t'(slot);
+        token.job.zs_slot = tile_slot_t'(slot);
+        raster_quad <= {LANES{token}};
+        raster_valid <= '1;
+        repeat (2) tick();
+      end
+      raster_valid <= '0;
+      repeat (16) tick();
+      rounds++;
+      if (rounds > 8) fail("the early lanes did not learn the slots");
+    end while (!slots_mapped());
   endtask
 
   // States with every compare function and stencil operation, front and back
@@ -733,6 +769,7 @@ module tb_zs_late;
     quad = '0;
     quad.kind = PAIR_TRIANGLE;
     quad.job.slot = 5'd1;
+    quad.job.zs_slot = 5'd1;
     quad.qx = quad_coord_t'(qx);
     quad.qy = quad_coord_t'(qy);
     quad.mask = 16'h1111;
