@@ -243,7 +243,7 @@ Unit                   Cells    Macros  Area     Slack    Failing  Worst path   
 =====================  =======  ======  =======  =======  =======  ==============================================================  =======  ====
 ``bkn_cmdq_abort``     89       0       11       +1387.3  0        ``i_fetch_quiet`` to ``settle_r[4]``                            +2813.6  28
 ``bkn_cmdq``           29,996   0       3,799    +872.2   0        ``i_ring_base[8]`` to ``desc_addr_r[38]``                       +1914.0  129
-``bkn_bin_setup``      46,026   0       6,321    +836.2   0        ``i_bin_pass[1188]`` to ``clip_y1_r[14]``                       +2081.8  463
+``bkn_bin_setup``      46,039   0       6,335    +857.1   0        ``i_bin_pass[1202]`` to ``clip_x1_r[12]``                       +2063.2  110
 ``bkn_tile_sched``     20,334   8       4,844    -785.8   9        ``i_rnd_valid[0]`` to ``o_slot_done[1]``                        +1639.7  218
 ``bkn_tile_load``      27,603   0       3,127    -438.5   3,085    ``i_load_rd_data[152]`` to ``o_load_color_wr_data[950]``        +1582.1  1695
 ``bkn_mem_port``       73,097   60      16,120   +113.5   0        ``i_strip_binning`` to ``u_write.store_beats_r[7]``             +1308.4  438
@@ -274,9 +274,9 @@ the timing step alone for these units. The same holds for
 ``bkn_quad_dispatch``, whose Yosys run (21 minutes) reached the wall-clock
 limit of 25 minutes after it had written the netlist. The rows of
 ``bkn_cmdq_abort``, ``bkn_cmdq``, ``bkn_quad_dispatch``, ``bkn_mem_port`` and
-the three blend modules come from the runs after the changes listed below.
-``bkn_bin_setup`` was not run again after its abort register moved into
-``bkn_abort_stage``, which holds the same two flops.
+the three blend modules come from the runs after the changes listed below,
+and that of ``bkn_bin_setup`` from the run after its abort register moved
+into ``bkn_abort_stage``.
 
 Three units of this area still fail:
 
