@@ -256,6 +256,8 @@ Unit                   Cells    Macros  Area     Slack    Failing  Worst path   
 ``bkn_raster``         888,881  0       104,764  +237.5   0        ``u_cover.answered_r[257]`` to ``o_hiz_deal[133]``              +627.9   3024
 ``bkn_list_writer``    316,307  256     112,609  -316.0   4,668    ``u_cache.o_tail_read_tile[5]`` to                              -316.0   2746
                                                                    ``u_tail.g_bank[1].stage_addr_r[5]``
+``bkn_hiz_lane``       77,412   4       11,449   +892.9   0        ``i_start[1999]`` to ``write_quads_r[137]``                     +2004.0  186
+``bkn_hiz``            530,364  18      70,546   +491.8   0        ``i_rnd_pass[750]`` to ``clear_r[0]``                           +639.5   947
 =====================  =======  ======  =======  =======  =======  ==============================================================  =======  ====
 
 ``bkn_depth_sum`` fails alone only from its input ports. Inside ``bkn_raster``
@@ -285,6 +287,13 @@ The cut it needs takes the tail write address from a register, either by
 choosing the victim one clock ahead, as the launcher's chunks already are, or
 by staging the tail write a second clock, with reads of both staged entries
 forwarded. This change was not made, so the unit is listed as a miss.
+
+``bkn_hiz`` passes with its four lanes and four interpolators linked in. Its
+worst path runs from the pass descriptor input to the converted clear depth
+(``clear_r``), and between flops its worst path runs from the offset
+registers of the unit into an interpolator.
+The four ``bkn_depth_sum`` instances are the same netlist as in
+``bkn_raster``, so that module has one row.
 
 The wrappers of ``bkn_quad_dispatch``, ``bkn_zs_lane``, ``bkn_zs_late`` and
 ``bkn_tri_setup`` were stopped from outside while Yosys was still running.
@@ -365,13 +374,11 @@ Unit                   Failing paths                                           C
 The following units were not synthesized on this revision, and their last
 results are those of the earlier tables:
 
-* ``bkn_hiz`` was started, and its Yosys run ended in ABC without a netlist
-  after its wrapper was stopped from outside.
 * ``bkn_list_reader`` reached the limit of 2,400 s in ABC, and
   ``bkn_resolve_store`` was stopped after it started, to leave the machine's
   cores to the units above.
-* ``bkn_tile_buffer``, ``bkn_list_writer`` and ``bkn_quad_order`` were not
-  started.
+* ``bkn_tile_buffer`` and ``bkn_quad_order`` were not started, because the
+  units before them took the time.
 * ``bkn_regs`` and ``bkn_tile_overlap`` have not changed since their run at
   half the period.
 
