@@ -257,6 +257,12 @@ Unit                   Cells    Macros  Area     Slack    Failing  Worst path   
 ``bkn_blend_f32``      20,021   0       2,247    -182.7   36       ``u_sum.sum_r[16]`` to ``o_result[10]``                         +349.0   454
 ``bkn_blend``          445,953  4       50,375   -254.1   271      ``g_pixel[3].u_wide`` ``u_sum.sum_r[16]`` to                    +260.0   1809
                                                                    ``o_color_wr_data[102]``
+``bkn_raster_lane``    154,633  0       17,978   -846.1   2        ``i_entry[116]`` to ``o_entry_pop``                             +627.9   200
+``bkn_raster``         888,881  0       104,764  +237.5   0        ``u_cover.answered_r[257]`` to ``o_hiz_deal[133]``              +627.9   3024
+``bkn_list_writer``    316,307  256     112,609  -316.0   4,668    ``u_cache.o_tail_read_tile[5]`` to                              -316.0   2746
+                                                                   ``u_tail.g_bank[1].stage_addr_r[5]``
+``bkn_hiz_lane``       77,412   4       11,449   +892.9   0        ``i_start[1999]`` to ``write_quads_r[137]``                     +2004.0  186
+``bkn_hiz``            530,364  18      70,546   +491.8   0        ``i_rnd_pass[750]`` to ``clear_r[0]``                           +639.5   947
 =====================  =======  ======  =======  =======  =======  ==============================================================  =======  ====
 
 ``bkn_depth_sum`` fails alone only from its input ports. Inside ``bkn_raster``
@@ -266,6 +272,34 @@ fails alone for the same reason, from equation inputs that come from blend's
 stage registers. ``bkn_blend_f32`` fails alone from its sum register through
 the rounding into its result, and blend drives that result to the tile
 buffer's write data without a register, so the path fails in blend as well.
+
+``bkn_raster`` passes with its four lanes and their interpolators linked in,
+now that ``i_hiz_reject`` goes straight into a register. Its worst path runs
+from the answered window in ``u_cover`` through the quad count per block to
+``o_hiz_deal``. ``bkn_raster_lane`` fails alone only from the head entry of
+its queue to the queue's pop (``i_entry`` to ``o_entry_pop``), which gets no
+time between two port delays. Inside ``bkn_raster`` both ends are flops of the
+lane's queue, and the unit's linked timing covers that path. The run of
+``bkn_raster`` was stopped by the wall-clock limit in its timing step, and its
+netlist was then timed again, so its Time is the Yosys run (2,148 s) plus the
+second timing step (876 s).
+
+``bkn_list_writer`` fails between flops, 134 cells deep. The path starts at
+the tile of the cache's first stage (``s1_slice_r``, which drives
+``o_tail_read_tile``), runs through the hit test of the ways, the choice of
+the victim and the selection of the victim's tile, and ends at the staged
+write address of every tail table bank (``u_tail.g_bank[*].stage_addr_r``).
+The cut it needs takes the tail write address from a register, either by
+choosing the victim one clock ahead, as the launcher's chunks already are, or
+by staging the tail write a second clock, with reads of both staged entries
+forwarded. This change was not made, so the unit is listed as a miss.
+
+``bkn_hiz`` passes with its four lanes and four interpolators linked in. Its
+worst path runs from the pass descriptor input to the converted clear depth
+(``clear_r``), and between flops its worst path runs from the offset
+registers of the unit into an interpolator.
+The four ``bkn_depth_sum`` instances are the same netlist as in
+``bkn_raster``, so that module has one row.
 
 The wrappers of ``bkn_zs_lane``, ``bkn_zs_late`` and ``bkn_tri_setup`` were
 stopped from outside while Yosys was still running. Yosys finished and wrote
@@ -373,15 +407,11 @@ Unit                   Failing paths                                           C
 The following units were not synthesized on this revision, and their last
 results are those of the earlier tables:
 
-* ``bkn_raster`` and ``bkn_raster_lane``, whose hierarchical-Z reject input now
-  goes straight into a register, were not started for lack of time.
-* ``bkn_hiz`` was started, and its Yosys run ended in ABC without a netlist
-  after its wrapper was stopped from outside.
 * ``bkn_list_reader`` reached the limit of 2,400 s in ABC, and
   ``bkn_resolve_store`` was stopped after it started, to leave the machine's
   cores to the units above.
-* ``bkn_tile_buffer``, ``bkn_list_writer`` and ``bkn_quad_order`` were not
-  started.
+* ``bkn_tile_buffer`` and ``bkn_quad_order`` were not started, because the
+  units before them took the time.
 * ``bkn_regs`` and ``bkn_tile_overlap`` have not changed since their run at
   half the period.
 
