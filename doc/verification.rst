@@ -356,7 +356,7 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - fail, listed (6.15 and 3.23 linear at 1x, 3.25 at 2x, 1.42 at 4x), every image matches
    * - top_strip_sizes_16x16, top_strip_sizes_32x16, top_strip_sizes_32x32
      - 60-tile strips of one to four tile rows per strip at one tile size per test, three strips, three triangles in every tile, target and depth loaded and stored, memory 100 clocks. Every strip's lists within 320 clocks of its end-of-strip beat, no header of a strip read before its last write response, and no store burst granted on a manager that holds 12 store places while the pass is in the list writer (see Readings of the specification)
-     - top_strip_sizes_16x16 and top_strip_sizes_32x16 pass (worst 226 to 234 and 228 to 241 cycles over the four steps). No store burst was granted with 12 places held while a pass was in the list writer, and up to 16 were outstanding after it
+     - pass (worst 226 to 234, 228 to 241 and 228 to 236 cycles over the four steps at 16x16, 32x16 and 32x32). No store burst was granted with 12 places held while a pass was in the list writer, and up to 16 were outstanding after it
    * - top_strip_partial
      - Two 60-tile strips whose every tile ends with a partly filled chunk, alone (1 to 30 entries) and behind a full chunk (32 to 60 entries). Bounds as top_strip_sizes_16x16
      - passes (worst 209 and 217 cycles)
@@ -404,13 +404,13 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - passes (9 segments)
    * - top_slots_small
      - Passes with small footprints, so that many tiles are open: RGBA8 and D24S8 on 16x16 tiles over 256 x 128, four random states of which one discards in the shader and one returns depth, and a small triangle of one of those two late states last in every tile, so that late quads are still at the shader array when each list ends (shader 64 to 256 clocks). The four steps are 2x with depth stored, 2x with depth discarded, 1x with depth loaded and stored, and 2x with LESS and LEQUAL triangles behind occluders at 0.25, where hierarchical Z must reject at least one block. Lists and every target, depth and stencil word bit for bit
-     - not yet run in this form. A run in which each step's scene still carried a TLAST before its last triangles passed step 0 (2x, depth stored, 17 blocks rejected by hierarchical Z) bit for bit
+     - passes (16, 1, 0 and 68 blocks rejected by hierarchical Z in the four steps; 2.1, 2.9, 1.0 and 2.2 open tiles on average, with up to 9.4 of the 16 slots held by tiles after their last retire)
    * - top_slots_incremental
      - The modes of top_slots_small on 128 x 128 with an 8,192-byte pool: 2x with target and depth loaded and stored, then 1x with depth stored. At least one segment must end in each step, and each image matches the unbroken pass bit for bit
      - not run to the end. Its first step ran for 20 minutes on the loaded machine without ending
    * - top_slots_pass_change
      - Two passes of the kind of top_slots_small submitted back to back, in two rounds: 2x with depth stored and then 2x with depth discarded, and 2x with depth stored and then 1x D32F_S8X24 stored on 32x16 tiles. The second pass's first dispatch must come before the first pass's last store burst, and both images are checked
-     - not yet run in this form
+     - passes (the second pass dispatches 1,112 and 367 cycles before the first pass's last store burst)
    * - top_slots_rate_2x
      - Raster rate under the conditions of the mesh tests at 2x on 16x16 tiles (RGBA8 blocked and stored, D24S8 discarded, so 16 depth-stencil slots), meshes of 64- and 256-pixel triangles, against 13.6 pixels per clock. Each image is checked
      - fails, listed (7.58 and 6.76 pixels per clock, 4.2 and 3.5 open tiles), both images match
