@@ -98,7 +98,7 @@ Condition on the manager                               Store bursts granted ther
 =====================================================  ==========================================================================
 A first store burst waits                              The first store burst goes ahead of every other request, flush writes included. No older store burst is granted.
 More than 8 store W beats granted and not yet sent     No older store burst. A first store burst is not held back.
-Strip binning, 12 store bursts granted and unanswered  None. Stores never hold more than 12 of the 16 places while a strip-binning pass is in the list writer.
+Strip binning, 12 store bursts granted and unanswered  None. Seen at the ports, stores never hold more than 12 of the 16 places from the AW handshake of a strip-binning pass's first list write (ID 8 or 9) to that of its last, a place being held from its AW handshake through the clock after its B handshake.
 A flush write (ID 9) waits                             No older store burst. A first store burst only while fewer than 2 first store bursts are unanswered there.
 Strip binning, a binning write (ID 8) waits            No older store burst.
 =====================================================  ==========================================================================
