@@ -407,7 +407,7 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - passes (16, 1, 0 and 68 blocks rejected by hierarchical Z in the four steps; 2.1, 2.9, 1.0 and 2.2 open tiles on average, with up to 9.4 of the 16 slots held by tiles after their last retire)
    * - top_slots_incremental
      - The modes of top_slots_small on 128 x 128 with an 8,192-byte pool: 2x with target and depth loaded and stored, then 1x with depth stored. At least one segment must end in each step, and each image matches the unbroken pass bit for bit
-     - not run to the end. Its first step ran for 20 minutes on the loaded machine without ending
+     - passes (11 and 10 segments, 249 s)
    * - top_slots_pass_change
      - Two passes of the kind of top_slots_small submitted back to back, in two rounds: 2x with depth stored and then 2x with depth discarded, and 2x with depth stored and then 1x D32F_S8X24 stored on 32x16 tiles. The second pass's first dispatch must come before the first pass's last store burst, and both images are checked
      - passes (the second pass dispatches 1,112 and 367 cycles before the first pass's last store burst)
