@@ -390,18 +390,19 @@ the memory port therefore take the phases through their own instance of
 from one register of ``clear`` in ``bkn_top``, so that every cleared unit
 except the order unit leaves the clear in the same clock.
 
-The failing paths of the other units are port to port as well, and need the
-same kind of change in their RTL:
+The failing paths of the units below were port to port as well. They were
+changed in the RTL as the table says, and the units have not been timed
+again since:
 
 =====================  ======================================================  ============================================================
-Unit                   Failing paths                                           Change needed
+Unit                   Failing paths                                           Change made
 =====================  ======================================================  ============================================================
-``bkn_tile_sched``     ``i_rnd_valid`` to the slot done and prep outputs       A register on ``i_rnd_valid`` in ``bkn_tile_sched_hold``, and
-                       (-785.8 to -336.5), ``i_domain`` to ``o_domain_ready``  a registered store end pulse
-                       (-176.1), ``i_store_job_ready`` to
-                       ``o_store_end_valid`` (-53.9)
-``bkn_tile_load``      ``i_load_rd_data`` to the colour and depth write data   The unpacked beat registered before the tile buffer write
-                       of the tile buffer (-438.5, 3,085 endpoints)            port
+``bkn_tile_sched``     ``i_rnd_valid`` to the slot done and prep outputs       ``i_rnd_valid`` registered in ``bkn_tile_sched_hold``,
+                       (-785.8 to -336.5), ``i_domain`` to ``o_domain_ready``  ``slot_done`` and the store end pulse registered, the load
+                       (-176.1), ``i_store_job_ready`` to                      flag of a prep worked out at allocation, and ``i_domain``
+                       ``o_store_end_valid`` (-53.9)                           taken through a ``bkn_skid`` buffer
+``bkn_tile_load``      ``i_load_rd_data`` to the colour and depth write data   Returned beats enter through a ``bkn_skid`` buffer, and each
+                       of the tile buffer (-438.5, 3,085 endpoints)            lane's tile buffer write comes from a register
 =====================  ======================================================  ============================================================
 
 The following units were not synthesized on this revision, and their last
@@ -412,6 +413,12 @@ results are those of the earlier tables:
   cores to the units above.
 * ``bkn_tile_buffer`` and ``bkn_quad_order`` were not started, because the
   units before them took the time.
+* ``bkn_tile_sched`` and ``bkn_tile_load`` changed after their rows above
+  were measured, as the table above says. ``bkn_tile_sched``, ``bkn_zs``,
+  ``bkn_zs_lane``, ``bkn_zs_late`` and ``bkn_tile_buffer`` changed again when
+  colour and depth-stencil slots were separated, and ``bkn_hiz`` and
+  ``bkn_raster`` in a few lines for the same change. Their rows are those of
+  the earlier RTL.
 * ``bkn_regs`` and ``bkn_tile_overlap`` have not changed since their run at
   half the period.
 
