@@ -322,9 +322,14 @@ module bkn_mem_port
 
   // Skid buffers on the write requests, as on the reads, and on the data, whose acceptance
   // otherwise follows the address handshake and WREADY in the same clock
+  // Check every field of a waiting request but the urgent flag of a binning request, which may
+  // rise while it waits because its strip has ended
+  localparam mem_wreq_t BIN_HELD = '{addr: '1, beats_m1: '1, urgent: 1'b0, tag: '1};
+
   for (genvar c = 0; c < WRITE_LANES; c++) begin : g_wr_skid
     bkn_skid #(
-        .WIDTH($bits(mem_wreq_t))
+        .WIDTH    ($bits(mem_wreq_t)),
+        .HELD_MASK((c < WRITE_STREAMS) ? BIN_HELD : '1)
     ) u_req (
         .i_clk  (i_clk),
         .i_rst_n(clear_rst_n),

@@ -1,7 +1,8 @@
 // Skid buffer
 
 module bkn_skid #(
-    parameter int WIDTH = 32
+    parameter int WIDTH = 32,
+    parameter logic [WIDTH-1:0] HELD_MASK = '1
 ) (
     input  logic             i_clk,
     input  logic             i_rst_n,
@@ -61,7 +62,7 @@ module bkn_skid #(
   else $error("bkn_skid: input withdrawn while not ready");
 
   a_input_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) input_stall |=> $stable(i_data))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) input_stall |=> $stable(i_data & HELD_MASK))
   else $error("bkn_skid: input data changed while not ready");
 
   a_output_held :

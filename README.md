@@ -31,7 +31,7 @@ Working and tested at the top level, bit for bit against the C reference model:
 
 - Descriptor ring with the descriptor check, state tables and pass copies. APB4 registers with interrupts and the thirteen performance counters (`top_regs`, `regs_random`, `regs_busy`). The register header `sw/include/bkn_regs.h` is checked against the register table.
 - Frame binning: culls (zero area, facing, scissor and render area, no sample in the box), tile box, conservative tile test, large-primitive list, record blocks, list chunks and tile headers in memory.
-- Strip binning at every tile size with 1 to 4 tile rows per strip, empty strips, an early TLAST, a large list per strip and beats after the last strip (`top_strip_bin`). A strip's headers are written beside its entries, and its lists are complete once every write of the strip, headers included, has its response.
+- Strip binning at every tile size with 1 to 4 tile rows per strip, empty strips, an early TLAST, a large list per strip and beats after the last strip (`top_strip_bin`). A strip's headers are written beside its entries, and its lists are complete once every write of the strip, headers included, has its response. Strips of every tile size and partial strips are acknowledged within 320 cycles with stores running, and stores hold at most 12 write places of a manager while the pass's list writes go out (`top_strip_sizes_16x16`, `top_strip_sizes_32x16`, `top_strip_sizes_32x32`, `top_strip_partial`).
 - Rendering with exact edge functions and the top-left rule, the fused FP32 depth interpolation, early depth and stencil with every function and operation, quads to the shader array with the primitive side channel, in-order retire, blending with every factor and equation, write masks, fast clear and tile store.
 - Quads of disjoint coverage: a quad whose sample mask misses the coverage of the 1 to 16 quads pending at its position takes no credit and retires as soon as its beats return, and a retire in turn passes the whole run of tickets retired early in the same clock (`top_order_disjoint`, `top_order_reverse_masks` with 64 quads at one position newest first, overlapping and disjoint, `top_order_mixed`, `top_retire_latency_independent`, `top_order_late_retire_independent`, and the order unit's tests of the review cases R3-1 and R3-5).
 - Quad parking: a quad that finds an earlier quad pending at its position and meets its coverage takes parking credits and is parked in its lane until its predecessor has retired, dispatch stalls only when the credits run out, and woken quads retire within the specification's bound (`top_order_reverse` with 64 quads at one position returned newest first, `top_order_credits`, `top_order_wake_run`, `top_order_wake_interval`, `top_order_beat_parked`, `top_order_parked_bound`).
@@ -39,18 +39,19 @@ Working and tested at the top level, bit for bit against the C reference model:
 - The register block with its performance counters checked pass by pass against counts made at the ports, through a frame, a strip, a rejected descriptor, pool exhaustion, a bus error and a return-rule abort (`top_regs_counters`). A tile's store starts within 40 cycles of its last retire under the review case R2-6 conditions (`top_retire_store_busy`).
 - 2x and 4x MSAA, every tile size and tile order, a triangle at the coordinate limits at every tile size and sample count, and slivers and fans on tile boundaries at 2x and 4x (`top_msaa_2x`, `top_msaa_4x`, `top_tile_sizes`, `top_tile_orders`, `top_limits_images`, `top_msaa_edges`).
 - Every colour format (RGBA8, RGB10A2, RGBA16F, R32F blended in FP32), up to four targets, FP16 and FP32 resolve, and D32F_S8X24 (`top_formats_color`, `top_targets_four`, `top_depth_d32f`).
-- A linear or blocked layout for each target and for depth. A blocked surface is stored and loaded in whole 256-byte granules of 8 beats, with linear and blocked surfaces mixed in one pass and in incremental render (`top_layout_linear`, `top_layout_blocked`, `top_layout_incremental`, `top_layout_incremental_linear`, `top_layout_incremental_formats`, `resolve_store_blocked`, `resolve_store_blocked_mixed`).
+- A linear or blocked layout for each target and for depth. A blocked surface is stored and loaded in whole 256-byte granules of 8 beats, with linear and blocked surfaces mixed in one pass and in incremental render (`top_layout_linear`, `top_layout_blocked`, `top_layout_incremental`, `top_layout_incremental_linear`, `top_layout_incremental_formats`, `top_layout_incremental_linear_formats`, `resolve_store_blocked`, `resolve_store_blocked_mixed`).
 - Hierarchical Z: a minimum and maximum per 8x8 block of each tile slot, kept from per-quad ranges, rejects a block wherever the specification's conditions hold, at every depth function, both depth formats and every sample count, also in the third block column and row of a rasterizer window (`top_hiz`, `top_hiz_bounds`, counted exactly against the edge functions).
 - Store start within 40 cycles also for a pass whose every colour target is discarded, with late-tested quads in the bank, because depth and stencil store reads have their own copy of the RAM (`top_retire_store_depth`, `top_store_start_depth`, `top_store_start_depth_write`). A store engine starts no burst of a pass copy while 64 of its bursts wait for their acknowledgement (`tile_load_scratch`, `resolve_store_held_acks`).
 - Passes with new modes back to back, one starting while the previous one stores (`top_pass_modes`, and `top_pass_change` and `top_hiz_pass_change`, where the second pass dispatches while quads of the first are in flight or its tiles store, with hierarchical Z on in both passes or off in one), and loads and stores of a pass held behind the previous pass's stores when their target or depth regions overlap (`top_pass_overlap`).
 - Abort of every started pass by CTRL.ABORT in mid-binning, mid-render and mid-store and with two passes in flight, by SLVERR or DECERR on each stream kind of either manager, and by a return beat that breaks the interval or reserved-clock rule, each followed by a pass bit for bit (`top_abort`, `top_abort_bus`).
 - Incremental render: a segment ends when the pool runs out and binning resumes with the interrupted triangle's record written again, in frame and strip binning (`list_writer_exhaust`, 44 segments, `list_writer_exhaust_strip`, 85 segments), tiles are stored unresolved to scratch and loaded back (`resolve_store_segments`), and a segment renders only the tiles with entries in its headers and the tiles inside its large primitives' tile box (`tile_sched_segments`, `tile_sched_random`). At the top level, frame binning matches the unbroken pass bit for bit when the pool runs out inside a triangle's hits and among small triangles, at 1x and 4x with both depth formats and large primitives in the segments (`top_incremental`, `top_incremental_4x`, `top_incremental_4x_records`, `top_incremental_split`, `top_incremental_hits`), and strip binning ends a segment of a strip that alone exhausts the pool (`top_incremental_strip`).
 - Reset in mid-traffic in every mode, with an access in the first clock after reset (`top_reset_modes`, `top_reset_traffic`, `top_reset_first_cycle`).
+- Separate colour and depth-stencil tile slots, each kind allocated by its own footprint. A tile opens with one of each, gives its depth-stencil slot back once its end has passed the early depth test, no late-tested quad of it is pending and its depth is stored or discarded, and its colour slot once its store has read it out (`top_slots_small`, `top_slots_incremental`, `top_slots_pass_change`, with late-tested quads last in every tile, depth stored, discarded and loaded, hierarchical Z on and a pass change, and `tile_sched_random`, `tile_sched_layouts`).
 - Interleaved open tiles: the list reader keeps up to 16 tiles open, takes one item of each per turn in its own submission order, admits a tile only once its slot is ready, and ends and stores tiles in the order their lists end (`top_open_long_list`, `top_open_footprint`, `top_open_large`, `top_open_strip`, `top_open_abort`, `top_open_layout_change`, `top_open_load_wait`, and the list reader's unit tests).
 - A lane of the early depth test whose quads all fail still sends a marker at least every 64 primitive tokens, so dispatch never waits for it (`top_failed_lanes`, `zs_markers`, `quad_order_idle_lane_wide`).
 - Store reads of two words per lane and clock: a second colour store read port per lane, words of slots of two or more parts interleaved over pairs of parts, and store engines that read both lane pairs of a granule at once (`tile_buffer_ports`, `resolve_store_*`).
 
-Not built yet, from the revision of the architecture for the raster rate and the strip latency: separate colour and depth-stencil slots. The strip flush is built to the budget in the specification (dirty-line cap of 10 per manager, headers beside the entries, the next strip held until the last flush write is launched, stores capped at 12 places while binning is in the list writer), but the budget's first step does not hold at the top level (see Known issues).
+Every part of the revision of the architecture for the raster rate and the strip latency is built. The strip flush follows the budget in the specification (dirty-line cap of 10 per manager, headers beside the entries, the next strip held until the last flush write is launched, stores capped at 12 places while the pass's list writes go out), but the budget's first step does not hold at the top level (see Known issues).
 
 ## Running
 
