@@ -568,10 +568,17 @@ port delays of 30% of the period). It reached global routing with a setup
 slack of +11.4 ps and no hold violation, and detailed routing was ended at
 50% by the machine's memory limit (14 GB, with other builds running).
 
+``bkn_bin_setup`` was run at 45% utilization with every input, the reset
+included, at half the period. It ended global routing at -246.4 ps on the
+path from ``i_rst_n`` through six gates to ``o_bin_pass_end``, which is why
+the reset input now has its own delay. Its detailed routing was ended by the
+machine's memory limit at 12.4 GB, in the first optimization pass with 6,015
+violations left, after two hours.
+
 ``bkn_cmdq`` has 4,451 ports, so it was run at ``CORE_UTILIZATION=25``
 with port delays of half the period and the descriptor address registered.
 After global routing its setup slack was -132.5 ps on the single path from
 the abort input to STATUS.ABORTING (``o_status[3]``), the path that also fails
 before placement, and 854 hold violations were found before repair. Detailed
-routing had not finished when this was written.
+routing did not finish, and its log ends without a result.
 

@@ -110,7 +110,9 @@ The software register header is `sw/include/bkn_regs.h`.
 | Layout of `bkn_tile_overlap` on ASAP7, up to global route | 320 MHz | setup slack +955.7 ps (fmax 461 MHz) after global route, no hold violation after repair, 82,460 cells; detailed routing was stopped at 17 GB | slow corner | `make pnr PNR_TOP=bkn_tile_overlap PNR_LIST=rtl/bkn_top.f` |
 | Layout of `bkn_tile_load` on ASAP7, up to global route | 320 MHz | setup slack +11.4 ps, no hold violation after global route, 27,467 instances at 10% utilization (6,457 ports); detailed routing ended by the memory limit at 50% | slow and fast corners, port delays 30% | `CORE_UTILIZATION=10 make pnr PNR_TOP=bkn_tile_load PNR_LIST=rtl/bkn_top.f` |
 | Layout of `bkn_cmdq` on ASAP7, up to global route | 320 MHz | setup slack -132.5 ps after global route (abort input to STATUS.ABORTING), 4,451 ports at 25% utilization | slow corner, port delays of half the period | `CORE_UTILIZATION=25 make pnr PNR_TOP=bkn_cmdq PNR_LIST=rtl/bkn_top.f` |
-| Timing of each unit before placement, port delays of half the period | 320 MHz | passing: `bkn_regs` +1072.8 ps, `bkn_tile_overlap` +968.6, `bkn_bin_setup` +836.2, `bkn_tri_setup` +581.6, `bkn_zs_late` +302.0; failing: `bkn_cmdq` -88.3 (one endpoint), `bkn_zs_lane` -785.4, `bkn_zs` -813.7 (against its lanes' timing models), `bkn_blend` -1015.6, `bkn_tile_sched` -785.8, `bkn_tile_load` -438.5, `bkn_mem_port` -1298.9, `bkn_quad_dispatch` -1736.1, each on paths from input ports (between flops each passes, `doc/implementation.rst`); seven units not run on this revision | slow corner, full size, RAMs on macros, each unit alone, pre-placement buffering | `make synth`, `syn/synth.sh <unit>` |
+| Timing of each unit before placement, port delays of half the period (the reset input 10%) | 320 MHz | passing: `bkn_regs` +1072.8 ps, `bkn_tile_overlap` +968.6, `bkn_cmdq` +872.2, `bkn_bin_setup` +857.1, `bkn_tri_setup` +581.6, `bkn_hiz` +491.8, `bkn_zs_late` +302.0, `bkn_raster` +237.5; failing: `bkn_quad_dispatch` -141.1 (5 endpoints), `bkn_blend` -254.1, `bkn_list_writer` -316.0 (between flops), `bkn_zs_lane` -785.4 and `bkn_zs` -813.7; `bkn_mem_port` passed at +113.5 with skid buffers on every request, before the store requests were taken straight again; not timed on this RTL: `bkn_tile_sched`, `bkn_tile_load`, `bkn_tile_buffer`, `bkn_zs*` (changed since), `bkn_list_reader`, `bkn_resolve_store`, `bkn_quad_order` (`doc/implementation.rst`) | slow corner, full size, RAMs on macros, each unit alone, pre-placement buffering | `make synth`, `syn/synth.sh <unit>` |
+
+Mutants: `dv/mutants/mutants.tsv` holds 32 deliberate one-line test bugs (30 drawn, and 2 brought back as M36 and M37 on the lines that now do the jobs of M07 and M14, whose lines were rewritten), and CI runs every row. In the last full `dv/mutants/run.sh` 27 were killed by unit tests, 3 (M09, M13, M15) were proved equivalent with eqy (`dv/formal/eqy/`), and 2 (M01, M06) are waived with their reasons in the table. eqy, sby, yosys-smtbmc and Bitwuzla are not Debian packages: CI finds them on PATH, and a row that cannot be proved counts as not run.
 
 The quad ordering protocol, with quads of disjoint coverage, the pass of the retire ticket over a run of early retires and the early give-back of credits, is model-checked in Murphi (`make model`, and `make model-neg` for the variants that must fail, among them the review cases R3-1 and R3-5); `doc/ordering_model.rst` gives the models, what each leaves out and the bound on parked quads. `make formal` proves, at a 4x4-pixel tile with 2 tile slots, 16 tags and 4 parking credits, that one lane of the order unit with its parking never flags or drops a legal return beat, retires quads per position in issue order with none lost or duplicated, sends every beat once and in its quad's turn, retires a quad without credits within 10 clocks and a parked quad within 272 clocks of its turn, and returns each quad's credits once (k-induction, `formal_order_lane` and `formal_order_lane_bound`). These proofs leave out independent quads, which are checked to 16 clocks in the lane (`formal_order_lane_independent`) and to 17 clocks with dispatch (`formal_quad_order`), and in simulation. The lane's cover task reaches parked quads retiring, an early give-back and an early retire passed over. The pool allocator never hands out a unit twice (k-induction; the proof assumes that no segment ends). That every hit appears exactly once and in order in its tile's list is checked to a depth of 13 clocks and in simulation (`doc/formal.rst`).
 
@@ -123,8 +125,7 @@ Every failing test is listed in `dv/known_failures.txt` with its reason; CI repo
 - In strip binning the memory port caps tile stores at 12 write places only while binning is in the list writer, and the strip tests count over the whole strip pass, so `top_strip_sizes_16x16`, `top_strip_sizes_32x16`, `top_strip_sizes_32x32`, `top_strip_partial`, `top_strip_store_flush` and `top_strip_retire_end` fail on it. Their header-read check also reports read cycles of an earlier step from the second step on, which points at the test. While a flush runs, a tile's store start reached 66 cycles against 40 (`top_strip_store_flush`). A strip whose last 32 tiles are empty gets the second granule of its header area written 516 cycles after its end, and 4,209 when the next strip ends late (`top_strip_retire_end`).
 - Resolve rate: 7.09 to 7.50 px/clock for the 32-bit formats and about 5 for RGBA16F against 8 (`top_resolve_rate`). The store reads two words per lane and clock, but a store engine's beat queues, which hold two 8-beat bursts from their start to their last W beat, limit each manager to about 0.47 store beats per clock.
 - The order lane proofs run at 2 tile slots (at 4 the proof ran out of its 900 s twice). Independent quads are checked by a bounded run only (16 clocks for the lane, 17 for dispatch and order), and the dispatch and order cover task no longer reaches all its points within its time limit (`formal_quad_order_cover`). The dispatch unit is not proved for every reachable state. The list contents of the list writer are bounded to 13 clocks, which reach no completed domain (`doc/formal.rst`).
-- Timing at 320 MHz before placement (`make synth`, port delays of half the period, `doc/implementation.rst`): `bkn_bin_setup` (+836.2 ps), `bkn_tri_setup` (+581.6), `bkn_zs_late` (+302.0), `bkn_regs` and `bkn_tile_overlap` pass. After two runs each, `bkn_zs_lane` fails by 785.4 ps (tile buffer read data through the early test to the hierarchical-Z update in one clock), `bkn_zs` by 813.7 ps on the same path (timed against timing models of its lanes), and `bkn_cmdq` by 88.3 ps on one endpoint (abort input to STATUS.ABORTING). In their first run at half the period `bkn_blend` fails by 1,015.6 ps (retire beat to the colour read address), `bkn_quad_dispatch` by 1,736.1 (abort input), `bkn_mem_port` by 1,298.9 (request valids to the other requests' readies), `bkn_tile_sched` by 785.8 and `bkn_tile_load` by 438.5, all on paths from an input port; the register each needs is named in `doc/implementation.rst`. `bkn_raster`, `bkn_hiz`, `bkn_list_reader`, `bkn_resolve_store`, `bkn_tile_buffer`, `bkn_list_writer` and `bkn_quad_order` were not synthesized on this revision.
-- Layout: only `bkn_depth_sum` and `bkn_regs` have been laid out to the end. `bkn_cmdq` (at 25% utilization for its 4,451 ports) reached global routing with a setup slack of -132.5 ps on the abort path above; `bkn_tile_overlap` and `bkn_tile_load` reached global routing and were ended in detailed routing by the memory limit. The RAM macros' collision rule (a read of the word being written returns the old word) is assumed, because their LIB states none.
-- The list writer's mutant rows M09, M13 and M15 survive: M09 weakens an elaboration check that no legal size trips, and M13 and M15 run a loop one step past a two-element array whose extra writes are dropped. They need an equivalence proof, so the list writer stays out of the CI mutant run.
+- Timing at 320 MHz before placement (`make synth`, port delays of half the period, `doc/implementation.rst`). After two attempts each, `bkn_quad_dispatch` fails by 141.1 ps on five port-to-port endpoints (`i_prim_ready` to `o_prim_token_ready`, `i_quad_ready` to `o_issue_valid`), `bkn_blend` by 254.1 ps (the R32F rounding into the colour write data), `bkn_list_writer` by 316.0 ps between flops (the cache's first-stage tile through the victim choice to the tail-table write address), and `bkn_zs_lane` and `bkn_zs` by 785.4 and 813.7 ps (tile buffer read data through the early test to the hierarchical-Z update). The change each needs is named in `doc/implementation.rst`. The memory port's store requests are taken without a skid buffer again, because the buffer hid a new tile's first burst behind an older one, so its store request paths are untimed. `bkn_tile_sched` and `bkn_tile_load` had their failing port paths registered, and `bkn_tile_sched`, `bkn_tile_buffer` and `bkn_zs` changed for separate slots, all without a new run. `bkn_list_reader`, `bkn_resolve_store` and `bkn_quad_order` were not synthesized on this revision.
+- Layout: only `bkn_depth_sum` and `bkn_regs` have been laid out to the end. `bkn_bin_setup` (45% utilization, every port at half the period) ended global routing at -246.4 ps on a path from `i_rst_n` through six gates to `o_bin_pass_end`, which led to the reset input's own delay of 10% of the period, and its detailed routing was ended by the machine's memory limit (12.4 GB) in the first optimization pass with 6,015 violations left. `bkn_cmdq` (at 25% utilization for its 4,451 ports) reached global routing with a setup slack of -132.5 ps on the abort path that has since been registered; `bkn_tile_overlap` and `bkn_tile_load` reached global routing and were ended in detailed routing by the memory limit. The RAM macros' collision rule (a read of the word being written returns the old word) is assumed, because their LIB states none.
 - A run of `.ci/run` on eight cores takes over its 30-minute aim: 50.5 minutes in the last run, on a machine that also ran one layout. The top-level build now takes under 6 minutes (the test program compiles at -O0), and the two 4x incremental-render steps of about 18 minutes each are the longest tests. A run on two cores has not been measured and may exceed 120 minutes. The ten slowest tests are in `doc/verification.rst`.
 - Coverage and the SymbiYosys proofs are not run in CI.
