@@ -320,39 +320,50 @@ module bkn_mem_port
   assign o_bin_wr_data_ready = wr_in_data_ready[1:0];
   assign o_store_wr_data_ready = wr_in_data_ready[WRITE_LANES-1:WRITE_STREAMS];
 
-  // Skid buffers on the write requests, as on the reads, and on the data, whose acceptance
-  // otherwise follows the address handshake and WREADY in the same clock
-  // Check every field of a waiting request but the urgent flag of a binning request, which may
-  // rise while it waits because its strip has ended
+  // Check every field of a waiting request but the urgent flag, which may rise while it waits
+  // because its strip has ended
   localparam mem_wreq_t BIN_HELD = '{addr: '1, beats_m1: '1, urgent: 1'b0, tag: '1};
 
   for (genvar c = 0; c < WRITE_LANES; c++) begin : g_wr_skid
-    bkn_skid #(
-        .WIDTH    ($bits(mem_wreq_t)),
-        .HELD_MASK((c < WRITE_STREAMS) ? BIN_HELD : '1)
-    ) u_req (
-        .i_clk  (i_clk),
-        .i_rst_n(clear_rst_n),
-        .i_valid(wr_in_req_valid[c]),
-        .o_ready(wr_in_req_ready[c]),
-        .i_data (wr_in_req[c]),
-        .o_valid(wr_req_valid[c]),
-        .i_ready(wr_req_ready[c]),
-        .o_data (wr_req[c])
-    );
+    if (c < WRITE_STREAMS) begin : g_bin
+      // Skid buffers on the binning requests and data, whose acceptance otherwise follows the
+      // address handshake and WREADY in the same clock
+      bkn_skid #(
+          .WIDTH    ($bits(mem_wreq_t)),
+          .HELD_MASK(BIN_HELD)
+      ) u_req (
+          .i_clk  (i_clk),
+          .i_rst_n(clear_rst_n),
+          .i_valid(wr_in_req_valid[c]),
+          .o_ready(wr_in_req_ready[c]),
+          .i_data (wr_in_req[c]),
+          .o_valid(wr_req_valid[c]),
+          .i_ready(wr_req_ready[c]),
+          .o_data (wr_req[c])
+      );
 
-    bkn_skid #(
-        .WIDTH($bits(mem_wdata_t))
-    ) u_data (
-        .i_clk  (i_clk),
-        .i_rst_n(clear_rst_n),
-        .i_valid(wr_in_data_valid[c]),
-        .o_ready(wr_in_data_ready[c]),
-        .i_data (wr_in_data[c]),
-        .o_valid(wr_data_valid[c]),
-        .i_ready(wr_data_ready[c]),
-        .o_data (wr_data[c])
-    );
+      bkn_skid #(
+          .WIDTH($bits(mem_wdata_t))
+      ) u_data (
+          .i_clk  (i_clk),
+          .i_rst_n(clear_rst_n),
+          .i_valid(wr_in_data_valid[c]),
+          .o_ready(wr_in_data_ready[c]),
+          .i_data (wr_in_data[c]),
+          .o_valid(wr_data_valid[c]),
+          .i_ready(wr_data_ready[c]),
+          .o_data (wr_data[c])
+      );
+    end else begin : g_store
+      // Take store requests straight, because a skid buffer would accept an older burst ahead of
+      // a new tile's first burst and hide the first burst from the grant
+      assign wr_req_valid[c]     = wr_in_req_valid[c];
+      assign wr_in_req_ready[c]  = wr_req_ready[c];
+      assign wr_req[c]           = wr_in_req[c];
+      assign wr_data_valid[c]    = wr_in_data_valid[c];
+      assign wr_in_data_ready[c] = wr_data_ready[c];
+      assign wr_data[c]          = wr_in_data[c];
+    end
   end
   assign o_bin_wr_ack_valid = wr_ack_valid[0];
   assign o_store_wr_ack_valid = wr_ack_valid[1];
