@@ -253,7 +253,6 @@ module bkn_list_reader
   context_t data_context;
   segment_t data_segment;
   logic [1:0] data_beat_low;
-  logic data_last;
 
   for (genvar l = 0; l < 2; l++) begin : g_chain
     localparam int unsigned CHAIN_SEGMENT_WIDTH = $clog2((l == 0) ? SEGMENTS : LARGE_SEGMENTS);
@@ -587,7 +586,7 @@ module bkn_list_reader
   logic order_valid;
   read_t order_head;
   logic [2:0] data_count_r;
-  logic data_fire;
+  logic data_fire, data_last;
   block_beat_t record_beat;
 
   bkn_fifo #(
