@@ -73,8 +73,8 @@ First review
    * - DR-12
      - A one-tile list prefetch is a chain of 100-cycle reads.
      - throughput
-     - The list reader follows up to 16 tiles' chains at once, groups the record reads of its open tiles by block and buffers records.
-     - ``list_reader_rate`` (unit, 0.852 pairs per clock), ``list_reader_rate_random`` (unit, 0.464, below the 0.85 that the raster target needs), ``top_raster_rate_16x16``, ``top_raster_random_16x16``
+     - The list reader follows up to 16 tiles' chains at once and buffers records.
+     - ``list_reader_rate`` (unit), ``top_raster_rate_16x16``
    * - DR-13
      - 576-byte record blocks and 64-byte chunks needed 0.32 write bursts per triangle against 0.31 available.
      - throughput

@@ -124,28 +124,9 @@ Item queue (256)            Start, entry and end items in output order, each wit
 Record and ID rings         Record beats (256) and ID beats (128) of the closed groups, in close order
 ==========================  ======================================================================
 
-Entries are grouped by record block across tiles. An entry joins an open group of its block whatever its tile, and opens a new group otherwise. A group closes once it has taken no entry for 20 clocks, when it has 31 members, or when a new group needs its place, oldest first, and its reads go out then: one burst per run of slots, plus the ID beats it needs (beat 14 for slots 0 to 7, beat 15 for slots 8 to 13). A run that reaches slot 13 brings beat 15 and beat 14 along, and a beat the group does not need is dropped on arrival. While fewer than 96 beats are due from memory, the group's last high run is also read on to beat 15 when it ends at slot 9 or above, so that the group needs no ID burst. Up to four record beats that the group does not want then come along and are dropped, which costs data beats that are spare at that time and saves a read place. Entries of two tiles that name one record read it once. The output issues items in queue order, each entry once its group is closed and its beats have arrived, and a group's ring space is freed once it and every older group have served all their members. Ring space is reserved as entries join their groups, not when a group closes, because a group that waited at its close for space held by older groups could wait for members that sit behind its own items in the queue.
+Entries are grouped by record block across tiles. An entry joins an open group of its block whatever its tile, and opens a new group otherwise. A group closes once it has taken no entry for 40 clocks, when it has 15 members, or when a new group needs its place, oldest first, and its reads go out then: one burst per run of slots, plus the ID beats it needs (beat 14 for slots 0 to 7, beat 15 for slots 8 to 13). A run that reaches slot 13 brings beat 15 and beat 14 along, and a beat the group does not need is dropped on arrival. Entries of two tiles that name one record read it once. The output issues items in queue order, each entry once its group is closed and its beats have arrived, and a group's ring space is freed once it and every older group have served all their members. Ring space is reserved as entries join their groups, not when a group closes, because a group that waited at its close for space held by older groups could wait for members that sit behind its own items in the queue.
 
-The output releases a domain's pool range once the last tile of the domain has started and every tile of it has ended, oldest domain first.
-
-Read rate
-^^^^^^^^^
-
-The reader takes one read beat per clock, and each manager of the memory port keeps 32 reads in flight, which the list reads share with loads and descriptor reads. A triangle pair costs its record beat, a share of an ID beat and a share of a chunk. The last chunk of a list is read only up to the beat of its last entry. Which limit binds depends on how many entries of the open tiles share a record block:
-
-- When neighbouring triangles fall into neighbouring tiles, as in a mesh sent in mesh order, a group has about ten entries. The data beats bind, together with the 256 items of the queue, which wait while their groups stay open and their reads are out.
-- When the triangles are scattered, a group has about two entries and needs its own ID burst. The ID beats and the records of slots 8 to 13 lie in the upper granule of their block, so one manager carries most of the bursts, and its 32 read places bind. Reading the last high run on to the ID beats (above) is meant for this case.
-
-The raster target needs about 0.85 triangle pairs per clock on 16-pixel triangles with 16x16 tiles, because 13.6 px/clk is 3.4 quads per clock and a pair of such a scene gives about four quads.
-
-===========================  =================================================  ==============  ===============  ===============
-Test                         Scene                                              Pairs/clock     Read beats/clk   Group entries
-===========================  =================================================  ==============  ===============  ===============
-``list_reader_rate``         8x8 tiles, neighbouring tiles per triangle         0.852           0.864            10.3
-``list_reader_rate_random``  16x16 tiles, scattered, 32 reads per manager       0.464           0.837            2.4
-===========================  =================================================  ==============  ===============  ===============
-
-Both run 6,000 triangles per pass, two passes, at a memory latency of 100 clocks with no backpressure.
+The output releases a domain's pool range once the last tile of the domain has started and every tile of it has ended, oldest domain first. The reader's rate is bound by its read data, one beat per clock: a triangle pair costs its record beat, a share of an ID beat and of a chunk. ``list_reader_rate`` gives the figures (see Budgets).
 
 Separate colour and depth-stencil slots
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

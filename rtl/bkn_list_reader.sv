@@ -73,9 +73,6 @@ module bkn_list_reader
   localparam int unsigned HEADER_SHIFT = $clog2(TILE_HEADER_BYTES);
   localparam int unsigned CHUNK_SHIFT = $clog2(CHUNK_BYTES);
   localparam int unsigned UNIT_SHIFT = $clog2(POOL_UNIT_BYTES);
-  localparam int unsigned EXTEND_FROM_SLOT = 9;
-  localparam int unsigned EXTEND_BEATS = 96;
-  localparam int unsigned DUE_WIDTH = $clog2(OUTSTANDING * AXI_MAX_BEATS + 1);
 
   if (TILE_CONTEXTS > MAX_CONTEXTS || (TILE_CONTEXTS & (TILE_CONTEXTS - 1)) != 0 || TILE_CONTEXTS < 2)
   begin : g_context_check
@@ -242,7 +239,6 @@ module bkn_list_reader
   context_t [1:0] chain_request_context;
   logic [1:0][SEGMENT_WIDTH-1:0] chain_request_segment;
   chunk_t [1:0] chain_request_chunk;
-  logic [1:0][1:0] chain_request_beats_m1;
   logic [1:0] chain_data_valid;
   context_t [1:0] chain_key_context;
   unit_t [1:0] chain_key_start, chain_key_units;
@@ -297,12 +293,10 @@ module bkn_list_reader
         .o_request_context(chain_request_context[l]),
         .o_request_segment(request_segment),
         .o_request_chunk  (chain_request_chunk[l]),
-        .o_request_beats_m1(chain_request_beats_m1[l]),
         .i_data_valid     (chain_data_valid[l]),
         .i_data_context   (data_context),
         .i_data_segment   (CHAIN_SEGMENT_WIDTH'(data_segment)),
         .i_data_beat      (data_beat_low),
-        .i_data_last      (data_last),
         .i_data           (i_list_rd_data.data),
         .o_key_context    (chain_key_context[l]),
         .i_key_start      (chain_key_start[l]),
@@ -448,12 +442,6 @@ module bkn_list_reader
   mem_req_t req_r;
   logic order_ready, load;
   read_t order_push_data;
-  logic [DUE_WIDTH-1:0] due_r;
-  logic beats_spare;
-
-  // While fewer beats are due than the memory latency covers, reads and not beats bind, so a
-  // group's last high run is read on to its ID beats and saves the ID burst
-  assign beats_spare = 32'(due_r) < EXTEND_BEATS;
 
   assign source_valid[SOURCE_HEADER] = dom_ask_valid || (header_pending && !attach);
   assign source_valid[SOURCE_TILE]   = chain_request_valid[0];
@@ -484,17 +472,16 @@ module bkn_list_reader
       s = (l == 0) ? SOURCE_TILE : SOURCE_LARGE;
       chunk_domain = domain_index_t'(ctx_domain_r[context_index_t'(chain_request_context[l])]);
       source_req[s].addr = dom_info[chunk_domain].pool_base + (addr_t'(chain_request_chunk[l]) << CHUNK_SHIFT);
-      source_req[s].beats_m1 = 3'(chain_request_beats_m1[l]);
+      source_req[s].beats_m1 = 3'(CHUNK_BEATS - 1);
       source_read[s].kind = READ_CHUNK;
       source_read[s].tile_context = chain_request_context[l];
       source_read[s].large_list = l[0];
       source_read[s].segment = chain_request_segment[l];
-      source_read[s].beats_m1 = 3'(chain_request_beats_m1[l]);
+      source_read[s].beats_m1 = 3'(CHUNK_BEATS - 1);
     end
 
     // One burst per run of slots within a granule, the last high run carrying the IDs along,
-    // then the ID beats if no run has brought them. A beat of a run that the group does not
-    // want is dropped on arrival.
+    // then the ID beats if no run has brought them
     begin
       slot_mask_t left;
       block_beat_t first, last;
@@ -515,8 +502,6 @@ module bkn_list_reader
       end
       if (!run) last = any_high ? block_beat_t'(HIGH_ID_BEAT) : block_beat_t'(LOW_ID_BEAT);
       else if (32'(last) == RECORDS_PER_BLOCK - 1) last = block_beat_t'(HIGH_ID_BEAT);
-      else if (high && beats_spare && 32'(last) >= EXTEND_FROM_SLOT && (left >> last) == slot_mask_t'(1))
-        last = block_beat_t'(HIGH_ID_BEAT);
       record_run_mask = '0;
       for (int slot = 0; slot < RECORDS_PER_BLOCK; slot++) begin
         record_run_mask[slot] = run && 32'(slot) >= 32'(first) && 32'(slot) <= 32'(last);
@@ -526,7 +511,6 @@ module bkn_list_reader
       source_read[SOURCE_RECORD].first = first;
       source_read[SOURCE_RECORD].beats_m1 = 3'(last - first);
       source_read[SOURCE_RECORD].low_ids = any_low;
-      source_read[SOURCE_RECORD].wanted = group_head.mask;
     end
     source_req[SOURCE_RECORD].addr = dom_info[domain_index_t'(group_head.domain)].pool_base +
         (addr_t'(group_head.block) << UNIT_SHIFT) +
@@ -617,8 +601,7 @@ module bkn_list_reader
 
   assign chain_data_valid[0] = data_fire && order_head.kind == READ_CHUNK && !order_head.large_list;
   assign chain_data_valid[1] = data_fire && order_head.kind == READ_CHUNK && order_head.large_list;
-  assign record_write        = data_fire && order_head.kind == READ_RECORD && 32'(record_beat) < LOW_ID_BEAT &&
-      order_head.wanted[record_beat];
+  assign record_write        = data_fire && order_head.kind == READ_RECORD && 32'(record_beat) < LOW_ID_BEAT;
   // A group without low slots keeps only the high ID beat, also when a run brings both
   assign id_write = data_fire && order_head.kind == READ_RECORD &&
       (32'(record_beat) == HIGH_ID_BEAT || (32'(record_beat) == LOW_ID_BEAT && order_head.low_ids));
@@ -632,15 +615,6 @@ module bkn_list_reader
   assign o_scan_data_valid = data_fire && order_head.kind == READ_SCAN;
   always_comb begin
     for (int k = 0; k < HEADER_LANES; k++) o_scan_entries[k] = i_list_rd_data.data[64*k+32+:32] != '0;
-  end
-
-  // Count the beats requested and not yet arrived
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      due_r <= '0;
-    end else begin
-      due_r <= due_r + (load ? DUE_WIDTH'(source_req[grant_index].beats_m1) + 1'b1 : '0) - DUE_WIDTH'(data_fire);
-    end
   end
 
   always_ff @(posedge i_clk) begin

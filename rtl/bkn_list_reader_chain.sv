@@ -22,13 +22,11 @@ module bkn_list_reader_chain
     output context_t                               o_request_context,
     output logic         [SEGMENT_INDEX_WIDTH-1:0] o_request_segment,
     output chunk_t                                 o_request_chunk,
-    output logic         [                    1:0] o_request_beats_m1,
     // Chunk data in request order
     input  logic                                   i_data_valid,
     input  context_t                               i_data_context,
     input  logic         [SEGMENT_INDEX_WIDTH-1:0] i_data_segment,
     input  logic         [                    1:0] i_data_beat,
-    input  logic                                   i_data_last,
     input  axi_data_t                              i_data,
     // Ordering base of the context whose entries are being keyed
     output context_t                               o_key_context,
@@ -81,7 +79,7 @@ module bkn_list_reader_chain
 
   // Segments: one chunk image each
   logic [SEGMENTS-1:0] free_r;
-  logic [SEGMENTS-1:0][2:0] beats_r, expected_r;
+  logic [SEGMENTS-1:0][2:0] beats_r;
   seg_t [SEGMENTS-1:0] next_r;
   logic [FREE_WIDTH-1:0] free_count_r;
 
@@ -132,14 +130,6 @@ module bkn_list_reader_chain
   assign o_request_segment = free_segment;
   assign o_request_chunk   = pointer_r[pick_context];
 
-  // Read the last chunk of a list up to the beat of its last entry
-  always_comb begin
-    count_t left;
-    left = fetch_left_r[pick_context];
-    o_request_beats_m1 = 2'(CHUNK_BEATS - 1);
-    if (left <= count_t'(WORD_ENTRIES * (CHUNK_BEATS - 1))) o_request_beats_m1 = 2'((left - 1'b1) >> 3);
-  end
-
   // -------------------------------------------------------------------------
   // Word reads: one a clock, round robin over the contexts whose head word is empty
 
@@ -150,8 +140,8 @@ module bkn_list_reader_chain
   seg_t read_segment;
 
   // The last word of a chunk holds seven entries and the next pointer. A word is read only
-  // once it has arrived, and the last word of a chunk or list only once the whole burst has, so
-  // that no beat of the old chunk lands in the segment's next use.
+  // once it has arrived, and the last word of a chunk only once the whole chunk has, so that
+  // no beat of the old chunk lands in the segment's next use.
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
       count_t capacity;
@@ -159,7 +149,7 @@ module bkn_list_reader_chain
       capacity = (seq_word_r[c] == 2'd3) ? count_t'(WORD_ENTRIES - 1) : count_t'(WORD_ENTRIES);
       whole = seq_word_r[c] == 2'd3 || seq_left_r[c] <= capacity;
       read_ready[c] = started_r[c] && !word_valid_r[c] && !word_pending_r[c] && (seq_left_r[c] == '0 ||
-          (held_r[c] != '0 && (whole ? beats_r[queue_head_r[c]] == expected_r[queue_head_r[c]] :
+          (held_r[c] != '0 && (whole ? beats_r[queue_head_r[c]] == 3'(CHUNK_BEATS) :
                                        beats_r[queue_head_r[c]] > 3'(seq_word_r[c]))));
     end
   end
@@ -329,7 +319,7 @@ module bkn_list_reader_chain
         held_r[c] <= held_r[c] + held_t'(add) - held_t'(remove);
       end
 
-      if (i_data_valid && i_data_last) inflight_r[data_context] <= 1'b0;
+      if (i_data_valid && i_data_beat == 2'd3) inflight_r[data_context] <= 1'b0;
 
       // A context is done with its chunks once its last word is read
       if (read_issue && read_list_last) started_r[read_context] <= 1'b0;
@@ -359,7 +349,6 @@ module bkn_list_reader_chain
           count_t'(ENTRIES_PER_CHUNK);
       fetch_left_r[pick_context] <= fetch_left_r[pick_context] - taken;
       beats_r[free_segment]      <= '0;
-      expected_r[free_segment]   <= 3'(o_request_beats_m1) + 3'd1;
     end
 
     if (i_data_valid) begin
@@ -392,13 +381,10 @@ module bkn_list_reader_chain
       i_start_valid |-> !started_r[start_context] && held_r[start_context] == '0 &&
       !word_valid_r[start_context] && !word_pending_r[start_context]);
 
-  // A segment in use never takes more beats than its read asked for
+  // A segment in use never takes a fifth beat
   a_beats_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_data_valid |-> !free_r[i_data_segment] && beats_r[i_data_segment] < expected_r[i_data_segment]);
-  a_last_beat :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_data_valid |-> i_data_last == (beats_r[i_data_segment] + 3'd1 == expected_r[i_data_segment]));
+      i_data_valid |-> !free_r[i_data_segment] && beats_r[i_data_segment] < 3'(CHUNK_BEATS));
 
   // Chunk data arrives only for a read in flight, and its pointer leads on while entries remain
   a_data_inflight :

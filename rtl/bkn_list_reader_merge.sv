@@ -11,7 +11,7 @@ module bkn_list_reader_merge
     parameter int unsigned OPEN_GROUPS = 16,
     parameter int unsigned RECORD_BEATS = 256,
     parameter int unsigned ID_BEATS = 128,
-    parameter int unsigned IDLE_LIMIT = 20,
+    parameter int unsigned IDLE_LIMIT = 40,
     parameter int unsigned KEY_WINDOW = 8
 ) (
     input  logic                                 i_clk,
@@ -57,7 +57,7 @@ module bkn_list_reader_merge
   localparam int unsigned OPEN_WIDTH = $clog2(OPEN_TILES + 1);
   localparam int unsigned SLOT_INDEX_WIDTH = $clog2(OPEN_GROUPS);
   localparam int unsigned IDLE_WIDTH = $clog2(IDLE_LIMIT + 1);
-  localparam int unsigned MAX_MEMBERS = 31;
+  localparam int unsigned MAX_MEMBERS = 15;
 
   if (GROUPS > MAX_GROUPS || (GROUPS & (GROUPS - 1)) != 0 || GROUPS < 2) begin : g_group_check
     $error("bkn_list_reader_merge: GROUPS must be a power of two from 2 to MAX_GROUPS");
@@ -233,7 +233,7 @@ module bkn_list_reader_merge
     block_t       block;
     domain_slot_t domain;
     slot_mask_t   mask;
-    logic [4:0]   members;
+    logic [3:0]   members;
   } open_group_t;
 
   open_group_t [OPEN_GROUPS-1:0] group_r;
@@ -362,7 +362,7 @@ module bkn_list_reader_merge
     end
     if (item_take && joins) begin
       idle_r[join_slot]          <= '0;
-      group_r[join_slot].members <= group_r[join_slot].members + 5'd1;
+      group_r[join_slot].members <= group_r[join_slot].members + 4'd1;
       group_r[join_slot].mask    <= group_r[join_slot].mask | (slot_mask_t'(1) << merge_item_r.slot);
     end
     if (item_take && new_group) begin
@@ -370,7 +370,7 @@ module bkn_list_reader_merge
       group_r[new_slot].id      <= group_id_t'(group_next_r);
       group_r[new_slot].block   <= merge_item_r.block;
       group_r[new_slot].domain  <= merge_item_r.job.domain;
-      group_r[new_slot].members <= 5'd1;
+      group_r[new_slot].members <= 4'd1;
       group_r[new_slot].mask    <= slot_mask_t'(1) << merge_item_r.slot;
     end
   end

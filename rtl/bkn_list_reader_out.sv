@@ -85,7 +85,7 @@ module bkn_list_reader_out
   group_t [GROUPS-1:0] group_r;
   logic [GROUP_WIDTH:0] group_free_r;
   ring_pos_t record_free_r, id_free_r, record_written_r, id_written_r;
-  logic [GROUPS-1:0][4:0] served_r;
+  logic [GROUPS-1:0][3:0] served_r;
   logic [GROUPS-1:0] done_r;
 
   assign o_group_free  = group_free_r;
@@ -111,7 +111,7 @@ module bkn_list_reader_out
     id_pos = head_group.id_base + ring_pos_t'(32'(item.slot) >= LOW_SLOTS && head_group.mask[LOW_SLOTS-1:0] != '0);
     record_here = ring_pos_t'(record_pos - record_free_r) < ring_pos_t'(record_written_r - record_free_r);
     id_here = ring_pos_t'(id_pos - id_free_r) < ring_pos_t'(id_written_r - id_free_r);
-    group_last = served_r[group_index_t'(item.group)] + 5'd1 == head_group.members;
+    group_last = served_r[group_index_t'(item.group)] + 4'd1 == head_group.members;
   end
 
   // Issue one item a clock while the output has room for everything in flight
@@ -196,7 +196,7 @@ module bkn_list_reader_out
       group_r[group_index_t'(i_group_write_id)]  <= i_group_write_data;
       served_r[group_index_t'(i_group_write_id)] <= '0;
     end
-    if (issue && issue_entry) served_r[group_index_t'(item.group)] <= served_r[group_index_t'(item.group)] + 5'd1;
+    if (issue && issue_entry) served_r[group_index_t'(item.group)] <= served_r[group_index_t'(item.group)] + 4'd1;
   end
 
   // Count the open tiles of each domain from their start to their end, and release the oldest

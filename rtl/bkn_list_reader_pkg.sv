@@ -65,8 +65,6 @@ package bkn_list_reader_pkg;
     record_slot_t slot;
   } keyed_entry_t;
 
-  typedef logic [RECORDS_PER_BLOCK-1:0] slot_mask_t;
-
   // Reads in flight, in request order
   typedef enum logic [2:0] {
     READ_HEADER       = 3'd0,
@@ -86,7 +84,6 @@ package bkn_list_reader_pkg;
     block_beat_t  first;
     logic [2:0]   beats_m1;
     logic         low_ids;
-    slot_mask_t   wanted;
   } read_t;
 
   // Merged list items, and the same items once grouped by record block
@@ -119,13 +116,15 @@ package bkn_list_reader_pkg;
     record_slot_t slot;
   } pair_item_t;
 
+  typedef logic [RECORDS_PER_BLOCK-1:0] slot_mask_t;
+
   // Entries that share a record block, of one tile or of several: the records read, in slot
   // order, and their IDs
   typedef struct packed {
     ring_pos_t  record_base;
     ring_pos_t  id_base;
     slot_mask_t mask;
-    logic [4:0] members;
+    logic [3:0] members;
     logic [3:0] records;
     logic [1:0] ids;
   } group_t;

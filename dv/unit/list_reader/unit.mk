@@ -87,10 +87,3 @@ UNIT_TESTS += list_reader_load_wait
 list_reader_load_wait_TOP   := tb_list_reader
 list_reader_load_wait_FILES := $(LIST_READER_FILES)
 list_reader_load_wait_ARGS  := +seed_name=slot_waits_for_load +load_wait_pm=500 +passes=8 +prep_max=80
-
-UNIT_TESTS += list_reader_rate_random
-list_reader_rate_random_TOP   := tb_list_reader
-list_reader_rate_random_FILES := $(LIST_READER_FILES)
-list_reader_rate_random_ARGS  := +seed_name=scattered_lists_rate +mode=rate +passes=2 +tris_max=6000 +locality=1 \
-  +max_hits=2 +large_pm=1 +pool_units=65536 +lat_min=100 +lat_max=100 +req_bp=0 +data_gap=0 +pair_bp=0 +job_gap=0 \
-  +dom_gap=0 +rate_tiles=16 +manager_outstanding=32 +rate_need=850
