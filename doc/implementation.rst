@@ -382,6 +382,12 @@ Unit                   Path that failed                                        C
                        ``o_color_wr_mask`` (-428.1)                            six clocks after it
 =====================  ======================================================  ============================================================
 
+The store requests and their data were later taken into the memory port
+without the skid buffer again. The buffer accepted an older store burst ahead
+of a new tile's first burst and hid the first burst from the grant, so store
+start reached 166 cycles in ``make test-top_store_start_depth_write``. The
+store request paths of ``bkn_mem_port`` have not been timed since.
+
 The abort phases already leave ``bkn_cmdq_abort`` from flops, so one more
 register in ``bkn_top`` would shorten no real path, and a unit timed alone
 would still see half the period used on ``i_abort``. Bin setup, dispatch and

@@ -78,33 +78,34 @@ The software register header is `sw/include/bkn_regs.h`.
 |---|---|---|---|---|
 | Binning rate, mesh order | 1 triangle/clock | 0.999 triangles/clock | 4,000 triangles of at most two 16x16 tiles in mesh order, memory 100 cycles | `make test-top_bin_rate_mesh` |
 | Binning rate, scattered | 90% of the write bound R_max (0.200 in this run) | 0.194 triangles/clock (97%) | triangles of at most two tiles placed at random over 2,048 tiles, memory 100 cycles | `make test-top_bin_rate` |
-| Binning rate, strip binning | 1 triangle/clock | 0.875 triangles/clock (0.923 before the next strip was held behind the flush) | strips of 4 tile rows in mesh order, memory 100 cycles | `make test-top_strip_rate_mesh` |
+| Binning rate, strip binning | 1 triangle/clock | 0.874 triangles/clock (0.923 before the next strip was held behind the flush) | strips of 4 tile rows in mesh order, memory 100 cycles | `make test-top_strip_rate_mesh` |
 | Bin setup and tile overlap | 1 triangle/clock | 1.000 triangles/clock | 1- to 2-tile triangles | `make test-tile_overlap_rate` |
 | List writer alone | 1 triangle/clock | 0.994 triangles/clock from the pass start | two-tile triangles on a random walk, memory 100 cycles | `make test-list_writer_rate` |
-| Strip latency | 320 cycles | worst 370, mean 349.2 cycles over 8 strips | 60-tile strips, memory 100 cycles, the renderer loading and storing, dirty-line cap 10 per manager | `make test-top_strip_latency` |
+| Strip latency | 320 cycles | worst 390, mean 350.9 cycles over 8 strips | 60-tile strips, memory 100 cycles, the renderer loading and storing, dirty-line cap 10 per manager | `make test-top_strip_latency` |
 | Strip flush latency, list writer alone | 320 cycles | max 252, mean 228.6 cycles | 60-tile strips, memory 100 cycles, from the last hit accepted | `make test-list_writer_strip_latency` |
 | Rasterizer alone, 1x | 13.6 px/clock | 14.23 / 15.09 / 15.32 / 15.33 px/clock (4 per quad) | 16 / 64 / 256 / 1,024-pixel triangles, 16x16 tiles, ready always | `make test-raster_perf_1x` |
 | Rasterizer alone, 2x | 13.6 px/clock | 14.48 / 14.99 / 15.20 / 15.25 px/clock | as above | `make test-raster_perf_2x` |
 | Rasterizer alone, 4x | 6.8 px/clock | 9.22 / 8.70 / 8.30 / 8.05 px/clock | as above | `make test-raster_perf_4x` |
-| Raster rate at the top level, 1x | 13.6 px/clock | 2.07 px/clock (1.53 covered samples/clock), 0.8 open tiles and 19.9 parking credits in use | 32x32 tiles, 16- to 1,024-pixel triangles, shader 64 to 256 cycles out of order, colour and depth stored linear, memory 100 cycles | `make test-top_raster_rate` |
-| Raster rate at the top level, 2x | 13.6 px/clock | 2.01 px/clock | as above at 2x | `make test-top_raster_rate_2x` |
-| Raster rate at the top level, 4x | 6.8 px/clock | 1.13 px/clock | as above at 4x | `make test-top_raster_rate_4x` |
-| Raster rate per triangle size, 32x32 tiles | 13.6 px/clock | 4.47 / 4.15 / 3.93 / 4.63 px/clock | right triangles of 16 / 64 / 256 / 1,024 pixels on 256 x 256 pixels | `make test-top_raster_rate_32x32` |
-| Raster rate per triangle size, 16x16 tiles | 13.6 px/clock | 3.22 / 2.82 / 2.82 / 2.83 px/clock | as above at 16x16 tiles | `make test-top_raster_rate_16x16` |
-| Raster rate, mixed scene at the target's conditions | 13.6 px/clock (6.8 at 4x) | 6.03 px/clock at 1x (4.22 with linear targets), 3.24 at 2x, 1.44 at 4x; 1.8, 1.1 and 0.5 open tiles | the `top_raster_rate` scene, 32x32 tiles, colour blocked and stored, depth discarded, shader 64 to 256 cycles, memory 100 cycles | `make test-top_raster_mixed`, `make test-top_raster_mixed_2x`, `make test-top_raster_mixed_4x` |
-| Raster rate, meshes | 13.6 px/clock | 10.56 / 12.90 / 12.28 / 11.51 px/clock at 16x16 tiles, 10.63 / 10.88 / 10.27 / 10.37 at 32x32 | meshes of 16- / 64- / 256- / 1,024-pixel triangles over the render area, 1x, colour blocked and stored, depth discarded | `make test-top_raster_mesh_16x16`, `make test-top_raster_mesh_32x32` |
-| Raster rate, random triangles | 13.6 px/clock | 4.80 / 10.33 / 10.15 / 7.04 px/clock at 16x16 tiles, 5.49 / 10.16 / 8.76 / 9.22 at 32x32 | random 16- to 1,024-pixel triangles at depth complexity 2, 1x, as above | `make test-top_raster_random_16x16`, `make test-top_raster_random_32x32` |
-| List reader | (feeds the rasterizer) | 0.746 triangle-tile pairs/clock, 0.975 read beats/clock | 16x16 tiles, mean list 138, memory 100 cycles | `make test-list_reader_rate` |
+| Raster rate at the top level, 1x | 13.6 px/clock | 1.67 px/clock (1.24 covered samples/clock), 0.7 open tiles and 16.2 parking credits in use | 32x32 tiles, 16- to 1,024-pixel triangles, shader 64 to 256 cycles out of order, colour and depth stored linear, memory 100 cycles | `make test-top_raster_rate` |
+| Raster rate at the top level, 2x | 13.6 px/clock | 2.08 px/clock | as above at 2x | `make test-top_raster_rate_2x` |
+| Raster rate at the top level, 4x | 6.8 px/clock | 1.17 px/clock | as above at 4x | `make test-top_raster_rate_4x` |
+| Raster rate per triangle size, 32x32 tiles | 13.6 px/clock | 4.51 / 4.61 / 3.95 / 5.15 px/clock | right triangles of 16 / 64 / 256 / 1,024 pixels on 256 x 256 pixels | `make test-top_raster_rate_32x32` |
+| Raster rate per triangle size, 16x16 tiles | 13.6 px/clock | 2.83 / 2.54 / 2.92 / 2.86 px/clock | as above at 16x16 tiles | `make test-top_raster_rate_16x16` |
+| Raster rate, mixed scene at the target's conditions (integration run, see Known issues) | 13.6 px/clock (6.8 at 4x) | 7.76 px/clock at 1x (4.53 with linear targets), 4.71 at 2x, 2.50 at 4x; 4.7, 2.4 and 1.0 open tiles | the `top_raster_rate` scene, 32x32 tiles, colour blocked and stored, depth discarded, shader 64 to 256 cycles, memory 100 cycles | `make test-top_raster_mixed`, `make test-top_raster_mixed_2x`, `make test-top_raster_mixed_4x` |
+| Raster rate, meshes | 13.6 px/clock | 10.61 / 12.56 / 11.96 / 11.60 px/clock at 16x16 tiles, 9.78 / 13.92 / 11.89 / 13.45 at 32x32 | meshes of 16- / 64- / 256- / 1,024-pixel triangles over the render area, 1x, colour blocked and stored, depth discarded | `make test-top_raster_mesh_16x16`, `make test-top_raster_mesh_32x32` |
+| Raster rate, random triangles | 13.6 px/clock | 5.95 / 11.78 / 9.46 / 7.43 px/clock at 16x16 tiles, 7.78 / 11.86 / 10.48 / 10.37 at 32x32 | random 16- to 1,024-pixel triangles at depth complexity 2, 1x, as above | `make test-top_raster_random_16x16`, `make test-top_raster_random_32x32` |
+| Raster rate, separate slots case | 13.6 px/clock | 9.37 / 7.98 px/clock, 8.0 and 9.1 open tiles | meshes of 64- / 256-pixel triangles, 2x, 16x16 tiles, RGBA8 blocked and stored, D24S8 discarded | `make test-top_slots_rate_2x` |
+| List reader | 0.86 pairs/clock for 16-pixel triangles at the raster target | 0.826 triangle-tile pairs/clock | 16x16 tiles, mean list 138, memory 100 cycles | `make test-list_reader_rate` |
 | Return to retire beat, unparked quad, order unit | 3 of the 10 cycles | 3 cycles | 24,947 beats | `make test-quad_order_random` |
 | Return to tile buffer, unparked quad, top level | 10 cycles | worst 8 cycles for early quads (487) and for late quads (507), last return to last colour write | 256 x 256, 1x RGBA8, early and late states, random return order | `make test-top_order_late_retire` |
 | Return to tile buffer write, blend and late test alone | 10 cycles with the order unit's 3 | 5 cycles in blend, also for blended R32F; the late test's last depth write 6 cycles after the beat (the second depth word of a 4x quad), so 9 with the order unit | every format; late quads of one to four beats at 1x, 2x and 4x, D24S8 and D32F_S8X24, 2,000 quads per phase | `make test-blend_r32f`, `make test-zs_late_random` |
-| Retire latency at the top level, unparked quad | 10 cycles from the last return to the tile buffer | worst 8 cycles at 1x and 2x, early and late alike, and 9 at 4x (early only); 12,972 quads | one and four RGBA8 targets, D24S8, shader 1 to 256 cycles in random order, last return to the colour write of the quad's last beat | `make test-top_retire_latency` |
+| Retire latency at the top level, unparked quad | 10 cycles from the last return to the tile buffer | worst 9 cycles at 1x, early and late alike; 10 at 4x for early independent quads | one and four RGBA8 targets, D24S8, shader 1 to 256 cycles in random order, last return to the colour write of the quad's last beat | `make test-top_retire_latency` |
 | Parked quad, ready to retire pipeline | 64 x (p + 1) + 6 clocks | worst 23 clocks (one beat ahead), least slack 48 clocks | 1,775 parked beats in two steps | `make test-top_order_parked_bound` |
-| Store start | 40 cycles from the later of the last retire and the tile end at the order unit | worst 21, mean 14.1 cycles over 256 tiles (last return to first burst: worst 25 against 50) | random triangles, 16x16 tiles, memory 20 cycles | `make test-top_retire_store` |
-| Store start, depth only | 40 cycles | worst 20 (D24S8) and 28 (D32F_S8X24) cycles, means 14.2 and 17.0, over 64 tiles each | every colour target discarded, depth stored, 16x16 tiles, memory 20 cycles | `make test-top_retire_store_depth` |
-| Store start, two tiles on one clock | 50 cycles from the last return | worst 37 cycles | two 32x32 tiles, 1x and 4x RGBA8, 1x RGBA16F, memory 20 cycles | `make test-top_store_together` |
+| Store start | 40 cycles from the later of the last retire and the tile end at the order unit | worst 32, mean 19.1 cycles (last return to first burst: worst 35 against 50), measured while the store requests still had a skid buffer | random triangles, 16x16 tiles, memory 20 cycles | `make test-top_retire_store` |
+| Store start, depth only | 40 cycles | worst 22 (D24S8) and 26 (D32F_S8X24) cycles, means 15.0 and 19.0 | every colour target discarded, depth stored, 16x16 tiles, memory 20 cycles | `make test-top_retire_store_depth` |
+| Store start, two tiles on one clock | 50 cycles from the last return | worst 31 cycles | two 32x32 tiles, 1x and 4x RGBA8, 1x RGBA16F, memory 20 cycles | `make test-top_store_together` |
 | Store start, review case R2-6 | 40 cycles | worst 20 cycles, mean 15.2 over 64 tiles; two tiles on one clock while others render: worst 19 | full 16x16 tiles blended, four lanes busy, tiles of one bank rendering, memory 20 cycles | `make test-top_retire_store_busy` |
-| Resolve and store rate | 8 px/clock | 7.09 to 7.50 px/clock for the 32-bit formats (7.56 for tiles only cleared), 4.98 at 2x and 5.05 at 4x for RGBA16F | every format at 2x and 4x, 16x16 tiles, memory 20 cycles, always ready | `make test-top_resolve_rate` |
+| Resolve and store rate | 8 px/clock | 7.12 to 7.25 px/clock for the 32-bit formats drawn (7.47 for tiles only cleared), 6.93 at 2x and 6.86 at 4x for RGBA16F | every format at 2x and 4x, 16x16 tiles, memory 20 cycles, always ready | `make test-top_resolve_rate` |
 | Layout of `bkn_depth_sum` on ASAP7 | 320 MHz | routed, 0 DRC, setup slack +48.8 ps, hold slack +50.8 ps, 15,881 cells | slow and fast corners | `make pnr PNR_TOP=bkn_depth_sum PNR_LIST=rtl/common.f` |
 | Layout of `bkn_regs` on ASAP7 | 320 MHz | routed, 0 DRC, 0 antenna violations, setup slack +956.1 ps, hold slack +35.6 ps, 6,201 cells, 777.8 um2 | slow and fast corners | `make pnr PNR_TOP=bkn_regs PNR_LIST=rtl/bkn_top.f` |
 | Layout of `bkn_tile_overlap` on ASAP7, up to global route | 320 MHz | setup slack +955.7 ps (fmax 461 MHz) after global route, no hold violation after repair, 82,460 cells; detailed routing was stopped at 17 GB | slow corner | `make pnr PNR_TOP=bkn_tile_overlap PNR_LIST=rtl/bkn_top.f` |
@@ -120,10 +121,10 @@ The quad ordering protocol, with quads of disjoint coverage, the pass of the ret
 
 Every failing test is listed in `dv/known_failures.txt` with its reason; CI reports them as known failures and does not fail on them.
 
-- Raster rate at the top level is below its target in every scene (table above). In the target's conditions (blocked colour stored, depth discarded) the mixed scene gives 6.03 px/clock at 1x, 3.24 at 2x and 1.44 at 4x, and meshes 10.3 to 12.9. At 32x32 tiles every tile slot is in use (8 at 1x with D24S8) and held by tiles whose quads are still at the shader array, so few tiles are open. Separate colour and depth-stencil slots, which would free a tile's depth-stencil slot at its list end, are not built. With 16-pixel random triangles the list reader binds (0.302 triangle pairs per clock in that scene, a record burst and often an ID burst per entry against 64 reads outstanding; 0.746 in `list_reader_rate`). With linear targets and depth stored, as in `top_raster_rate`, the 16 write places of each manager bind. Interleaved open tiles did not raise these figures by themselves.
-- Strip latency: worst 370 cycles against 320 (`top_strip_latency`, and 353 to 372 in `top_strip_latency_cases`). The flush budget in the specification counts from the `end_of_strip` beat reaching the list writer, but for about 125 cycles after its handshake the triangles still in bin setup and tile overlap reach the list writer only as binning write places free. Giving the strip flush priority from the stream handshake is not built. Strip binning runs at 0.875 triangles/clock against 1 (`top_strip_rate_mesh`, 0.923 before the next strip was held behind the flush).
-- In strip binning the memory port caps tile stores at 12 write places only while binning is in the list writer, and the strip tests count over the whole strip pass, so `top_strip_sizes_16x16`, `top_strip_sizes_32x16`, `top_strip_sizes_32x32`, `top_strip_partial`, `top_strip_store_flush` and `top_strip_retire_end` fail on it. Their header-read check also reports read cycles of an earlier step from the second step on, which points at the test. While a flush runs, a tile's store start reached 66 cycles against 40 (`top_strip_store_flush`). A strip whose last 32 tiles are empty gets the second granule of its header area written 516 cycles after its end, and 4,209 when the next strip ends late (`top_strip_retire_end`).
-- Resolve rate: 7.09 to 7.50 px/clock for the 32-bit formats and about 5 for RGBA16F against 8 (`top_resolve_rate`). The store reads two words per lane and clock, but a store engine's beat queues, which hold two 8-beat bursts from their start to their last W beat, limit each manager to about 0.47 store beats per clock.
+- Raster rate at the top level is below its target in almost every scene (table above; the raster figures come from the integration run, which also had the withdrawn list reader change and a skid buffer on the memory port's store requests). In the target's conditions (blocked colour stored, depth discarded) the mixed scene gives 7.76 px/clock at 1x, 4.71 at 2x and 2.50 at 4x, with 4.7, 2.4 and 1.0 tiles open, and the meshes 9.8 to 13.9 (64-pixel triangles at 32x32 tiles reach 13.92). With separate colour and depth-stencil slots the tile slots no longer bind, and the probe most often finds no quad to dispatch. With 16-pixel triangles the list reader binds (0.826 triangle pairs per clock in `list_reader_rate` against the 0.86 that the target needs; scattered triangles put about two entries in each record group and every ID beat on one manager). A change that raised `list_reader_rate` to 0.852 delayed a tile's end at the order unit and broke `top_retire_store_busy`, so it was taken out again, and the raster figures above were measured with it. At depth complexity 2 above 16 pixels the 128 parking credits bind. With linear targets and depth stored, as in `top_raster_rate`, the 16 write places of each manager bind (1.67 px/clock).
+- Strip latency: worst 390 cycles against 320 (`top_strip_latency`, and 351 to 363 in `top_strip_latency_cases`). The flush budget in the specification counts from the `end_of_strip` beat reaching the list writer, but for about 125 cycles after its handshake the triangles still in bin setup and tile overlap reach the list writer only as binning write places free. Giving the strip flush priority from the stream handshake is not built. A binning write already taken into the memory port's input buffer is not raised to flush priority when its strip ends. Strip binning runs at 0.874 triangles/clock against 1 (`top_strip_rate_mesh`, 0.923 before the next strip was held behind the flush).
+- While a strip flush runs, a tile's store start reached 42 cycles against 40 (`top_strip_store_flush`). A strip whose last 32 tiles are empty gets the second granule of its header area written 516 cycles after its end, and 4,209 when the next strip ends late (`top_strip_retire_end`).
+- Resolve rate: 7.12 to 7.25 px/clock for the 32-bit formats drawn and 6.86 to 6.93 for RGBA16F against 8 (`top_resolve_rate`), after the engines' beat queues were deepened (32 beats for the first half of an engine, 16 for the second). What binds now has not been analysed. The deeper queues of the second half are over the RAM wrapper's 4,096-bit limit and add register-file macros that the RAM table of `doc/implementation.rst` does not list yet.
 - The order lane proofs run at 2 tile slots (at 4 the proof ran out of its 900 s twice). Independent quads are checked by a bounded run only (16 clocks for the lane, 17 for dispatch and order), and the dispatch and order cover task no longer reaches all its points within its time limit (`formal_quad_order_cover`). The dispatch unit is not proved for every reachable state. The list contents of the list writer are bounded to 13 clocks, which reach no completed domain (`doc/formal.rst`).
 - Timing at 320 MHz before placement (`make synth`, port delays of half the period, `doc/implementation.rst`). After two attempts each, `bkn_quad_dispatch` fails by 141.1 ps on five port-to-port endpoints (`i_prim_ready` to `o_prim_token_ready`, `i_quad_ready` to `o_issue_valid`), `bkn_blend` by 254.1 ps (the R32F rounding into the colour write data), `bkn_list_writer` by 316.0 ps between flops (the cache's first-stage tile through the victim choice to the tail-table write address), and `bkn_zs_lane` and `bkn_zs` by 785.4 and 813.7 ps (tile buffer read data through the early test to the hierarchical-Z update). The change each needs is named in `doc/implementation.rst`. The memory port's store requests are taken without a skid buffer again, because the buffer hid a new tile's first burst behind an older one, so its store request paths are untimed. `bkn_tile_sched` and `bkn_tile_load` had their failing port paths registered, and `bkn_tile_sched`, `bkn_tile_buffer` and `bkn_zs` changed for separate slots, all without a new run. `bkn_list_reader`, `bkn_resolve_store` and `bkn_quad_order` were not synthesized on this revision.
 - Layout: only `bkn_depth_sum` and `bkn_regs` have been laid out to the end. `bkn_bin_setup` (45% utilization, every port at half the period) ended global routing at -246.4 ps on a path from `i_rst_n` through six gates to `o_bin_pass_end`, which led to the reset input's own delay of 10% of the period, and its detailed routing was ended by the machine's memory limit (12.4 GB) in the first optimization pass with 6,015 violations left. `bkn_cmdq` (at 25% utilization for its 4,451 ports) reached global routing with a setup slack of -132.5 ps on the abort path that has since been registered; `bkn_tile_overlap` and `bkn_tile_load` reached global routing and were ended in detailed routing by the memory limit. The RAM macros' collision rule (a read of the word being written returns the old word) is assumed, because their LIB states none.
