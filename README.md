@@ -128,5 +128,5 @@ Every failing test is listed in `dv/known_failures.txt` with its reason; CI repo
 - The order lane proofs run at 2 tile slots (at 4 the proof ran out of its 900 s twice). Independent quads are checked by a bounded run only (16 clocks for the lane, 17 for dispatch and order), and the dispatch and order cover task no longer reaches all its points within its time limit (`formal_quad_order_cover`). The dispatch unit is not proved for every reachable state. The list contents of the list writer are bounded to 13 clocks, which reach no completed domain (`doc/formal.rst`).
 - Timing at 320 MHz before placement (`make synth`, port delays of half the period, `doc/implementation.rst`). After two attempts each, `bkn_quad_dispatch` fails by 141.1 ps on five port-to-port endpoints (`i_prim_ready` to `o_prim_token_ready`, `i_quad_ready` to `o_issue_valid`), `bkn_blend` by 254.1 ps (the R32F rounding into the colour write data), `bkn_list_writer` by 316.0 ps between flops (the cache's first-stage tile through the victim choice to the tail-table write address), and `bkn_zs_lane` and `bkn_zs` by 785.4 and 813.7 ps (tile buffer read data through the early test to the hierarchical-Z update). The change each needs is named in `doc/implementation.rst`. The memory port's store requests are taken without a skid buffer again, because the buffer hid a new tile's first burst behind an older one, so its store request paths are untimed. `bkn_tile_sched` and `bkn_tile_load` had their failing port paths registered, and `bkn_tile_sched`, `bkn_tile_buffer` and `bkn_zs` changed for separate slots, all without a new run. `bkn_list_reader`, `bkn_resolve_store` and `bkn_quad_order` were not synthesized on this revision.
 - Layout: only `bkn_depth_sum` and `bkn_regs` have been laid out to the end. `bkn_bin_setup` (45% utilization, every port at half the period) ended global routing at -246.4 ps on a path from `i_rst_n` through six gates to `o_bin_pass_end`, which led to the reset input's own delay of 10% of the period, and its detailed routing was ended by the machine's memory limit (12.4 GB) in the first optimization pass with 6,015 violations left. `bkn_cmdq` (at 25% utilization for its 4,451 ports) reached global routing with a setup slack of -132.5 ps on the abort path that has since been registered; `bkn_tile_overlap` and `bkn_tile_load` reached global routing and were ended in detailed routing by the memory limit. The RAM macros' collision rule (a read of the word being written returns the old word) is assumed, because their LIB states none.
-- A run of `.ci/run` on eight cores takes over its 30-minute aim: 50.5 minutes in the last run, on a machine that also ran one layout. The top-level build now takes under 6 minutes (the test program compiles at -O0), and the two 4x incremental-render steps of about 18 minutes each are the longest tests. A run on two cores has not been measured and may exceed 120 minutes. The ten slowest tests are in `doc/verification.rst`.
+- A run of `.ci/run` on eight cores takes well over its 30-minute aim: 50.5 minutes in the last complete run, and in the integration run of this revision the tests alone took about 70 minutes on a machine that also ran a layout and up to three other top-level builds. The mutant rows that CI now runs add about 13 minutes at three rows at a time. A run on two cores has not been measured and may exceed 120 minutes. The ten slowest tests are in `doc/verification.rst`.
 - Coverage and the SymbiYosys proofs are not run in CI.
