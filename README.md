@@ -104,7 +104,7 @@ The software register header is `sw/include/bkn_regs.h`.
 | Store start | 40 cycles from the later of the last retire and the tile end at the order unit | worst 32, mean 19.1 cycles (last return to first burst: worst 35 against 50), measured while the store requests still had a skid buffer | random triangles, 16x16 tiles, memory 20 cycles | `make test-top_retire_store` |
 | Store start, depth only | 40 cycles | worst 22 (D24S8) and 26 (D32F_S8X24) cycles, means 15.0 and 19.0 | every colour target discarded, depth stored, 16x16 tiles, memory 20 cycles | `make test-top_retire_store_depth` |
 | Store start, two tiles on one clock | 50 cycles from the last return | worst 31 cycles | two 32x32 tiles, 1x and 4x RGBA8, 1x RGBA16F, memory 20 cycles | `make test-top_store_together` |
-| Store start, review case R2-6 | 40 cycles | worst 20 cycles, mean 15.2 over 64 tiles; two tiles on one clock while others render: worst 19 | full 16x16 tiles blended, four lanes busy, tiles of one bank rendering, memory 20 cycles | `make test-top_retire_store_busy` |
+| Store start, review case R2-6 | 40 cycles | worst 19 cycles, mean 16.0 over 64 tiles; two tiles on one clock while others render: worst 17 | full 16x16 tiles blended, four lanes busy, tiles of one bank rendering, memory 20 cycles | `make test-top_retire_store_busy` |
 | Resolve and store rate | 8 px/clock | 7.12 to 7.25 px/clock for the 32-bit formats drawn (7.47 for tiles only cleared), 6.93 at 2x and 6.86 at 4x for RGBA16F | every format at 2x and 4x, 16x16 tiles, memory 20 cycles, always ready | `make test-top_resolve_rate` |
 | Layout of `bkn_depth_sum` on ASAP7 | 320 MHz | routed, 0 DRC, setup slack +48.8 ps, hold slack +50.8 ps, 15,881 cells | slow and fast corners | `make pnr PNR_TOP=bkn_depth_sum PNR_LIST=rtl/common.f` |
 | Layout of `bkn_regs` on ASAP7 | 320 MHz | routed, 0 DRC, 0 antenna violations, setup slack +956.1 ps, hold slack +35.6 ps, 6,201 cells, 777.8 um2 | slow and fast corners | `make pnr PNR_TOP=bkn_regs PNR_LIST=rtl/bkn_top.f` |
