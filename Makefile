@@ -29,12 +29,16 @@ $(foreach test,$(ALL_TESTS),$(eval test-$(test): | build-$(builder_$(call build_
 TEST_ORDER := $(filter $(ALL_TESTS),$(SLOW_TESTS)) $(filter-out $(SLOW_TESTS),$(ALL_TESTS))
 TB_TOP_TESTS := $(foreach test,$(TEST_ORDER),$(if $(filter tb_top,$($(test)_TOP)),$(test)))
 
-.PHONY: all lint elab test model model-neg formal mutants synth pnr clean list-tests
+.PHONY: all lint elab test coverage coverage-report model model-neg formal mutants synth pnr clean \
+  list-tests list-proofs
 
 all: lint test elab
 
 list-tests:
 	@printf '%s\n' $(ALL_TESTS) $(CHECKS)
+
+list-proofs:
+	@printf '%s\n' $(FORMAL_PROOFS)
 
 # Run one simulation test
 test-%:
@@ -51,7 +55,7 @@ build-%: $(BUILD)/model/libbkn_model.a
 # take only the cores that tb_top leaves idle, and leave the first build place to tb_top. Their
 # builds compile with two jobs each, because several of them run at once.
 test:
-	@rm -rf $(BUILD)/results; mkdir -p $(BUILD)/results
+	@$(if $(KEEP_RESULTS),,rm -rf $(BUILD)/results $(BUILD)/coverage;) mkdir -p $(BUILD)/results
 	-@$(MAKE) --no-print-directory $(BUILD)/model/libbkn_model.a
 	-@VTEST_BUILD_JOBS=$${VTEST_BUILD_JOBS:-$${JOBS:-4}} $(MAKE) --no-print-directory -k -j$${JOBS:-4} \
 	    $(addprefix test-,$(TB_TOP_TESTS)) & \
@@ -59,6 +63,22 @@ test:
 	    $(addprefix test-,$(filter-out $(TB_TOP_TESTS),$(TEST_ORDER))) $(addprefix check-,$(CHECKS)); \
 	  wait
 	@scripts/summarize.sh $(ALL_TESTS) $(CHECKS)
+
+# Run the tests in coverage builds and check the coverage of rtl/ and the cover points. Give
+# COVERAGE_TESTS to run only those tests, which reports only the units they reach.
+coverage:
+ifeq ($(COVERAGE_TESTS),)
+	-@VTEST_COVERAGE=1 $(MAKE) --no-print-directory test
+	@scripts/coverage.py
+else
+	@rm -rf $(BUILD)/coverage
+	-@VTEST_COVERAGE=1 $(MAKE) --no-print-directory -k -j$${JOBS:-4} $(addprefix test-,$(COVERAGE_TESTS))
+	@scripts/coverage.py --partial
+endif
+
+# Check the coverage of the last run made with VTEST_COVERAGE=1
+coverage-report:
+	@scripts/coverage.py
 
 lint:
 	@scripts/lint.sh

@@ -60,15 +60,24 @@ program_rules() {
 }
 
 cd "$root"
-key=$(printf '%s|%s|%s' "$top" "$files" "$extra" | cksum | cut -d' ' -f1)
+coverage=${VTEST_COVERAGE:-}
+key=$(printf '%s|%s|%s|%s' "$top" "$files" "$extra" "$coverage" | cksum | cut -d' ' -f1)
 out=$root/build/test/shared/$key
 mkdir -p "$out"
 verilator_options=(--cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style
-  +define+BKN_ASSERT -x-initial unique -x-assign unique -CFLAGS -O1 -O2)
+  +define+BKN_ASSERT -x-initial unique -x-assign unique -O2)
+[ -z "$coverage" ] || verilator_options+=(--coverage-line --coverage-user dv/coverage_scope.vlt)
 program_opt=${VTEST_PROGRAM_OPT:-}
+
+# Compile the model at -O1 and the code that runs once (constructors, static init) at -O0.
+# The levels go in OPT_FAST and OPT_SLOW, because verilated.mk puts CFLAGS after them.
+compile_level=${VTEST_COMPILE_LEVEL:--O1}
+compile_levels=("OPT_FAST=$compile_level" "OPT_GLOBAL=$compile_level" "OPT_SLOW=-O0")
+TIMEFORMAT='%U %S'
 # shellcheck disable=SC2046
-digest=$({ printf '%s|%s|%s|%s|%s\n' "$top" "$files" "$extra" "${verilator_options[*]}" "$program_opt"
-  cat $(sources) 2>&1; } | cksum | cut -d' ' -f1)
+digest=$({ printf '%s|%s|%s|%s|%s|%s\n' "$top" "$files" "$extra" "${verilator_options[*]}" "$program_opt" \
+  "${compile_levels[*]}"
+  cat $(sources) ${coverage:+dv/coverage_scope.vlt} 2>&1; } | cksum | cut -d' ' -f1)
 
 # One test builds while the others with the same sources wait for it, and a build
 # that failed is not tried again for the same sources
@@ -104,14 +113,19 @@ elif [ "$(cat "$out/digest" 2>/dev/null)" != "$digest" ] || [ ! -x "$out/Vsim" ]
   # freed before the C++ jobs start
   build_start=$(date +%s)
   # shellcheck disable=SC2086
-  if verilator "${verilator_options[@]}" --top-module "$top" -Mdir "$out" -o Vsim \
-      $files $extra >"$out/build.log" 2>&1 &&
+  if { time verilator "${verilator_options[@]}" --top-module "$top" -Mdir "$out" -o Vsim \
+      $files $extra >"$out/build.log" 2>&1; } 2>"$out/verilate.cpu" &&
       verilated=$(date +%s) &&
       program_rules &&
-      make -C "$out" -f "V$top.mk" -j "${VTEST_BUILD_JOBS:-4}" "${make_rules[@]}" >>"$out/build.log" 2>&1; then
+      { time make -C "$out" -f "V$top.mk" -j "${VTEST_BUILD_JOBS:-4}" "${compile_levels[@]}" \
+        "${make_rules[@]}" >>"$out/build.log" 2>&1; } 2>"$out/compile.cpu"; then
     echo "$digest" >"$out/digest"
+    verilate_cpu=$(awk '{ printf "%.0f", $1 + $2 }' "$out/verilate.cpu")
+    compile_cpu=$(awk '{ printf "%.0f", $1 + $2 }' "$out/compile.cpu")
     echo "[$name] built top $top in $(($(date +%s) - build_start)) s" \
-      "(verilated in $((verilated - build_start)) s, ${VTEST_BUILD_JOBS:-4} compile jobs)"
+      "(verilated in $((verilated - build_start)) s, ${VTEST_BUILD_JOBS:-4} compile jobs," \
+      "CPU $verilate_cpu s to verilate and $compile_cpu s to compile)"
+    echo "$top $((verilate_cpu + compile_cpu))" >"$root/build/results/build.$key.cpu"
   else
     echo "$digest" >"$out/failed"
   fi
@@ -131,23 +145,33 @@ if [ "$(cat "$out/digest" 2>/dev/null)" != "$digest" ]; then
   exit 1
 fi
 
+# Give each test its own coverage file, merged by make coverage
+run_options=()
+if [ -n "$coverage" ]; then
+  mkdir -p "$root/build/coverage"
+  rm -f "$root/build/coverage/$name.dat"
+  run_options+=("+verilator+coverage+file+$root/build/coverage/$name.dat")
+fi
+
 echo "[$name] running (seed $seed_name = $seed)"
 # The cycle watchdog of each testbench finds a hang. The wall-clock limit is only a safety net.
 limit=${VTEST_TIMEOUT:-1800}
 start=$(date +%s)
 # shellcheck disable=SC2086
-timeout "$limit" "$out/Vsim" +verilator+rand+reset+2 +verilator+seed+$seed $args >"$log" 2>&1
+{ time timeout "$limit" "$out/Vsim" +verilator+rand+reset+2 +verilator+seed+$seed "${run_options[@]}" \
+  $args >"$log" 2>&1; } 2>"$root/build/results/$name.cpu"
 rc=$?
 seconds=$(($(date +%s) - start))
-echo "$seconds $limit" >"$root/build/results/$name.time"
+cpu=$(awk '{ printf "%.0f", $1 + $2 }' "$root/build/results/$name.cpu")
+echo "$seconds $limit $cpu" >"$root/build/results/$name.time"
 last=$(grep -E '^(TEST PASSED|TEST FAILED)' "$log" | tail -n 1)
 if [ $rc -eq 0 ] && [ "$last" = "TEST PASSED" ]; then
   echo "PASS" >"$root/build/results/$name.result"
-  echo "[$name] PASS in $seconds s (limit $limit s)"
+  echo "[$name] PASS in $seconds s, $cpu s of CPU (limit $limit s)"
   exit 0
 fi
 [ $rc -eq 124 ] && echo "TEST FAILED: wall-clock time-out after ${limit}s" >>"$log"
 tail -n 20 "$log"
 echo "FAIL" >"$root/build/results/$name.result"
-echo "[$name] FAIL (rc $rc) in $seconds s (limit $limit s)"
+echo "[$name] FAIL (rc $rc) in $seconds s, $cpu s of CPU (limit $limit s)"
 exit 1
