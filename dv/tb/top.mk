@@ -22,7 +22,7 @@ TB_TOP_FILES := -f rtl/bkn_top.f -I$(TB_DIR) $(TB_COMPONENTS) $(TB_DIR)/bkn_tb_m
   $(TB_DIR)/bkn_tb_vertex.sv $(TB_DIR)/bkn_tb_shader.sv $(TB_DIR)/bkn_tb_order_monitor.sv \
   $(TB_DIR)/bkn_tb_retire_monitor.sv \
   $(TB_DIR)/bkn_tb_apb.sv \
-  $(TB_DIR)/bkn_tb_reset_check.sv $(TB_DIR)/tb_top.sv
+  $(TB_DIR)/bkn_tb_reset_check.sv $(TB_DIR)/bkn_tb_cover.sv $(TB_DIR)/tb_top.sv
 
 # Memory model against an AXI manager driver
 TOP_TESTS += tb_axi_mem
