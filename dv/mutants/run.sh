@@ -1,21 +1,15 @@
 #!/usr/bin/env bash
 # Apply each mutant of the given units to a copy of the tree and run its catching test
-# usage: run.sh [UNIT|ID...]   (default: the units listed in units.txt)
+# usage: run.sh [UNIT|ID...]   (default: every row of the table)
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
 table=dv/mutants/mutants.tsv
 out=$root/build/mutants
-jobs=${JOBS:-$(nproc)}
+jobs=${MUTANT_JOBS:-${JOBS:-$(nproc)}}
 max_waived=2
 
 units=("$@")
-if [ ${#units[@]} -eq 0 ] && [ -f dv/mutants/units.txt ]; then
-  while read -r unit _; do
-    [ -z "$unit" ] || [ "${unit:0:1}" = "#" ] && continue
-    units+=("$unit")
-  done <dv/mutants/units.txt
-fi
 if [ ! -f "$table" ]; then
   echo "mutants: $table missing"
   exit 1
@@ -29,14 +23,16 @@ rows=$out/rows.tsv
 while IFS=$'\t' read -r id file line old new test; do
   case $id in '#'* | id | '') continue ;; esac
   unit=$(python3 dv/mutants/draw.py --unit-of "$file")
+  [ ${#units[@]} -ne 0 ] || units=(every)
   for wanted in "${units[@]}"; do
+    [ "$wanted" = every ] && wanted=$unit
     if [ "$unit" = "$wanted" ] || [ "$id" = "$wanted" ]; then
       printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$file" "$line" "$old" "$new" "$test" >>"$rows"
     fi
   done
 done <"$table"
 count=$(wc -l <"$rows")
-echo "mutants: $count rows for ${units[*]:-(none)}, $jobs at a time"
+echo "mutants: $count rows for ${units[*]}, $jobs at a time"
 
 # Prove a mutant equivalent with eqy: the tree's own RTL is the gold design under gold/
 # and the mutated copy the gate. Proofs run one at a time and each process is limited to
