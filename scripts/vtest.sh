@@ -71,8 +71,7 @@ program_opt=${VTEST_PROGRAM_OPT:-}
 
 # Compile the model at -O1 and the code that runs once (constructors, static init) at -O0.
 # The levels go in OPT_FAST and OPT_SLOW, because verilated.mk puts CFLAGS after them.
-compile_level=${VTEST_COMPILE_LEVEL:--O1}
-compile_levels=("OPT_FAST=$compile_level" "OPT_GLOBAL=$compile_level" "OPT_SLOW=-O0")
+compile_levels=("OPT_FAST=-O1" "OPT_GLOBAL=-O1" "OPT_SLOW=-O0")
 TIMEFORMAT='%U %S'
 # shellcheck disable=SC2046
 digest=$({ printf '%s|%s|%s|%s|%s|%s\n' "$top" "$files" "$extra" "${verilator_options[*]}" "$program_opt" \
@@ -109,6 +108,13 @@ elif [ "$(cat "$out/digest" 2>/dev/null)" != "$digest" ] || [ ! -x "$out/Vsim" ]
     done
     sleep 2
   done
+  # Drop the objects when the options have changed, because make sees only file times
+  flags="${verilator_options[*]}|$program_opt|${compile_levels[*]}"
+  if [ "$(cat "$out/flags" 2>/dev/null)" != "$flags" ]; then
+    rm -f "$out"/*.o "$out"/*.a "$out"/*.gch "$out/Vsim"
+    echo "$flags" >"$out/flags"
+  fi
+
   # Verilate first and compile in a second step, so that Verilator's memory is
   # freed before the C++ jobs start
   build_start=$(date +%s)
@@ -156,6 +162,8 @@ fi
 echo "[$name] running (seed $seed_name = $seed)"
 # The cycle watchdog of each testbench finds a hang. The wall-clock limit is only a safety net.
 limit=${VTEST_TIMEOUT:-1800}
+# Give coverage builds twice the limit, because their counters slow the model severalfold
+[ -z "$coverage" ] || limit=$((limit * 2))
 start=$(date +%s)
 # shellcheck disable=SC2086
 { time timeout "$limit" "$out/Vsim" +verilator+rand+reset+2 +verilator+seed+$seed "${run_options[@]}" \
