@@ -30,6 +30,8 @@ The testbench is plain SystemVerilog run in Verilator. Each component is a modul
      - Handshake outputs during and right after reset
    * - ``bkn_tb_watchdog.sv``
      - Cycle limit and progress limit of every test
+   * - ``bkn_tb_cover.sv``
+     - The test plan's cover points, bound into the block (see Cover points)
    * - ``bkn_tb_scoreboard_pkg.sv``
      - Tile lists, large lists, stored targets and depth against the model, with the mismatching words of a buffer counted per tile
    * - ``bkn_tb_scene_pkg.sv``
@@ -487,7 +489,42 @@ The strip tests reuse the strip latency measure of top_strip_latency and, for th
 Cover points
 ------------
 
-Functional coverage is not collected yet. These are the conditions that the tests are written to reach. Where a test counts one and fails when it is not reached, the table says so.
+The test plan's cover points are cover properties and covergroups in ``dv/tb/bkn_tb_cover.sv``, which is compiled into every build of ``tb_top`` and bound to ``bkn_top``, ``bkn_quad_order_lane`` and ``bkn_zs_lane``. They read the nets of those modules and change nothing in them. Verilator counts them only in a coverage build (``--coverage-user``), and ``make coverage`` reads the counts from the coverage data file, because ``get_coverage()`` returns 0 in Verilator 5.052. A point is reached when any test reaches it in any instance. A point that no test reaches fails the check ``cover_<module>.<label>`` or ``cover_<group>.<coverpoint>.<bin>``, unless ``dv/known_failures.txt`` lists that name with its reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Point
+     - Condition
+   * - ``pass_modes_cg``
+     - Sampled once per pass when binning starts: each tile size, sample count, target count (1 to 4), depth format (none, D24S8, D32F_S8X24), depth layout, tile order (raster, strip, Morton), frame and strip binning, hierarchical Z on and off
+   * - ``target_modes_cg``
+     - Sampled for every target in use: each colour format and each layout
+   * - ``c_parked``, ``c_independent``
+     - A quad issued to the order unit as parked, and as independent (``issue.parked``, ``issue.independent``)
+   * - ``c_wake_by_retire``, ``c_wake_by_race``
+     - A parked quad woken by the retire of its predecessor, and by a registration that meets that retire
+   * - ``c_early_give_back``
+     - Parking credits given back before the quad returns (``credit_return``)
+   * - ``c_demoted``
+     - A quad of an early-tested state sent late because a late quad is pending at its position
+   * - ``c_hiz_reject``
+     - A block rejected by hierarchical Z
+   * - ``c_segment_frame``, ``c_segment_strip``
+     - An incremental-render segment ended in frame binning and in strip binning
+   * - ``c_strip_end``
+     - A strip completed (``strip_done``)
+   * - ``c_store_under_flush``
+     - A tile store request accepted while the list writer flushes an ended strip
+   * - ``c_abort_idle``, ``c_abort_binning``, ``c_abort_rendering``, ``c_abort_storing``
+     - CTRL.ABORT written while no pass is in the block, while a pass bins, while a pass renders, and while a tile store request waits
+   * - ``c_abort_cancel``, ``c_abort_clear``, ``c_abort_done``
+     - The cancel and clear phases of the abort sequence, and ABORT_DONE
+   * - ``c_m0_write_slverr`` to ``c_m1_read_decerr``, ``c_bus_error_event``
+     - SLVERR and DECERR on the B and R channels of each manager, and the bus error event
+
+The tests also count some conditions themselves and fail when they are not reached. The table below gives those and the conditions that the tests are written to reach without counting them.
 
 .. list-table::
    :header-rows: 1
@@ -545,6 +582,17 @@ Functional coverage is not collected yet. These are the conditions that the test
      - top_late_msaa
    * - A strip that alone needs more than the pool
      - top_incremental_strip
+
+Code coverage
+-------------
+
+``make coverage`` runs every test in a coverage build and then checks the line and branch coverage of ``rtl/`` over all of them. A coverage build is verilated with ``--coverage-line --coverage-user`` and ``dv/coverage_scope.vlt``, which turns code coverage off in ``dv/`` so that only the RTL and the cover points are counted. Each test writes its own data file to ``build/coverage/``. The figures come from the tests of ``make test`` themselves and not from a second run, because the counters cost a unit test little more than the spread of the load, while a second run would repeat every test (see Run time). ``scripts/coverage.py`` merges them with ``verilator_coverage``, writes ``build/coverage/merged.info`` for ``genhtml``, and adds up every source point over its instances and testbenches, so a unit reached only by its own testbench and one reached only at the top level count alike.
+
+A line is a Verilator line point, which is one block of statements. A branch is one arm of a decision: an ``if`` or ``else`` arm, a ``case`` item or one side of a conditional operator. The threshold is 90% of the lines and 90% of the branches of each unit, where a unit is the group of files named after it (``bkn_list_writer_*.sv`` belong to ``list_writer``, ``rtl/common/`` is ``common``). A unit below the threshold fails the check ``coverage_<unit>``, unless ``dv/known_failures.txt`` lists that name with its reason. ``coverage-report`` prints each unit's figures, the total over ``rtl/`` and every cover point not reached.
+
+``dv/coverage_exclusions.txt`` lists the code that is left out of the figures, one file or line range per line, each with its reason. A line without a reason fails the check ``coverage``, and so does a run with no coverage data.
+
+You can run the check on a few tests, for example ``make coverage COVERAGE_TESTS="blend_mixed blend_landing"``. It then reports only the units that those tests reach. ``scripts/coverage.py --missed <unit>`` lists the points of a unit that no test reached, and ``make coverage-report`` checks the data of the last run again.
 
 Corner cases of the requirements
 --------------------------------
@@ -667,15 +715,53 @@ The testbench takes these readings where the specification leaves room:
 CI
 --
 
-``.ci/run`` installs what is missing and runs the checks of a landing. Lint (``make lint``) and then elaboration (``make elab``) run in the background at a lower priority, beside ``make test``. The mutants of every unit listed in ``dv/mutants/units.txt`` whose own tests all passed run after the tests. The run ends with one line ``N passed, N failed``. Lint and elaboration count as one check each, every test and check of ``make test`` as one, and every mutant as one, which passes when it is killed. Tests listed in ``dv/known_failures.txt`` are reported but do not fail the run.
+``.ci/run`` installs what is missing and runs every check of a landing on a clean clone with an empty HOME. It starts four streams of work at once:
+
+- ``make test`` with ``VTEST_COVERAGE=1``, so every test runs in a coverage build and the coverage check needs no second run,
+- lint (``make lint``) and then elaboration (``make elab``), at nice 10,
+- ``make formal`` with two proofs at a time, at nice 10,
+- every row of ``dv/mutants/mutants.tsv``, two at a time and at nice 10, with the eqy proofs one at a time.
+
+After the tests it runs ``make coverage-report`` and then collects the other streams. The run ends with one line ``N passed, N failed``. These count as one check each:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Check
+     - Passes when
+   * - every test and model check of ``make test``
+     - its result file reads ``PASS``
+   * - ``lint``, ``elab``
+     - the target exits with status 0
+   * - ``coverage``
+     - coverage data was found and every exclusion has a reason
+   * - ``coverage_<unit>``
+     - the unit reaches 90% of its lines and of its branches
+   * - ``cover_<point>``
+     - some test reaches the cover point
+   * - ``formal_<name>``
+     - the proof task passes (proved, bounded to its depth, or every cover point reached)
+   * - ``mutant-<id>``
+     - the row is killed by its test, which passes on the unmutated tree, or proved equivalent by eqy
+
+A waived mutant row is not counted. A missing result file, a time-out, an undecided proof and a tool that is not installed count as failures. A check listed in ``dv/known_failures.txt`` is reported and does not fail the run. The run prints the mutant counts, each proof with its result and depth, the coverage of each unit, the CPU time of the simulator builds and of the tests, and its own wall-clock time with the number of cores.
 
 ``make test`` runs two makes side by side, each with ``JOBS`` job slots. The first builds the simulator of ``tb_top`` with ``JOBS`` compile jobs and runs its tests, the tests listed in ``SLOW_TESTS`` (``dv/tb/top.mk``) first and slowest first. The second runs every other test (unit tests and the self-tests of the testbench components) and the model checks at nice 10, so that they take only the cores that ``tb_top`` leaves idle. Its builds compile with two jobs each, because several run at once, and leave the first build place to the build of ``tb_top``. A test waits in make for the first test of its simulator to build it, so no test holds a job slot while a build runs elsewhere.
 
-The test program of ``tb_top`` (its initial block, with every task of the module inlined) becomes one coroutine of about 150,000 lines of C++. gcc takes over ten minutes on it at -O1 and about one minute at -O0. ``scripts/vtest.sh`` compiles the one generated file that holds it at the level given by ``tb_top_PROGRAM_OPT`` (-O0) and every other file at -O1, so the RTL model keeps its speed.
+Build options
+^^^^^^^^^^^^^
 
-Each test prints its wall-clock time and limit, and the summary lists the ten slowest and every test that used more than a third of its limit. The wall-clock limit is only a safety net, because the cycle watchdog of each testbench finds a hang. It is 1800 s by default and 2700 s for the longest incremental-render tests, at least three times each test's time in the run below. A test that runs past about eight minutes is split by step with ``+first_step`` and ``+last_step``: top_incremental runs as three tests, each 4x step alone with its own seed, and top_incremental_hits as three tests (step 0, step 1, steps 2 and 3) with one seed, where each part draws and drops the scenes of the steps before its first, so that every step keeps the scene of a full run. Steps that take several minutes on their own (top_incremental_4x and top_incremental_4x_records) set the shortest time a run can take after the top-level build.
+``scripts/vtest.sh`` compiles the model at -O1 and the code that runs only once (constructors, static initialisation, the ``__Slow`` files) at -O0. The levels are given as ``OPT_FAST``, ``OPT_GLOBAL`` and ``OPT_SLOW`` to the generated makefile, because ``verilated.mk`` places ``-CFLAGS`` after them. Its objects are dropped whenever the options change, because make compares only file times. The test program of ``tb_top`` (its initial block, with every task of the module inlined) becomes one coroutine of about 150,000 lines of C++. gcc takes over ten minutes on it at -O1 and about one minute at -O0, so the one generated file that holds it is compiled at the level given by ``tb_top_PROGRAM_OPT`` (-O0). Each build and each test prints its CPU time, and the test's wall time and limit are written to ``build/results/<test>.time``.
 
-The table below gives the ten slowest tests of the last complete ``.ci/run``, in a clean clone with an empty HOME on eight cores of a machine that also ran one layout. The run took 3,029 s (50.5 minutes), of which ``make test`` took 2,593 s and the mutants about 7 minutes. The top-level build took 340 s with eight compile jobs (verilation 179 s of it). Lint took 187 s beside the tests, and elaboration, at a lower priority beside them, 2,401 s. The two longest tests are 4x incremental-render steps of about 18 minutes each, which cannot be split further because each is one step. Elaboration failed in that run on a false logic loop in the list writer's launch stage (a variable not assigned on every path through a loop), which was then fixed and elaborated again alone. The wall times of all 252 tests add up to 12,926 s and those of the 39 builds to 7,563 s. A run on two cores has not been measured, and by these sums it is at risk of exceeding 120 minutes. The limits of top_incremental_4x and top_incremental_4x_records were raised to 3600 s and that of top_incremental_strip to 2700 s after this run, so that each is at least three times the time it took.
+A coverage build (``VTEST_COVERAGE=1``) has its own build folder, so it never replaces the plain build of the same sources. Its counters slow the model severalfold, so its wall-clock limits are doubled.
+
+Each test prints its wall-clock time and limit, and the summary lists the ten slowest and every test that used more than a third of its limit. The wall-clock limit is only a safety net, because the cycle watchdog of each testbench finds a hang. It is 1800 s by default and 2700 s or 3600 s for the longest incremental-render tests, at least three times each test's time in the run below. A test that runs past about eight minutes is split by step with ``+first_step`` and ``+last_step``: top_incremental runs as three tests, each 4x step alone with its own seed, and top_incremental_hits as three tests (step 0, step 1, steps 2 and 3) with one seed, where each part draws and drops the scenes of the steps before its first, so that every step keeps the scene of a full run. Steps that take several minutes on their own (top_incremental_4x and top_incremental_4x_records) set the shortest time a run can take after the top-level build.
+
+Run time
+^^^^^^^^
+
+The table below gives the ten slowest tests of the last complete ``.ci/run`` before coverage, proofs and every mutant row joined it, in a clean clone with an empty HOME on eight cores of a machine that also ran one layout. The run took 3,029 s (50.5 minutes), of which ``make test`` took 2,593 s and the mutants about 7 minutes. The top-level build took 340 s with eight compile jobs (verilation 179 s of it). Lint took 187 s beside the tests, and elaboration, at a lower priority beside them, 2,401 s. The wall times of all 252 tests add up to 12,926 s and those of the 39 builds to 7,563 s. The two longest tests are 4x incremental-render steps of about 18 minutes each, which cannot be split further because each is one step.
 
 ================================  =======  =======
 Test                              Seconds  Limit
@@ -692,33 +778,84 @@ top_strip_retire_end              311      1800
 top_strip_sizes_32x16             277      1800
 ================================  =======  =======
 
-The changes were measured piece by piece on the shared machine, at a load of 20 to 45 on its eight cores, so every time below is an upper bound.
+A full ``.ci/run`` has not been run in its new form. The pieces below were measured one by one on the shared eight-core machine at a load of 16 to 27, so a wall time is an upper bound and the CPU time (user and system) is the figure to use.
 
 .. list-table::
    :header-rows: 1
+   :widths: 30 40 30
 
    * - Measurement
      - How
      - Result
-   * - Test program file (``Vtb_top___024root__2.cpp``) alone
-     - gcc with ``-ftime-report``, the flags of the build
-     - 59 s of CPU at -O0, against over 13 minutes at -O1 in the run above
-   * - Top-level build, test program at -O0
-     - ``make build-top_regs`` with two compile jobs
-     - 1,071 s wall, verilation 156 s of it, 19.2 minutes of CPU in all
-   * - Simulation speed
-     - ``top_bin_limits`` with one seed, the -O1 and the -O0 simulator of the same sources side by side
-     - 192 s and 134 s of CPU, both passing, so the test program at -O0 does not slow the tests
-   * - Split of top_incremental_hits
-     - ``make test-top_incremental_hits test-top_incremental_hits_4x test-top_incremental_hits_records``
-     - all pass, with the segment and pool unit counts of the full run in every step (780 s, 1,188 s and 687 s wall at a load of about 35)
+   * - Top-level build, options before this change
+     - ``make build-top_regs`` with three compile jobs
+     - 1,548 s of CPU, 1,809 s wall
+   * - The ``__Slow`` files at -O0
+     - four of the 80 ``__Slow`` files of ``tb_top``, compiled alone at -O1 and at -O0
+     - 44.7 s and 30.1 s of CPU. These files hold 91 of the 231 MB of C++ of ``tb_top``
+   * - Unit build at -O0 for the ``__Slow`` files
+     - ``tb_blend`` before and after the change
+     - 153 s and 129 s of CPU
+   * - Unit coverage build
+     - ``tb_blend`` and ``tb_quad_order`` with ``VTEST_COVERAGE=1`` and code coverage in ``rtl/`` only, and ``tb_blend`` with the testbench counted as well
+     - 140 s and 163 s of CPU, against 129 s and 130 s plain, and 219 s
+   * - Unit simulation in a coverage build
+     - the plain and the coverage simulator run in turn, ``quad_order_random`` twice and ``blend_mixed`` three times
+     - 25 to 36 s and 23 to 41 s of CPU for ``quad_order_random``, so the counters cost less than the spread of the load. ``blend_mixed`` runs for 0.5 s, and its 1.5 to 2.1 s in the coverage build are mostly the fixed cost of the counters and their file
+   * - Top-level test CPU time
+     - ``top_strip_sizes_32x16`` on the simulator built with the options before this change
+     - 191 s of CPU and 213 s wall, against 277 s wall in the run above
+   * - Top-level profile
+     - ``perf record`` over ``top_pass_directed`` (31.7 s of CPU)
+     - 81% evaluation of the model and the testbench's clocked blocks, 11% associative-array lookups (8% the shader model's scan of its quads in flight, in every clock and lane), 2.5% assertion sampling, under 1% coroutines and the C model
+   * - Mutant row
+     - ``dv/mutants/run.sh M02``
+     - killed in 162 s, almost all of it the build of ``tb_blend``
+
+The test program is 59 s of CPU at -O0 in a top-level build of about 1,500 s of CPU, so splitting it into several simulators would repeat the rest of the build, which is the model, once per simulator. It is not split. The profile leaves little to gain in the testbench: the largest item is the shader model's scan of its quads in flight, which a queue ordered by return time would remove, at most 8% of a top-level test.
+
+Estimate
+^^^^^^^^
+
+The estimate adds up the CPU time of each stream of ``.ci/run`` and divides it by the cores, because the run is bound by throughput and not by its longest chain. That chain is the top-level build and the longest test, about 25 minutes on eight cores. The test times of the run above are wall times under load, which top_strip_sizes_32x16 puts at 1.45 times its CPU time. The builds are taken as the top-level build measured above and 38 unit builds of 150 s of CPU each in their coverage form, near the two unit builds measured.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Stream
+     - CPU (s)
+     - Source
+   * - Tests, plain builds
+     - 8,900
+     - 12,926 s of wall time divided by 1.45, estimated
+   * - Coverage counters in the tests
+     - 900
+     - 10% of the tests, estimated from ``quad_order_random``
+   * - Simulator builds, coverage builds
+     - 7,300
+     - 1,548 s less 13% for the ``__Slow`` files plus 20% for the counters, and 38 x 150 s, estimated
+   * - Mutant rows
+     - 4,200
+     - 27 unit builds of 130 s and three eqy proofs of 725 s in all, estimated from the measured builds and the mutant run times below
+   * - Proofs
+     - 3,800
+     - the times of the formal document, measured two at a time under load, at most 9,000 at 900 s per task
+   * - Lint and elaboration
+     - 2,600
+     - wall times of the run above, an upper bound
+   * - Total
+     - 27,700
+     -
+
+On eight cores this gives 58 minutes, and on two cores 231 minutes. The run is within about an hour on eight cores, but not within 30 minutes, and on two cores it is far beyond the 120-minute limit. Leaving out the coverage counters would save about 2,000 s of CPU, so coverage is taken from the tests themselves, whereas a separate coverage run would repeat every test. The two-core limit needs about half of the CPU time, which only cheaper tests and builds can give, since every test, proof and mutant row must still run.
 
 Mutants
 -------
 
 ``dv/mutants/draw.py --count N`` draws N lines of the units that have a unit testbench, with ``shuf`` on a fixed random source, half of them control lines. It gives each line one fault from a fixed list (flip ``==`` and ``!=``, make a comparison strict or loose, swap ``&&`` and ``||``, invert an ``if``, add one to a sized constant, swap ``_nxt`` and ``_r`` on the right-hand side, drop a reset, swap ``+`` and ``-``, swap ``&`` and ``|``) and appends the rows to ``dv/mutants/mutants.tsv``, with the unit's first test as the catching test. Later draws only add rows. Each row is a deliberate test bug that is applied only to a copy of the tree.
 
-``dv/mutants/run.sh [UNIT|ID...]`` applies each row of the given units, or the given rows, to a copy of the tree, runs its test and reports it killed, survived, not built or stale, with the time it took. A build error is not a kill, and a failing test, the cycle watchdog and an assertion included, is. A row whose test column starts with ``waived:`` is not run, and at most two may be. A row follows its line when the code above it moves and the line still reads as in the table. CI runs the rows of every unit listed in ``dv/mutants/units.txt`` whose own tests all passed, and every unit that has a row is listed there.
+``dv/mutants/run.sh [UNIT|ID...]`` applies each row of the table, or of the given units, or the given rows, to a copy of the tree, runs its test and reports it killed, survived, not built or stale, with the time it took. A build error is not a kill, and a failing test, the cycle watchdog and an assertion included, is. A row whose test column starts with ``waived:`` is not run, and at most two may be. A row follows its line when the code above it moves and the line still reads as in the table. CI runs every row of the table beside the tests, two at a time (``MUTANT_JOBS``), and counts a kill only where the row's test passed in the same run without the mutant.
 
 The table holds 32 rows: 30 drawn rows and two that bring back faults whose lines were rewritten. Of these, 27 are killed by a test, three are proved equivalent with eqy and two are waived.
 
@@ -786,7 +923,7 @@ M06 runs the queue-link loop of a list chain once past its last context. The ext
 Run times
 ^^^^^^^^^
 
-The times below come from one run of ``dv/mutants/run.sh`` over ``units.txt`` with three rows at a time (``JOBS=3``), on the shared eight-core machine at a load of 18 to 30. The run took about 54 minutes and ended with 30 rows killed (three of them proved), none surviving, none not run and two waived. A test row's time is almost all the build of its unit testbench, because every mutant made its test fail within 12 s of simulation, apart from M05 at 110 s. The test of each row is a test of its own unit, whose build is the smallest that contains the line. An eqy row's time includes the wait for the proof before it, and the figure in parentheses is the proof alone. CI did not run M09 to M15, M35, M36 and M37 before. Together they take 2,417 s of row time, about 13 minutes of the run at three rows at a time.
+The times below come from one run of ``dv/mutants/run.sh`` over every row with three rows at a time (``JOBS=3``), on the shared eight-core machine at a load of 18 to 30. The run took about 54 minutes and ended with 30 rows killed (three of them proved), none surviving, none not run and two waived. A test row's time is almost all the build of its unit testbench, because every mutant made its test fail within 12 s of simulation, apart from M05 at 110 s. The test of each row is a test of its own unit, whose build is the smallest that contains the line. An eqy row's time includes the wait for the proof before it, and the figure in parentheses is the proof alone. CI did not run M09 to M15, M35, M36 and M37 before. Together they take 2,417 s of row time, about 13 minutes of the run at three rows at a time.
 
 .. list-table::
    :header-rows: 1
