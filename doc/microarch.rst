@@ -128,6 +128,26 @@ Entries are grouped by record block across tiles. An entry joins an open group o
 
 The output releases a domain's pool range once the last tile of the domain has started and every tile of it has ended, oldest domain first. The reader's rate is bound by its read data, one beat per clock: a triangle pair costs its record beat, a share of an ID beat and of a chunk. ``list_reader_rate`` gives the figures (see Budgets).
 
+Read bound with scattered triangles
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+With long lists of local triangles the read data binds, as above. With small triangles scattered over the render area the read places bind first. A read holds one of its manager's 32 places from its grant to its last data beat, about 105 clocks at a memory latency of 100, so each manager completes at most about 0.30 reads per clock, whatever their length. A record block sends its records 0 to 7 to manager 0 and its records 8 to 13 and both ID beats to manager 1, because a block is 512-byte aligned and the manager follows address bit 8. Scattered triangles put about two entries in each group, each entry of its own record, so a group costs about two single-beat record reads and one ID read. Per triangle pair that is about 0.43 record reads and 0.5 ID reads on manager 1, and 0.57 record reads on manager 0:
+
+================================  =============  =============
+Figure                            Manager 0      Manager 1
+================================  =============  =============
+Reads per triangle pair           0.57           0.93
+Reads per clock at the limit      0.30           0.30
+Triangle pairs per clock, bound   0.53           0.33
+================================  =============  =============
+
+The top-level probe of ``top_raster_random_16x16`` (16-pixel triangles at depth complexity 2, 16x16 tiles, memory 100 cycles) agrees: 0.40 triangle pairs per clock, with manager 1 at its 32 reads in 60% of the clocks and manager 0 at about 19 reads in flight. The raster target needs about 0.83 pairs per clock there, which would take about 77 places on manager 1 at one read per record. Longer reads do not help, because a read of the whole upper half of a block costs 8 data beats for about two records. Only more entries per group do, which takes more neighbouring tiles open together, so that the hits of one triangle in two tiles share a record read.
+
+Open tiles behind a stalled back end
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A tile's context is free once its merge has ended, but its items stay in the item queue until the output sends them, and the tile keeps its slots until its end has passed the depth unit. When the back end stalls, the item queue fills with whole tiles that are merged but not yet sent. ``top_raster_random_16x16`` with 1,024-pixel triangles shows it: of 28.8 depth-stencil slots in use, 20.3 belong to tiles whose start pair has not left the reader, 3.1 to open tiles and 5.3 to tiles whose list has ended but not yet passed the depth unit, while parking credits stall 52% of the lane clocks. Only about 2.4 tiles are then in the merge at once, so the layers of one tile leave the reader close together and most of their quads are dependent. The interleave is set in the merge, not at the output, so keeping the merge from running more than a few tiles ahead of the output would leave the slots to more tiles open in the merge together.
+
 Separate colour and depth-stencil slots
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
