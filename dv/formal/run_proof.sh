@@ -44,7 +44,7 @@ fi
 echo "[formal_$name] running $folder.sby task $task ($mode, ${engine:-smtbmc}, depth ${depth:-default}, limit ${limit}s)"
 start=$(date +%s)
 cd "$root/dv/formal/$folder"
-timeout "$limit" sby -f -d "$out" "$folder.sby" "$task" >"$out.sby.log" 2>&1
+timeout "$limit" sby --smtbmc "$root/dv/formal/smtbmc.sh" -f -d "$out" "$folder.sby" "$task" >"$out.sby.log" 2>&1
 rc=$?
 seconds=$(($(date +%s) - start))
 status=$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' "$out.sby.log" | tail -n 1)

@@ -411,9 +411,11 @@ module formal_list_writer
     tile_hit = tile_hit && hits_take && i_hits_kind == BIN_TRIANGLE && !i_hits_large;
   end
 
-  // Count hits per pass, so the run is held to passes that never end a segment
-  // on an exhausted pool
-  `FORMAL_ASSUME(as_no_segment, !i_rst_n || !u_lw.segment_end)
+  // Count hits per pass, so the list check is held to passes that never end a
+  // segment on an exhausted pool. The segment task drops the list check instead.
+`ifndef FORMAL_SEGMENTS
+  `FORMAL_ASSUME(as_no_segment, !i_rst_n || !pool_exhausted)
+`endif
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -555,6 +557,7 @@ module formal_list_writer
   assign second_chunk_case = i_sym_second && position < tile_hits_r && word_r[HEAD_WORD] == head_expected &&
       written_r[POINTER_WORD] && word_r[POINTER_WORD] == next_expected;
 
+`ifndef FORMAL_SEGMENTS
   `FORMAL_ASSERT(a_header_written, !check || written_r[COUNT_WORD:HEAD_WORD] == 2'b11)
   `FORMAL_ASSERT(a_header_count, !check || word_r[COUNT_WORD] == 32'(tile_hits_r))
   `FORMAL_ASSERT(a_header_head, !check || word_r[HEAD_WORD][31] == (tile_hits_r != '0))
@@ -574,6 +577,7 @@ module formal_list_writer
   `FORMAL_ASSERT(
       a_entry_slot,
       !check || !first_chunk_case || (word_r[ENTRY_WORD][31:28] == '0 && word_r[ENTRY_WORD][3:0] < 4'(RECORDS_PER_BLOCK)))
+`endif
 
   // No pool unit or chunk is handed out twice before its release
   `FORMAL_ASSERT(
@@ -644,7 +648,11 @@ module formal_list_writer
   `FORMAL_COVER(c_record_handed_out, i_rst_n && record_out)
   `FORMAL_COVER(c_chunk_handed_out, i_rst_n && chunk_out != '0)
   `FORMAL_COVER(c_pool_written, i_rst_n && (data_take[0] || data_take[1]))
+`ifdef FORMAL_SEGMENTS
+  `FORMAL_COVER(c_segment_end, i_rst_n && pool_exhausted)
+`else
   `FORMAL_COVER(c_domain_checked, check)
+`endif
 
 endmodule
 

@@ -39,7 +39,20 @@ module formal_list_writer_sva
     input logic       [          1:0][         15:0] i_beat_addr,
     input mem_wdata_t [          1:0]                i_data,
     input logic       [          1:0]                i_burst_last,
-    input logic       [    WORDS-1:0]                i_strobe_whole
+    input logic       [    WORDS-1:0]                i_strobe_whole,
+    // Allocator interface of the list writer
+    input logic                                      i_pass_start,
+    input logic                                      i_alloc_commit,
+    input logic                                      i_alloc_ok,
+    input logic                                      i_alloc_record_need,
+    input logic       [HIT_LANES-1:0]                i_alloc_chunk_need,
+    input logic       [RESERVE_WIDTH-1:0]            i_reserve,
+    input logic                                      i_alloc_end,
+    input logic                                      i_alloc_release,
+    input logic                                      i_domain_take,
+    input logic       [         31:0]                i_domain_pool_end,
+    input logic       [          2:0]                i_bumps_count,
+    input logic       [UNIT_BITS-1:0]                i_bump_head
 );
 
   localparam int unsigned HEAD_WORD = 0;
@@ -51,6 +64,8 @@ module formal_list_writer_sva
   localparam logic [15:0] POOL_END = 16'(POOL_UNITS * POOL_UNIT_BYTES);
   localparam logic [15:0] HEADER_BASE = 16'h8000;
 
+  // Check lists only in runs without segment ends, because the wrapper counts hits per pass
+`ifndef FORMAL_SEGMENTS
   // The symbolic tile's header counts its hits and points to its first chunk
   p_header_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_check |-> i_written[COUNT_WORD] && i_written[HEAD_WORD]);
@@ -79,6 +94,7 @@ module formal_list_writer_sva
   p_entry_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_check && i_first_chunk_case |-> i_word[ENTRY_WORD][31:28] == '0 && i_word[ENTRY_WORD][3:0] < 4'(RECORDS_PER_BLOCK));
+`endif
 
   // No pool unit or chunk is handed out twice before its release
   p_record_unit_fresh :
@@ -114,6 +130,25 @@ module formal_list_writer_sva
   p_strobe_whole :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_strobe_whole == '1);
 
+  // The list writer keeps the allocator's interface rules
+  p_alloc_end_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_end |-> !i_alloc_commit && !i_pass_start);
+  p_alloc_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_alloc_commit && (i_record_out || i_chunk_out != '0) |-> i_alloc_ok);
+  p_alloc_record_in_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_record_need |-> i_alloc_commit);
+  p_alloc_reserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_alloc_commit |-> RESERVE_WIDTH'(i_alloc_record_need) + RESERVE_WIDTH'(i_alloc_chunk_need[0]) +
+      RESERVE_WIDTH'(i_alloc_chunk_need[1]) <= i_reserve);
+  p_alloc_start_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pass_start |-> !i_alloc_commit && !i_alloc_release);
+  p_domain_end_bump :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_domain_take |-> i_bumps_count != '0 && UNIT_BITS'(i_domain_pool_end) == i_bump_head &&
+      i_domain_pool_end < 32'(POOL_UNITS));
+
 endmodule
 
 bind formal_list_writer formal_list_writer_sva #(
@@ -148,5 +183,17 @@ bind formal_list_writer formal_list_writer_sva #(
     .i_beat_addr        (beat_addr),
     .i_data             (data),
     .i_burst_last       (burst_last),
-    .i_strobe_whole     (word_strobe_whole)
+    .i_strobe_whole     (word_strobe_whole),
+    .i_pass_start       (pass_start),
+    .i_alloc_commit     (alloc_commit),
+    .i_alloc_ok         (u_lw.u_alloc.o_ok),
+    .i_alloc_record_need(u_lw.u_alloc.i_record_need),
+    .i_alloc_chunk_need (u_lw.u_alloc.i_chunk_need),
+    .i_reserve          (u_lw.reserve_r),
+    .i_alloc_end        (alloc_end),
+    .i_alloc_release    (u_lw.u_alloc.i_release_valid),
+    .i_domain_take      (domain_take),
+    .i_domain_pool_end  (domain.pool_end),
+    .i_bumps_count      (bumps_count_r),
+    .i_bump_head        (bumps_r[0])
 );

@@ -113,6 +113,7 @@ module tb_formal_list_writer;
 
   longint        cycle;
   int            checks_fired;
+  int            segments;
 
   // Outputs of the clock that is ending, captured away from the edge
   typedef struct packed {
@@ -263,6 +264,7 @@ module tb_formal_list_writer;
     if (seen.domain_take && !seen.domain_final) ends_pending++;
     if (drive.release_valid) ends_pending--;
     if (seen.check_fired) checks_fired++;
+    if (u_wrap.pool_exhausted) segments++;
 
     if (replay) begin
       drive <= recorded.pop_front();
@@ -411,6 +413,18 @@ module tb_formal_list_writer;
     $display("formal_sva_list_writer: seed %s, %s binning, %0d triangles per domain", seed_name,
              strip_mode ? "strip" : "frame", triangles);
 
+`ifdef FORMAL_SEGMENTS
+    // Run one pass on a small pool, so that segments end, and check the pool properties only
+    sym_tile = '0;
+    sym_unit = UNIT_BITS'($urandom_range(POOL_UNITS - 1));
+    cycle    = 0;
+    segments = 0;
+    run_pass(1'b0);
+    if (segments == 0) fail("no segment ended on the exhausted pool");
+    $display("formal_sva_list_writer: %0d segments ended, pass done in %0d clocks", segments, cycle);
+    $display("TEST PASSED");
+    $finish;
+`else
     // Observe the pass once with arbitrary choices
     sym_tile       = 2'($urandom_range(3));
     sym_second     = 1'b0;
@@ -469,6 +483,7 @@ module tb_formal_list_writer;
              cycle);
     $display("TEST PASSED");
     $finish;
+`endif
   end
 
 endmodule

@@ -11,6 +11,7 @@ park_bound: mode prove
 park_bound: depth 1
 cover: mode cover
 cover: depth 24
+cover: vcd off
 independent: mode bmc
 independent: depth 16
 

@@ -788,12 +788,23 @@ module formal_quad_order
 
   always_ff @(posedge i_clk) beat_before_r <= i_rst_n && i_ret_valid[0];
 
+  // Each cover task takes one group, which the solver reaches far sooner than all four together.
+  // Lane 0's returns are held back in the all-tags task, so that its tags stay in flight.
+`ifdef FORMAL_COVER_TAGS
+  `FORMAL_ASSUME(as_cover_no_return, !i_ret_valid[0])
+  `FORMAL_COVER(c_all_tags, i_rst_n && busy_r[0] == '1)
+`elsif FORMAL_COVER_BEATS
+  `FORMAL_COVER(c_back_to_back, i_rst_n && i_ret_valid[0] && beat_before_r)
+`else
   `FORMAL_COVER(
       c_wait_behind,
       i_rst_n && zs_triangle[0] && issued_r[0][i_zs_slot[0]] != retired_r[0][i_zs_slot[0]])
+  `FORMAL_COVER(c_independent, i_rst_n && quad_take[0] && issue[0].independent)
+`ifndef FORMAL
   `FORMAL_COVER(c_all_tags, i_rst_n && busy_r[0] == '1)
   `FORMAL_COVER(c_back_to_back, i_rst_n && i_ret_valid[0] && beat_before_r)
-  `FORMAL_COVER(c_independent, i_rst_n && quad_take[0] && issue[0].independent)
+`endif
+`endif
 
 endmodule
 
