@@ -1,14 +1,14 @@
 Formal verification
 ===================
 
-Two parts of the block are verified with SymbiYosys: the quad order unit with quad dispatch, which keep quads in primitive order at each quad position, and the tile list writer, which turns triangle-tile hits into lists in memory. Each proof wraps its units at a small size, constrains the inputs to what the specification allows, and states every property as an assertion over the unit ports and a few helper registers. The ordering properties of the order unit, the parked-quad bound and the pool allocator are proved for every reachable state. That dispatch meets the order unit's issue rules, and the list contents of the list writer, are checked to a bounded depth only, and in simulation.
+Two parts of the block are verified with SymbiYosys: the quad order unit with quad dispatch, which keep quads in primitive order at each quad position, and the tile list writer, which turns triangle-tile hits into lists in memory. Each proof wraps its units at a small size, constrains the inputs to what the specification allows, and states every property as an assertion over the unit ports and a few helper registers. The ordering properties of the order unit for free and dependent quads, the parked-quad bound and the pool allocator are proved for every reachable state. The ordering properties with independent quads, that dispatch meets the order unit's issue rules, that the list writer keeps the allocator's interface rules, and the list contents of the list writer are checked to a bounded depth only, and in simulation.
 
 Running the proofs
 ------------------
 
-``make formal`` runs every proof task below, two at a time, and ``make formal-<name>`` runs one. Each task writes ``build/results/formal_<name>.result`` (``PASS`` or ``FAIL``) and a log that says what kind of result it is: proved, bounded to a depth, or every cover point reached. A bounded task that passes means only that no counterexample exists within its depth. A time-out, an undecided induction, a failed cover point or a missing tool is a ``FAIL``. The time limit of a task is 900 seconds (``FORMAL_TIMEOUT`` changes it). The runs go to ``build/formal/<name>``.
+``make formal`` runs every proof task below, two at a time, and ``make formal-<name>`` runs one. Each task writes ``build/results/formal_<name>.result`` (``PASS`` or ``FAIL``) and a log that says what kind of result it is: proved, bounded to a depth, or every cover point reached. A bounded task that passes means only that no counterexample exists within its depth. A time-out, an undecided induction, a failed cover point or a missing tool is a ``FAIL``. Each task has its own time limit (``formal_<name>_LIMIT`` in ``dv/formal/formal.mk``), and ``FORMAL_TIMEOUT`` overrides every limit. The runs go to ``build/formal/<name>``.
 
-You need Yosys with its ``read_slang`` front end, SymbiYosys and the Yices and Bitwuzla SMT solvers. Every task uses the ``smtbmc`` engine. The pool allocator tasks and the dispatch and order cover task use Yices, and every other task Bitwuzla, which decides the lane's induction steps in minutes where Yices did not finish and runs the deeper bounded tasks several times faster. The cover tasks of the dispatch and order model and of the full list writer write no VCD file, only the Yosys witness of each trace, because dumping every signal of those models took minutes per trace.
+You need Yosys with its ``read_slang`` front end, SymbiYosys and the Yices and Bitwuzla SMT solvers. Every task uses the ``smtbmc`` engine. The pool allocator tasks use Yices, and every other task Bitwuzla, which decides the lane's induction steps in minutes where Yices did not finish and runs the deeper bounded tasks several times faster. SymbiYosys runs ``yosys-smtbmc`` through ``dv/formal/smtbmc.sh``, which writes only the Yosys witness of each trace and no Verilog testbench or constraint file, because each of those took one to four minutes per trace on the dispatch and order model. The cover tasks of the dispatch and order model and of the full list writer write no VCD file either. To see a trace, replay its witness with ``sby`` or ``yosys-witness``.
 
 .. list-table::
    :header-rows: 1
@@ -17,59 +17,94 @@ You need Yosys with its ``read_slang`` front end, SymbiYosys and the Yices and B
      - SymbiYosys file and task
      - Units and size
      - Result
+     - Limit (s)
      - Time
    * - ``order_lane``
      - ``dv/formal/order_lane/order_lane.sby``, ``prove``
-     - one order lane with its parking, 4 tags, 4 credits, 2 tile slots
+     - one order lane with its parking, 4 tags, 4 credits, 2 tile slots, no independent quads
      - proved, k-induction at depth 1
-     - 686 s
+     - 900
+     - 586 s
    * - ``order_lane_bound``
      - ``order_lane.sby``, ``park_bound``
      - the same
      - proved, k-induction at depth 1
-     - 108 s
+     - 300
+     - 223 s
    * - ``order_lane_cover``
      - ``order_lane.sby``, ``cover``
-     - the same, 2 tile slots, with independent quads
+     - the same, with independent quads
      - every cover point reached within 19 clocks
-     - 892 s
+     - 900
+     - 323 s
    * - ``order_lane_independent``
      - ``order_lane.sby``, ``independent``
-     - the same, 2 tile slots, with independent quads
+     - the same, with independent quads
      - bounded only, no counterexample in 16 clocks
-     - 311 s
+     - 600
+     - 565 s
    * - ``quad_order``
      - ``dv/formal/quad_order/quad_order.sby``, ``bmc``
      - dispatch and order, 16 tags, 4 credits, 2 tile slots
      - bounded only, no counterexample in 17 clocks
-     - 544 s
+     - 900
+     - 744 s
    * - ``quad_order_cover``
      - ``quad_order.sby``, ``cover``
-     - the same, lane 0 only, 2 tile slots
-     - not finished: ``c_wait_behind`` (step 11) and ``c_independent`` (step 14) reached, ``c_all_tags`` and ``c_back_to_back`` not within the time limit
-     - 900 s
+     - the same, lane 0 only
+     - ``c_wait_behind`` and ``c_independent`` reached within 14 clocks
+     - 900
+     - 338 s
+   * - ``quad_order_cover_tags``
+     - ``quad_order.sby``, ``cover_tags``
+     - the same, lane 0 only, its returns held back
+     - ``c_all_tags`` reached at 17 clocks
+     - 900
+     - 590 s
+   * - ``quad_order_cover_beats``
+     - ``quad_order.sby``, ``cover_beats``
+     - the same, lane 0 only
+     - ``c_back_to_back`` reached at 15 clocks
+     - 900
+     - 560 s
    * - ``list_writer_pool``
      - ``dv/formal/list_writer/list_writer.sby``, ``pool``
      - pool allocator, 8 units
      - proved, k-induction at depth 2
-     - 43 s
+     - 200
+     - 72 s
    * - ``list_writer_pool_cover``
      - ``list_writer.sby``, ``pool_cover``
      - the same
      - every cover point reached within 24 clocks
-     - 2 s
+     - 100
+     - 5 s
    * - ``list_writer_lists_bmc``
      - ``list_writer.sby``, ``bmc``
-     - list writer, 2 x 2 tiles, 8 pool units
+     - list writer, 2 x 2 tiles, 8 pool units, no segment end
      - bounded only, no counterexample in 13 clocks
-     - 137 s
+     - 400
+     - 215 s
    * - ``list_writer_lists_cover``
      - ``list_writer.sby``, ``cover``
      - the same, memory and renderer always ready
      - every cover point reached within 17 clocks
-     - 170 s
+     - 400
+     - 225 s
+   * - ``list_writer_segments``
+     - ``list_writer.sby``, ``segments``
+     - list writer, 2 x 2 tiles, 4 pool units, segment ends, no list property
+     - bounded only, no counterexample in 14 clocks
+     - 600
+     - 348 s
+   * - ``list_writer_segments_cover``
+     - ``list_writer.sby``, ``segments_cover``
+     - the same, memory and renderer always ready
+     - every cover point reached within 12 clocks, the first segment end at 9
+     - 400
+     - 139 s
 
-The times of the order lane and dispatch and order tasks were measured two tasks at a time on the 8-core development machine under a load average of 20 to 25, the list writer times one task at a time earlier. The list writer tasks were not run again for this table. ``make formal`` as a whole was not timed. The depth of a bounded task is chosen to stay below ten minutes, because each further clock roughly doubles its run time.
+The times come from one ``make formal`` run, two tasks at a time, on the 8-core development machine while other synthesis and simulation jobs kept the load average between 20 and 27. That run took 2,481 s (41 minutes), and every task passed. A cover task spends most of its time writing the witness of each trace, for example about 8 of the 10 minutes of ``quad_order_cover_tags``. The depth of a bounded task is chosen to stay below ten minutes, because each further clock roughly doubles its run time.
 
 How a proof is built
 --------------------
@@ -81,7 +116,7 @@ Each folder of ``dv/formal`` holds a wrapper module that instantiates the units 
 - the properties, one boolean expression each (``a_*``);
 - invariants that tie the tables and pipeline registers of the units to the helper registers (``h_*``), so that the properties are inductive.
 
-In a proof the assertions are immediate, so that induction sees them in the same clock. In simulation the same lines are sampled at each clock edge outside reset. The invariants read RAM contents through ``formal_ram_probe``, which is bound into every ``bkn_ram_1r1w``. The first clock of every proof is in reset, and reset may be asserted again at any clock.
+In a proof the assertions are immediate, so that induction sees them in the same clock. In simulation the same lines are sampled at each clock edge outside reset. The order lane invariants read RAM contents through ``formal_ram_probe``, which the order lane tasks bind into every ``bkn_ram_1r1w``. The dispatch and order tasks leave it out, because their properties read no RAM and the probe only adds a read port per word. The first clock of every proof is in reset, and reset may be asserted again at any clock.
 
 A proof by k-induction passes only if the base case holds for the first k clocks after reset and every run of k clocks that satisfies all assertions is followed by a clock that satisfies them too. Such a proof covers every reachable state, not only those near reset. The cover tasks show that the environment is not over-constrained: each cover point must be reached by a legal trace.
 
@@ -178,7 +213,7 @@ The environment follows the specification. The rasterizer hands out primitive to
 
 These are bounded only: the ``bmc`` task runs 2 tile slots, so that the ticket walks take 8 clocks, and finds no counterexample in 17 clocks. Before the changes for independent quads it ran 4 tile slots to 24 clocks, of which the walks took 16. A run of 4 slots to 20 clocks also passed (329 s), and 2 slots to 20 clocks did not finish within the time limit. Dispatch classifies quads from their 4-bit masks, so the run contains free, independent and dependent quads. The wrapper's retire ticket is the ticket of the oldest quad at the position that has not retired, in flight or waiting in dispatch. ``a_retire_order`` and ``a_beat_turn`` allow an independent quad ahead of it when its mask misses those of every earlier quad in flight there, ``a_independent_apart`` checks that dispatch makes a quad independent only then, and ``a_retire_ticket`` checks the retire ticket that the notice carries. They also run as concurrent assertions in ``formal_sva_quad_order`` and ``formal_sva_quad_order_busy``. The dispatch unit is not proved for every reachable state, so the lane proof holds for every issue sequence that meets its assumptions, and dispatch is shown to meet them only to that depth and in simulation.
 
-The cover task keeps lanes 1 to 3 idle and runs two tile slots. Before the changes for independent quads it reached a quad accepted while an earlier quad waits at its position (``c_wait_behind``), all four tags of a lane in flight (``c_all_tags``) and back-to-back beats (``c_back_to_back``) within 17 clocks in 325 s with Yices. With them it reaches ``c_wait_behind`` in step 11 and a quad that dispatch makes independent (``c_independent``) in step 14, and times out before the other two, with Yices and with Bitwuzla, so the task fails. The parked cases are reached by the lane's cover task, which is far smaller.
+The cover points are spread over three tasks, each with lanes 1 to 3 idle and two tile slots, because the solver reaches one group far sooner than all four together. The ``cover`` task reaches a quad accepted while an earlier quad waits at its position (``c_wait_behind``, step 11) and a quad that dispatch makes independent (``c_independent``, step 14). The ``cover_tags`` task holds back lane 0's returns and reaches all four tags of the lane in flight (``c_all_tags``, step 17). The ``cover_beats`` task reaches back-to-back beats (``c_back_to_back``, step 15). An assumption can only remove traces, so a point reached under it is also reachable in the full environment. The parked cases are reached by the lane's cover task, which is far smaller.
 
 Tile list writer
 ----------------
@@ -216,15 +251,15 @@ The list property uses one symbolic tile and one symbolic list position in the f
      - proved, under the allocator's interface rules: a step runs only while more units are free than the list writer has reserved, and the step takes no more units than that reserve, a record unit is taken only in a step, a domain ends and a pass starts between steps, and releases return ended domains in order
    * - The list writer keeps those interface rules
      - ``a_alloc_end_alone``, ``a_alloc_room``, ``a_alloc_reserved``, ``a_alloc_record_in_step``, ``a_alloc_start_alone``, ``a_domain_end_bump`` in the full model
-     - bounded, 13 clocks
+     - bounded, 13 clocks (``bmc``), and 14 clocks with segment ends (``segments``)
    * - The same pool property in the full model, and pool writes only to handed-out units
      - ``a_record_unit_fresh``, ``a_chunk_fresh``, ``a_write_in_use``, ``a_write_region``, ``a_write_channel``, ``a_strobe_whole``, ``a_data_last``
-     - bounded, 13 clocks
+     - bounded, 13 clocks (``bmc``), and 14 clocks with segment ends on a pool of 4 units (``segments``)
    * - Every accepted triangle-tile hit appears exactly once, in order, in its tile's list
      - ``a_header_written``, ``a_header_count``, ``a_header_head``, ``a_pointer_written``, ``a_entry_written``, ``a_next_entry_written``, ``a_entry_record``, ``a_next_entry_record``, ``a_entry_slot``
      - not proved. The bounded run does not reach a completed domain: the earliest pool write is in the last of its 13 clocks, and a domain completes only after its record blocks, its chunks and its headers are written and acknowledged. With memory and renderer always ready the first domain completes and is checked at clock 17 (``c_domain_checked``), and a bounded run to that depth did not finish within the time limit. The property is checked in simulation only.
 
-The full model assumes that no segment ends on an exhausted pool (``as_no_segment``), because the wrapper counts a tile's hits per pass. Segments are checked in simulation by ``list_writer_exhaust``, which follows each tile's list across the segments of a pass.
+The list property counts a tile's hits per pass, so the ``bmc`` and ``cover`` tasks assume that no segment ends on an exhausted pool (``as_no_segment``, on the unit's ``o_pool_exhausted``). The ``segments`` task drops that assumption and the list property. It runs the pool properties and the allocator's interface rules with a pool of 4 units, in which the first segment ends at step 9 (``c_segment_end`` of ``segments_cover``). A unit handed out after a segment end needs that segment's domain to complete and be released first, which lies beyond the depth of the task. The allocator proof covers that case for every reachable state, because it takes any domain end, of a strip or of a segment. The lists across segments are checked in simulation by ``list_writer_exhaust``, which follows each tile's list across the segments of a pass, and the pool properties across segments by ``formal_sva_list_writer_segments``.
 
 The allocator proof needs invariants on the ring of units in use: the free count and the fresh units follow the bump and release pointers, a unit outside the ring is unused, the half units and spares of both classes belong to the open domain with their unused chunks unused, and domain ends wait for release in order.
 
@@ -250,14 +285,18 @@ Every property above is also written as a concurrent assertion (``p_*``), in ``f
      - Strip binning, 40 triangles per strip, releases, a pool of 16 units
    * - ``formal_sva_list_writer_chain``
      - As the strip test, with the checked position in a list's second chunk
+   * - ``formal_sva_list_writer_segments``
+     - Frame binning, 40 triangles, a pool of 4 units, so that segments end. Only the pool properties and the allocator's interface rules are checked, and the test fails if no segment ends.
 
-The list writer tests run each pass twice. The first run records every input of every clock and reads all lists from its own memory image, checking each tile's list against the hits that it sent. The test then picks the longest list and a position in it, reads the chunk and record slot that the symbolic choices must name, and replays the same clocks from reset with those choices, so that the list assertions fire on a real list. A test fails if the list check never fires.
+The list writer tests other than ``formal_sva_list_writer_segments`` run each pass twice. The first run records every input of every clock and reads all lists from its own memory image, checking each tile's list against the hits that it sent. The test then picks the longest list and a position in it, reads the chunk and record slot that the symbolic choices must name, and replays the same clocks from reset with those choices, so that the list assertions fire on a real list. A test fails if the list check never fires.
 
 Known limits
 ------------
 
-- The list contents of the list writer are not formally proved. A full proof needs invariants for the update pipeline, the ways, the tail table, the chunk images and the write launcher.
-- The dispatch unit is not proved for every reachable state. That it issues only what the order lane proof assumes is bounded to the depth of the ``quad_order`` task and checked in simulation, so the ordering proof is complete for the order unit and bounded for the pair.
+- The list contents of the list writer are not proved for every reachable state. A full proof needs invariants for the update pipeline, the ways, the tail table, the chunk images and the write launcher. The list property counts a tile's hits per pass, so it is checked only in passes without a segment end.
+- The dispatch unit is not proved for every reachable state. That it issues only what the order lane proof assumes is bounded to the depth of the ``quad_order`` task and checked in simulation, so the ordering proof of free and dependent quads is complete for the order unit and bounded for the pair. The 17 clocks of that task hold the ticket walk of 8 clocks and 9 clocks of traffic after it.
+- That the list writer keeps the allocator's interface rules is bounded (``bmc`` and ``segments``), so the pool property is proved for the allocator and bounded for the list writer.
+- The induction proofs of the order lane (``prove`` and ``park_bound``) issue no independent quad. Their invariants describe quads that retire in ticket order, and a proof with independent quads needs invariants for the retire bitmap, the waiting quad and early retires. With independent quads in the mix, the lane properties, the return channel included, are bounded to 16 clocks (``independent``) and to 17 clocks in the dispatch and order model, and the parked bound of 272 clocks is checked only in simulation.
 - The order lane proof drives no abort and no discard. A beat that breaks the return rules is outside its environment, so only the legal case of the return protocol is proved.
 - No property checks the slot completion output of the order unit (``o_slot_done``).
 - The frame length is a package constant, so the proofs run the full 64-clock frame. The induction covers it in full.
