@@ -415,10 +415,16 @@ module tb_formal_list_writer;
 
 `ifdef FORMAL_SEGMENTS
     // Run one pass on a small pool, so that segments end, and check the pool properties only
-    sym_tile = '0;
-    sym_unit = UNIT_BITS'($urandom_range(POOL_UNITS - 1));
-    cycle    = 0;
-    segments = 0;
+    sym_tile       = '0;
+    sym_second     = 1'b0;
+    sym_slot       = '0;
+    sym_chunk      = '0;
+    sym_next_chunk = '0;
+    sym_block      = '0;
+    sym_record     = '0;
+    sym_unit       = UNIT_BITS'($urandom_range(POOL_UNITS - 1));
+    cycle          = 0;
+    segments       = 0;
     run_pass(1'b0);
     if (segments == 0) fail("no segment ended on the exhausted pool");
     $display("formal_sva_list_writer: %0d segments ended, pass done in %0d clocks", segments, cycle);
