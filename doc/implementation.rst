@@ -88,7 +88,8 @@ RAM                                                    Count   Words x bits  Mac
 ``u_quad_order`` tag tables                            4       256 x 72      128x64           2                12
 ``u_zs`` state records                                 4       128 x 80      128x64           1                8
 ``g_blend`` state records                              4       128 x 172     128x64           1                12
-``u_resolve_store`` beat buffers, half 0               2       16 x 289      32x46            1                14
+``u_resolve_store`` beat buffers, half 0               2       32 x 289      32x46            1                14
+``u_resolve_store`` beat buffers, half 1               2       16 x 289      32x46            1                14
 ``u_resolve_store`` first beat buffers, half 0         2       32 x 289      32x46            1                14
 ``u_resolve_store`` first beat buffers, half 1         2       16 x 289      32x46            1                14
 ``u_tile_buffer`` colour, 8 byte groups                8       512 x 256     128x64           1                128
@@ -100,10 +101,13 @@ In all, 623 macros with 145,417 um2 of macro area in the synthesis run, which
 came before the depth and stencil mirrors. By the macro shapes above the mirrors
 add 80 macros and 12,762 um2, which no synthesis run has measured yet. The
 first beat buffers of both halves of a store engine add 28 macros of 32x46
-(2,307 um2), also not yet measured. The 8 x 289 beat buffer of half 1 stays in
-flops, and the second colour store port reads the existing part RAMs. Each tile
-buffer RAM (``bkn_tile_buffer_ram``) is one ``bkn_ram_1r1w_mask``, one per lane
-and bank, and a depth or stencil bank has a second one as its mirror.
+(2,307 um2), also not yet measured. With ``BEAT_DEPTH`` at 32 the beat buffer
+of half 1 holds 16 beats (4,624 bits), which is over the wrapper limit as
+well, so it adds another 14 macros of 32x46 (1,154 um2), and the two store
+engines hold 56 of them (4,614 um2). The second colour store port reads the
+existing part RAMs. Each tile buffer RAM (``bkn_tile_buffer_ram``) is one
+``bkn_ram_1r1w_mask``, one per lane and bank, and a depth or stencil bank has
+a second one as its mirror.
 
 Synthesis and timing
 --------------------
