@@ -158,9 +158,12 @@ module bkn_blend_f32
 
   assign reverse = (i_equation == EQUATION_REVERSE_SUBTRACT);
 
+  // Count the sum's leading zeros ahead of the register, because the rounding that follows it
+  // drives the tile buffer's write data
   bkn_fp_add_split #(
-      .EXP_WIDTH (8),
-      .FRAC_WIDTH(23)
+      .EXP_WIDTH  (8),
+      .FRAC_WIDTH (23),
+      .COUNT_AHEAD(1'b1)
   ) u_sum (
       .i_clk   (i_clk),
       .i_enable(1'b1),
@@ -192,24 +195,27 @@ module bkn_blend_f32
       .o_less(source_less)
   );
 
+  // Make every NaN canonical before the register. The sum gives only the canonical NaN.
+  fp32_t picked;
   fp32_t picked_r;
   logic  pick_r;
 
-  always_ff @(posedge i_clk) begin
-    pick_r <= !i_enable || (i_equation == EQUATION_MIN) || (i_equation == EQUATION_MAX);
+  always_comb begin
     if (i_enable && (i_equation == EQUATION_MIN) && destination_less) begin
-      picked_r <= combine_destination_r;
+      picked = combine_destination_r;
     end else if (i_enable && (i_equation == EQUATION_MAX) && source_less) begin
-      picked_r <= combine_destination_r;
+      picked = combine_destination_r;
     end else begin
-      picked_r <= combine_source_r;
+      picked = combine_source_r;
     end
+    if ((picked[30:23] == 8'hFF) && (picked[22:0] != '0)) picked = F32_NAN;
   end
 
-  // Make every NaN canonical
-  fp32_t value;
+  always_ff @(posedge i_clk) begin
+    pick_r <= !i_enable || (i_equation == EQUATION_MIN) || (i_equation == EQUATION_MAX);
+    picked_r <= picked;
+  end
 
-  assign value = pick_r ? picked_r : sum;
-  assign o_result = ((value[30:23] == 8'hFF) && (value[22:0] != '0)) ? F32_NAN : value;
+  assign o_result = pick_r ? picked_r : sum;
 
 endmodule

@@ -13,6 +13,7 @@ module bkn_f16_add (
   logic        zero_sign;
   logic        special;
   logic [15:0] special_result;
+  logic [ 3:0] leading;
 
   bkn_fp_add_align #(
       .EXP_WIDTH (5),
@@ -29,11 +30,19 @@ module bkn_f16_add (
       .o_special_result(special_result)
   );
 
+  bkn_lzc #(
+      .WIDTH(14)
+  ) u_lzc (
+      .i_value(sum[13:0]),
+      .o_count(leading)
+  );
+
   bkn_fp_add_round #(
       .EXP_WIDTH (5),
       .FRAC_WIDTH(10)
   ) u_round (
       .i_sum           (sum),
+      .i_leading       (leading),
       .i_exp           (exponent),
       .i_sign          (sign),
       .i_zero_sign     (zero_sign),

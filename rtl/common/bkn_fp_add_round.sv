@@ -4,9 +4,11 @@ module bkn_fp_add_round #(
     parameter  int EXP_WIDTH  = 5,
     parameter  int FRAC_WIDTH = 10,
     localparam int WIDTH      = 1 + EXP_WIDTH + FRAC_WIDTH,
-    localparam int SUM_WIDTH  = FRAC_WIDTH + 5
+    localparam int SUM_WIDTH  = FRAC_WIDTH + 5,
+    localparam int COUNT_WIDTH = $clog2(SUM_WIDTH)
 ) (
     input  logic [SUM_WIDTH-1:0] i_sum,
+    input  logic [COUNT_WIDTH-1:0] i_leading,
     input  logic [EXP_WIDTH-1:0] i_exp,
     input  logic                 i_sign,
     input  logic                 i_zero_sign,
@@ -16,10 +18,8 @@ module bkn_fp_add_round #(
 );
 
   localparam int NORM_WIDTH = SUM_WIDTH - 1;
-  localparam int COUNT_WIDTH = $clog2(NORM_WIDTH + 1);
   localparam logic [EXP_WIDTH-1:0] EXP_MAX = '1;
 
-  logic [COUNT_WIDTH-1:0] leading;
   logic [  EXP_WIDTH-1:0] exp_limit;
   logic [COUNT_WIDTH-1:0] shift;
   logic [ NORM_WIDTH-1:0] normal;
@@ -28,16 +28,9 @@ module bkn_fp_add_round #(
   logic                   round_up;
   logic [      WIDTH-2:0] magnitude;
 
-  bkn_lzc #(
-      .WIDTH(NORM_WIDTH)
-  ) u_lzc (
-      .i_value(i_sum[NORM_WIDTH-1:0]),
-      .o_count(leading)
-  );
-
-  // Normalize, stopping at the smallest normal exponent
+  // Normalize by the leading zeros below the carry bit, stopping at the smallest normal exponent
   assign exp_limit = i_exp - 1'b1;
-  assign shift = (32'(leading) > 32'(exp_limit)) ? COUNT_WIDTH'(exp_limit) : leading;
+  assign shift = (32'(i_leading) > 32'(exp_limit)) ? COUNT_WIDTH'(exp_limit) : i_leading;
 
   always_comb begin
     if (i_sum[SUM_WIDTH-1]) begin

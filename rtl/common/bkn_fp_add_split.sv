@@ -1,10 +1,12 @@
 // Floating-point add over a clock edge
 
 module bkn_fp_add_split #(
-    parameter  int EXP_WIDTH  = 8,
-    parameter  int FRAC_WIDTH = 23,
-    localparam int WIDTH      = 1 + EXP_WIDTH + FRAC_WIDTH,
-    localparam int SUM_WIDTH  = FRAC_WIDTH + 5
+    parameter  int EXP_WIDTH   = 8,
+    parameter  int FRAC_WIDTH  = 23,
+    parameter  bit COUNT_AHEAD = 1'b0,
+    localparam int WIDTH       = 1 + EXP_WIDTH + FRAC_WIDTH,
+    localparam int SUM_WIDTH   = FRAC_WIDTH + 5,
+    localparam int COUNT_WIDTH = $clog2(SUM_WIDTH)
 ) (
     input  logic             i_clk,
     input  logic             i_enable,
@@ -55,12 +57,44 @@ module bkn_fp_add_split #(
     end
   end
 
+  // Count the leading zeros of the sum in either clock. Counted ahead, they leave the second clock
+  // with only the shift and the rounding.
+  logic [COUNT_WIDTH-1:0] leading;
+
+  if (COUNT_AHEAD) begin : g_ahead
+    logic [COUNT_WIDTH-1:0] count;
+    logic [COUNT_WIDTH-1:0] count_r;
+
+    bkn_lzc #(
+        .WIDTH(SUM_WIDTH - 1)
+    ) u_lzc (
+        .i_value(sum[SUM_WIDTH-2:0]),
+        .o_count(count)
+    );
+
+    always_ff @(posedge i_clk) begin
+      if (i_enable) begin
+        count_r <= count;
+      end
+    end
+
+    assign leading = count_r;
+  end else begin : g_behind
+    bkn_lzc #(
+        .WIDTH(SUM_WIDTH - 1)
+    ) u_lzc (
+        .i_value(sum_r[SUM_WIDTH-2:0]),
+        .o_count(leading)
+    );
+  end
+
   // Normalize and round in the next clock
   bkn_fp_add_round #(
       .EXP_WIDTH (EXP_WIDTH),
       .FRAC_WIDTH(FRAC_WIDTH)
   ) u_round (
       .i_sum           (sum_r),
+      .i_leading       (leading),
       .i_exp           (exponent_r),
       .i_sign          (sign_r),
       .i_zero_sign     (zero_sign_r),
