@@ -146,12 +146,13 @@ module bkn_quad_dispatch
   logic            [LANES-1:0][                  2:0] credit_need;
   logic            [LANES-1:0]                        credit_grant;
   logic                                               unsent_valid;
-  logic                                               prim_valid_r;
-  prim_token_t                                        prim_r;
+  logic                                               prim_room;
+  prim_token_t                                        prim_taken;
+  prim_token_t                                        prim_out;
 
-  // Hold a quad while its planes sit in the output register, even in the clock of their handshake.
-  // This costs a clock at most and keeps i_prim_ready out of the dispatch decision, for timing.
-  assign unsent_valid = prim_valid_r;
+  // Hold a quad while its planes wait in the side channel buffer, even in the clock of their
+  // handshake. This costs a clock at most and keeps i_prim_ready out of the dispatch decision.
+  assign unsent_valid = o_prim_valid;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     assign state_flags[lane] = flags_r[state_index[lane]];
@@ -176,7 +177,7 @@ module bkn_quad_dispatch
         .i_state_flags    (state_flags[lane]),
         .i_rnd_pass       (i_rnd_pass),
         .i_unsent_valid   (unsent_valid),
-        .i_unsent_sequence(prim_r.prim_sequence),
+        .i_unsent_sequence(prim_out.prim_sequence),
         .o_quad_valid     (o_quad_valid[lane]),
         .i_quad_ready     (i_quad_ready[lane]),
         .o_quad           (o_quad[lane]),
@@ -267,8 +268,8 @@ module bkn_quad_dispatch
   assign slot_free = (refs_r[tokens_r[PRIM_SLOT_BITS-1:0]] == '0) && (lane_closed == '1);
 
   // Take and drop tokens while an abort cancels
-  assign o_prim_token_ready = rst_n && !init_valid_r &&
-      (abort_r.cancel || (slot_free && (!prim_valid_r || i_prim_ready)));
+  assign o_prim_token_ready = rst_n && !init_valid_r
+      && (abort_r.cancel || (slot_free && prim_room));
   assign take = i_prim_token_valid && o_prim_token_ready && !abort_r.cancel;
 
   always_ff @(posedge i_clk) begin
@@ -281,26 +282,27 @@ module bkn_quad_dispatch
     end
   end
 
-  // Side channel register
-  always_ff @(posedge i_clk) begin
-    if (!rst_n) begin
-      prim_valid_r <= 1'b0;
-    end else if (take) begin
-      prim_valid_r <= 1'b1;
-    end else if (i_prim_ready) begin
-      prim_valid_r <= 1'b0;
-    end
+  // Side channel behind a skid buffer, so that i_prim_ready reaches only its output register. The
+  // buffer holds up to two tokens, the older one at the output.
+  always_comb begin
+    prim_taken = i_prim_token;
+    prim_taken.planes.slot = prim_slot_t'(tokens_r[PRIM_SLOT_BITS-1:0]);
   end
 
-  always_ff @(posedge i_clk) begin
-    if (take) begin
-      prim_r <= i_prim_token;
-      prim_r.planes.slot <= prim_slot_t'(tokens_r[PRIM_SLOT_BITS-1:0]);
-    end
-  end
+  bkn_skid #(
+      .WIDTH($bits(prim_token_t))
+  ) u_prim (
+      .i_clk  (i_clk),
+      .i_rst_n(rst_n),
+      .i_valid(take),
+      .o_ready(prim_room),
+      .i_data (prim_taken),
+      .o_valid(o_prim_valid),
+      .i_ready(i_prim_ready),
+      .o_data (prim_out)
+  );
 
-  assign o_prim_valid = prim_valid_r;
-  assign o_prim = prim_r.planes;
+  assign o_prim = prim_out.planes;
 
   // Parking credits, granted from the lane of the rotating priority onward
   logic [CREDIT_WIDTH-1:0] credits_r;

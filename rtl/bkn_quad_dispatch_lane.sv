@@ -282,7 +282,8 @@ module bkn_quad_dispatch_lane
   logic c_ready;
 
   assign b_triangle = (b_r.quad.kind == PAIR_TRIANGLE);
-  assign planes_out = !(i_unsent_valid && (i_unsent_sequence == b_r.quad.prim_sequence));
+  // The unsent tokens are the oldest one, named by the sequence, and at most one after it
+  assign planes_out = !(i_unsent_valid && (8'(b_r.quad.prim_sequence - i_unsent_sequence) <= 8'd1));
   assign b_ready = b_valid_r && c_ready && !i_cancel;
   assign o_credit_request = b_ready && b_triangle && dependent && (tag_free_r != '0) && planes_out;
   assign o_credit_need = 3'(b_r.targets_m1) + 3'd1;
