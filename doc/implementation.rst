@@ -242,36 +242,36 @@ Unit                   Cells    Macros  Area     Slack    Failing  Worst path   
                                                                                                                                    flops
 =====================  =======  ======  =======  =======  =======  ==============================================================  =======  ====
 ``bkn_cmdq_abort``     89       0       11       +1387.3  0        ``i_fetch_quiet`` to ``settle_r[4]``                            +2813.6  28
-``bkn_cmdq``           29,996   0       3,799    +872.2   0        ``i_ring_base[8]`` to ``desc_addr_r[38]``                       +1914.0  129
+``bkn_cmdq``           29,650   0       3,773    +875.6   0        ``i_ring_base[8]`` to ``desc_addr_r[39]``                       +1943.0  179
 ``bkn_bin_setup``      46,039   0       6,335    +857.1   0        ``i_bin_pass[1202]`` to ``clip_x1_r[12]``                       +2063.2  110
 ``bkn_tile_sched``     20,334   8       4,844    -785.8   9        ``i_rnd_valid[0]`` to ``o_slot_done[1]``                        +1639.7  218
 ``bkn_tile_load``      27,603   0       3,127    -438.5   3,085    ``i_load_rd_data[152]`` to ``o_load_color_wr_data[950]``        +1582.1  1695
 ``bkn_mem_port``       73,097   60      16,120   +113.5   0        ``i_strip_binning`` to ``u_write.store_beats_r[7]``             +1308.4  438
-``bkn_quad_dispatch``  92,433   56      27,098   -141.1   5        ``i_prim_ready`` to ``o_prim_token_ready``                      +198.6   481
-``bkn_depth_sum``      16,098   0       1,781    -826.5   65       ``i_dy[14]`` to ``sticky_any_r``                                +1067.3  370
+``bkn_quad_dispatch``  94,402   56      27,395   -124.8   4        ``i_quad_ready[0]`` to ``o_issue_valid[0]``                     +129.1   2094
+``bkn_depth_sum``      16,098   0       1,781    -826.5   65       ``i_dy[14]`` to ``sticky_any_r``                                +1067.3  284
 ``bkn_tri_setup``      161,147  13      21,935   +581.6   0        ``u_scale_delay.o_data[90]`` to ``u_plane_c.sticky_any_r``      +581.6   685
-``bkn_zs_late``        179,182  5       22,605   +302.0   0        ``g_unit[2].u_sum`` result to ``o_hiz_update[529]``             +430.2   872
-``bkn_zs_lane``        100,520  2       13,435   -785.4   33       ``i_zs_stencil_rd_data[197]`` to ``o_hiz_update[529]``          +1582.6  1896
+``bkn_zs_late``        181,527  5       22,974   +430.2   0        ``u_planes.g_macros.u_regfile.read_slot_r`` to                  +430.2   1619
+                                                                   ``g_unit[0].u_sum/sticky_any_r``
+``bkn_zs_lane``        112,048  2       15,172   -52.1    2        ``i_hold`` to ``o_zs_depth_rd_en``                              +1602.9  3684
 ``bkn_zs``             10,891   8       145,027  -813.7   2,120    ``i_zs_stencil_rd_data[453]`` to ``o_hiz_update[1073]``         +1596.3  51
-``bkn_blend_pixel``    33,061   0       3,595    -611.7   128      ``i_color_equation[2]`` to ``encode_value_r[13]``               +963.7   668
-``bkn_blend_f32``      20,021   0       2,247    -182.7   36       ``u_sum.sum_r[16]`` to ``o_result[10]``                         +349.0   454
-``bkn_blend``          445,953  4       50,375   -254.1   271      ``g_pixel[3].u_wide`` ``u_sum.sum_r[16]`` to                    +260.0   1809
-                                                                   ``o_color_wr_data[102]``
-``bkn_raster_lane``    154,633  0       17,978   -846.1   2        ``i_entry[116]`` to ``o_entry_pop``                             +627.9   200
+``bkn_blend_pixel``    33,804   0       3,654    -536.5   127      ``i_color_equation[2]`` to ``encode_value_r[46]``               +921.2   493
+``bkn_blend_f32``      19,837   0       2,244    -212.4   42       ``i_equation[2]`` to ``u_sum.g_ahead.count_r[1]``               +134.6   488
+``bkn_blend``          449,779  4       50,743   -350.9   137      ``i_color_rd_data[145]`` to                                     +134.6   2392
+                                                                   ``g_pixel[2].u_wide/g_inverse[2].u_inverse.sum_r[24]``
+``bkn_raster_lane``    154,596  0       17,980   -767.5   2        ``i_entry[117]`` to ``o_entry_pop``                             +627.9   831
 ``bkn_raster``         888,881  0       104,764  +237.5   0        ``u_cover.answered_r[257]`` to ``o_hiz_deal[133]``              +627.9   3024
 ``bkn_list_writer``    316,307  256     112,609  -316.0   4,668    ``u_cache.o_tail_read_tile[5]`` to                              -316.0   2746
                                                                    ``u_tail.g_bank[1].stage_addr_r[5]``
-``bkn_hiz_lane``       77,412   4       11,449   +892.9   0        ``i_start[1999]`` to ``write_quads_r[137]``                     +2004.0  186
+``bkn_hiz_lane``       77,412   4       11,449   +892.9   0        ``i_start[1999]`` to ``write_quads_r[137]``                     +2004.0  617
 ``bkn_hiz``            530,364  18      70,546   +491.8   0        ``i_rnd_pass[750]`` to ``clear_r[0]``                           +639.5   947
+``bkn_regs``           6,202    0       809      +1072.8  0        ``i_paddr[2]`` to ``o_prdata[6]``                               +2601.9  38
 =====================  =======  ======  =======  =======  =======  ==============================================================  =======  ====
 
 ``bkn_depth_sum`` fails alone only from its input ports. Inside ``bkn_raster``
 and ``bkn_zs_late`` its inputs come from flops of the unit, and the linked
 timing of those units covers its instances in context. ``bkn_blend_pixel``
 fails alone for the same reason, from equation inputs that come from blend's
-stage registers. ``bkn_blend_f32`` fails alone from its sum register through
-the rounding into its result, and blend drives that result to the tile
-buffer's write data without a register, so the path fails in blend as well.
+stage registers, and ``bkn_blend_f32`` from its operand and equation inputs.
 
 ``bkn_raster`` passes with its four lanes and their interpolators linked in,
 now that ``i_hiz_reject`` goes straight into a register. Its worst path runs
@@ -301,54 +301,57 @@ registers of the unit into an interpolator.
 The four ``bkn_depth_sum`` instances are the same netlist as in
 ``bkn_raster``, so that module has one row.
 
-The wrappers of ``bkn_zs_lane``, ``bkn_zs_late`` and ``bkn_tri_setup`` were
-stopped from outside while Yosys was still running. Yosys finished and wrote
-the netlist, and the timing was then run by ``syn/synth.sh``, so Time gives
-the timing step alone for these units. The same holds for
-``bkn_quad_dispatch``, whose Yosys run (21 minutes) reached the wall-clock
-limit of 25 minutes after it had written the netlist. The rows of
-``bkn_cmdq_abort``, ``bkn_cmdq``, ``bkn_quad_dispatch``, ``bkn_mem_port`` and
-the three blend modules come from the runs after the changes listed below,
-and that of ``bkn_bin_setup`` from the run after its abort register moved
-into ``bkn_abort_stage``.
+The rows of ``bkn_regs``, ``bkn_cmdq``, the depth and stencil unit, blend,
+dispatch, the rasterizer's lane, the interpolator and the lane of hierarchical
+Z come from the runs on this revision. To finish in the time available,
+several of these units were synthesized at the same time rather than one
+after another, beside other units and a layout run, so their times are longer
+than a run alone would take. The rows of ``bkn_tri_setup``, ``bkn_raster`` and
+``bkn_hiz`` are those of the earlier RTL where their runs on this revision
+had not finished, as the list at the end of this section says.
 
-Three units of this area still fail:
+The rows of the depth and stencil unit, of blend and of dispatch come from the
+runs after the changes below. The early lane now registers the tile buffer's
+read data before its test and reports to hierarchical Z from a register, the
+late lane's report is registered with it, blend counts the leading zeros of
+the R32F sum ahead of the sum register, and the side channel of dispatch
+leaves through a ``bkn_skid`` buffer. The microarchitecture document
+describes each pipeline.
 
-* ``bkn_zs_lane`` (-1181.5 before, -785.4 now, 33 endpoints, second run).
-  Its compute stage tests the word that the tile buffer returns and drives
-  ``o_hiz_update`` and ``o_hiz_release_block`` from the result in the same
-  clock. The change it needs registers the update and the release of both the
-  early and the late lane together, so that they keep their order and never
-  meet in one clock, and lets hierarchical Z count its four clocks from the
-  registered report.
-* ``bkn_blend`` (-1015.6 before, -254.1 now, 271 endpoints, second run).
-  The paths from the retire beat and the survivors are gone. What fails now
-  is the R32F path from the sum register of ``bkn_blend_f32`` through its
-  rounding and the write data selection to ``o_color_wr_data``. A register
-  on the write data would cost a clock that a 4x quad does not have (it
-  reaches the tile buffer in 10 of the specification's 10 cycles in
-  ``make test-top_retire_latency``), so the
-  change it needs moves the rounding ahead of that register inside
-  ``bkn_blend_f32``, whose stages have 349 ps to spare between flops.
-* ``bkn_quad_dispatch`` (-1736.1 before, -141.1 now, 5 endpoints, second
-  run). What fails are two paths of three or four cells from an input port
-  straight to an output port. ``i_prim_ready`` reaches ``o_prim_token_ready``,
-  because a token is taken in the clock in which the planes register empties.
-  ``i_quad_ready`` reaches ``o_issue_valid``, because the order unit learns a
-  quad at its handshake with the shader array. The first needs the planes
-  output to hold two tokens, with a quad waiting while its planes are in
-  either, and the second needs the order unit to take the issue notice one
-  clock after the handshake, which is also the clock of the quad's earliest
-  return.
-
-``bkn_zs`` was timed as described under Kept modules, against the models of
-``bkn_zs_lane`` and ``bkn_zs_late`` (``syn/synth.sh bkn_zs``). Its cells
-include the eight model instances, and its area includes theirs. Its 20 worst
-endpoints are the lane path above, from the tile buffer's read data through an
-early lane to the hierarchical-Z update, and the other failing endpoints were
-not listed one by one. Between flops it passes, from the layout registers of
-the unit into the lanes. Whether other paths fail behind those of the early
-lane was not measured.
+* ``bkn_zs_lane`` (-785.4 before, -52.1 now, 2 endpoints, first run after
+  the change). The paths from the read data to ``o_hiz_update`` are gone, and
+  between flops the lane keeps +1602.9. What fails alone is ``i_hold`` to
+  ``o_zs_depth_rd_en`` and ``o_zs_stencil_rd_en``, two cells from an input
+  port to an output port. Inside ``bkn_zs`` the hold comes from flops of the
+  late lane, so the path is covered by the row of ``bkn_zs``. Its run was
+  stopped by the wall-clock limit (3,684 s) in its timing step after a Yosys
+  run of about 2,540 s. The run of ``bkn_zs`` then timed the same netlist
+  again, and the row comes from the report of that second timing step.
+* ``bkn_zs`` (-813.7 before) was not timed again. Its run waits for the
+  timing model of ``bkn_zs_lane``, whose write had not finished when this
+  table was written, so its row is that of the earlier RTL.
+* ``bkn_blend`` (-254.1 before, -350.9 now, 137 endpoints, first run after
+  the change). The R32F write data is no longer among the failing endpoints.
+  Alone, ``bkn_blend_f32`` now drives ``o_result`` with +254.5 ps against the
+  output delay (it was -182.7), and its sum stage, which now also counts the
+  leading zeros, keeps +134.6 ps between flops. What fails now are the paths
+  from ``i_color_rd_data`` through the merge with the last write to the
+  alignment of 1 - x of the R32F destination in the first stage of
+  ``bkn_blend_f32``. They were among the 271 failing endpoints of the run
+  before, at no worse than -254.1. The read word reaches that alignment in
+  the clock in which it leaves the RAM, and no change was made there, so the
+  unit is listed as a miss. ``bkn_blend_f32`` fails alone only from its input
+  ports, now that its result leaves within the output delay.
+* ``bkn_quad_dispatch`` (-141.1 before, -124.8 now, 4 endpoints, first run
+  after the change). The path from ``i_prim_ready`` to
+  ``o_prim_token_ready`` is gone. What fails is ``i_quad_ready`` to
+  ``o_issue_valid`` on each lane, because the order unit learns a quad at its
+  handshake with the shader array. The cut needs the order unit to take the
+  issue notice one clock after the handshake, which is also the clock of the
+  quad's earliest return, so the order lane would have to forward the notice
+  to a return of the same tag in that clock, in its tag table, its in-flight
+  flags and the early credit check. This change was not made, so the unit is
+  listed as a miss.
 
 Every failing path of the previous revision in the units below ran from an
 input port straight to an output port, or started at a port with half the
@@ -417,20 +420,23 @@ results are those of the earlier tables:
 * ``bkn_list_reader`` reached the limit of 2,400 s in ABC, and
   ``bkn_resolve_store`` was stopped after it started, to leave the machine's
   cores to the units above.
-* ``bkn_tile_buffer`` and ``bkn_quad_order`` were not started, because the
-  units before them took the time.
+* ``bkn_tile_buffer`` was not started, because the units before it took the
+  time.
+* ``bkn_quad_order`` was started with ``syn/synth.sh bkn_quad_order``. After
+  51 minutes ABC stopped on the address space limit of 6 GB (its peak was
+  6.2 GB), so no netlist was written and the unit has no row.
 * ``bkn_tile_sched`` and ``bkn_tile_load`` changed after their rows above
-  were measured, as the table above says. ``bkn_tile_sched``, ``bkn_zs``,
-  ``bkn_zs_lane``, ``bkn_zs_late`` and ``bkn_tile_buffer`` changed again when
-  colour and depth-stencil slots were separated, and ``bkn_hiz`` and
-  ``bkn_raster`` in a few lines for the same change. Their rows are those of
-  the earlier RTL.
-* ``bkn_regs`` and ``bkn_tile_overlap`` have not changed since their run at
-  half the period.
+  were measured, as the table above says. ``bkn_tile_sched`` and
+  ``bkn_tile_buffer`` changed again when colour and depth-stencil slots were
+  separated. Their rows are those of the earlier RTL.
+* ``bkn_tri_setup``, ``bkn_raster`` and ``bkn_hiz`` were started on this
+  revision, and their runs had not finished when this table was written.
+  Their rows are those of the earlier RTL, apart from the rows of
+  ``bkn_raster_lane`` and ``bkn_hiz_lane``, which finished.
+* ``bkn_tile_overlap`` has not changed since its run at half the period.
 
-The previous revision's results at half the period follow. Its rows of
-``bkn_regs`` and ``bkn_tile_overlap`` stand, because neither unit has changed
-since.
+The previous revision's results at half the period follow. Its row of
+``bkn_tile_overlap`` stands, because that unit has not changed since.
 
 =====================  =======  ======  =======  =======  =======  ======================================================  =======  ====
 Unit                   Cells    Macros  Area     Slack    Failing  Worst path                                              Between  Time
