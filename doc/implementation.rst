@@ -249,11 +249,13 @@ Unit                   Cells    Macros  Area     Slack    Failing  Worst path   
 ``bkn_mem_port``       73,097   60      16,120   +113.5   0        ``i_strip_binning`` to ``u_write.store_beats_r[7]``             +1308.4  438
 ``bkn_quad_dispatch``  94,402   56      27,395   -124.8   4        ``i_quad_ready[0]`` to ``o_issue_valid[0]``                     +129.1   2094
 ``bkn_depth_sum``      16,098   0       1,781    -826.5   65       ``i_dy[14]`` to ``sticky_any_r``                                +1067.3  284
-``bkn_tri_setup``      161,147  13      21,935   +581.6   0        ``u_scale_delay.o_data[90]`` to ``u_plane_c.sticky_any_r``      +581.6   685
+``bkn_tri_setup``      161,181  13      21,981   +523.6   0        ``u_plane_math.u_scale_delay.o_data[90]`` to                    +523.6   2677
+                                                                   ``u_plane_math.u_plane_c.sticky_r[0]``
 ``bkn_zs_late``        181,527  5       22,974   +430.2   0        ``u_planes.g_macros.u_regfile.read_slot_r`` to                  +430.2   1619
                                                                    ``g_unit[0].u_sum/sticky_any_r``
 ``bkn_zs_lane``        112,048  2       15,172   -52.1    2        ``i_hold`` to ``o_zs_depth_rd_en``                              +1602.9  3684
-``bkn_zs``             10,891   8       145,027  -813.7   2,120    ``i_zs_stencil_rd_data[453]`` to ``o_hiz_update[1073]``         +1596.3  51
+``bkn_zs``             11,927   8       153,584  +727.3   0        ``i_retire_beat[452]`` to                                       +1648.9  72
+                                                                   ``g_lane[0].u_late/i_retire_beat[452]``
 ``bkn_blend_pixel``    33,804   0       3,654    -536.5   127      ``i_color_equation[2]`` to ``encode_value_r[46]``               +921.2   493
 ``bkn_blend_f32``      19,837   0       2,244    -212.4   42       ``i_equation[2]`` to ``u_sum.g_ahead.count_r[1]``               +134.6   488
 ``bkn_blend``          449,779  4       50,743   -350.9   137      ``i_color_rd_data[145]`` to                                     +134.6   2392
@@ -301,14 +303,14 @@ registers of the unit into an interpolator.
 The four ``bkn_depth_sum`` instances are the same netlist as in
 ``bkn_raster``, so that module has one row.
 
-The rows of ``bkn_regs``, ``bkn_cmdq``, the depth and stencil unit, blend,
-dispatch, the rasterizer's lane, the interpolator and the lane of hierarchical
-Z come from the runs on this revision. To finish in the time available,
+The rows of ``bkn_regs``, ``bkn_cmdq``, ``bkn_tri_setup``, the depth and
+stencil unit, blend, dispatch, the rasterizer's lane, the interpolator and the
+lane of hierarchical Z come from the runs on this revision. To finish in the time available,
 several of these units were synthesized at the same time rather than one
 after another, beside other units and a layout run, so their times are longer
-than a run alone would take. The rows of ``bkn_tri_setup``, ``bkn_raster`` and
-``bkn_hiz`` are those of the earlier RTL where their runs on this revision
-had not finished, as the list at the end of this section says.
+than a run alone would take. The rows of ``bkn_raster`` and ``bkn_hiz`` are
+those of the earlier RTL, because their runs on this revision had not
+finished, as the list at the end of this section says.
 
 The rows of the depth and stencil unit, of blend and of dispatch come from the
 runs after the changes below. The early lane now registers the tile buffer's
@@ -327,9 +329,10 @@ describes each pipeline.
   stopped by the wall-clock limit (3,684 s) in its timing step after a Yosys
   run of about 2,540 s. The run of ``bkn_zs`` then timed the same netlist
   again, and the row comes from the report of that second timing step.
-* ``bkn_zs`` (-813.7 before) was not timed again. Its run waits for the
-  timing model of ``bkn_zs_lane``, whose write had not finished when this
-  table was written, so its row is that of the earlier RTL.
+* ``bkn_zs`` (-813.7 before, +727.3 now, no failing endpoint), timed against
+  the models of both lanes. Its worst path runs from the retire beat input to
+  the late lanes, and the hold reaches the early lanes' read enables from the
+  late lanes' flops within the period.
 * ``bkn_blend`` (-254.1 before, -350.9 now, 137 endpoints, first run after
   the change). The R32F write data is no longer among the failing endpoints.
   Alone, ``bkn_blend_f32`` now drives ``o_result`` with +254.5 ps against the
@@ -429,10 +432,10 @@ results are those of the earlier tables:
   were measured, as the table above says. ``bkn_tile_sched`` and
   ``bkn_tile_buffer`` changed again when colour and depth-stencil slots were
   separated. Their rows are those of the earlier RTL.
-* ``bkn_tri_setup``, ``bkn_raster`` and ``bkn_hiz`` were started on this
-  revision, and their runs had not finished when this table was written.
-  Their rows are those of the earlier RTL, apart from the rows of
-  ``bkn_raster_lane`` and ``bkn_hiz_lane``, which finished.
+* ``bkn_raster`` and ``bkn_hiz`` were started on this revision, and their
+  runs had not finished when this table was written. Their rows are those of
+  the earlier RTL, apart from the rows of ``bkn_raster_lane`` and
+  ``bkn_hiz_lane``, which finished.
 * ``bkn_tile_overlap`` has not changed since its run at half the period.
 
 The previous revision's results at half the period follow. Its row of
