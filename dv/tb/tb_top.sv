@@ -4385,6 +4385,7 @@ module tb_top;
   `include "tb_top_strip_trace.svh"
   `include "tb_top_open.svh"
   `include "tb_top_slots.svh"
+  `include "tb_top_closure.svh"
 
   initial begin
     int unsigned step = 0;
@@ -4442,6 +4443,8 @@ module tb_top;
       test_slots_pass_change();
     end else if (test_name == "slots_rate_2x") begin
       test_slots_rate();
+    end else if (closure_test(test_name)) begin
+      closure_steps(test_name);
     end else begin
       bit rendered = 1;
       int unsigned last_step = '1;
