@@ -414,6 +414,39 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
    * - top_slots_rate_2x
      - Raster rate under the conditions of the mesh tests at 2x on 16x16 tiles (RGBA8 blocked and stored, D24S8 discarded, so 16 depth-stencil slots), meshes of 64- and 256-pixel triangles, against 13.6 pixels per clock. Each image is checked
      - fails, listed (7.58 and 6.76 pixels per clock, 4.2 and 3.5 open tiles), both images match
+   * - top_readahead_incremental
+     - Incremental render with target and depth loaded and a triangle over the whole area first, so that every tile is stored to scratch in the first segment and every tile of a later segment loads colour and depth from scratch. 90 triangles of 1,500 to 9,000 pixels on 256 x 128 with 16x16 tiles at 1x, D24S8 and a 16,384-byte pool, then 300 triangles of 300 to 3,000 pixels on 192 x 128 with 32x32 tiles at 2x, D32F_S8X24 and an 8,192-byte pool. At least one segment must end and scratch must be read, and each image matches the unbroken pass bit for bit
+     - passes (3 segments ended in each step, 10,400 and 9,216 scratch load bursts, 274 s)
+   * - top_readahead_load_wait
+     - Two passes of 288 tiles on 384 x 192 submitted back to back on one RGBA8 target and one D24S8 buffer. The second loads and blends onto both, on 16x16 and then on 32x32 tiles. Every load burst must come after the response to the first pass's store of the same bytes, and both images are checked
+     - passes (no load ahead of its store's response, the closest 41,511 and 30,782 cycles after it, so the second pass loads only once the first has stored)
+   * - top_readahead_abort
+     - A pass of 700 random triangles on 384 x 256 (384 tiles of 16x16 at 1x, then 96 tiles of 32x32 at 4x) with every shader return held, so that dispatch stops with tiles queued behind the open ones. CTRL.ABORT is written once dispatch has been quiet for 1,000 clocks, and the returns are then released. ABORT_DONE alone, nothing outstanding at ABORT_DONE, ABORT_COUNT up by one and STATUS idle, then a following pass bit for bit. The headers read and the tiles with quads dispatched at the abort are printed
+     - passes (at the abort 60 of 384 tiles' headers had been read and 32 tiles had dispatched quads at 16x16, 28 of 96 and 2 at 32x32 4x, with 1,018 and 371 quads held; ABORT_DONE 331 and 243 clocks after ABORT)
+   * - top_readahead_pass_change
+     - A pass of 900 triangles on 384 x 256 tiles of 16x16, followed at once by a pass of two targets on 32x32 tiles at 2x and then 4x. The second pass's first binning write must come before the first pass's last list read, and both images are checked. The clocks by which the second pass's binning and list reads lead the first pass's last list read are printed
+     - passes (the second pass binned about 46,700 cycles and read its first list about 720 cycles before the first pass's last list read)
+   * - top_strip_empty_tail
+     - Three 60-tile strips of 16x16 tiles, target and depth loaded and stored, memory 100 clocks. Strip 0 has triangles in tiles 0 to 27 only, so the second granule of its header area holds empty tiles alone, and the end-of-strip beats of strips 1 and 2 are sent 3,000 clocks after their last triangles. Every strip's lists within 320 clocks of its end-of-strip handshake, and the lists bit for bit
+     - passes (worst 225 cycles, for strip 0, whose last write was the header granule of its empty tiles)
+   * - top_strip_held_end
+     - Four 60-tile strips, each of 120 small triangles followed by 12 triangles of 24 to 30 tiles right before its end-of-strip beat, so that about 330 hits are in flight behind the end. Strip latency against 320 clocks, with the clocks of TREADY low printed
+     - fails, listed (worst 1,422 cycles, TREADY low for 8,616 clocks of the pass)
+   * - top_strip_largest
+     - Three 60-tile strips at each tile size (16x16, 32x16 and 32x32) with two RGBA16F targets and D32F_S8X24, all loaded and stored linear. Each end-of-strip beat after the first is held until a manager has 12 store bursts outstanding. Strip latency against 320 clocks, the store cap, and the store places held at every end
+     - passes (worst 224, 234 and 228 cycles at 16x16, 32x16 and 32x32, every held end at 12 store places, no store granted with 12 places held while the pass was in the list writer)
+   * - top_strip_retire_clock
+     - Two 60-tile strips with three triangles in every tile and shader latency 1. The end-of-strip beat of strip 1 is moved from round to round toward the last retire of tile 59 of strip 0, the last tile that strip 0 renders. At least one round must put both within 2 clocks, and every round checks the strip latency of both strips
+     - passes (closest 2 clocks over six rounds, worst strip latency 226 cycles). No round put both on one clock, because moving the end also moved the retire by a few clocks
+   * - top_resolve_rate_cleared
+     - The conditions of top_resolve_rate with tiles only cleared, for every format at 2x and 4x on 16x16 tiles, against 8 pixels per clock
+     - fails, listed (7.47 px/clock for the 32-bit formats, 7.03 for RGBA16F at 2x and 6.90 at 4x)
+   * - top_resolve_rate_32x32
+     - The conditions of top_resolve_rate on 32x32 tiles, every format at 2x and 4x, drawn and then only cleared, against 8 pixels per clock
+     - fails, listed (RGBA16F 5.47 and 5.51 px/clock drawn, 5.34 and 5.41 cleared; 14.40 to 15.21 for the 32-bit formats)
+   * - top_strip_rate_mesh_stores
+     - The scene of top_strip_rate_mesh rendered in full, once with the target discarded and no depth and once with RGBA8 and D24S8 stored, so that stores run while later strips bin. Binning rate against one triangle per clock, and the store bursts granted while the stream was binned
+     - fails, listed (0.879 triangles per clock without stores, 0.632 with stores running)
 
 Measured figures
 ^^^^^^^^^^^^^^^^
