@@ -29,7 +29,7 @@ $(foreach test,$(ALL_TESTS),$(eval test-$(test): | build-$(builder_$(call build_
 TEST_ORDER := $(filter $(ALL_TESTS),$(SLOW_TESTS)) $(filter-out $(SLOW_TESTS),$(ALL_TESTS))
 TB_TOP_TESTS := $(foreach test,$(TEST_ORDER),$(if $(filter tb_top,$($(test)_TOP)),$(test)))
 
-.PHONY: all lint elab test model model-neg formal mutants synth pnr clean list-tests
+.PHONY: all lint elab test model model-neg formal mutants synth pnr pnr-report clean list-tests
 
 all: lint test elab
 
@@ -75,13 +75,21 @@ model-neg:
 elab:
 	@scripts/elab.sh
 
-# Lay out one unit with the OpenROAD flow (ASAP7), for example
-# make pnr PNR_TOP=bkn_depth_sum PNR_LIST=rtl/common.f
-PNR_TOP  ?= bkn_depth_sum
-PNR_LIST ?= rtl/common.f
+# Lay out units one at a time with the OpenROAD flow (ASAP7), for example
+# make pnr PNR_UNITS="bkn_regs bkn_cmdq"
+PNR_UNITS ?= bkn_regs bkn_depth_sum bkn_cmdq_abort bkn_cmdq bkn_tile_overlap bkn_bin_setup \
+  bkn_tri_setup bkn_hiz bkn_zs_late bkn_zs_lane bkn_raster bkn_tile_sched bkn_tile_load \
+  bkn_mem_port bkn_quad_dispatch bkn_quad_order bkn_blend bkn_list_reader bkn_list_writer \
+  bkn_resolve_store bkn_tile_buffer bkn_zs
 
 pnr:
-	@syn/pnr.sh $(PNR_TOP) $(PNR_LIST) finish
+	@status=0; \
+	for unit in $(PNR_UNITS); do syn/pnr.sh $$unit rtl/bkn_top.f finish || status=1; done; \
+	syn/pnr_report.sh $(PNR_UNITS) && exit $$status
+
+# Summarize finished layouts
+pnr-report:
+	@syn/pnr_report.sh $(PNR_UNITS)
 
 # Synthesize the full-size top and time it before placement
 synth:

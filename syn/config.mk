@@ -1,4 +1,4 @@
-# OpenROAD flow configuration, one design per run (DESIGN_NAME and VERILOG_FILES from syn/pnr.sh)
+# OpenROAD flow configuration
 export PLATFORM = asap7
 export DESIGN_NICKNAME = $(DESIGN_NAME)
 export SDC_FILE = $(BKN_ROOT)/syn/constraint.sdc
@@ -20,6 +20,14 @@ export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.60
+
+# Spread units whose ports do not fit the die edge at the default utilization
+ifeq ($(DESIGN_NAME),bkn_cmdq)
+export CORE_UTILIZATION = 25
+endif
+ifeq ($(DESIGN_NAME),bkn_tile_load)
+export CORE_UTILIZATION = 10
+endif
 export SKIP_LAST_GASP = 1
 
 # Register file macros of the RAM wrappers

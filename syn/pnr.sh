@@ -15,5 +15,5 @@ cd "$work"
 export TMPDIR=/tmp
 make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
   BKN_ROOT="$root" DESIGN_NAME="$top" VERILOG_FILES="$files" \
-  NUM_CORES="${NUM_CORES:-2}" WORK_HOME="$work" "$target" 2>&1 | tee "$work/flow.log" | grep -E '^\[|Error|error:' || true
+  NUM_CORES="${NUM_CORES:-3}" WORK_HOME="$work" "$target" 2>&1 | tee "$work/flow.log" | grep -E '^\[|Error|error:' || true
 test "${PIPESTATUS[0]}" -eq 0
