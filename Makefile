@@ -29,7 +29,7 @@ $(foreach test,$(ALL_TESTS),$(eval test-$(test): | build-$(builder_$(call build_
 TEST_ORDER := $(filter $(ALL_TESTS),$(SLOW_TESTS)) $(filter-out $(SLOW_TESTS),$(ALL_TESTS))
 TB_TOP_TESTS := $(foreach test,$(TEST_ORDER),$(if $(filter tb_top,$($(test)_TOP)),$(test)))
 
-.PHONY: all lint elab test model model-neg formal mutants synth pnr pnr-report clean list-tests
+.PHONY: all lint elab test model model-neg formal mutants synth pnr pnr-report netlist-reset clean list-tests
 
 all: lint test elab
 
@@ -90,6 +90,13 @@ pnr:
 # Summarize finished layouts
 pnr-report:
 	@syn/pnr_report.sh $(PNR_UNITS)
+
+# Take a unit's netlist out of reset in Icarus from unknown state, for example
+# make netlist-reset NETLIST_UNIT=bkn_cmdq
+NETLIST_UNIT ?= bkn_top
+
+netlist-reset:
+	@syn/netlist_reset.sh $(NETLIST_UNIT)
 
 # Synthesize the full-size top and time it before placement
 synth:
