@@ -228,6 +228,19 @@ took ``bkn_quad_order`` past the memory limit.
 Results
 ^^^^^^^
 
+The table gives the units laid out to the end on this revision, each with
+``syn/pnr.sh <unit> rtl/bkn_top.f`` on three threads and summarized with
+``make pnr-report PNR_UNITS=<unit>``. Slack is in ps.
+
+==================  =====  ========  =====  ===========  ===  ========  =======  ========  =======
+Unit                Cells  Area um2  Util   Routed nets  DRC  Setup WC  Hold WC  Setup BC  Hold BC
+==================  =====  ========  =====  ===========  ===  ========  =======  ========  =======
+``bkn_cmdq_abort``  100    12.3      51.6%  109 of 109   0    +1344.8   +106.6   +1463.3   +52.9
+==================  =====  ========  =====  ===========  ===  ========  =======  ========  =======
+
+``bkn_cmdq_abort`` passes. Its layout took 3 minutes 22 seconds, and its
+worst setup path runs from ``state_r[2]`` to ``o_abort[1]``.
+
 The table below gives the units that were synthesized on this revision, each
 with ``syn/synth.sh <unit>`` (the per-unit form of ``make synth``) against
 port delays of half the period, as ``syn/constraint.sdc`` sets them. Slack is
@@ -551,10 +564,112 @@ the working time.
 Layout
 ------
 
-``make pnr PNR_TOP=<module> PNR_LIST=<file list>`` runs the whole flow on one
-module from the same ``syn/config.mk`` and ``syn/constraint.sdc``, at 45%
-core utilization. The layouts below were run to the end. Slack is in ps at
-the slow corner for setup and at the fast corner for hold.
+``make pnr`` lays out the units of ``bkn_top`` one at a time with the whole
+OpenROAD flow, each from ``rtl/bkn_top.f`` and the same ``syn/config.mk`` and
+``syn/constraint.sdc``, and then prints the summary described below. You name
+the units with ``PNR_UNITS``, for example ``make pnr PNR_UNITS="bkn_regs
+bkn_cmdq"``, and ``syn/pnr.sh <unit> rtl/bkn_top.f`` runs a single unit. A
+unit's flow folder is ``build/pnr/<unit>``. The flow runs on three threads
+(``NUM_CORES``, default 3).
+
+Every unit is placed at 45% core utilization except those whose ports do not
+fit along the die edge at that size. ``syn/config.mk`` sets these by unit:
+
+=================  ======  ===========
+Unit               Ports   Utilization
+=================  ======  ===========
+``bkn_cmdq``       4,451   25%
+``bkn_tile_load``  6,457   10%
+=================  ======  ===========
+
+A unit whose detailed routing does not fit the machine's memory at full size
+is to be laid out at a reduced size that keeps every lane and pipeline stage
+and shrinks only tables or slots. The reduced values are set per unit in
+``syn/config.mk`` through ``VERILOG_TOP_PARAMS``, which the slang front end
+applies to the top parameters. No unit has been laid out at a reduced size
+yet, so the file sets none.
+
+Port delays
+^^^^^^^^^^^
+
+The clock ``i_clk`` has a period of 3,125 ps. Every other port has its own
+minimum and maximum delay, and the SDC holds no timing exception.
+
+===========================  ==================  ==================
+Ports                        Maximum delay       Minimum delay
+===========================  ==================  ==================
+Inputs except ``i_rst_n``    1,562.5 ps (50%)    156.25 ps (5%)
+``i_rst_n``                  312.5 ps (10%)      156.25 ps (5%)
+Outputs                      1,562.5 ps (50%)    156.25 ps (5%)
+===========================  ==================  ==================
+
+The maximum delays split the period between the two units of a path, as
+described under Synthesis and timing. Hold repair works against the minimum
+delay. In the layout of ``bkn_cmdq`` it found 815 endpoints with hold
+violations after clock tree synthesis, the worst at -174.2 ps at
+``desc_addr_r``, and inserted 862 buffers, which added 1.6% to the area.
+
+Layout summary
+^^^^^^^^^^^^^^
+
+``make pnr-report`` (``syn/pnr_report.sh <unit> ...``) reads each finished
+layout and prints one row per unit. It loads ``6_final.odb`` with the
+parasitics that the flow extracted (``6_final.spef``) and propagated clocks,
+and times it in OpenROAD at both corners. ``PNR_DIR`` names another layout
+folder.
+
+====================  ==============================================================
+Column                Meaning
+====================  ==============================================================
+Cells                 Instances other than fillers, tap cells and other
+                      physical-only cells, macros included
+Area um2              Sum of the areas of those cells
+Util                  Area over the core area
+Routed nets           Signal nets with a wire, out of all signal nets with two or
+                      more pins
+DRC                   Violations left by the detailed router after its last
+                      iteration (``5_2_route.log``)
+Setup WC, Hold WC     Worst setup and hold slack in ps at the slow corner
+Setup BC, Hold BC     Worst setup and hold slack in ps at the fast corner
+====================  ==============================================================
+
+Below each row it names the start and end of the worst setup and hold paths.
+A unit passes when every net is routed, the router reports no violation and
+no slack is negative. A unit without a finished layout, a figure that cannot
+be read, missing parasitics or an unfinished detailed route fails the unit,
+and any failed unit fails the target.
+
+Results
+^^^^^^^
+
+``bkn_cmdq`` was laid out on this revision with ``syn/pnr.sh bkn_cmdq
+rtl/bkn_top.f`` at 25% utilization on three threads, on a machine loaded far
+beyond its eight cores. Synthesis gave 27,358 cells (3,495 um2). After clock
+tree synthesis and hold repair, global routing ended with no overflow and the
+figures below, taken from ``5_1_grt.odb`` with parasitics estimated from the
+global routes. No endpoint fails at either corner.
+
+======  ==========  =========  ==========================================================
+Corner  Setup (ps)  Hold (ps)  Worst path
+======  ==========  =========  ==========================================================
+Slow    +361.2      +33.9      Setup: ``o_bin_copy`` register to ``o_bin_pass[603]``
+Fast    +866.1      +26.4      Hold: ``record_low_r[70]`` to ``state0_r[286]``
+======  ==========  =========  ==========================================================
+
+Detailed routing did not finish. Pin access took about 25 minutes, and in
+the first optimization iteration the router's memory rose with its progress,
+from 4.2 GB at 10% to 9.0 GB at 50% (1,446 violations at that point). At a
+peak of 9.9 GB, 48 minutes into the step, the process was ended by the
+machine's out-of-memory killer, with other builds running. ``bkn_cmdq`` has no
+parameters that would reduce it, so a further attempt needs a router setting
+that holds its memory down, or a machine with the memory to spare.
+
+Earlier layouts
+^^^^^^^^^^^^^^^
+
+The layouts below were run before the summary script existed, on earlier
+revisions. Slack is in ps at the slow corner for setup and at the fast corner
+for hold.
 
 =================  ==========  =========  ===========  ==========  ==========  ===========================
 Module             File list   Cells      Area um2     Setup       Hold        Router DRC violations
@@ -563,28 +678,58 @@ Module             File list   Cells      Area um2     Setup       Hold        R
 ``bkn_regs``       bkn_top.f   6,201      777.8        +956.1      +35.6       0
 =================  ==========  =========  ===========  ==========  ==========  ===========================
 
-``bkn_regs`` has no antenna violation and took about 20 minutes. The layout
-of ``bkn_tile_overlap`` (82,460 cells) reached global routing with a setup
-slack of +955.7 ps and no hold violation after repair, and was stopped in
-detailed routing when it reached 17 GB. No larger unit has been laid out.
+``bkn_regs`` has no antenna violation and took about 20 minutes.
 
-``bkn_tile_load`` has 6,457 ports, which do not fit the die perimeter at 45%
-utilization, so it was run at ``CORE_UTILIZATION=10`` (27,467 instances,
-port delays of 30% of the period). It reached global routing with a setup
-slack of +11.4 ps and no hold violation, and detailed routing was ended at
-50% by the machine's memory limit (14 GB, with other builds running).
+The following runs did not finish:
 
-``bkn_bin_setup`` was run at 45% utilization with every input, the reset
-included, at half the period. It ended global routing at -246.4 ps on the
-path from ``i_rst_n`` through six gates to ``o_bin_pass_end``, which is why
-the reset input now has its own delay. Its detailed routing was ended by the
-machine's memory limit at 12.4 GB, in the first optimization pass with 6,015
-violations left, after two hours.
+* ``bkn_tile_overlap`` (82,460 cells) reached global routing with a setup
+  slack of +955.7 ps and no hold violation after repair, and was stopped in
+  detailed routing when it reached 17 GB.
+* ``bkn_tile_load`` (27,467 instances at 10% utilization, port delays of 30%
+  of the period) reached global routing with a setup slack of +11.4 ps and no
+  hold violation. Detailed routing was ended at 50% by the machine's memory
+  limit (14 GB, with other builds running).
+* ``bkn_bin_setup`` at 45% utilization, with every input and the reset at
+  half the period, ended global routing at -246.4 ps on the path from
+  ``i_rst_n`` through six gates to ``o_bin_pass_end``, which is why the reset
+  input now has its own delay. Its detailed routing was ended by the memory
+  limit at 12.4 GB, in the first optimization pass with 6,015 violations
+  left, after two hours.
+* ``bkn_cmdq`` at 25% utilization, before its abort status came from a flop,
+  ended global routing at -132.5 ps from the abort input to STATUS.ABORTING
+  (``o_status[3]``). Its detailed routing did not finish.
 
-``bkn_cmdq`` has 4,451 ports, so it was run at ``CORE_UTILIZATION=25``
-with port delays of half the period and the descriptor address registered.
-After global routing its setup slack was -132.5 ps on the single path from
-the abort input to STATUS.ABORTING (``o_status[3]``), the path that also fails
-before placement, and 854 hold violations were found before repair. Detailed
-routing did not finish, and its log ends without a result.
+Netlist reset check
+-------------------
 
+``make netlist-reset NETLIST_UNIT=<unit>`` (``syn/netlist_reset.sh``) takes
+a unit's netlist out of reset in Icarus Verilog. It uses the layout netlist
+(``6_final.v``) when the unit has been laid out, and otherwise the synthesis
+netlist (``1_2_yosys.v``), which ``syn/pnr.sh <unit> rtl/bkn_top.f synth``
+writes on its own. It simulates the netlist with the platform's ``*RVT*.v``
+and ``empty.v`` cell models and the macro models of ``rtl/macros``. The flops
+of the cell models start unknown. The testbench holds every input other than the clock at
+zero, keeps ``i_rst_n`` low for 16 clocks and then checks the control outputs
+at the falling edge of each of the next four clocks. A control output is
+every one-bit output and every output whose name ends in ``valid``,
+``ready``, ``last``, ``done``, ``irq``, ``err``, ``status``, ``events``,
+``cancelled`` or ``abort``. An unknown bit in any of them fails the check, as
+does a missing netlist or a failed compile. With ``NETLIST_RESET_CLOCKS=0``
+no reset edge is seen and the check fails, which shows that it can.
+
+The check has been run on the netlists below, each with ``make
+netlist-reset NETLIST_UNIT=<unit>``. Every one passes.
+
+==================  ==========  ===============  ==========================
+Unit                Netlist     Control outputs  Control bits
+==================  ==========  ===============  ==========================
+``bkn_cmdq_abort``  layout      3                4
+``bkn_cmdq_abort``  synthesis   3                4
+``bkn_regs``        synthesis   5                5
+``bkn_cmdq``        synthesis   11               23
+==================  ==========  ===============  ==========================
+
+``bkn_top`` has no netlist, because its flat synthesis grows past the
+machine's memory and the top has no parameters that would reduce it. ``make
+netlist-reset`` at its default unit (``bkn_top``) therefore fails, and no
+top-level test has been run on a netlist.
