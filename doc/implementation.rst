@@ -228,19 +228,6 @@ took ``bkn_quad_order`` past the memory limit.
 Results
 ^^^^^^^
 
-The table gives the units laid out to the end on this revision, each with
-``syn/pnr.sh <unit> rtl/bkn_top.f`` on three threads and summarized with
-``make pnr-report PNR_UNITS=<unit>``. Slack is in ps.
-
-==================  =====  ========  =====  ===========  ===  ========  =======  ========  =======
-Unit                Cells  Area um2  Util   Routed nets  DRC  Setup WC  Hold WC  Setup BC  Hold BC
-==================  =====  ========  =====  ===========  ===  ========  =======  ========  =======
-``bkn_cmdq_abort``  100    12.3      51.6%  109 of 109   0    +1344.8   +106.6   +1463.3   +52.9
-==================  =====  ========  =====  ===========  ===  ========  =======  ========  =======
-
-``bkn_cmdq_abort`` passes. Its layout took 3 minutes 22 seconds, and its
-worst setup path runs from ``state_r[2]`` to ``o_abort[1]``.
-
 The table below gives the units that were synthesized on this revision, each
 with ``syn/synth.sh <unit>`` (the per-unit form of ``make synth``) against
 port delays of half the period, as ``syn/constraint.sdc`` sets them. Slack is
@@ -642,6 +629,23 @@ and any failed unit fails the target.
 Results
 ^^^^^^^
 
+The table gives the units laid out to the end on this revision, each with
+``syn/pnr.sh <unit> rtl/bkn_top.f`` on three threads and summarized with
+``make pnr-report PNR_UNITS=<unit>``. Slack is in ps.
+
+==================  =====  ========  =====  ==============  ===  ========  =======  ========  =======
+Unit                Cells  Area um2  Util   Routed nets     DRC  Setup WC  Hold WC  Setup BC  Hold BC
+==================  =====  ========  =====  ==============  ===  ========  =======  ========  =======
+``bkn_cmdq_abort``  100    12.3      51.6%  109 of 109      0    +1344.8   +106.6   +1463.3   +52.9
+``bkn_regs``        5,587  751.3     46.9%  5,665 of 5,665  0    +872.6    +35.9    +1275.9   +50.4
+==================  =====  ========  =====  ==============  ===  ========  =======  ========  =======
+
+Both units pass. ``bkn_cmdq_abort`` took 3 minutes 22 seconds, and its worst
+setup path runs from ``state_r[2]`` to ``o_abort[1]``. ``bkn_regs`` took 26
+minutes. Its worst setup path runs from ``i_paddr[2]`` to the register of
+``o_prdata[15]``, and its worst hold path from ``i_last_pass_id[24]`` to
+``last_pass_id_r[24]``.
+
 ``bkn_cmdq`` was laid out on this revision with ``syn/pnr.sh bkn_cmdq
 rtl/bkn_top.f`` at 25% utilization on three threads, on a machine loaded far
 beyond its eight cores. Synthesis gave 27,358 cells (3,495 um2). After clock
@@ -725,6 +729,7 @@ Unit                Netlist     Control outputs  Control bits
 ==================  ==========  ===============  ==========================
 ``bkn_cmdq_abort``  layout      3                4
 ``bkn_cmdq_abort``  synthesis   3                4
+``bkn_regs``        layout      5                5
 ``bkn_regs``        synthesis   5                5
 ``bkn_cmdq``        synthesis   11               23
 ==================  ==========  ===============  ==========================

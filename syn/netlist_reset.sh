@@ -54,7 +54,7 @@ grep -q '^input 1 i_clk$' "$work/ports.txt" || fail "no i_clk input"
 grep -q '^input 1 i_rst_n$' "$work/ports.txt" || fail "no i_rst_n input"
 
 # Check one-bit outputs and every output named as a handshake, event or status
-awk '$1 == "output" && ($2 == 1 || $3 ~ /(valid|ready|last|done|irq|err|status|events|cancelled)$/)' \
+awk '$1 == "output" && ($2 == 1 || $3 ~ /(valid|ready|last|done|irq|err|status|events|cancelled|abort)$/)' \
   "$work/ports.txt" >"$work/control.txt"
 [ -s "$work/control.txt" ] || fail "no control output found"
 
