@@ -281,23 +281,10 @@ module bkn_zs_lane
     );
   end
 
-  // Lower a clock after the count, because the late test's report to hierarchical Z is registered
-  logic                lower_valid_r;
-  bkn_hiz_pkg::block_t lower_block_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) lower_valid_r <= 1'b0;
-    else lower_valid_r <= lower;
-  end
-
-  always_ff @(posedge i_clk) begin
-    lower_block_r <= retire_block_r[RETIRE_DELAY-1];
-  end
-
   assign o_hiz_raise_valid = raise_valid_r;
   assign o_hiz_raise_block = raise_block_r;
-  assign o_hiz_lower_valid = lower_valid_r;
-  assign o_hiz_lower_block = lower_block_r;
+  assign o_hiz_lower_valid = lower;
+  assign o_hiz_lower_block = retire_block_r[RETIRE_DELAY-1];
 
   // Slot base in the lane's half of the RAM, then the quad's word in the slot
   always_comb begin
@@ -355,7 +342,7 @@ module bkn_zs_lane
   ram_word_t stencil_buffer_nxt;
   logic      depth_ok;
   logic      stencil_ok;
-  logic      op_to_read;
+  logic      op_to_compute;
   logic      op_leaves;
   write_t    depth_write_r;
   write_t    depth_last_r;
@@ -372,25 +359,27 @@ module bkn_zs_lane
 
   assign depth_ok = !op_r.need_depth || depth_done_r || i_zs_depth_rd_grant;
   assign stencil_ok = !op_r.need_stencil || stencil_done_r || i_zs_stencil_rd_grant;
-  assign op_to_read = op_valid_r && depth_ok && stencil_ok;
-  assign op_leaves = op_to_read && op_r.last_word;
+  assign op_to_compute = op_valid_r && depth_ok && stencil_ok;
+  assign op_leaves = op_to_compute && op_r.last_word;
 
   // Keep a word read in an earlier clock current with every later write
-  assign depth_buffer_nxt = catch_up(
-      depth_prev_r,
-      i_zs_depth_rd_data,
-      depth_buffer_r,
+  assign depth_buffer_nxt = depth_prev_r ? merge(
+      merge(
+          i_zs_depth_rd_data, 8'(op_r.depth_addr), depth_last_r
+      ),
       8'(op_r.depth_addr),
-      depth_last_r,
       depth_write_r
+  ) : merge(
+      depth_buffer_r, 8'(op_r.depth_addr), depth_write_r
   );
-  assign stencil_buffer_nxt = catch_up(
-      stencil_prev_r,
-      i_zs_stencil_rd_data,
-      stencil_buffer_r,
+  assign stencil_buffer_nxt = stencil_prev_r ? merge(
+      merge(
+          i_zs_stencil_rd_data, 8'(op_r.stencil_addr), stencil_last_r
+      ),
       8'(op_r.stencil_addr),
-      stencil_last_r,
       stencil_write_r
+  ) : merge(
+      stencil_buffer_r, 8'(op_r.stencil_addr), stencil_write_r
   );
 
   always_ff @(posedge i_clk) begin
@@ -410,7 +399,7 @@ module bkn_zs_lane
       op_valid_r <= 1'b0;
       depth_prev_r <= 1'b0;
       stencil_prev_r <= 1'b0;
-    end else if (op_to_read) begin
+    end else if (op_to_compute) begin
       depth_done_r   <= 1'b0;
       stencil_done_r <= 1'b0;
       depth_prev_r   <= 1'b0;
@@ -429,64 +418,20 @@ module bkn_zs_lane
     stencil_buffer_r <= stencil_buffer_nxt;
     if (in_to_op) begin
       op_r <= in_op;
-    end else if (op_to_read && !op_r.last_word) begin
+    end else if (op_to_compute && !op_r.last_word) begin
       op_r.first_word <= 1'b0;
       op_r.last_word  <= 1'b1;
       op_r.depth_addr <= op_r.depth_addr + 1'b1;
     end
   end
 
-  // Read stage: register the words before the test. A word that arrives from the RAM misses the
-  // writes of this clock and the one before, and a held word misses only this clock's.
-  logic      read_valid_r;
-  op_t       read_r;
-  logic      depth_direct_r;
-  logic      stencil_direct_r;
-  ram_word_t depth_held_r;
-  ram_word_t stencil_held_r;
-  ram_word_t depth_read;
-  ram_word_t stencil_read;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      read_valid_r <= 1'b0;
-    end else begin
-      read_valid_r <= op_to_read;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (op_to_read) begin
-      read_r <= op_r;
-      depth_direct_r <= !depth_done_r;
-      stencil_direct_r <= !stencil_done_r;
-      depth_held_r <= depth_buffer_nxt;
-      stencil_held_r <= stencil_buffer_nxt;
-    end
-  end
-
-  assign depth_read = catch_up(
-      depth_direct_r,
-      i_zs_depth_rd_data,
-      depth_held_r,
-      8'(read_r.depth_addr),
-      depth_last_r,
-      depth_write_r
-  );
-  assign stencil_read = catch_up(
-      stencil_direct_r,
-      i_zs_stencil_rd_data,
-      stencil_held_r,
-      8'(read_r.stencil_addr),
-      stencil_last_r,
-      stencil_write_r
-  );
-
   // Compute stage
   logic       compute_valid_r;
   op_t        compute_r;
-  ram_word_t  depth_read_r;
-  ram_word_t  stencil_read_r;
+  logic       depth_direct_r;
+  logic       stencil_direct_r;
+  ram_word_t  depth_held_r;
+  ram_word_t  stencil_held_r;
   ram_word_t  depth_word;
   ram_word_t  stencil_word;
   ram_word_t  depth_result;
@@ -503,21 +448,39 @@ module bkn_zs_lane
     if (!i_rst_n) begin
       compute_valid_r <= 1'b0;
     end else begin
-      compute_valid_r <= read_valid_r;
+      compute_valid_r <= op_to_compute;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (read_valid_r) begin
-      compute_r <= read_r;
-      depth_read_r <= depth_read;
-      stencil_read_r <= stencil_read;
+    if (op_to_compute) begin
+      compute_r <= op_r;
+      depth_direct_r <= !depth_done_r;
+      stencil_direct_r <= !stencil_done_r;
+      depth_held_r <= depth_buffer_nxt;
+      stencil_held_r <= stencil_buffer_nxt;
     end
   end
 
-  // Forward the write of the quad tested in the clock before
-  assign depth_word = merge(depth_read_r, 8'(compute_r.depth_addr), depth_write_r);
-  assign stencil_word = merge(stencil_read_r, 8'(compute_r.stencil_addr), stencil_write_r);
+  // Read data of the last clock meets the writes of this clock and the one before
+  assign depth_word = depth_direct_r ? merge(
+      merge(
+          i_zs_depth_rd_data, 8'(compute_r.depth_addr), depth_last_r
+      ),
+      8'(compute_r.depth_addr),
+      depth_write_r
+  ) : merge(
+      depth_held_r, 8'(compute_r.depth_addr), depth_write_r
+  );
+  assign stencil_word = stencil_direct_r ? merge(
+      merge(
+          i_zs_stencil_rd_data, 8'(compute_r.stencil_addr), stencil_last_r
+      ),
+      8'(compute_r.stencil_addr),
+      stencil_write_r
+  ) : merge(
+      stencil_held_r, 8'(compute_r.stencil_addr), stencil_write_r
+  );
 
   bkn_zs_word u_word (
       .i_samples     (compute_r.samples),
@@ -579,15 +542,10 @@ module bkn_zs_lane
   assign o_zs_stencil_wr_data = stencil_write_r.data;
   assign o_zs_stencil_wr_mask = stencil_write_r.mask;
 
-  // Report each tested quad that hierarchical Z counted, with the depth it wrote. The report is
-  // registered, so it reaches hierarchical Z with the depth write and never with a late report.
+  // Report each tested quad that hierarchical Z counted, with the depth it wrote
   bkn_tile_buffer_pkg::layout_t compute_layout;
   logic                         compute_counted;
   logic                         compute_writes;
-  bkn_hiz_pkg::update_t         update;
-  logic                         update_valid_r;
-  logic                         release_valid_r;
-  bkn_hiz_pkg::update_t         update_r;
 
   assign compute_layout = i_layout[compute_r.quad.job.copy];
   assign compute_counted = compute_valid_r && compute_r.last_word
@@ -595,38 +553,21 @@ module bkn_zs_lane
       && compute_r.state.depth_enable && compute_r.state.depth_write;
   assign compute_writes = compute_counted && compute_r.need_depth && (result_mask != '0);
 
+  assign o_hiz_release_valid = compute_counted;
+  assign o_hiz_release_block = o_hiz_update.block;
+  assign o_hiz_update_valid = compute_writes;
+
   always_comb begin
-    update.slot = compute_r.quad.job.zs_slot;
-    update.block = bkn_hiz_pkg::quad_block(
+    o_hiz_update.slot = compute_r.quad.job.zs_slot;
+    o_hiz_update.block = bkn_hiz_pkg::quad_block(
         compute_layout, compute_r.quad.job.zs_slot, compute_r.quad.qx, compute_r.quad.qy
     );
-    update.quad = bkn_hiz_pkg::quad_in_block(compute_r.quad.qx, compute_r.quad.qy);
-    update.full = (result_mask == bkn_hiz_pkg::full_mask(compute_r.samples));
-    update.narrow = (compute_layout.tile_width_log2 == 3'd4);
-    update.written = result_mask;
-    update.depth = compute_r.quad.depth;
+    o_hiz_update.quad = bkn_hiz_pkg::quad_in_block(compute_r.quad.qx, compute_r.quad.qy);
+    o_hiz_update.full = (result_mask == bkn_hiz_pkg::full_mask(compute_r.samples));
+    o_hiz_update.narrow = (compute_layout.tile_width_log2 == 3'd4);
+    o_hiz_update.written = result_mask;
+    o_hiz_update.depth = compute_r.quad.depth;
   end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      update_valid_r  <= 1'b0;
-      release_valid_r <= 1'b0;
-    end else begin
-      update_valid_r  <= compute_writes;
-      release_valid_r <= compute_counted;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (compute_counted) begin
-      update_r <= update;
-    end
-  end
-
-  assign o_hiz_update_valid = update_valid_r;
-  assign o_hiz_update = update_r;
-  assign o_hiz_release_valid = release_valid_r;
-  assign o_hiz_release_block = update_r.block;
 
   // Forward surviving quads and every tile token
   logic       push;

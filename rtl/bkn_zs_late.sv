@@ -420,39 +420,22 @@ module bkn_zs_late
     end
   end
 
-  // Report the depth written to hierarchical Z, registered in step with the early lane's report
-  logic                 update_valid;
-  logic                 update_valid_r;
-  bkn_hiz_pkg::update_t update;
-  bkn_hiz_pkg::update_t update_r;
-
-  assign update_valid = test_valid && test.test && test.last_half && test_state.depth_enable
+  // Report the depth written to hierarchical Z
+  assign o_hiz_update_valid = test_valid && test.test && test.last_half && test_state.depth_enable
       && test_state.depth_write && (test_mask != '0);
 
   always_comb begin
-    update.slot = test.slot;
-    update.block = test.block;
-    update.quad = test.block_quad;
-    update.full = (test_mask == bkn_hiz_pkg::full_mask(test.samples));
-    update.narrow = test.narrow;
-    update.written = test_mask;
-    update.depth = incoming;
+    o_hiz_update.slot = test.slot;
+    o_hiz_update.block = test.block;
+    o_hiz_update.quad = test.block_quad;
+    o_hiz_update.full = (test_mask == bkn_hiz_pkg::full_mask(test.samples));
+    o_hiz_update.narrow = test.narrow;
+    o_hiz_update.written = test_mask;
+    o_hiz_update.depth = incoming;
     if (test.half) begin
-      update.depth[QUAD_MASK_WIDTH/2-1:0] = incoming_first_r;
+      o_hiz_update.depth[QUAD_MASK_WIDTH/2-1:0] = incoming_first_r;
     end
   end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) update_valid_r <= 1'b0;
-    else update_valid_r <= update_valid;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (update_valid) update_r <= update;
-  end
-
-  assign o_hiz_update_valid = update_valid_r;
-  assign o_hiz_update = update_r;
 
   // Hand the surviving samples to blend's write stage, held until the next beat
   quad_mask_t survivors_r;
@@ -499,9 +482,8 @@ module bkn_zs_late
   assign o_stencil_wr_data = stencil_write_r.data;
   assign o_stencil_wr_mask = stencil_write_r.mask;
 
-  // Keep early tests off the ports while a late read is issued and three clocks before a late
-  // write, because an early write follows its read grant by three clocks
-  assign o_hold = o_depth_rd_en || (carry_valid_r[SUM_LATENCY-3] && carry_r[SUM_LATENCY-3].test);
+  // Keep early tests off the ports while a late read is issued and two clocks before a late write
+  assign o_hold = o_depth_rd_en || (carry_valid_r[SUM_LATENCY-2] && carry_r[SUM_LATENCY-2].test);
 
 `ifdef BKN_ASSERT
   // A late 4x quad's second word takes the clock after its beat

@@ -38,13 +38,6 @@ package bkn_zs_pkg;
     return result;
   endfunction
 
-  // Bring a word up to date with the writes that its read missed. A word that has just arrived from
-  // the RAM misses the last two writes, and a held word only the newest one.
-  function automatic ram_word_t catch_up(logic fresh, ram_word_t word, ram_word_t held,
-                                         logic [7:0] addr, write_t last, write_t write);
-    return merge(fresh ? merge(word, addr, last) : held, addr, write);
-  endfunction
-
   // Depth and stencil fields of a state record
   typedef struct packed {
     logic           depth_enable;
