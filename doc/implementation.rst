@@ -255,11 +255,9 @@ Unit                   Cells    Macros  Area     Slack    Failing  Worst path   
 ``bkn_depth_sum``      16,098   0       1,781    -826.5   65       ``i_dy[14]`` to ``sticky_any_r``                                +1067.3  284
 ``bkn_tri_setup``      161,181  13      21,981   +523.6   0        ``u_plane_math.u_scale_delay.o_data[90]`` to                    +523.6   2677
                                                                    ``u_plane_math.u_plane_c.sticky_r[0]``
-``bkn_zs_late``        181,527  5       22,974   +430.2   0        ``u_planes.g_macros.u_regfile.read_slot_r`` to                  +430.2   1619
-                                                                   ``g_unit[0].u_sum/sticky_any_r``
-``bkn_zs_lane``        112,048  2       15,172   -52.1    2        ``i_hold`` to ``o_zs_depth_rd_en``                              +1602.9  3684
-``bkn_zs``             11,927   8       153,584  +727.3   0        ``i_retire_beat[452]`` to                                       +1648.9  72
-                                                                   ``g_lane[0].u_late/i_retire_beat[452]``
+``bkn_zs_late``        179,182  5       22,605   +302.0   0        ``g_unit[2].u_sum`` result to ``o_hiz_update[529]``             +430.2   872
+``bkn_zs_lane``        100,520  2       13,435   -785.4   33       ``i_zs_stencil_rd_data[197]`` to ``o_hiz_update[529]``          +1582.6  1896
+``bkn_zs``             10,891   8       145,027  -813.7   2,120    ``i_zs_stencil_rd_data[453]`` to ``o_hiz_update[1073]``         +1596.3  51
 ``bkn_blend_pixel``    33,804   0       3,654    -536.5   127      ``i_color_equation[2]`` to ``encode_value_r[46]``               +921.2   493
 ``bkn_blend_f32``      19,837   0       2,244    -212.4   42       ``i_equation[2]`` to ``u_sum.g_ahead.count_r[1]``               +134.6   488
 ``bkn_blend``          449,779  4       50,743   -350.9   137      ``i_color_rd_data[145]`` to                                     +134.6   2392
@@ -324,19 +322,15 @@ the R32F sum ahead of the sum register, and the side channel of dispatch
 leaves through a ``bkn_skid`` buffer. The microarchitecture document
 describes each pipeline.
 
-* ``bkn_zs_lane`` (-785.4 before, -52.1 now, 2 endpoints, first run after
-  the change). The paths from the read data to ``o_hiz_update`` are gone, and
-  between flops the lane keeps +1602.9. What fails alone is ``i_hold`` to
-  ``o_zs_depth_rd_en`` and ``o_zs_stencil_rd_en``, two cells from an input
-  port to an output port. Inside ``bkn_zs`` the hold comes from flops of the
-  late lane, so the path is covered by the row of ``bkn_zs``. Its run was
-  stopped by the wall-clock limit (3,684 s) in its timing step after a Yosys
-  run of about 2,540 s. The run of ``bkn_zs`` then timed the same netlist
-  again, and the row comes from the report of that second timing step.
-* ``bkn_zs`` (-813.7 before, +727.3 now, no failing endpoint), timed against
-  the models of both lanes. Its worst path runs from the retire beat input to
-  the late lanes, and the hold reaches the early lanes' read enables from the
-  late lanes' flops within the period.
+* ``bkn_zs_lane`` and ``bkn_zs`` (-785.4 and -813.7, from the tile buffer's read
+  data through the early test to the hierarchical-Z report). An early lane that
+  registers its read words before the test, merged with the writes that the
+  read missed, and registers its reports, timed at -52.1 ps alone (``i_hold``
+  to the read enables, port to port) and +727.3 ps inside ``bkn_zs``. With it
+  a late quad of disjoint coverage reached the tile buffer 13 cycles after its
+  last return (``top_retire_latency_independent``, against 10), and the cause
+  was not found, so that version is not in the RTL and the rows above are
+  those of the unregistered test.
 * ``bkn_blend`` (-254.1 before, -350.9 now, 137 endpoints, first run after
   the change). The R32F write data is no longer among the failing endpoints.
   Alone, ``bkn_blend_f32`` now drives ``o_result`` with +254.5 ps against the

@@ -189,24 +189,22 @@ Depth and stencil unit
 
 The early lane tests a quad before dispatch. It takes quads from the rasterizer through a skid buffer, so its ready comes from a register and a quad spends one more clock before the input stage. A quad whose state has ``writes_depth`` or ``may_discard``, or that finds a late quad pending at its position, leaves untested with ``late`` set, and dispatch sends it late. The lane keeps a 9-bit pending count for each of its 512 quad positions (first depth word of the quad and, at 1x, the half of that word). The count rises when a late quad leaves the early lane's input stage and falls six clocks after the order unit's retire notice with ``late`` set, which is after the quad's depth write has reached the RAM. Without a depth attachment two positions can share a count, which only demotes more quads.
 
-The early lane requests the depth and stencil words of a quad in its request stage and registers them in the next clock, merged with the two early writes that the read missed. The test runs one clock later from that register and merges the write of the quad tested in the clock before, so no path runs from the tile buffer's read data to the test result in one clock. An early write therefore reaches the RAM three clocks after its read grant. The reports to hierarchical Z (``hiz_update`` and ``hiz_release``) are registered and leave in the clock of the quad's depth write. The lane keeps one quad per clock, because its 6 credits still cover the 6 clocks from taking a quad to seeing the credit of its pop.
-
 The late lane takes the retire beats of its lane. On the first beat of a late quad it reads the state and the depth plane of the beat's primitive slot, and one clock later the depth word (and for D32F_S8X24 the stencil word), interpolates the samples with eight ``bkn_depth_sum`` instances or converts the shader's depth, and tests in the fifth clock. The planes are written from the side channel handshake (``o_prim_valid`` and ``i_prim_ready``) into a RAM per lane indexed by primitive slot. The passing mask is kept per tag for the quad's later beats.
 
-=============  ==============================================================================================
+=============  =========================================================================================
 Clock          Late lane (beat in clock 0)
-=============  ==============================================================================================
+=============  =========================================================================================
 0              State, plane and kept-mask lookups
 1              Depth and stencil reads at retire priority, depth sums start, shader depth converted
 2              Words merged with the write of clock 1, depth sums
 3              Depth sums
 4              Test, kept mask written, depth and stencil writes registered
-5              Writes reach the RAM, ``hiz_update`` reported, ``o_survivors`` is shown to blend's write stage
-=============  ==============================================================================================
+5              Writes reach the RAM, ``o_survivors`` is shown to blend's write stage
+=============  =========================================================================================
 
 Blend computes beside the late test and, in its write stage (clock 5 of the beat), drops the bytes of every sample that is not in ``o_survivors``. A beat of a quad that is not late sees all survivors. The order unit adds 3 clocks, so a late quad reaches the tile buffer 8 clocks after its return.
 
-The late lane holds the ports in the clock of its read (clock 1) and in clock 2, because the early lane writes three clocks after its own read grant and a late write lands four clocks after the late read. The read is made from the registered beat so that no path runs from the retire beat input to the RAM address output in one clock. Two tests at one quad position whose masks meet must be at least five clocks apart, since a read is merged only with the write of its own clock. Tests whose masks are disjoint may follow each other in consecutive beat clocks. The depth and stencil RAMs have a write enable per byte, and a test writes only the depth and stencil bytes of its covered samples, so the bytes of other samples that it read before an earlier test's write landed are never written back. The same holds for the stencil byte of a D24S8 sample in the depth word and for the D32F_S8X24 stencil RAM, where four samples share each 32 bits of a word. Blend follows the same rule for colour (see Blend), and both units assert it.
+The late lane holds the ports in the clock of its read (clock 1) and in clock 3, because the early lane writes two clocks after its own read and a late write lands four clocks after the late read. The read is made from the registered beat so that no path runs from the retire beat input to the RAM address output in one clock. Two tests at one quad position whose masks meet must be at least five clocks apart, since a read is merged only with the write of its own clock. Tests whose masks are disjoint may follow each other in consecutive beat clocks. The depth and stencil RAMs have a write enable per byte, and a test writes only the depth and stencil bytes of its covered samples, so the bytes of other samples that it read before an earlier test's write landed are never written back. The same holds for the stencil byte of a D24S8 sample in the depth word and for the D32F_S8X24 stencil RAM, where four samples share each 32 bits of a word. Blend follows the same rule for colour (see Blend), and both units assert it.
 
 The pending count stays per position, whatever the masks of the quads. An early quad is therefore demoted behind every pending late quad at its position, also one that shares none of its samples, and the count falls once per late quad in whatever order the quads of the position retire. Late quads of one position with disjoint masks report on ``hiz_update`` in consecutive beat clocks, each with its own samples.
 
@@ -226,9 +224,9 @@ Fresh flags              128        The block still holds the start range of its
 Busy counts              128        Quads that can still move the block's range, 10 bits
 =======================  =========  ===========================================================================
 
-The depth unit reports every quad whose test wrote depth on ``hiz_update``: the early lane one clock after its test of the quad's last word, and the late lane one clock after its test. Both reports leave in the clock of the depth write, so they never meet in one clock, because the two tests share the lane's depth write port. The lane reduces the written samples to a range in two clocks and then reads the block's quad ranges. A write that covers every sample of the quad replaces the quad's range, and a partial one widens it. The quad ranges and the lane's block range are written four clocks after the report, and a read that misses the two writes before it takes them by forwarding. Reset and the free of a depth-stencil slot (``zs_free``) mark the slot's blocks fresh in every lane. A query reads a fresh block as the start range of its own tile: the clear depth of its pass copy, converted as a shader depth, or for a loaded tile the range from 0 to the largest value of the format. For D32F that is all ones, because loaded depth is not clamped. A write into a fresh block starts from the range that the slot's prep handshake recorded. A bank takes a new layout only once all its slots are free, so all its blocks are fresh then.
+The depth unit reports every quad whose test wrote depth on ``hiz_update``: the early lane in its compute stage on the quad's last word, and the late lane in its test clock. The two reports never meet in one clock, because they share the lane's depth write port. The lane reduces the written samples to a range in two clocks and then reads the block's quad ranges. A write that covers every sample of the quad replaces the quad's range, and a partial one widens it. The quad ranges and the lane's block range are written four clocks after the report, and a read that misses the two writes before it takes them by forwarding. Reset and the free of a depth-stencil slot (``zs_free``) mark the slot's blocks fresh in every lane. A query reads a fresh block as the start range of its own tile: the clear depth of its pass copy, converted as a shader depth, or for a loaded tile the range from 0 to the largest value of the format. For D32F that is all ones, because loaded depth is not clamped. A write into a fresh block starts from the range that the slot's prep handshake recorded. A bank takes a new layout only once all its slots are free, so all its blocks are fresh then.
 
-A lane's busy count of a block rises by the quads that the lane takes from a window (``hiz_deal``, one clock after the answer) when the window's state writes depth, and falls when the early lane passes such a quad (``hiz_release``). It also rises for every quad that leaves the early lane late, whatever its state (``hiz_raise``, registered one clock after the quad leaves the lane's input stage), and falls one clock after the depth unit lowers that quad's pending count (``hiz_lower``), seven clocks after its retire, which keeps the fall behind the late test's registered report. Falls take effect four clocks after their report, in the clock in which the range write of the same quad lands, so a block whose counts read zero already holds every write reported before. The counts are read in clock 1 with the block ranges, and again in clock 5, because the windows that were between query and deal in clock 1 have been dealt since. The window one stage ahead (answered, dealt next clock) and the window two stages ahead (being dealt) are not in the counts yet. A window deals quads to exactly the blocks where it covers a sample and that it did not reject, so the unit takes these two windows' quads from their ``covered`` bits and their answers. A window that was rejected deals no quad and leaves its blocks free, so consecutive triangles over one block are each rejected. Quads dealt after clock 1 cannot have their range writes land before clock 5, so the ranges read in clock 1 hold for them.
+A lane's busy count of a block rises by the quads that the lane takes from a window (``hiz_deal``, one clock after the answer) when the window's state writes depth, and falls when the early lane passes such a quad (``hiz_release``). It also rises for every quad that leaves the early lane late, whatever its state (``hiz_raise``, registered one clock after the quad leaves the lane's input stage), and falls when the depth unit lowers that quad's pending count (``hiz_lower``), six clocks after its retire. Falls take effect four clocks after their report, in the clock in which the range write of the same quad lands, so a block whose counts read zero already holds every write reported before. The counts are read in clock 1 with the block ranges, and again in clock 5, because the windows that were between query and deal in clock 1 have been dealt since. The window one stage ahead (answered, dealt next clock) and the window two stages ahead (being dealt) are not in the counts yet. A window deals quads to exactly the blocks where it covers a sample and that it did not reject, so the unit takes these two windows' quads from their ``covered`` bits and their answers. A window that was rejected deals no quad and leaves its blocks free, so consecutive triangles over one block are each rejected. Quads dealt after clock 1 cannot have their range writes land before clock 5, so the ranges read in clock 1 hold for them.
 
 =====  ===========================================================================================
 Clock  Query (window in clock 0)

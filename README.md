@@ -63,12 +63,16 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with `softfloat
 | `make elab` | Yosys `read_slang` of `bkn_top`: no latch, loop, undriven or multiply driven net |
 | `make test` | every unit test, top-level test and model check, then `N passed, N failed` |
 | `make test-<name>` | one test (names from `make list-tests`) |
-| `make formal` | SymbiYosys proofs, two at a time; the tasks take 22 minutes one after another (see `doc/formal.rst`) |
+| `make formal` | SymbiYosys proofs, two at a time, each with its own time limit (`doc/formal.rst`) |
+| `make coverage` | the tests in coverage builds, then line and branch coverage of `rtl/` per unit against 90% and every cover point of the test plan (`COVERAGE_TESTS` names a subset) |
+| `make coverage-report` | the coverage check alone, over the data of the last run made with `VTEST_COVERAGE=1` |
 | `make model`, `make model-neg` | Murphi models of the quad ordering protocol, and the variants that must fail |
 | `make mutants` | deliberate one-line test bugs from `dv/mutants/mutants.tsv` |
 | `make synth` | OpenROAD flow synthesis of every unit of `bkn_top` at full size on ASAP7, with RAMs on the register file macros, and timing before placement (`doc/implementation.rst`) |
-| `make pnr PNR_TOP=<module> PNR_LIST=<file list>` | OpenROAD layout of one module on ASAP7 |
-| `bash .ci/run` | what CI runs: lint, test, elab and mutants |
+| `make pnr PNR_UNITS="<module> ..."` | OpenROAD layout of each unit on ASAP7, one at a time, then `make pnr-report` |
+| `make pnr-report PNR_UNITS="<module> ..."` | cells, area, utilization, routed nets, router DRC violations and the worst setup and hold slack at both corners of each finished layout; a missing report or figure fails |
+| `make netlist-reset NETLIST_UNIT=<module>` | the unit's layout or synthesis netlist in Icarus, started from X, must leave reset with every control output known |
+| `bash .ci/run` | what CI runs: lint, elab, every test in coverage builds, the coverage check, the proofs and every mutant row |
 
 The software register header is `sw/include/bkn_regs.h`.
 
@@ -106,27 +110,28 @@ The software register header is `sw/include/bkn_regs.h`.
 | Store start, two tiles on one clock | 50 cycles from the last return | worst 31 cycles | two 32x32 tiles, 1x and 4x RGBA8, 1x RGBA16F, memory 20 cycles | `make test-top_store_together` |
 | Store start, review case R2-6 | 40 cycles | worst 19 cycles, mean 16.0 over 64 tiles; two tiles on one clock while others render: worst 17 | full 16x16 tiles blended, four lanes busy, tiles of one bank rendering, memory 20 cycles | `make test-top_retire_store_busy` |
 | Resolve and store rate | 8 px/clock | 7.12 to 7.25 px/clock for the 32-bit formats drawn (7.47 for tiles only cleared), 6.93 at 2x and 6.86 at 4x for RGBA16F | every format at 2x and 4x, 16x16 tiles, memory 20 cycles, always ready | `make test-top_resolve_rate` |
-| Layout of `bkn_depth_sum` on ASAP7 | 320 MHz | routed, 0 DRC, setup slack +48.8 ps, hold slack +50.8 ps, 15,881 cells | slow and fast corners | `make pnr PNR_TOP=bkn_depth_sum PNR_LIST=rtl/common.f` |
-| Layout of `bkn_regs` on ASAP7 | 320 MHz | routed, 0 DRC, 0 antenna violations, setup slack +956.1 ps, hold slack +35.6 ps, 6,201 cells, 777.8 um2 | slow and fast corners | `make pnr PNR_TOP=bkn_regs PNR_LIST=rtl/bkn_top.f` |
-| Layout of `bkn_tile_overlap` on ASAP7, up to global route | 320 MHz | setup slack +955.7 ps (fmax 461 MHz) after global route, no hold violation after repair, 82,460 cells; detailed routing was stopped at 17 GB | slow corner | `make pnr PNR_TOP=bkn_tile_overlap PNR_LIST=rtl/bkn_top.f` |
-| Layout of `bkn_tile_load` on ASAP7, up to global route | 320 MHz | setup slack +11.4 ps, no hold violation after global route, 27,467 instances at 10% utilization (6,457 ports); detailed routing ended by the memory limit at 50% | slow and fast corners, port delays 30% | `CORE_UTILIZATION=10 make pnr PNR_TOP=bkn_tile_load PNR_LIST=rtl/bkn_top.f` |
-| Layout of `bkn_cmdq` on ASAP7, up to global route | 320 MHz | setup slack -132.5 ps after global route (abort input to STATUS.ABORTING), 4,451 ports at 25% utilization | slow corner, port delays of half the period | `CORE_UTILIZATION=25 make pnr PNR_TOP=bkn_cmdq PNR_LIST=rtl/bkn_top.f` |
-| Timing of each unit before placement, port delays of half the period (the reset input 10%) | 320 MHz | passing: `bkn_regs` +1072.8 ps, `bkn_tile_overlap` +968.6, `bkn_cmdq` +872.2, `bkn_bin_setup` +857.1, `bkn_tri_setup` +581.6, `bkn_hiz` +491.8, `bkn_zs_late` +302.0, `bkn_raster` +237.5; failing: `bkn_quad_dispatch` -141.1 (5 endpoints), `bkn_blend` -254.1, `bkn_list_writer` -316.0 (between flops), `bkn_zs_lane` -785.4 and `bkn_zs` -813.7; `bkn_mem_port` passed at +113.5 with skid buffers on every request, before the store requests were taken straight again; not timed on this RTL: `bkn_tile_sched`, `bkn_tile_load`, `bkn_tile_buffer`, `bkn_zs*` (changed since), `bkn_list_reader`, `bkn_resolve_store`, `bkn_quad_order` (`doc/implementation.rst`) | slow corner, full size, RAMs on macros, each unit alone, pre-placement buffering | `make synth`, `syn/synth.sh <unit>` |
+| Layout of `bkn_depth_sum` on ASAP7 | 320 MHz | routed, 0 DRC, setup slack +48.8 ps, hold slack +50.8 ps, 15,881 cells (earlier revision of the flow scripts) | slow and fast corners | `syn/pnr.sh bkn_depth_sum rtl/common.f` |
+| Layout of `bkn_regs` on ASAP7 | 320 MHz | routed, 0 DRC, setup slack +872.6 ps (slow) and +1275.9 ps (fast), hold slack +35.9 ps (slow) and +50.4 ps (fast), 5,587 cells, 751.3 um2 at 46.9% | slow and fast corners, minimum port delays 5% | `make pnr PNR_UNITS=bkn_regs` |
+| Layout of `bkn_cmdq_abort` on ASAP7 | 320 MHz | routed, 0 DRC, setup slack +1344.8 ps (slow) and +1463.3 ps (fast), hold slack +106.6 ps and +52.9 ps, 100 cells | slow and fast corners | `make pnr PNR_UNITS=bkn_cmdq_abort` |
+| Layout of `bkn_tile_overlap` on ASAP7, up to global route | 320 MHz | setup slack +955.7 ps (fmax 461 MHz) after global route, no hold violation after repair, 82,460 cells; detailed routing was stopped at 17 GB | slow corner | `make pnr PNR_UNITS=bkn_tile_overlap` |
+| Layout of `bkn_tile_load` on ASAP7, up to global route | 320 MHz | setup slack +11.4 ps, no hold violation after global route, 27,467 instances at 10% utilization (6,457 ports); detailed routing ended by the memory limit at 50% | slow and fast corners, port delays 30% (an earlier revision) | `make pnr PNR_UNITS=bkn_tile_load` |
+| Layout of `bkn_cmdq` on ASAP7, up to global route | 320 MHz | after global route (read from its database with OpenSTA by hand) setup slack +361.2 ps (slow) and +866.1 ps (fast), hold slack +33.9 ps and +26.4 ps, no overflow, 27,358 cells at 25% utilization; detailed routing was ended by the memory limit at 9.9 GB, halfway through its first pass | slow and fast corners, port delays of half the period (maximum) and 5% (minimum) | `make pnr PNR_UNITS=bkn_cmdq` |
+| Timing of each unit before placement, port delays of half the period (the reset input 10%) | 320 MHz | passing: `bkn_regs` +1072.8 ps, `bkn_tile_overlap` +968.6, `bkn_cmdq` +875.6, `bkn_bin_setup` +857.1, `bkn_tri_setup` +523.6, `bkn_hiz` +491.8, `bkn_zs_late` +302.0, `bkn_raster` +237.5; failing: `bkn_quad_dispatch` -124.8 (4 endpoints, `i_quad_ready` to `o_issue_valid`), `bkn_list_writer` -316.0 (between flops), `bkn_blend` -350.9 (137 endpoints, tile-buffer read data through the last-write merge into the R32F alignment), `bkn_zs_lane` -785.4 and `bkn_zs` -813.7 (tile-buffer read data through the early test to the hierarchical-Z report); not timed on this RTL: `bkn_quad_order`, `bkn_resolve_store` and `bkn_tile_buffer` (ABC reached the 6 GB memory limit), `bkn_tile_sched`, `bkn_tile_load`, `bkn_list_reader` and the memory port's store request path (`doc/implementation.rst`) | slow corner, full size, RAMs on macros, each unit alone, pre-placement buffering | `make synth`, `syn/synth.sh <unit>` |
 
 Mutants: `dv/mutants/mutants.tsv` holds 32 deliberate one-line test bugs (30 drawn, and 2 brought back as M36 and M37 on the lines that now do the jobs of M07 and M14, whose lines were rewritten), and CI runs every row. In the last full `dv/mutants/run.sh` 27 were killed by unit tests, 3 (M09, M13, M15) were proved equivalent with eqy (`dv/formal/eqy/`), and 2 (M01, M06) are waived with their reasons in the table. eqy, sby, yosys-smtbmc and Bitwuzla are not Debian packages: CI finds them on PATH, and a row that cannot be proved counts as not run.
 
-The quad ordering protocol, with quads of disjoint coverage, the pass of the retire ticket over a run of early retires and the early give-back of credits, is model-checked in Murphi (`make model`, and `make model-neg` for the variants that must fail, among them the review cases R3-1 and R3-5); `doc/ordering_model.rst` gives the models, what each leaves out and the bound on parked quads. `make formal` proves, at a 4x4-pixel tile with 2 tile slots, 16 tags and 4 parking credits, that one lane of the order unit with its parking never flags or drops a legal return beat, retires quads per position in issue order with none lost or duplicated, sends every beat once and in its quad's turn, retires a quad without credits within 10 clocks and a parked quad within 272 clocks of its turn, and returns each quad's credits once (k-induction, `formal_order_lane` and `formal_order_lane_bound`). These proofs leave out independent quads, which are checked to 16 clocks in the lane (`formal_order_lane_independent`) and to 17 clocks with dispatch (`formal_quad_order`), and in simulation. The lane's cover task reaches parked quads retiring, an early give-back and an early retire passed over. The pool allocator never hands out a unit twice (k-induction; the proof assumes that no segment ends). That every hit appears exactly once and in order in its tile's list is checked to a depth of 13 clocks and in simulation (`doc/formal.rst`).
+The quad ordering protocol, with quads of disjoint coverage, the pass of the retire ticket over a run of early retires and the early give-back of credits, is model-checked in Murphi (`make model`, and `make model-neg` for the variants that must fail, among them the review cases R3-1 and R3-5); `doc/ordering_model.rst` gives the models, what each leaves out and the bound on parked quads. `make formal` proves, at a 4x4-pixel tile with 2 tile slots, 16 tags and 4 parking credits, that one lane of the order unit with its parking never flags or drops a legal return beat, retires quads per position in issue order with none lost or duplicated, sends every beat once and in its quad's turn, retires a quad without credits within 10 clocks and a parked quad within 272 clocks of its turn, and returns each quad's credits once (k-induction, `formal_order_lane` and `formal_order_lane_bound`). These proofs leave out independent quads, which are checked to 16 clocks in the lane (`formal_order_lane_independent`) and to 17 clocks with dispatch (`formal_quad_order`, which covers a ticket walk of 8 clocks), and in simulation. Every cover task reaches all its points, the dispatch and order points over three tasks. The pool allocator never hands out a unit twice, for every reachable state and with segment ends allowed (`formal_list_writer_pool`); in the whole list writer with segment ends the same properties are bounded to 14 clocks (`formal_list_writer_segments`). That every hit appears exactly once and in order in its tile's list is checked to a depth of 13 clocks, which reaches no completed list, and in simulation. The proofs run in CI beside the tests; one `make formal` took 41 minutes with two tasks at a time on a loaded machine (`doc/formal.rst`).
 
 ## Known issues
 
 Every failing test is listed in `dv/known_failures.txt` with its reason; CI reports them as known failures and does not fail on them.
 
-- Raster rate at the top level is below its target in almost every scene (table above; the raster figures come from the integration run, which also had the withdrawn list reader change and a skid buffer on the memory port's store requests). In the target's conditions (blocked colour stored, depth discarded) the mixed scene gives 7.76 px/clock at 1x, 4.71 at 2x and 2.50 at 4x, with 4.7, 2.4 and 1.0 tiles open, and the meshes 9.8 to 13.9 (64-pixel triangles at 32x32 tiles reach 13.92). With separate colour and depth-stencil slots the tile slots no longer bind, and the probe most often finds no quad to dispatch. With 16-pixel triangles the list reader binds (0.826 triangle pairs per clock in `list_reader_rate` against the 0.86 that the target needs; scattered triangles put about two entries in each record group and every ID beat on one manager). A change that raised `list_reader_rate` to 0.852 delayed a tile's end at the order unit and broke `top_retire_store_busy`, so it was taken out again, and the raster figures above were measured with it. At depth complexity 2 above 16 pixels the 128 parking credits bind. With linear targets and depth stored, as in `top_raster_rate`, the 16 write places of each manager bind (1.67 px/clock).
-- Strip latency: worst 390 cycles against 320 (`top_strip_latency`, and 351 to 363 in `top_strip_latency_cases`). The flush budget in the specification counts from the `end_of_strip` beat reaching the list writer, but for about 125 cycles after its handshake the triangles still in bin setup and tile overlap reach the list writer only as binning write places free. Giving the strip flush priority from the stream handshake is not built. A binning write already taken into the memory port's input buffer is not raised to flush priority when its strip ends. Strip binning runs at 0.874 triangles/clock against 1 (`top_strip_rate_mesh`, 0.923 before the next strip was held behind the flush).
+- Raster rate at the top level is below its target in almost every scene (table above; the raster figures come from the integration run, which also had the withdrawn list reader change and a skid buffer on the memory port's store requests). In the target's conditions (blocked colour stored, depth discarded) the mixed scene gives 7.76 px/clock at 1x, 4.71 at 2x and 2.50 at 4x, with 4.7, 2.4 and 1.0 tiles open, and the meshes 9.8 to 13.9 (64-pixel triangles at 32x32 tiles reach 13.92). With separate colour and depth-stencil slots the tile slots no longer bind, and the probe most often finds no quad to dispatch. With 16-pixel triangles the list reader binds (0.826 triangle pairs per clock in `list_reader_rate` against the 0.86 that the target needs; scattered triangles put about two entries in each record group and every ID beat on one manager). A change that raised `list_reader_rate` to 0.852 delayed a tile's end at the order unit and broke `top_retire_store_busy`, so it was taken out again, and the raster figures above were measured with it. At depth complexity 2 above 16 pixels the 128 parking credits bind. With linear targets and depth stored, as in `top_raster_rate`, the 16 write places of each manager bind (1.67 px/clock). The pipeline probe now gives every channel of the rendering path its transfer, blocked and starved clocks. At 4x with 32x32 tiles (`top_raster_mixed_4x`, 2.44 px/clock) no pair is offered in 95.3% of the clocks, both depth-stencil slots are always taken (0.4 of them by tiles not yet open) and the next tile's first pair comes a mean of 266 clocks (at most 694) after a list ends, because each tile reads its header, chunk and records only once it has its slots. Reading tiles ahead of their slots was built and raised that scene to 4.06 px/clock, but it has not been run against the open-tile, slot, incremental and abort tests, so it is not in this revision. With 16-pixel triangles at 16x16 tiles the list reader gives 0.40 pairs per clock, against a bound of about 0.33 from the 32 read places of manager 1, which takes records 8 to 13 and every ID beat of a record block (`doc/microarch.rst`, read bound with scattered triangles). With 1,024-pixel triangles 20.3 of the 28.8 depth-stencil slots in use belong to tiles merged but still waiting in the list reader's item queue behind credit stalls (52.5% of lane clocks), so only about 2.4 tiles interleave.
+- Strip latency: worst 390 cycles against 320 (`top_strip_latency`, and 351 to 363 in `top_strip_latency_cases`). The flush budget in the specification counts from the `end_of_strip` beat reaching the list writer, but for about 125 cycles after its handshake the triangles still in bin setup and tile overlap reach the list writer only as binning write places free. Giving the strip flush priority from the stream handshake is not built. A binning write already taken into the memory port's input buffer is not raised to flush priority when its strip ends. Strip binning runs at 0.874 triangles/clock against 1 (`top_strip_rate_mesh`, 0.923 before the next strip was held behind the flush). With 12 triangles of 24 to 30 tiles right before every end_of_strip the strip latency is 1,422 cycles (`top_strip_held_end`), because nothing bounds the hits in flight between the stream port and the list writer; the specification's budget assumes at most 4 hits per manager in flight at the end. With stores running, strip binning gives 0.632 triangles per clock (`top_strip_rate_mesh_stores`). Flush priority from the handshake, the stream held at the dirty-line cap and a raise of writes already in the memory port were built, but their first top-level run found triangles duplicated while the stream was held, and the fixed version has not run at the top, so they are not in this revision.
 - While a strip flush runs, a tile's store start reached 42 cycles against 40 (`top_strip_store_flush`). A strip whose last 32 tiles are empty gets the second granule of its header area written 516 cycles after its end, and 4,209 when the next strip ends late (`top_strip_retire_end`).
-- Resolve rate: 7.12 to 7.25 px/clock for the 32-bit formats drawn and 6.86 to 6.93 for RGBA16F against 8 (`top_resolve_rate`), after the engines' beat queues were deepened (32 beats for the first half of an engine, 16 for the second). What binds now has not been analysed. The deeper queues of the second half are over the RAM wrapper's 4,096-bit limit and add register-file macros that the RAM table of `doc/implementation.rst` does not list yet.
-- The order lane proofs run at 2 tile slots (at 4 the proof ran out of its 900 s twice). Independent quads are checked by a bounded run only (16 clocks for the lane, 17 for dispatch and order), and the dispatch and order cover task no longer reaches all its points within its time limit (`formal_quad_order_cover`). The dispatch unit is not proved for every reachable state. The list contents of the list writer are bounded to 13 clocks, which reach no completed domain (`doc/formal.rst`).
-- Timing at 320 MHz before placement (`make synth`, port delays of half the period, `doc/implementation.rst`). After two attempts each, `bkn_quad_dispatch` fails by 141.1 ps on five port-to-port endpoints (`i_prim_ready` to `o_prim_token_ready`, `i_quad_ready` to `o_issue_valid`), `bkn_blend` by 254.1 ps (the R32F rounding into the colour write data), `bkn_list_writer` by 316.0 ps between flops (the cache's first-stage tile through the victim choice to the tail-table write address), and `bkn_zs_lane` and `bkn_zs` by 785.4 and 813.7 ps (tile buffer read data through the early test to the hierarchical-Z update). The change each needs is named in `doc/implementation.rst`. The memory port's store requests are taken without a skid buffer again, because the buffer hid a new tile's first burst behind an older one, so its store request paths are untimed. `bkn_tile_sched` and `bkn_tile_load` had their failing port paths registered, and `bkn_tile_sched`, `bkn_tile_buffer` and `bkn_zs` changed for separate slots, all without a new run. `bkn_list_reader`, `bkn_resolve_store` and `bkn_quad_order` were not synthesized on this revision.
-- Layout: only `bkn_depth_sum` and `bkn_regs` have been laid out to the end. `bkn_bin_setup` (45% utilization, every port at half the period) ended global routing at -246.4 ps on a path from `i_rst_n` through six gates to `o_bin_pass_end`, which led to the reset input's own delay of 10% of the period, and its detailed routing was ended by the machine's memory limit (12.4 GB) in the first optimization pass with 6,015 violations left. `bkn_cmdq` (at 25% utilization for its 4,451 ports) reached global routing with a setup slack of -132.5 ps on the abort path that has since been registered; `bkn_tile_overlap` and `bkn_tile_load` reached global routing and were ended in detailed routing by the memory limit. The RAM macros' collision rule (a read of the word being written returns the old word) is assumed, because their LIB states none.
-- A run of `.ci/run` on eight cores takes well over its 30-minute aim: 50.5 minutes in the last complete run, and in the integration run of this revision the tests alone took about 70 minutes on a machine that also ran a layout and up to three other top-level builds. The mutant rows that CI now runs add about 13 minutes at three rows at a time. A run on two cores has not been measured and may exceed 120 minutes. The ten slowest tests are in `doc/verification.rst`.
-- Coverage and the SymbiYosys proofs are not run in CI.
+- Resolve rate against 8 px/clock: 7.12 to 7.31 for the 32-bit formats drawn and 6.86 to 6.93 for RGBA16F at 16x16 tiles (`top_resolve_rate`), 7.47 with tiles only cleared (7.03 and 6.90 for RGBA16F, `top_resolve_rate_cleared`), and at 32x32 tiles RGBA16F 5.34 to 5.51 while the 32-bit formats reach 14.4 to 15.2 (`top_resolve_rate_32x32`). A 16x16 slot of a 4-byte format at 2x or 4x lies in one part RAM, so its second store port is always refused and each engine takes two clocks a beat: the two engines then read exactly 8 px/clock and every clock without a read is lost (about 2.3 clocks per cleared tile while a new slot settles). RGBA16F at 8 px/clock needs a beat on both store data channels in every clock, and a channel waits while the other engine's burst holds the same manager. Spreading every slot over a pair of parts and starting an older slot's burst while a new one settles reached 15.6 to 16.0 px/clock for RGBA8 in the unit testbench, but made `top_store_start_depth_write` fail (a store 182 cycles after its tile's last return), so it is not in this revision.
+- Proofs: the order lane proofs run at 2 tile slots. Independent quads are left out of the induction proofs (with them the invariants, which assume in-order retire, fail at once) and are checked to 16 clocks in the lane and 17 with dispatch. The dispatch unit's issue rules are bounded to 17 clocks. The list contents are bounded to 13 clocks, which reach no completed list, and assume that no segment ends; a watched-tile proof is not written. The list writer's pool properties with segment ends are bounded to 14 clocks, which reach no chunk handed out after a segment end (`doc/formal.rst`).
+- Timing at 320 MHz before placement (`make synth`, `doc/implementation.rst`): `bkn_blend` fails by 350.9 ps on 137 endpoints (tile-buffer read data through the last-write merge into the R32F alignment, a path the old R32F rounding miss hid), `bkn_list_writer` by 316.0 ps between flops (the cache's first-stage tile through the victim choice to the tail-table write address), `bkn_quad_dispatch` by 124.8 ps on `i_quad_ready` to `o_issue_valid` (removing it needs the order unit to take the issue notice a clock later, with same-clock forwarding in its tag table), and `bkn_zs_lane` and `bkn_zs` by 785.4 and 813.7 ps (tile-buffer read data through the early test to the hierarchical-Z report). An early lane that registers its read words before the test timed at -52.1 ps alone and +727.3 ps inside `bkn_zs`, but with it a late quad of disjoint coverage reached the tile buffer 13 cycles after its last return (`top_retire_latency_independent`), so it is not in this revision. `bkn_quad_order`, `bkn_resolve_store` and `bkn_tile_buffer` could not be synthesized within the flow's 6 GB memory limit for ABC, and `bkn_tile_sched`, `bkn_tile_load`, `bkn_list_reader` and the memory port's store request path have no run on this RTL.
+- Layout: only `bkn_depth_sum`, `bkn_regs` and `bkn_cmdq_abort` are laid out to the end. `bkn_cmdq` (27,358 cells at 25% utilization) ended global routing with no overflow and positive setup and hold slack at both corners, and its detailed routing was ended by the machine's memory at 9.9 GB halfway through its first pass (two attempts). `bkn_bin_setup`, `bkn_tile_overlap` and `bkn_tile_load` were ended by the memory limit in detailed routing on earlier revisions, and no other unit has been laid out. No unit is laid out at a reduced size yet, and `bkn_top` has no size parameters to reduce it, so `make netlist-reset` on `bkn_top` fails (no netlist); it passes on the netlists of `bkn_cmdq_abort`, `bkn_regs` and `bkn_cmdq`. The RAM macros' collision rule (a read of the word being written returns the old word) is assumed, because their LIB states none.
+- CI_TIME_PLACEHOLDER
+- COVERAGE_PLACEHOLDER
