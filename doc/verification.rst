@@ -748,37 +748,9 @@ The testbench takes these readings where the specification leaves room:
 CI
 --
 
-``.ci/run`` installs what is missing and runs every check of a landing on a clean clone with an empty HOME. It starts four streams of work at once:
+``.ci/run`` installs what is missing and runs the checks of a landing on a clean clone with an empty HOME. Lint (``make lint``) and then elaboration (``make elab``) run at nice 10 beside ``make test``. After the tests it runs the mutant rows of every unit listed in ``dv/mutants/units.txt`` whose own tests all passed. The run ends with one line ``N passed, N failed``. Lint and elaboration count as one check each, every test and model check of ``make test`` as one, and every mutant row as one, which passes when it is killed or proved equivalent. A waived row is not counted. A missing result file counts as a failure. A check listed in ``dv/known_failures.txt`` is reported and does not fail the run.
 
-- ``make test`` with ``VTEST_COVERAGE=1``, so every test runs in a coverage build and the coverage check needs no second run,
-- lint (``make lint``) and then elaboration (``make elab``), at nice 10,
-- ``make formal`` with two proofs at a time, at nice 10,
-- every row of ``dv/mutants/mutants.tsv``, two at a time and at nice 10, with the eqy proofs one at a time.
-
-After the tests it runs ``make coverage-report`` and then collects the other streams. The run ends with one line ``N passed, N failed``. These count as one check each:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Check
-     - Passes when
-   * - every test and model check of ``make test``
-     - its result file reads ``PASS``
-   * - ``lint``, ``elab``
-     - the target exits with status 0
-   * - ``coverage``
-     - coverage data was found and every exclusion has a reason
-   * - ``coverage_<unit>``
-     - the unit reaches 90% of its lines and of its branches
-   * - ``cover_<point>``
-     - some test reaches the cover point
-   * - ``formal_<name>``
-     - the proof task passes (proved, bounded to its depth, or every cover point reached)
-   * - ``mutant-<id>``
-     - the row is killed by its test, which passes on the unmutated tree, or proved equivalent by eqy
-
-A waived mutant row is not counted. A missing result file, a time-out, an undecided proof and a tool that is not installed count as failures. A check listed in ``dv/known_failures.txt`` is reported and does not fail the run. The run prints the mutant counts, each proof with its result and depth, the coverage of each unit, the CPU time of the simulator builds and of the tests, and its own wall-clock time with the number of cores.
+Coverage (``make coverage``) and the proofs (``make formal``) are not part of ``.ci/run``. One run of ``.ci/run`` that also ran every test in a coverage build, the proofs at nice 10 and every mutant row beside the tests was stopped after 92 minutes on eight cores with 115 of its tests done. Its first 101 tests had used 27,539 s of CPU against about 14,000 s estimated for the whole suite, and 13 of its 14 proofs had failed on their wall-clock limits, because at nice 10 beside eight top-level simulations each proof got about a tenth of a core. Run that way, CI would exceed its 120-minute limit on eight cores, so ``.ci/run`` keeps the form above until the tests are cheaper. The coverage builds, the cover points and the coverage check are in place for ``make coverage``, and the figures of a full coverage run have not been taken.
 
 ``make test`` runs two makes side by side, each with ``JOBS`` job slots. The first builds the simulator of ``tb_top`` with ``JOBS`` compile jobs and runs its tests, the tests listed in ``SLOW_TESTS`` (``dv/tb/top.mk``) first and slowest first. The second runs every other test (unit tests and the self-tests of the testbench components) and the model checks at nice 10, so that they take only the cores that ``tb_top`` leaves idle. Its builds compile with two jobs each, because several run at once, and leave the first build place to the build of ``tb_top``. A test waits in make for the first test of its simulator to build it, so no test holds a job slot while a build runs elsewhere.
 
@@ -811,7 +783,7 @@ top_strip_retire_end              311      1800
 top_strip_sizes_32x16             277      1800
 ================================  =======  =======
 
-A full ``.ci/run`` has not been run in its new form. The pieces below were measured one by one on the shared eight-core machine at a load of 16 to 27, so a wall time is an upper bound and the CPU time (user and system) is the figure to use.
+The pieces below, for a ``.ci/run`` with coverage builds, proofs and every mutant row (see CI), were measured one by one on the shared eight-core machine at a load of 16 to 27, so a wall time is an upper bound and the CPU time (user and system) is the figure to use.
 
 .. list-table::
    :header-rows: 1
@@ -888,7 +860,7 @@ Mutants
 
 ``dv/mutants/draw.py --count N`` draws N lines of the units that have a unit testbench, with ``shuf`` on a fixed random source, half of them control lines. It gives each line one fault from a fixed list (flip ``==`` and ``!=``, make a comparison strict or loose, swap ``&&`` and ``||``, invert an ``if``, add one to a sized constant, swap ``_nxt`` and ``_r`` on the right-hand side, drop a reset, swap ``+`` and ``-``, swap ``&`` and ``|``) and appends the rows to ``dv/mutants/mutants.tsv``, with the unit's first test as the catching test. Later draws only add rows. Each row is a deliberate test bug that is applied only to a copy of the tree.
 
-``dv/mutants/run.sh [UNIT|ID...]`` applies each row of the table, or of the given units, or the given rows, to a copy of the tree, runs its test and reports it killed, survived, not built or stale, with the time it took. A build error is not a kill, and a failing test, the cycle watchdog and an assertion included, is. A row whose test column starts with ``waived:`` is not run, and at most two may be. A row follows its line when the code above it moves and the line still reads as in the table. CI runs every row of the table beside the tests, two at a time (``MUTANT_JOBS``), and counts a kill only where the row's test passed in the same run without the mutant.
+``dv/mutants/run.sh [UNIT|ID...]`` applies each row of the table, or of the given units, or the given rows, to a copy of the tree, runs its test and reports it killed, survived, not built or stale, with the time it took. A build error is not a kill, and a failing test, the cycle watchdog and an assertion included, is. A row whose test column starts with ``waived:`` is not run, and at most two may be. A row follows its line when the code above it moves and the line still reads as in the table. CI runs the rows of every unit listed in ``dv/mutants/units.txt`` whose own tests passed in the same run, after the tests. Run with no argument, ``run.sh`` runs every row, two at a time by default in CI's former form (``MUTANT_JOBS``).
 
 The table holds 32 rows: 30 drawn rows and two that bring back faults whose lines were rewritten. Of these, 27 are killed by a test, three are proved equivalent with eqy and two are waived.
 
