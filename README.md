@@ -48,6 +48,7 @@ Working and tested at the top level, bit for bit against the C reference model:
 - Reset in mid-traffic in every mode, with an access in the first clock after reset (`top_reset_modes`, `top_reset_traffic`, `top_reset_first_cycle`).
 - Separate colour and depth-stencil tile slots, each kind allocated by its own footprint. A tile opens with one of each, gives its depth-stencil slot back once its end has passed the early depth test, no late-tested quad of it is pending and its depth is stored or discarded, and its colour slot once its store has read it out (`top_slots_small`, `top_slots_incremental`, `top_slots_pass_change`, with late-tested quads last in every tile, depth stored, discarded and loaded, hierarchical Z on and a pass change, and `tile_sched_random`, `tile_sched_layouts`).
 - Interleaved open tiles: the list reader keeps up to 16 tiles open, takes one item of each per turn in its own submission order, admits a tile only once its slot is ready, and ends and stores tiles in the order their lists end (`top_open_long_list`, `top_open_footprint`, `top_open_large`, `top_open_strip`, `top_open_abort`, `top_open_layout_change`, `top_open_load_wait`, and the list reader's unit tests).
+- Many tiles queued behind the open ones: incremental render with every tile of the later segments loading, a pass whose loads wait for the previous pass's stores over 288 tiles, CTRL.ABORT with hundreds of tiles queued and a pass change while the old pass's lists are still being read, each bit for bit (`top_readahead_incremental`, `top_readahead_load_wait`, `top_readahead_abort`, `top_readahead_pass_change`).
 - A lane of the early depth test whose quads all fail still sends a marker at least every 64 primitive tokens, so dispatch never waits for it (`top_failed_lanes`, `zs_markers`, `quad_order_idle_lane_wide`).
 - Store reads of two words per lane and clock: a second colour store read port per lane, words of slots of two or more parts interleaved over pairs of parts, and store engines that read both lane pairs of a granule at once (`tile_buffer_ports`, `resolve_store_*`).
 
@@ -83,9 +84,14 @@ The software register header is `sw/include/bkn_regs.h`.
 | Binning rate, mesh order | 1 triangle/clock | 0.999 triangles/clock | 4,000 triangles of at most two 16x16 tiles in mesh order, memory 100 cycles | `make test-top_bin_rate_mesh` |
 | Binning rate, scattered | 90% of the write bound R_max (0.200 in this run) | 0.194 triangles/clock (97%) | triangles of at most two tiles placed at random over 2,048 tiles, memory 100 cycles | `make test-top_bin_rate` |
 | Binning rate, strip binning | 1 triangle/clock | 0.874 triangles/clock (0.923 before the next strip was held behind the flush) | strips of 4 tile rows in mesh order, memory 100 cycles | `make test-top_strip_rate_mesh` |
+| Binning rate, strip binning with stores | 1 triangle/clock | 0.879 triangles/clock with every tile discarded, 0.632 with RGBA8 and D24S8 stored | 4,000 mesh triangles at 1024 x 512, memory 100 cycles | `make test-top_strip_rate_mesh_stores` |
 | Bin setup and tile overlap | 1 triangle/clock | 1.000 triangles/clock | 1- to 2-tile triangles | `make test-tile_overlap_rate` |
 | List writer alone | 1 triangle/clock | 0.994 triangles/clock from the pass start | two-tile triangles on a random walk, memory 100 cycles | `make test-list_writer_rate` |
 | Strip latency | 320 cycles | worst 390, mean 350.9 cycles over 8 strips | 60-tile strips, memory 100 cycles, the renderer loading and storing, dirty-line cap 10 per manager | `make test-top_strip_latency` |
+| Strip latency, empty tail | 320 cycles | worst 225 cycles | a strip whose tiles 28 to 59 are empty while the next strips end 3,000 clocks late, from the end_of_strip handshake to the last B response, header granules included | `make test-top_strip_empty_tail` |
+| Strip latency, largest strips | 320 cycles | worst 224 / 234 / 228 cycles at 16x16 / 32x16 / 32x32, every held end with 12 store places held | the largest strip of each tile size, stores filling the places the cap allows | `make test-top_strip_largest` |
+| Strip latency, strip end beside a last retire | 320 cycles | worst 226 cycles, closest distance 2 clocks over 6 rounds | 60-tile strips, 16x16 tiles, target and depth loaded and stored | `make test-top_strip_retire_clock` |
+| Strip latency, many hits in flight at the end | 320 cycles | worst 1,422, mean 1,323.8 cycles over 4 strips | 12 triangles of 24 to 30 tiles right before every end_of_strip | `make test-top_strip_held_end` |
 | Strip flush latency, list writer alone | 320 cycles | max 252, mean 228.6 cycles | 60-tile strips, memory 100 cycles, from the last hit accepted | `make test-list_writer_strip_latency` |
 | Rasterizer alone, 1x | 13.6 px/clock | 14.23 / 15.09 / 15.32 / 15.33 px/clock (4 per quad) | 16 / 64 / 256 / 1,024-pixel triangles, 16x16 tiles, ready always | `make test-raster_perf_1x` |
 | Rasterizer alone, 2x | 13.6 px/clock | 14.48 / 14.99 / 15.20 / 15.25 px/clock | as above | `make test-raster_perf_2x` |
@@ -110,6 +116,8 @@ The software register header is `sw/include/bkn_regs.h`.
 | Store start, two tiles on one clock | 50 cycles from the last return | worst 31 cycles | two 32x32 tiles, 1x and 4x RGBA8, 1x RGBA16F, memory 20 cycles | `make test-top_store_together` |
 | Store start, review case R2-6 | 40 cycles | worst 19 cycles, mean 16.0 over 64 tiles; two tiles on one clock while others render: worst 17 | full 16x16 tiles blended, four lanes busy, tiles of one bank rendering, memory 20 cycles | `make test-top_retire_store_busy` |
 | Resolve and store rate | 8 px/clock | 7.12 to 7.25 px/clock for the 32-bit formats drawn (7.47 for tiles only cleared), 6.93 at 2x and 6.86 at 4x for RGBA16F | every format at 2x and 4x, 16x16 tiles, memory 20 cycles, always ready | `make test-top_resolve_rate` |
+| Resolve and store rate, tiles only cleared | 8 px/clock | 7.47 px/clock for RGBA8, RGB10A2 and R32F, 7.03 (2x) and 6.90 (4x) for RGBA16F | 16x16 tiles, 128 x 128, memory 20 cycles, always ready | `make test-top_resolve_rate_cleared` |
+| Resolve and store rate, 32x32 tiles | 8 px/clock | 14.40 to 15.21 px/clock for the 32-bit formats, RGBA16F 5.47 (2x) and 5.51 (4x) drawn, 5.34 and 5.41 only cleared | 32x32 tiles, 128 x 128, memory 20 cycles, always ready | `make test-top_resolve_rate_32x32` |
 | Layout of `bkn_depth_sum` on ASAP7 | 320 MHz | routed, 0 DRC, setup slack +48.8 ps, hold slack +50.8 ps, 15,881 cells (earlier revision of the flow scripts) | slow and fast corners | `syn/pnr.sh bkn_depth_sum rtl/common.f` |
 | Layout of `bkn_regs` on ASAP7 | 320 MHz | routed, 0 DRC, setup slack +872.6 ps (slow) and +1275.9 ps (fast), hold slack +35.9 ps (slow) and +50.4 ps (fast), 5,587 cells, 751.3 um2 at 46.9% | slow and fast corners, minimum port delays 5% | `make pnr PNR_UNITS=bkn_regs` |
 | Layout of `bkn_cmdq_abort` on ASAP7 | 320 MHz | routed, 0 DRC, setup slack +1344.8 ps (slow) and +1463.3 ps (fast), hold slack +106.6 ps and +52.9 ps, 100 cells | slow and fast corners | `make pnr PNR_UNITS=bkn_cmdq_abort` |
