@@ -141,5 +141,5 @@ Every failing test is listed in `dv/known_failures.txt` with its reason; CI repo
 - Proofs: the order lane proofs run at 2 tile slots. Independent quads are left out of the induction proofs (with them the invariants, which assume in-order retire, fail at once) and are checked to 16 clocks in the lane and 17 with dispatch. The dispatch unit's issue rules are bounded to 17 clocks. The list contents are bounded to 13 clocks, which reach no completed list, and assume that no segment ends; a watched-tile proof is not written. The list writer's pool properties with segment ends are bounded to 14 clocks, which reach no chunk handed out after a segment end (`doc/formal.rst`).
 - Timing at 320 MHz before placement (`make synth`, `doc/implementation.rst`): `bkn_blend` fails by 350.9 ps on 137 endpoints (tile-buffer read data through the last-write merge into the R32F alignment, a path the old R32F rounding miss hid), `bkn_list_writer` by 316.0 ps between flops (the cache's first-stage tile through the victim choice to the tail-table write address), `bkn_quad_dispatch` by 124.8 ps on `i_quad_ready` to `o_issue_valid` (removing it needs the order unit to take the issue notice a clock later, with same-clock forwarding in its tag table), and `bkn_zs_lane` and `bkn_zs` by 785.4 and 813.7 ps (tile-buffer read data through the early test to the hierarchical-Z report). An early lane that registers its read words before the test timed at -52.1 ps alone and +727.3 ps inside `bkn_zs`, but with it a late quad of disjoint coverage reached the tile buffer 13 cycles after its last return (`top_retire_latency_independent`), so it is not in this revision. `bkn_quad_order`, `bkn_resolve_store` and `bkn_tile_buffer` could not be synthesized within the flow's 6 GB memory limit for ABC, and `bkn_tile_sched`, `bkn_tile_load`, `bkn_list_reader` and the memory port's store request path have no run on this RTL.
 - Layout: only `bkn_depth_sum`, `bkn_regs` and `bkn_cmdq_abort` are laid out to the end. `bkn_cmdq` (27,358 cells at 25% utilization) ended global routing with no overflow and positive setup and hold slack at both corners, and its detailed routing was ended by the machine's memory at 9.9 GB halfway through its first pass (two attempts). `bkn_bin_setup`, `bkn_tile_overlap` and `bkn_tile_load` were ended by the memory limit in detailed routing on earlier revisions, and no other unit has been laid out. No unit is laid out at a reduced size yet, and `bkn_top` has no size parameters to reduce it, so `make netlist-reset` on `bkn_top` fails (no netlist); it passes on the netlists of `bkn_cmdq_abort`, `bkn_regs` and `bkn_cmdq`. The RAM macros' collision rule (a read of the word being written returns the old word) is assumed, because their LIB states none.
-- CI run time: the last complete `.ci/run` took 50.5 minutes on eight cores against the 30-minute aim, and a run on two cores is estimated at well over the 120-minute limit (`doc/verification.rst`, Run time). A `.ci/run` that also ran every test in a coverage build, the proofs and every mutant row beside the tests was stopped after 92 minutes with 115 tests done, and its proofs failed on their wall-clock limits at nice 10, so `.ci/run` runs lint, test, elab and mutants only.
+- CI run time: the last complete `.ci/run` took 49.4 minutes on eight cores against the 30-minute aim (make test 2,471 s, then the mutants; 281 checks passed, 22 known failures), and a run on two cores is estimated at well over the 120-minute limit (`doc/verification.rst`, Run time). A `.ci/run` that also ran every test in a coverage build, the proofs and every mutant row beside the tests was stopped after 92 minutes with 115 tests done, and its proofs failed on their wall-clock limits at nice 10, so `.ci/run` runs lint, test, elab and mutants only.
 - Coverage and the proofs are not run in CI (see above). `make coverage` builds every test with line and branch coverage and the test plan's cover points (`dv/tb/bkn_tb_cover.sv`) and checks 90% per unit, but it has not been run over the whole suite: five top-level tests together reached 95.0% of the lines, 93.0% of the branches and 36 of the 55 cover points. `make formal` passed all 14 tasks when run alone (41 minutes with two at a time on a loaded machine).
