@@ -305,6 +305,19 @@ module tb_formal_list_writer;
     end
   endtask
 
+  // Set the symbolic choices of a first pass, which draws its pool unit after the tile
+  task automatic start_choices(logic [1:0] first_tile);
+    sym_tile       = first_tile;
+    sym_second     = 1'b0;
+    sym_slot       = '0;
+    sym_chunk      = '0;
+    sym_next_chunk = '0;
+    sym_block      = '0;
+    sym_record     = '0;
+    sym_unit       = UNIT_BITS'($urandom_range(POOL_UNITS - 1));
+    cycle          = 0;
+  endtask
+
   task automatic run_pass(bit replay);
     i_rst_n <= 1'b0;
     drive   <= '0;
@@ -415,16 +428,8 @@ module tb_formal_list_writer;
 
 `ifdef FORMAL_SEGMENTS
     // Run one pass on a small pool, so that segments end, and check the pool properties only
-    sym_tile       = '0;
-    sym_second     = 1'b0;
-    sym_slot       = '0;
-    sym_chunk      = '0;
-    sym_next_chunk = '0;
-    sym_block      = '0;
-    sym_record     = '0;
-    sym_unit       = UNIT_BITS'($urandom_range(POOL_UNITS - 1));
-    cycle          = 0;
-    segments       = 0;
+    start_choices('0);
+    segments = 0;
     run_pass(1'b0);
     if (segments == 0) fail("no segment ended on the exhausted pool");
     $display("formal_sva_list_writer: %0d segments ended, pass done in %0d clocks", segments, cycle);
@@ -432,16 +437,8 @@ module tb_formal_list_writer;
     $finish;
 `else
     // Observe the pass once with arbitrary choices
-    sym_tile       = 2'($urandom_range(3));
-    sym_second     = 1'b0;
-    sym_slot       = '0;
-    sym_chunk      = '0;
-    sym_next_chunk = '0;
-    sym_block      = '0;
-    sym_record     = '0;
-    sym_unit       = UNIT_BITS'($urandom_range(POOL_UNITS - 1));
-    cycle          = 0;
-    checks_fired   = 0;
+    start_choices(2'($urandom_range(3)));
+    checks_fired = 0;
     run_pass(1'b0);
     $display("formal_sva_list_writer: pass observed in %0d clocks, %0d writes in the memory image",
              recorded.size(), memory.num());
