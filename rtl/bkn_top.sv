@@ -129,7 +129,21 @@ module bkn_top
   logic [1:0] abort_cancelled;
   logic fetch_quiet;
   logic mem_quiet;
-  logic unit_rst_n;
+  // Cleared units, one reset flop each
+  localparam int unsigned RESET_TILE_OVERLAP = 0;
+  localparam int unsigned RESET_LIST_WRITER = 1;
+  localparam int unsigned RESET_TILE_SCHED = 2;
+  localparam int unsigned RESET_LIST_READER = 3;
+  localparam int unsigned RESET_TRI_SETUP = 4;
+  localparam int unsigned RESET_RASTER = 5;
+  localparam int unsigned RESET_ZS = 6;
+  localparam int unsigned RESET_HIZ = 7;
+  localparam int unsigned RESET_TILE_BUFFER = 8;
+  localparam int unsigned RESET_RESOLVE_STORE = 9;
+  localparam int unsigned RESET_TILE_LOAD = 10;
+  localparam int unsigned RESET_BLEND = 11;
+  localparam int unsigned UNIT_RESETS = RESET_BLEND + LANES;
+  logic [UNIT_RESETS-1:0] unit_rst_n_r;
   addr_t ring_base;
   logic [15:0] ring_size;
   logic [15:0] ring_tail;
@@ -408,19 +422,17 @@ module bkn_top
     status[STATUS_ABORTING_BIT] = aborting;
   end
 
-  // Clear the units from a register one clock after the phase, together with the units that take the
-  // phases through their own register (bin setup, dispatch and the memory port)
-  logic unit_clear_r;
-
+  // Give each cleared unit its reset from a flop of its own, placed at the unit, so that the reset
+  // net inside the unit starts at a flop as its port delay assumes. The flop takes the clear one
+  // clock after the phase, together with the units that take the phases through their own register
+  // (bin setup, dispatch and the memory port), and holds a unit in reset one clock past i_rst_n.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      unit_clear_r <= 1'b0;
+      unit_rst_n_r <= '0;
     end else begin
-      unit_clear_r <= abort_seq.clear;
+      unit_rst_n_r <= {UNIT_RESETS{!abort_seq.clear}};
     end
   end
-
-  assign unit_rst_n = i_rst_n && !unit_clear_r;
 
   bkn_regs u_regs (
       .i_clk         (i_clk),
@@ -631,7 +643,7 @@ module bkn_top
 
   bkn_tile_overlap u_tile_overlap (
       .i_clk           (i_clk),
-      .i_rst_n         (unit_rst_n),
+      .i_rst_n         (unit_rst_n_r[RESET_TILE_OVERLAP]),
       .i_bin_valid     (bin_valid),
       .i_bin_pass      (bin_pass),
       .i_bin_tri_valid (bin_tri_valid),
@@ -644,7 +656,7 @@ module bkn_top
 
   bkn_list_writer u_list_writer (
       .i_clk              (i_clk),
-      .i_rst_n            (unit_rst_n),
+      .i_rst_n            (unit_rst_n_r[RESET_LIST_WRITER]),
       .i_bin_valid        (bin_valid),
       .i_bin_copy         (bin_copy),
       .i_bin_pass         (bin_pass),
@@ -672,7 +684,7 @@ module bkn_top
 
   bkn_tile_sched u_tile_sched (
       .i_clk              (i_clk),
-      .i_rst_n            (unit_rst_n),
+      .i_rst_n            (unit_rst_n_r[RESET_TILE_SCHED]),
       .i_rnd_valid        (rnd_valid),
       .i_rnd_pass         (rnd_pass),
       .i_domain_valid     (domain_valid),
@@ -712,7 +724,7 @@ module bkn_top
 
   bkn_list_reader u_list_reader (
       .i_clk              (i_clk),
-      .i_rst_n            (unit_rst_n),
+      .i_rst_n            (unit_rst_n_r[RESET_LIST_READER]),
       .i_rnd_valid        (rnd_valid),
       .i_rnd_pass         (rnd_pass),
       .i_reader_domain_valid(reader_domain_valid),
@@ -743,7 +755,7 @@ module bkn_top
 
   bkn_tri_setup u_tri_setup (
       .i_clk              (i_clk),
-      .i_rst_n            (unit_rst_n),
+      .i_rst_n            (unit_rst_n_r[RESET_TRI_SETUP]),
       .i_rnd_valid        (rnd_valid),
       .i_rnd_pass         (rnd_pass),
       .i_state_write_valid(state_write_valid),
@@ -760,7 +772,7 @@ module bkn_top
       .HIZ_LATENCY(bkn_hiz_pkg::HIZ_LATENCY)
   ) u_raster (
       .i_clk              (i_clk),
-      .i_rst_n            (unit_rst_n),
+      .i_rst_n            (unit_rst_n_r[RESET_RASTER]),
       .i_rnd_valid        (rnd_valid),
       .i_rnd_pass         (rnd_pass),
       .i_setup_valid      (setup_valid),
@@ -781,7 +793,7 @@ module bkn_top
 
   bkn_zs u_zs (
       .i_clk               (i_clk),
-      .i_rst_n             (unit_rst_n),
+      .i_rst_n             (unit_rst_n_r[RESET_ZS]),
       .i_raster_quad_valid (raster_quad_valid),
       .o_raster_quad_ready (raster_quad_ready),
       .i_raster_quad       (raster_quad),
@@ -831,7 +843,7 @@ module bkn_top
 
   bkn_hiz u_hiz (
       .i_clk              (i_clk),
-      .i_rst_n            (unit_rst_n),
+      .i_rst_n            (unit_rst_n_r[RESET_HIZ]),
       .i_rnd_pass         (rnd_pass),
       .i_state_write_valid(state_write_valid),
       .i_state_write      (state_write),
@@ -910,7 +922,7 @@ module bkn_top
   for (genvar lane = 0; lane < LANES; lane++) begin : g_blend
     bkn_blend u_blend (
         .i_clk              (i_clk),
-        .i_rst_n            (unit_rst_n),
+        .i_rst_n            (unit_rst_n_r[RESET_BLEND + lane]),
         .i_retire_beat_valid(retire_beat_valid[lane]),
         .i_retire_beat      (retire_beat[lane]),
         .i_survivors        (survivors[lane]),
@@ -930,7 +942,7 @@ module bkn_top
 
   bkn_tile_buffer u_tile_buffer (
       .i_clk                  (i_clk),
-      .i_rst_n                (unit_rst_n),
+      .i_rst_n                (unit_rst_n_r[RESET_TILE_BUFFER]),
       .i_rnd_valid            (rnd_valid),
       .i_rnd_pass             (rnd_pass),
       .i_color_rd_en          (color_rd_en),
@@ -1002,7 +1014,7 @@ module bkn_top
       .SETTLE(6)
   ) u_resolve_store (
       .i_clk                  (i_clk),
-      .i_rst_n                (unit_rst_n),
+      .i_rst_n                (unit_rst_n_r[RESET_RESOLVE_STORE]),
       .i_rnd_valid            (rnd_valid),
       .i_rnd_pass             (rnd_pass),
       .i_store_job_valid      (store_job_valid),
@@ -1047,7 +1059,7 @@ module bkn_top
 
   bkn_tile_load u_tile_load (
       .i_clk                  (i_clk),
-      .i_rst_n                (unit_rst_n),
+      .i_rst_n                (unit_rst_n_r[RESET_TILE_LOAD]),
       .i_rnd_valid            (rnd_valid),
       .i_rnd_pass             (rnd_pass),
       .i_prep_valid           (prep_valid),
