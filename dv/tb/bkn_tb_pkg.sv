@@ -15,16 +15,32 @@ package bkn_tb_pkg;
   // The test ends at this many errors, so that a broken block does not flood the log
   int unsigned error_limit = 40;
 
+  // Figures short of their specification target. They are not errors, so that every other check
+  // of the test still runs, but a test with one does not pass.
+  int unsigned miss_count = 0;
+  string first_miss = "";
+
   // Last line of every test
   function automatic void finish_test();
-    if (error_count == 0) begin
+    if (error_count == 0 && miss_count == 0) begin
       $display("TEST PASSED");
       $finish;
+    end else if (error_count == 0) begin
+      $display("%0d targets missed", miss_count);
+      $display("TEST MISSED TARGET: %s", first_miss);
+      $fatal(1, "test missed a target");
     end else begin
-      $display("%0d errors", error_count);
+      $display("%0d errors, %0d targets missed", error_count, miss_count);
       $display("TEST FAILED: %s", first_error);
       $fatal(1, "test failed");
     end
+  endfunction
+
+  // Report a measured rate or latency that misses the specification's figure
+  function automatic void target_miss(string source, string message);
+    if (miss_count == 0) first_miss = {source, ": ", message};
+    miss_count++;
+    $display("%0t TARGET MISSED [%s] %s", $time, source, message);
   endfunction
 
   function automatic void fail(string source, string message);
