@@ -310,8 +310,6 @@ Test                Content
 Known issues
 ------------
 
-- The RAMs are behavioural arrays. The mapping of arrays over 4096 bits onto the
-  ASAP7 ``fakeram7`` and ``fakeregfile`` macros is not written yet.
 - The stage timing of ``bkn_depth_sum`` with ``OFFSET_WIDTH`` 26 is not known
   yet, because ABC did not finish mapping it within an hour in the flow
   synthesis.

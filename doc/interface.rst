@@ -17,6 +17,18 @@ Port          Dir    Description
 
 There is one clock domain, so a reset always resets the whole block. While ``i_rst_n`` is low at a rising edge, every valid and ready output of the block is low at the next edge and stays low until reset ends, ``o_irq`` is low, and every register returns to its reset value. Outstanding AXI transactions and quads in the shader array are forgotten, so the system must reset the memory and the shader array together with the block. The first cycle after reset is the clock period that follows the first rising edge at which ``i_rst_n`` is high. A manager must hold ``i_psel`` low while ``i_rst_n`` is low, so the setup phase of the first APB access is the first cycle after reset, and its access phase in the next cycle completes with PREADY high and no wait state. In the first cycle after reset the block accepts a stream beat (TREADY high, the beat is held until a pass exists) and AXI responses (BREADY and RREADY high), each completing at the edge that ends the cycle.
 
+The block is specified for a clock of 320 MHz (3,125 ps). The table gives the timing budget of the ports, measured from the rising edge of ``i_clk`` at the block. The latest arrival of an input is the time by which it must be stable, and the earliest change of an input is the time before which it must keep the value of the previous cycle. For an output the block meets the same figures, so an output is stable 1,562.5 ps after the edge and holds its previous value for 31.25 ps.
+
+===========================  ====================  ====================
+Ports                        Latest arrival        Earliest change
+===========================  ====================  ====================
+``i_rst_n``                  312.5 ps (10%)        31.25 ps (1%)
+Every other input            1,562.5 ps (50%)      31.25 ps (1%)
+Every output                 1,562.5 ps (50%)      31.25 ps (1%)
+===========================  ====================  ====================
+
+``i_rst_n`` must therefore come from a flop placed at the block, such as the last flop of the system's reset synchronizer. Inside the block it resets the register block, the command queue, bin setup, the memory port, quad dispatch and the order unit directly, and every other unit through a flop of its own, so those units stay in reset one clock longer. Their valid and ready signals stay low meanwhile, so the units around them wait, and the rules above hold at every port.
+
 APB4 register port
 ------------------
 
@@ -119,7 +131,7 @@ Port                       Dir    Width         Description
 =========================  =====  ============  =================================================
 ``o_quad_valid[L]``        out    4 x 1         Quad valid on lane L
 ``i_quad_ready[L]``        in     4 x 1         Shader array takes the quad
-``o_quad[L]``              out    4 x 53        ``quad_dispatch_t``, below
+``o_quad[L]``              out    4 x 58        ``quad_dispatch_t``, below
 =========================  =====  ============  =================================================
 
 =============  =====  =======================================================================
@@ -131,7 +143,7 @@ mask           16     Sample mask, bit 4 * pixel + sample. Samples beyond the pa
 prim_slot      8      Primitive slot whose planes the side channel has delivered
 interval       3      Clocks that each returned beat of this quad occupies (1 to 4)
 targets_m1     2      Number of render targets minus 1, so the number of return beats minus 1
-late           1      The depth test runs after shading. Depth and discard returned on the first beat are used
+late           1      The depth test runs after shading. Depth and discard returned on the first beat are used. Set for a quad of a state with ``writes_depth`` or ``may_discard``, with or without a depth attachment, and for a quad that finds a late quad pending at its position
 =============  =====  =======================================================================
 
 A quad is dispatched only with a non-zero mask. Every dispatched quad must be returned exactly once, as ``targets_m1 + 1`` beats on the lane it was dispatched on.
@@ -144,7 +156,7 @@ Port                Dir    Width  Description
 ==================  =====  =====  ==============================================
 ``o_prim_valid``    out    1      Planes valid
 ``i_prim_ready``    in     1      Shader array takes them
-``o_prim``          out    --     ``prim_planes_t``: slot, primitive ID, state ID, facing, pass copy, the three vertices (after the orientation swap), the depth plane (c, a, b of the tile) and the tile coordinates
+``o_prim``          out    --     ``prim_planes_t``: slot, primitive ID, state ID, facing, pass copy, the three vertices (after the orientation swap), the depth plane of the tile (c, a, b, or for D24S8 c', a', b') and the tile coordinates
 ==================  =====  =====  ==============================================
 
 The handshake of a slot's planes completes before the first quad that names the slot is dispatched on any lane, and a slot is not given new planes until every quad that named it has been returned in full. A primitive that produces quads in several tiles gets a side channel beat per tile.
@@ -231,7 +243,7 @@ SEGMENT_DONE and SEGMENT_COUNT count the segments that pool exhaustion ends. The
 
 STATUS.BUSY is the OR of BINNING, RENDERING, ABORTING and FETCHING. FETCHING is set while a descriptor or its state table is being read, BINNING while a pass accepts or bins triangles, RENDERING from a pass's first tile job until its last store is acknowledged, and ABORTING from an abort's trigger until ABORT_DONE is raised.
 
-Note that the QOS reset value equals the default QoS of each stream, with QOS_OVERRIDE clear. Writes to RING_BASE_LO, RING_BASE_HI and RING_SIZE are refused with PSLVERR while CTRL.ENABLE is 1 or STATUS.BUSY is 1. A RING_TAIL value of RING_SIZE or more is refused with PSLVERR. The block fetches while ENABLE is 1 and RING_HEAD differs from RING_TAIL. RING_HEAD advances, modulo RING_SIZE, once a descriptor and its state table have been read, so software may then reuse that ring entry. Clearing ENABLE stops further fetches and lets started passes finish. A write that changes QOS or QOS_OVERRIDE applies to bursts arbitrated after the write. The performance counters count while the block runs and are reset only by ``i_rst_n``.
+Note that the QOS reset value equals the default QoS of each stream, with QOS_OVERRIDE clear. Writes to RING_BASE_LO, RING_BASE_HI and RING_SIZE are refused with PSLVERR while CTRL.ENABLE is 1 or STATUS.BUSY is 1. A RING_TAIL value of RING_SIZE or more is refused with PSLVERR. RING_SIZE must stay above RING_HEAD and RING_TAIL. A smaller value is not allowed. The block fetches while ENABLE is 1 and RING_HEAD differs from RING_TAIL. RING_HEAD advances, modulo RING_SIZE, once a descriptor and its state table have been read, so software may then reuse that ring entry. Clearing ENABLE stops further fetches and lets started passes finish. A write that changes QOS or QOS_OVERRIDE applies to bursts arbitrated after the write. The performance counters count while the block runs and are reset only by ``i_rst_n``.
 
 Render-pass descriptor
 ----------------------
@@ -557,7 +569,7 @@ Abort
 
 Writing CTRL.ABORT cancels every pass that the block has started. Fetch and dispatch stop, stream beats are consumed and dropped up to the TLAST of the newest started pass, every AXI transaction already issued completes, every dispatched quad's return is accepted and dropped, and no further target data is written: no tile store burst has AWVALID rise later than 8 clocks after the access phase of the APB write of ABORT, or after the handshake of the response or return beat that started the abort. A burst whose AW is already valid completes with all its W beats. Each cancelled descriptor is consumed from the ring and counted in ABORT_COUNT, and ABORT_DONE is raised. A bus error or a return protocol violation runs the same sequence.
 
-A cancelled pass is one whose descriptor fetch had started: a pass that renders, a pass that bins, and a descriptor still being fetched or checked. A descriptor already rejected is counted in DESC_ERROR_COUNT only. STATUS.ABORTING is 1 from the clock after the trigger until ABORT_DONE is raised, and ABORT_COUNT is updated no later than ABORT_DONE. The stream of a cancelled pass may still be dropped after ABORT_DONE, and STATUS.BINNING stays 1 until its TLAST has been accepted. A descriptor fetched after the abort binds to the beats that follow that TLAST.
+A cancelled pass is one whose descriptor fetch had started: a pass that renders, a pass that bins, and a descriptor still being fetched or checked. A fetch starts in the clock after the block sees ENABLE set, RING_HEAD different from RING_TAIL and a pass copy free, so a pass can be cancelled whose descriptor read reaches the port after the trigger. Such a pass shows FETCHING while its reads are outstanding and until its beats start to be dropped, and BINNING from then until its TLAST has been accepted. A descriptor already rejected is counted in DESC_ERROR_COUNT only. STATUS.ABORTING is 1 from the clock after the trigger until ABORT_DONE is raised, and ABORT_COUNT is updated no later than ABORT_DONE. The stream of a cancelled pass may still be dropped after ABORT_DONE, and STATUS.BINNING stays 1 until its TLAST has been accepted. A descriptor fetched after the abort binds to the beats that follow that TLAST.
 
 
 Arithmetic

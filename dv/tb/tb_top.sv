@@ -4397,8 +4397,13 @@ module tb_top;
     bkn_dpi_reset();
     memory_clear();
 
+    // Hold the block's assertions off for the first two edges of reset. The units that take their
+    // reset from a flop in the top run one clock on their random power-up state before it.
+    $assertoff(0, dut);
     rst_n <= 1'b0;
-    repeat (5) @(posedge clk);
+    repeat (2) @(posedge clk);
+    $asserton(0, dut);
+    repeat (3) @(posedge clk);
     rst_n <= 1'b1;
 
     if (test_name == "regs") begin
