@@ -119,10 +119,12 @@ between the units, so a path between units is timed in two halves, each
 against the port delays of ``syn/constraint.sdc``. Every input and output has
 a maximum delay of half the period outside the unit, so the two halves of a
 path between units add up to one period, and a path from an input straight to
-an output of a unit gets no time and must be registered. The minimum delay is
-5% of the period. The reset input ``i_rst_n`` alone has a maximum delay of 10%
-of the period, because it comes straight from the flop of the integrator's
-reset synchronizer. A valid or ready that is gated with the reset therefore
+an output of a unit gets no time and must be registered. The minimum delays
+are described under Port delays. The reset input ``i_rst_n`` alone has a
+maximum delay of 10% of the period, because in every unit it comes straight
+from a flop: the integrator's reset synchronizer for the units that ``bkn_top``
+gives ``i_rst_n``, and a reset flop of the unit's own in ``bkn_top`` for the
+units that an abort clears. A valid or ready that is gated with the reset therefore
 reaches an output port within the period in a layout, where the reset is
 timed. The layout of ``bkn_bin_setup`` at half the period on every input
 ended global routing at -246.4 ps on such a path (``i_rst_n`` through six
@@ -592,16 +594,21 @@ minimum and maximum delay, and the SDC holds no timing exception.
 ===========================  ==================  ==================
 Ports                        Maximum delay       Minimum delay
 ===========================  ==================  ==================
-Inputs except ``i_rst_n``    1,562.5 ps (50%)    156.25 ps (5%)
-``i_rst_n``                  312.5 ps (10%)      156.25 ps (5%)
-Outputs                      1,562.5 ps (50%)    156.25 ps (5%)
+Inputs except ``i_rst_n``    1,562.5 ps (50%)    31.25 ps (1%)
+``i_rst_n``                  312.5 ps (10%)      31.25 ps (1%)
+Outputs                      1,562.5 ps (50%)    -31.25 ps (-1%)
 ===========================  ==================  ==================
 
 The maximum delays split the period between the two units of a path, as
-described under Synthesis and timing. Hold repair works against the minimum
-delay. In the layout of ``bkn_cmdq`` it found 815 endpoints with hold
-violations after clock tree synthesis, the worst at -174.2 ps at
-``desc_addr_r``, and inserted 862 buffers, which added 1.6% to the area.
+described under Synthesis and timing. The minimum delays form a hold budget
+that also adds up between units. An input may change 31.25 ps after the
+edge, about the clock-to-output delay of a flop at the fast corner, and the
+negative minimum output delay makes every output hold its value for that
+long, so hold repair pads an output that a flop drives through too little
+logic. The receiving unit's hold repair then relies on exactly what the
+sending unit's output check guarantees. The same figures are the block's
+hold budget at its own ports (Baikonur-TBR interface specification, "Clock
+and reset").
 
 Layout summary
 ^^^^^^^^^^^^^^

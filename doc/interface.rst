@@ -161,7 +161,7 @@ Port                Dir    Width  Description
 
 The handshake of a slot's planes completes before the first quad that names the slot is dispatched on any lane, and a slot is not given new planes until every quad that named it has been returned in full. A primitive that produces quads in several tiles gets a side channel beat per tile.
 
-A side channel beat stays open from its handshake until every lane has dispatched its quads of that beat. Up to 240 beats can be open at once, so the planes can run up to 240 beats ahead of the oldest quad still to be dispatched. Within that window a lane that cannot dispatch (its ready is low, or its quad waits for parking credits) holds back no other lane, and every quad whose planes have been delivered is dispatched as soon as its lane and its credits allow, however far it trails the newest planes. A lane that falls 240 beats behind holds back the side channel, and with it the other lanes, until it catches up.
+A side channel beat stays open from its handshake until every lane has dispatched its quads of that beat. Up to 240 beats can be open at once, so the planes can run up to 240 beats ahead of the oldest quad still to be dispatched. A lane that cannot dispatch (its ready is low, or its quad waits for parking credits) holds back the other lanes and the side channel once its queues in the block are full. Until then the other lanes go on. The queues of a lane hold 33 items, the quad at ``o_quad[L]`` included, and an item is a quad, a tile end or a marker, so at least 33 quads of the lane, less one for each tile end and marker among them, wait before the other lanes are held. A lane that falls 240 beats behind holds back the side channel, and with it the other lanes, until it catches up.
 
 The pass copy is 0 or 1. A pass takes the lower copy that no other pass holds when its descriptor fetch starts, and holds it until its PASS_DONE, or until it is consumed when the descriptor is rejected or the pass is cancelled. Two passes in flight therefore always carry different copies, and a pass that starts while no other pass holds a copy carries copy 0. A descriptor fetch waits while both copies are held.
 

@@ -267,7 +267,7 @@ A tile store burst can only start at a grant of the memory port, which follows t
 
 The sequencer moves to the second phase once the command queue has no descriptor read open, both managers have no transaction outstanding, no quad or planes valid is up and the order unit is quiet, and all of this has held for 16 clocks. The order unit's ``o_quiet`` stands for the quads in the shader array: it is high while the shader array owes no beat and the unit's intake holds none, counted from the dispatch handshake, which also writes the quad into the order unit.
 
-In the second phase ``clear`` is high for one clock and acts as a synchronous reset of every unit except the register block, the command queue and the input buffer and pass state of bin setup. Bin setup, dispatch and the memory port take ``abort_t`` through a ``bkn_abort_stage`` register, so they see both phases one clock after the command queue and the order unit. The reset of the other cleared units comes from a register of ``clear`` in ``bkn_top``, so every cleared unit except the order unit is reset in the clock after ``clear``, together with its neighbours. Every pool pointer, tile slot, tag, primitive slot, credit, ticket and late-Z count therefore returns to its reset value, and the units that clear a table by a walk after reset (dispatch, order and the list writer's tail table) walk again and hold their inputs until done, as after ``i_rst_n``. In the same clock the command queue frees both rendering copies and reports the cancelled passes (the rendering copies that were valid and the fetches consumed during ``cancel``) to ABORT_COUNT, and ABORT_DONE is raised in the next clock. Bin setup keeps dropping the stream up to the TLAST of each cancelled pass, so a descriptor fetched after the abort binds to the right beats.
+In the second phase ``clear`` is high for one clock and acts as a synchronous reset of every unit except the register block, the command queue and the input buffer and pass state of bin setup. Bin setup, dispatch and the memory port take ``abort_t`` through a ``bkn_abort_stage`` register, so they see both phases one clock after the command queue and the order unit. Each other cleared unit takes its reset from a flop of its own in ``bkn_top``, which registers ``clear`` together with ``i_rst_n`` and is placed at the unit, so every cleared unit except the order unit is reset in the clock after ``clear``, together with its neighbours, and stays in reset one clock past ``i_rst_n``. The reset net inside each unit thus starts at a flop, as the units' port delays assume (Baikonur-TBR implementation, "Port delays"). Every pool pointer, tile slot, tag, primitive slot, credit, ticket and late-Z count therefore returns to its reset value, and the units that clear a table by a walk after reset (dispatch, order and the list writer's tail table) walk again and hold their inputs until done, as after ``i_rst_n``. In the same clock the command queue frees both rendering copies and reports the cancelled passes (the rendering copies that were valid and the fetches consumed during ``cancel``) to ABORT_COUNT, and ABORT_DONE is raised in the next clock. Bin setup keeps dropping the stream up to the TLAST of each cancelled pass, so a descriptor fetched after the abort binds to the right beats.
 
 A return beat that breaks a timing rule of the return channel goes through the order unit with an empty mask, so it writes nothing and its quad retires. A beat dropped for its tag or target order ends its quad when ``last`` is set. Either way the abort that the beat starts finds every returned quad accounted for.
 
