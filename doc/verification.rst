@@ -862,7 +862,7 @@ Mutants
 
 ``dv/mutants/run.sh [UNIT|ID...]`` applies each row of the table, or of the given units, or the given rows, to a copy of the tree, runs its test and reports it killed, survived, not built or stale, with the time it took. A build error is not a kill, and a failing test, the cycle watchdog and an assertion included, is. A row whose test column starts with ``waived:`` is not run, and at most two may be. A row follows its line when the code above it moves and the line still reads as in the table. CI runs the rows of every unit listed in ``dv/mutants/units.txt`` whose own tests passed in the same run, after the tests. Run with no argument, ``run.sh`` runs every row, two at a time by default in CI's former form (``MUTANT_JOBS``).
 
-The table holds 32 rows: 30 drawn rows and two that bring back faults whose lines were rewritten. Of these, 27 are killed by a test, three are proved equivalent with eqy and two are waived.
+The table holds 32 rows: 30 drawn rows and two that bring back faults whose lines were rewritten. Of these, 29 are killed by a test and three are proved equivalent with eqy. No row is waived.
 
 Equivalence proofs
 ^^^^^^^^^^^^^^^^^^
@@ -918,12 +918,14 @@ A row leaves the table only when its mutant does not build or its line is gone. 
 
 M36 swaps ``&&`` for ``||`` in ``o_context_done = step && both_end``, the term that closes a tile's context. M37 inverts the header comparison of ``hdr_job``, which drives the tail-table walk, the clears and the header capture. The case that formats the beat has no condition to invert. M22 is not brought back, because the resolve-store engine now records each lane's reads per word. A grant sets a bit and the issued beat clears all of them, through the branches of one ``if`` statement, so no line holds the step-done term whose ``&&`` the fault swapped. The table has never held a row M32.
 
-Waived rows
+M01 and M06
 ^^^^^^^^^^^
 
-M01 narrows a cast in the bounding-box span of bin setup, which changes the span only for a box edge beyond 16,383 pixels. Such a box with a span of at most one pixel lies off screen, so the clip cull removes the triangle either way. The argument has not been checked by a tool.
+M01 narrows the cast of the upper pixel in the bounding-box span of bin setup, which takes 32,768 from the span of a box whose right or bottom pixel is 16,384 or more. A box from -16,384.0 to +16,384.0 pixels then has a span of 0, hits no sample column and is culled, although its triangle covers the whole render area. ``bin_setup_wide_boxes`` bins such boxes, wide, tall and both, and boxes that reach the coordinate limits, at every tile size and sample count. It passes on the design and fails with M01 applied, at the first of these triangles.
 
-M06 runs the queue-link loop of a list chain once past its last context. The extra pass touches only element ``CONTEXTS``, which does not exist, so Verilator drops every write it makes and no simulation can kill it. An eqy proof of ``bkn_list_reader`` with both chains was started. With each module in one partition, the partition of the first chain was still unsolved after 8 minutes, and without that grouping eqy cut the design into 715 partitions. Both are too slow for CI, so the row stays waived.
+M06 runs the queue-link loop of a list chain once past its last context. The extra pass changes which entries the reader delivers, and ``list_reader_large`` fails with it applied, on a pair whose triangle differs from the expected one. ``list_reader_reset``, ``list_reader_rate``, ``list_reader_strip_open`` and ``list_reader_abort_open`` fail with it too.
+
+Each of the two rows was run alone with ``dv/mutants/run.sh M01 M06``, in 17 s and 35 s. They were not part of the full run below.
 
 Run times
 ^^^^^^^^^

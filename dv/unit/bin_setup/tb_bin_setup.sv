@@ -374,6 +374,42 @@ class tb_setup_scenario;
     add_pass(p, beats);
   endfunction
 
+  // Vertex boxes of 32,768 pixels or more reach past 16,383 pixels, where the sample test needs
+  // every bit of the pixel span
+  function void build_wide_boxes();
+    longint half;
+    longint lim;
+    half = 64'sd16384 * 256;
+    lim  = 64'sd1 <<< 23;
+    for (int size = 0; size < 3; size++) begin
+      for (int samples = 1; samples <= 4; samples *= 2) begin
+        tb_pass p;
+        tb_beat beats[$];
+        p = plain_pass();
+        p.tile_w = (size == 0) ? 16 : 32;
+        p.tile_h = (size == 2) ? 32 : 16;
+        p.samples = samples;
+        beats = {};
+        directed(p, beats, make_triangle(half, -half, half, half, -half, half, 0), 0, 0,
+                 "box 32,768 pixels wide and tall");
+        directed(p, beats, make_triangle(half, -half, -half, half, half, half, 0), 0, 0,
+                 "box 32,768 pixels wide and tall, other winding");
+        directed(p, beats, make_triangle(-half, 100 * 256, half, 100 * 256, 0, 140 * 256, 0), 0, 0,
+                 "box 32,768 pixels wide");
+        directed(p, beats, make_triangle(100 * 256, -half, 100 * 256, half, 140 * 256, 0, 0), 0, 0,
+                 "box 32,768 pixels tall");
+        directed(p, beats, make_triangle(0, 100 * 256, lim - 1, 100 * 256, 0, 140 * 256, 0), 0, 0,
+                 "right edge at the coordinate limit");
+        directed(p, beats, make_triangle(100 * 256, 0, 100 * 256, lim - 1, 140 * 256, 0, 0), 0, 0,
+                 "bottom edge at the coordinate limit");
+        directed(p, beats, make_triangle(-lim, -lim, lim - 1, lim - 1, -lim, lim - 1, 0), 0, 0,
+                 "box of the whole coordinate range");
+        beats[$].last = 1'b1;
+        add_pass(p, beats);
+      end
+    end
+  endfunction
+
   function void build_random(int passes, int most);
     for (int i = 0; i < passes; i++) begin
       tb_pass p;
@@ -746,6 +782,11 @@ module tb_bin_setup;
         start_epoch();
         scn.build_directed();
         run_epoch("directed, no gaps or stalls", 0);
+      end
+      "wide_boxes": begin
+        scn.build_wide_boxes();
+        apply_reset(4);
+        run_epoch("wide boxes", 0);
       end
       "random": begin
         scn.build_random(12, 40);

@@ -6,6 +6,11 @@ bin_setup_directed_TOP   := tb_bin_setup
 bin_setup_directed_FILES := $(BIN_SETUP_FILES)
 bin_setup_directed_ARGS  := +seed_name=setup_directed +mode=directed
 
+UNIT_TESTS += bin_setup_wide_boxes
+bin_setup_wide_boxes_TOP   := tb_bin_setup
+bin_setup_wide_boxes_FILES := $(BIN_SETUP_FILES)
+bin_setup_wide_boxes_ARGS  := +seed_name=setup_wide_boxes +mode=wide_boxes
+
 UNIT_TESTS += bin_setup_random
 bin_setup_random_TOP   := tb_bin_setup
 bin_setup_random_FILES := $(BIN_SETUP_FILES)

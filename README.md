@@ -126,7 +126,7 @@ The software register header is `sw/include/bkn_regs.h`.
 | Layout of `bkn_cmdq` on ASAP7, up to global route | 320 MHz | after global route (read from its database with OpenSTA by hand) setup slack +361.2 ps (slow) and +866.1 ps (fast), hold slack +33.9 ps and +26.4 ps, no overflow, 27,358 cells at 25% utilization; detailed routing was ended by the memory limit at 9.9 GB, halfway through its first pass | slow and fast corners, port delays of half the period (maximum) and 5% (minimum) | `make pnr PNR_UNITS=bkn_cmdq` |
 | Timing of each unit before placement, port delays of half the period (the reset input 10%) | 320 MHz | passing: `bkn_regs` +1072.8 ps, `bkn_tile_overlap` +968.6, `bkn_cmdq` +875.6, `bkn_bin_setup` +857.1, `bkn_tri_setup` +523.6, `bkn_hiz` +491.8, `bkn_zs_late` +302.0, `bkn_raster` +237.5; failing: `bkn_quad_dispatch` -124.8 (4 endpoints, `i_quad_ready` to `o_issue_valid`), `bkn_list_writer` -316.0 (between flops), `bkn_blend` -350.9 (137 endpoints, tile-buffer read data through the last-write merge into the R32F alignment), `bkn_zs_lane` -785.4 and `bkn_zs` -813.7 (tile-buffer read data through the early test to the hierarchical-Z report); not timed on this RTL: `bkn_quad_order`, `bkn_resolve_store` and `bkn_tile_buffer` (ABC reached the 6 GB memory limit), `bkn_tile_sched`, `bkn_tile_load`, `bkn_list_reader` and the memory port's store request path (`doc/implementation.rst`) | slow corner, full size, RAMs on macros, each unit alone, pre-placement buffering | `make synth`, `syn/synth.sh <unit>` |
 
-Mutants: `dv/mutants/mutants.tsv` holds 32 deliberate one-line test bugs (30 drawn, and 2 brought back as M36 and M37 on the lines that now do the jobs of M07 and M14, whose lines were rewritten), and CI runs every row. In the last full `dv/mutants/run.sh` 27 were killed by unit tests, 3 (M09, M13, M15) were proved equivalent with eqy (`dv/formal/eqy/`), and 2 (M01, M06) are waived with their reasons in the table. eqy, sby, yosys-smtbmc and Bitwuzla are not Debian packages: CI finds them on PATH, and a row that cannot be proved counts as not run.
+Mutants: `dv/mutants/mutants.tsv` holds 32 deliberate one-line test bugs (30 drawn, and 2 brought back as M36 and M37 on the lines that now do the jobs of M07 and M14, whose lines were rewritten), and CI runs every row. In the last full `dv/mutants/run.sh` 27 were killed by unit tests, 3 (M09, M13, M15) were proved equivalent with eqy (`dv/formal/eqy/`), and 2 (M01, M06) were waived. Neither is waived now: run alone, M01 is killed by `bin_setup_wide_boxes` and M06 by `list_reader_large`. eqy, sby, yosys-smtbmc and Bitwuzla are not Debian packages: CI finds them on PATH, and a row that cannot be proved counts as not run.
 
 The quad ordering protocol, with quads of disjoint coverage, the pass of the retire ticket over a run of early retires and the early give-back of credits, is model-checked in Murphi (`make model`, and `make model-neg` for the variants that must fail, among them the review cases R3-1 and R3-5); `doc/ordering_model.rst` gives the models, what each leaves out and the bound on parked quads. `make formal` proves, at a 4x4-pixel tile with 2 tile slots, 16 tags and 4 parking credits, that one lane of the order unit with its parking never flags or drops a legal return beat, retires quads per position in issue order with none lost or duplicated, sends every beat once and in its quad's turn, retires a quad without credits within 10 clocks and a parked quad within 272 clocks of its turn, and returns each quad's credits once (k-induction, `formal_order_lane` and `formal_order_lane_bound`). These proofs leave out independent quads, which are checked to 16 clocks in the lane (`formal_order_lane_independent`) and to 17 clocks with dispatch (`formal_quad_order`, which covers a ticket walk of 8 clocks), and in simulation. Every cover task reaches all its points, the dispatch and order points over three tasks. The pool allocator never hands out a unit twice, for every reachable state and with segment ends allowed (`formal_list_writer_pool`); in the whole list writer with segment ends the same properties are bounded to 14 clocks (`formal_list_writer_segments`). That every hit appears exactly once and in order in its tile's list is checked to a depth of 13 clocks, which reaches no completed list, and in simulation. The proofs run in CI beside the tests; one `make formal` took 41 minutes with two tasks at a time on a loaded machine (`doc/formal.rst`).
 
