@@ -44,6 +44,9 @@ module tb_list_reader;
   int cfg_job_gap = 20;
   int cfg_dom_gap = 30;
   int cfg_outstanding = 64;
+  int cfg_manager_outstanding = 0;
+  int cfg_rate_tiles = 8;
+  int cfg_rate_need = 500;
   int cfg_pool_units = 0;
   int cfg_strip = 2;
   int cfg_segments = 3;
@@ -210,8 +213,8 @@ module tb_list_reader;
     p.copy = copy_t'(number % 2);
     if (cfg_rate) begin
       tile_size  = 0;
-      p.tiles_x  = 8;
-      p.tiles_y  = 8;
+      p.tiles_x  = cfg_rate_tiles;
+      p.tiles_y  = cfg_rate_tiles;
       p.strip    = 1'b0;
       p.order    = "raster";
       p.segments = 1;
@@ -630,12 +633,14 @@ module tb_list_reader;
   typedef struct {
     logic [255:0] data;
     bit last;
+    bit manager;
     longint unsigned due;
     longint key;
   } beat_t;
 
   beat_t beat_queue[$];
   int requests_in_flight;
+  int manager_in_flight[2];
   longint unsigned next_due;
 
   function automatic void take_request(mem_req_t r);
@@ -675,12 +680,14 @@ module tb_list_reader;
       end
       beat.data = mem[a>>5];
       beat.last = b == beats - 1;
+      beat.manager = addr[8];
       beat.due  = due;
       beat.key  = key;
       beat_queue.push_back(beat);
     end
     next_due = due + longint'(beats);
     requests_in_flight++;
+    manager_in_flight[addr[8]]++;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -852,7 +859,10 @@ module tb_list_reader;
         data_taken = 1'b1;
         stat_beats++;
         if (beat.key >= 0) unit_reads[beat.key] = unit_reads[beat.key] - 1;
-        if (beat.last) requests_in_flight--;
+        if (beat.last) begin
+          requests_in_flight--;
+          manager_in_flight[beat.manager]--;
+        end
         last_progress = cycle;
       end
       if (pair_valid && pair_ready) check_pair(pair);
@@ -905,7 +915,9 @@ module tb_list_reader;
         end
       end
 
-      req_ready  = requests_in_flight < cfg_outstanding && !rnd.percent(cfg_req_bp);
+      // Each manager of the memory port takes a limited number of reads by address bit 8
+      req_ready  = requests_in_flight < cfg_outstanding && !rnd.percent(cfg_req_bp) &&
+          (cfg_manager_outstanding == 0 || manager_in_flight[req.addr[8]] < cfg_manager_outstanding);
       pair_ready = !rnd.percent(cfg_pair_bp);
     end
   end
@@ -968,6 +980,7 @@ module tb_list_reader;
     header_low.delete();
     header_high.delete();
     requests_in_flight = 0;
+    manager_in_flight = '{0, 0};
     next_due = 0;
     // Outputs are checked from the clock after the first edge that sampled reset
     @(negedge clk);
@@ -1064,6 +1077,9 @@ module tb_list_reader;
     void'($value$plusargs("job_gap=%d", cfg_job_gap));
     void'($value$plusargs("dom_gap=%d", cfg_dom_gap));
     void'($value$plusargs("outstanding=%d", cfg_outstanding));
+    void'($value$plusargs("manager_outstanding=%d", cfg_manager_outstanding));
+    void'($value$plusargs("rate_tiles=%d", cfg_rate_tiles));
+    void'($value$plusargs("rate_need=%d", cfg_rate_need));
     void'($value$plusargs("pool_units=%d", cfg_pool_units));
     void'($value$plusargs("strip=%d", cfg_strip));
     void'($value$plusargs("segments=%d", cfg_segments));
@@ -1085,8 +1101,8 @@ module tb_list_reader;
         "list reader test: mode %s, seed %s, %0d passes of %0d to %0d triangles a domain, latency %0d..%0d",
         mode, seed_name, cfg_passes, cfg_tris_min, cfg_tris_max, cfg_lat_min, cfg_lat_max);
     $display(
-        "  backpressure: request %0d%%, data gaps %0d%%, pair %0d%%; %0d reads outstanding at most",
-        cfg_req_bp, cfg_data_gap, cfg_pair_bp, cfg_outstanding);
+        "  backpressure: request %0d%%, data gaps %0d%%, pair %0d%%; %0d reads outstanding at most, %0d per manager (0: no limit)",
+        cfg_req_bp, cfg_data_gap, cfg_pair_bp, cfg_outstanding, cfg_manager_outstanding);
 
     cycle      = 0;
     rst_n      = 1'b0;
@@ -1158,15 +1174,18 @@ module tb_list_reader;
         rate, all_rate, beat_rate);
     if (cfg_rate) begin
       $display(
-          "rate conditions: 16x16 tiles, %0d-clock memory, no backpressure, mean list length %0.1f",
-          cfg_lat_min, real'(stat_tris) / real'(stat_tiles));
-      // A 16-pixel triangle covers four quads at the least and usually six to nine, which the
-      // rasterizer's four lanes take in two clocks, so half a pair per clock keeps it fed
-      if (rate < 0.5) fail($sformatf("%0.3f triangle pairs per clock, below 0.5", rate));
+          "rate conditions: %0dx%0d tiles of 16x16, %0d-clock memory, no backpressure, mean list length %0.1f",
+          cfg_rate_tiles, cfg_rate_tiles, cfg_lat_min, real'(stat_tris) / real'(stat_tiles));
+      // The need is given in pairs per 1,000 clocks. Half a pair per clock is the floor of a working
+      // reader. The raster target at 16-pixel triangles on 16x16 tiles takes about four quads
+      // from a pair, so it needs about 0.85 pairs per clock.
+      if (rate * 1000.0 < real'(cfg_rate_need))
+        bkn_tb_pkg::target_miss("list_reader_rate", $sformatf(
+                                "%0.3f triangle pairs per clock, below %0.3f", rate,
+                                real'(cfg_rate_need) / 1000.0));
     end
     if (stat_tris == 0) fail("no triangle checked");
-    $display("TEST PASSED");
-    $finish;
+    bkn_tb_pkg::finish_test();
   end
 
 endmodule

@@ -3,7 +3,7 @@
 LIST_READER_FILES := rtl/bkn_pkg.sv rtl/bkn_tile_sched_pkg.sv rtl/bkn_list_reader_pkg.sv rtl/common/bkn_fifo.sv \
   rtl/common/bkn_ram_1r1w.sv rtl/common/bkn_arb_rr.sv rtl/bkn_bin_cross.sv rtl/bkn_list_reader_domains.sv rtl/bkn_list_reader_chain.sv \
   rtl/bkn_list_reader_merge.sv rtl/bkn_list_reader_out.sv rtl/bkn_list_reader.sv \
-  dv/unit/list_reader/tb_list_reader_pkg.sv dv/unit/list_reader/tb_list_reader.sv
+  dv/tb/bkn_tb_pkg.sv dv/unit/list_reader/tb_list_reader_pkg.sv dv/unit/list_reader/tb_list_reader.sv
 
 UNIT_TESTS += list_reader_random
 list_reader_random_TOP   := tb_list_reader
@@ -47,7 +47,8 @@ UNIT_TESTS += list_reader_rate
 list_reader_rate_TOP   := tb_list_reader
 list_reader_rate_FILES := $(LIST_READER_FILES)
 list_reader_rate_ARGS  := +seed_name=long_lists_rate +mode=rate +passes=2 +tris_max=6000 +locality=90 +max_hits=2 \
-  +large_pm=1 +pool_units=65536 +lat_min=100 +lat_max=100 +req_bp=0 +data_gap=0 +pair_bp=0 +job_gap=0 +dom_gap=0
+  +large_pm=1 +pool_units=65536 +lat_min=100 +lat_max=100 +req_bp=0 +data_gap=0 +pair_bp=0 +job_gap=0 +dom_gap=0 \
+  +manager_outstanding=32
 
 UNIT_TESTS += list_reader_long_tile
 list_reader_long_tile_TOP   := tb_list_reader
@@ -87,3 +88,10 @@ UNIT_TESTS += list_reader_load_wait
 list_reader_load_wait_TOP   := tb_list_reader
 list_reader_load_wait_FILES := $(LIST_READER_FILES)
 list_reader_load_wait_ARGS  := +seed_name=slot_waits_for_load +load_wait_pm=500 +passes=8 +prep_max=80
+
+UNIT_TESTS += list_reader_rate_random
+list_reader_rate_random_TOP   := tb_list_reader
+list_reader_rate_random_FILES := $(LIST_READER_FILES)
+list_reader_rate_random_ARGS  := +seed_name=scattered_lists_rate +mode=rate +passes=2 +tris_max=6000 +locality=1 \
+  +max_hits=2 +large_pm=1 +pool_units=65536 +lat_min=100 +lat_max=100 +req_bp=0 +data_gap=0 +pair_bp=0 +job_gap=0 \
+  +dom_gap=0 +rate_tiles=16 +manager_outstanding=32 +rate_need=850
