@@ -409,13 +409,15 @@ Every triangle-tile hit appears exactly once in its tile's list, and the entries
 Binning rate
 ^^^^^^^^^^^^
 
-The block bins one triangle per clock, in frame binning and in strip binning alike, when the triangles arrive in mesh order and each touches at most two tiles. Mesh order is the order in which a vertex stage emits a mesh: each triangle touches the tiles of the triangle before it or tiles next to them, and the set of tiles in use moves on to a neighbouring tile about once in ten triangles. The rate is counted at the stream port, as accepted beats per clock, from the 64th beat of the pass to its TLAST, with no gaps from the vertex stage.
+The block bins one triangle per clock, in frame binning and in strip binning alike, when each triangle touches at most two tiles, in any order of the triangles. The rate is counted at the stream port, as accepted beats per clock, from the 64th beat of the pass to its TLAST, with no gaps from the vertex stage and with the testbench memory model at a latency setting of 100 and its READY signals always high.
 
-Triangles that are scattered over the render area need more write bursts each, and then the rate is bound by the 16 writes that each manager may have outstanding. A write burst of ``n`` beats holds one of its manager's 16 places for at least ``n + L + 2`` clocks, where ``L`` is the latency setting of the testbench memory model: the number of clocks from the handshake of the burst's WLAST beat to the first clock in which its B response can be valid. The place is taken at the AW handshake, the earliest W beat follows one clock later, and the place can be taken again in the clock after the B handshake. With the model's READY signals always high and no gaps between its responses, manager ``m`` that takes ``B_m`` write bursts of ``W_m`` beats in all while ``T`` triangles are accepted limits the rate to
+The writes of the lists bound the rate, because each manager may have only 16 writes outstanding. A write burst of ``n`` beats holds one of its manager's places for at least ``n + L + 2`` clocks, where ``L`` is the latency setting of the memory model: the number of clocks from the handshake of the burst's WLAST beat to the first clock in which its B response can be valid. The place is taken at the AW handshake, the earliest W beat follows one clock later, and the place can be taken again in the clock after the B handshake. When the ``T`` triangles of a scene need ``B`` write bursts of ``W`` beats in all, spread evenly over the two managers, no list writer that writes them while the triangles are binned exceeds
 
-    R_max = min(1, T / W_0, T / W_1, 16 x T / ((L + 2) x B_0 + W_0), 16 x T / ((L + 2) x B_1 + W_1))
+    R_lists = min(1, 2 x T / W, 32 x T / ((L + 2) x B + W))
 
-triangles per clock. ``B_m`` and ``W_m`` count every write on the manager in that time, whatever its stream. On scattered triangles the block reaches at least 90% of ``R_max``.
+triangles per clock. The least that a scene needs is every chunk written once, as one burst of 4 beats, and every record block written once, as two bursts of 8 beats (one 256-byte granule on each manager). Header areas are left out in frame binning, where they are written after TLAST. ``B`` and ``W`` are counted from the expected lists of the reference model.
+
+At ``L`` = 100 the two managers hold 32 places, so one triangle per clock leaves each triangle 32 place-clocks (one place held for one clock). A record block of 14 records of 32 bytes, with their 4-byte IDs, is two 8-beat bursts of 110 place-clocks each, so a triangle's record costs 15.7 place-clocks. A chunk holds 31 entries of 4 bytes, and its burst holds a place for 106 clocks. In mesh order, where each triangle touches the tiles of the triangle before it or tiles next to them and the tiles in use move on about once in ten triangles, a chunk is full when it is written. Two entries then cost 6.8 place-clocks, and a triangle 22.6 in all. Scattered triangles leave most lists short, and a chunk written with ``e`` entries costs 106 / ``e`` place-clocks per entry. Two entries per triangle fit in the 32 place-clocks only when the chunks hold 13 entries each on average. For scattered triangles whose lists are shorter, ``R_lists`` is below one triangle per clock, and it is then the rate that the lists allow.
 
 Strip latency
 ^^^^^^^^^^^^^

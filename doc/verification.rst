@@ -159,8 +159,8 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - 1,500 random triangles with cull modes, the front-face flip, a scissor and the large list
      - passes
    * - top_bin_rate
-     - Binning rate with triangles on at most two tiles scattered over 2,048 tiles, 100-clock memory, against 90% of the outstanding-write bound of the specification's Binning rate section, computed from the bursts and beats that each manager took during the run
-     - passes (0.182 triangles per clock, 91% of the bound 0.200)
+     - Binning rate with triangles on at most two tiles scattered over 2,048 tiles, 100-clock memory, against one triangle per clock. The bound ``R_lists`` of the specification's Binning rate section is computed from the model's chunks and record blocks and printed with the rate as a fraction of it, beside the bound of the bursts and beats that each manager took
+     - known failure (0.194 triangles per clock, 40.3% of ``R_lists`` 0.482)
    * - top_bin_rate_mesh
      - Binning rate with triangles in mesh order (a cursor tile that steps to a neighbour about once in ten triangles), at most two tiles each, 100-clock memory, and write bursts per triangle
      - passes (0.992 triangles per clock)
@@ -481,8 +481,8 @@ The tests print these, each with its conditions. The README lists the figures me
      - 60-tile strips, 100-clock memory, loads and stores running, worst over every strip
      - 320 clocks from the end-of-strip beat to the strip's last write response
    * - Binning rate, scattered triangles
-     - As the binning rate, triangles over 2,048 tiles, with the write bound R_max of the specification
-     - 90% of R_max
+     - As the binning rate, triangles over 2,048 tiles
+     - 0.99 triangles per clock from beat 64, and the fraction of ``R_lists`` printed beside it
    * - Raster rate per triangle size
      - As above on a 256 x 256 area, with right triangles of exactly 16, 64, 256 or 1,024 pixels, at 16x16 and at 32x32 tiles
      - 13.6 pixels per clock in every step, covered samples per clock printed beside it

@@ -105,7 +105,7 @@ top_bin_random_ARGS := +test=bin_random +seed_name=random_bins
 top_bin_random_EXTRA = $(TB_MODEL_EXTRA)
 test-top_bin_random: $(TB_MODEL_LIBRARY)
 
-# Binning rate and write bursts per triangle
+# Binning rate of scattered triangles, with the write bound of the model's lists
 TOP_TESTS += top_bin_rate
 top_bin_rate_TOP := tb_top
 top_bin_rate_FILES := $(TB_TOP_FILES)
