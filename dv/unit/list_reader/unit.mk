@@ -48,7 +48,7 @@ list_reader_rate_TOP   := tb_list_reader
 list_reader_rate_FILES := $(LIST_READER_FILES)
 list_reader_rate_ARGS  := +seed_name=long_lists_rate +mode=rate +passes=2 +tris_max=6000 +locality=90 +max_hits=2 \
   +large_pm=1 +pool_units=65536 +lat_min=100 +lat_max=100 +req_bp=0 +data_gap=0 +pair_bp=0 +job_gap=0 +dom_gap=0 \
-  +manager_outstanding=32
+  +manager_outstanding=32 +rate_need=850
 
 UNIT_TESTS += list_reader_long_tile
 list_reader_long_tile_TOP   := tb_list_reader

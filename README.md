@@ -105,7 +105,7 @@ The software register header is `sw/include/bkn_regs.h`.
 | Raster rate, meshes | 13.6 px/clock | 10.61 / 12.56 / 11.96 / 11.60 px/clock at 16x16 tiles, 9.78 / 13.92 / 11.89 / 13.45 at 32x32 | meshes of 16- / 64- / 256- / 1,024-pixel triangles over the render area, 1x, colour blocked and stored, depth discarded | `make test-top_raster_mesh_16x16`, `make test-top_raster_mesh_32x32` |
 | Raster rate, random triangles | 13.6 px/clock | 5.95 / 11.78 / 9.46 / 7.43 px/clock at 16x16 tiles, 7.78 / 11.86 / 10.48 / 10.37 at 32x32 | random 16- to 1,024-pixel triangles at depth complexity 2, 1x, as above | `make test-top_raster_random_16x16`, `make test-top_raster_random_32x32` |
 | Raster rate, separate slots case | 13.6 px/clock | 9.37 / 7.98 px/clock, 8.0 and 9.1 open tiles | meshes of 64- / 256-pixel triangles, 2x, 16x16 tiles, RGBA8 blocked and stored, D24S8 discarded | `make test-top_slots_rate_2x` |
-| List reader | 0.86 pairs/clock for 16-pixel triangles at the raster target | 0.826 triangle-tile pairs/clock | 8x8 tiles of 16x16, mean list 138, memory 100 cycles, 32 reads per manager | `make test-list_reader_rate` |
+| List reader | 0.85 pairs/clock for 16-pixel triangles at the raster target | 0.826 triangle-tile pairs/clock | 8x8 tiles of 16x16, mean list 138, memory 100 cycles, 32 reads per manager | `make test-list_reader_rate` |
 | List reader, scattered triangles | 0.85 pairs/clock for 16-pixel triangles at the raster target | 0.405 triangle-tile pairs/clock, 2.35 entries per record group | 16x16 tiles of 16x16, one or two neighbouring tiles per triangle, mean list 35.4, memory 100 cycles, 32 reads per manager | `make test-list_reader_rate_random` |
 | Return to retire beat, unparked quad, order unit | 3 of the 10 cycles | 3 cycles | 24,947 beats | `make test-quad_order_random` |
 | Return to tile buffer, unparked quad, top level | 10 cycles | worst 8 cycles for early quads (487) and for late quads (507), last return to last colour write | 256 x 256, 1x RGBA8, early and late states, random return order | `make test-top_order_late_retire` |
@@ -137,7 +137,7 @@ Every failing test is listed in `dv/known_failures.txt` with its reason; CI repo
 
 - Binning rate with scattered triangles: 0.194 triangles per clock against 1 (`top_bin_rate`). The reference model's lists of that scene need 1,912 chunks and 286 record blocks, at least 2,484 write bursts of 12,224 beats for 4,000 triangles. At a memory latency of 100 and 16 write places per manager, the specification's Binning rate section bounds any list writer to 0.482 triangles per clock for them, because the 5,684 hits leave 2.8 entries per tile on average, far short of the 13 per chunk that one triangle per clock needs. The block reaches 40.3% of that bound. It issues 1.54 write bursts per triangle, of 2.6 beats on average, against the 0.62 that the lists need.
 - List reader with scattered triangles: 0.405 triangle pairs per clock against 0.85 (`list_reader_rate_random`, with the memory port's 32 reads per manager modelled). Its groups average 2.35 entries, and each needs its own ID read. The ID beats and records 8 to 13 of every record block lie on manager 1, so the 32 read places of that manager bind (Microarchitecture, Read bound with scattered triangles). With the same limit `list_reader_rate` gives 0.826, as without it.
-- Raster rate at the top level is below its target in almost every scene (table above; the raster figures come from the integration run, which also had the withdrawn list reader change and a skid buffer on the memory port's store requests). In the target's conditions (blocked colour stored, depth discarded) the mixed scene gives 7.76 px/clock at 1x, 4.71 at 2x and 2.50 at 4x, with 4.7, 2.4 and 1.0 tiles open, and the meshes 9.8 to 13.9 (64-pixel triangles at 32x32 tiles reach 13.92). With separate colour and depth-stencil slots the tile slots no longer bind, and the probe most often finds no quad to dispatch. With 16-pixel triangles the list reader binds (0.826 triangle pairs per clock in `list_reader_rate` against the 0.86 that the target needs; scattered triangles put about two entries in each record group and every ID beat on one manager). A change that raised `list_reader_rate` to 0.852 delayed a tile's end at the order unit and broke `top_retire_store_busy`, so it was taken out again, and the raster figures above were measured with it. At depth complexity 2 above 16 pixels the 128 parking credits bind. With linear targets and depth stored, as in `top_raster_rate`, the 16 write places of each manager bind (1.67 px/clock). The pipeline probe now gives every channel of the rendering path its transfer, blocked and starved clocks. At 4x with 32x32 tiles (`top_raster_mixed_4x`, 2.44 px/clock) no pair is offered in 95.3% of the clocks, both depth-stencil slots are always taken (0.4 of them by tiles not yet open) and the next tile's first pair comes a mean of 266 clocks (at most 694) after a list ends, because each tile reads its header, chunk and records only once it has its slots. Reading tiles ahead of their slots was built and raised that scene to 4.06 px/clock, but it has not been run against the open-tile, slot, incremental and abort tests, so it is not in this revision. With 16-pixel triangles at 16x16 tiles the list reader gives 0.40 pairs per clock, against a bound of about 0.33 from the 32 read places of manager 1, which takes records 8 to 13 and every ID beat of a record block (`doc/microarch.rst`, read bound with scattered triangles). With 1,024-pixel triangles 20.3 of the 28.8 depth-stencil slots in use belong to tiles merged but still waiting in the list reader's item queue behind credit stalls (52.5% of lane clocks), so only about 2.4 tiles interleave.
+- Raster rate at the top level is below its target in almost every scene (table above; the raster figures come from the integration run, which also had the withdrawn list reader change and a skid buffer on the memory port's store requests). In the target's conditions (blocked colour stored, depth discarded) the mixed scene gives 7.76 px/clock at 1x, 4.71 at 2x and 2.50 at 4x, with 4.7, 2.4 and 1.0 tiles open, and the meshes 9.8 to 13.9 (64-pixel triangles at 32x32 tiles reach 13.92). With separate colour and depth-stencil slots the tile slots no longer bind, and the probe most often finds no quad to dispatch. With 16-pixel triangles the list reader binds (0.826 triangle pairs per clock in `list_reader_rate` against the 0.85 that the target needs; scattered triangles put about two entries in each record group and every ID beat on one manager). A change that raised `list_reader_rate` to 0.852 delayed a tile's end at the order unit and broke `top_retire_store_busy`, so it was taken out again, and the raster figures above were measured with it. At depth complexity 2 above 16 pixels the 128 parking credits bind. With linear targets and depth stored, as in `top_raster_rate`, the 16 write places of each manager bind (1.67 px/clock). The pipeline probe now gives every channel of the rendering path its transfer, blocked and starved clocks. At 4x with 32x32 tiles (`top_raster_mixed_4x`, 2.44 px/clock) no pair is offered in 95.3% of the clocks, both depth-stencil slots are always taken (0.4 of them by tiles not yet open) and the next tile's first pair comes a mean of 266 clocks (at most 694) after a list ends, because each tile reads its header, chunk and records only once it has its slots. Reading tiles ahead of their slots was built and raised that scene to 4.06 px/clock, but it has not been run against the open-tile, slot, incremental and abort tests, so it is not in this revision. With 16-pixel triangles at 16x16 tiles the list reader gives 0.40 pairs per clock, against a bound of about 0.33 from the 32 read places of manager 1, which takes records 8 to 13 and every ID beat of a record block (`doc/microarch.rst`, read bound with scattered triangles). With 1,024-pixel triangles 20.3 of the 28.8 depth-stencil slots in use belong to tiles merged but still waiting in the list reader's item queue behind credit stalls (52.5% of lane clocks), so only about 2.4 tiles interleave.
 - Strip latency: worst 390 cycles against 320 (`top_strip_latency`, and 351 to 363 in `top_strip_latency_cases`). The flush budget in the specification counts from the `end_of_strip` beat reaching the list writer, but for about 125 cycles after its handshake the triangles still in bin setup and tile overlap reach the list writer only as binning write places free. Giving the strip flush priority from the stream handshake is not built. A binning write already taken into the memory port's input buffer is not raised to flush priority when its strip ends. Strip binning runs at 0.874 triangles/clock against 1 (`top_strip_rate_mesh`, 0.923 before the next strip was held behind the flush). With 12 triangles of 24 to 30 tiles right before every end_of_strip the strip latency is 1,422 cycles (`top_strip_held_end`), because nothing bounds the hits in flight between the stream port and the list writer; the specification's budget assumes at most 4 hits per manager in flight at the end. With stores running, strip binning gives 0.632 triangles per clock (`top_strip_rate_mesh_stores`). Flush priority from the handshake, the stream held at the dirty-line cap and a raise of writes already in the memory port were built, but their first top-level run found triangles duplicated while the stream was held, and the fixed version has not run at the top, so they are not in this revision.
 - While a strip flush runs, a tile's store start reached 42 cycles against 40 (`top_strip_store_flush`). A strip whose last 32 tiles are empty gets the second granule of its header area written 516 cycles after its end, and 4,209 when the next strip ends late (`top_strip_retire_end`).
 - Resolve rate against 8 px/clock: 7.12 to 7.31 for the 32-bit formats drawn and 6.86 to 6.93 for RGBA16F at 16x16 tiles (`top_resolve_rate`), 7.47 with tiles only cleared (7.03 and 6.90 for RGBA16F, `top_resolve_rate_cleared`), and at 32x32 tiles RGBA16F 5.34 to 5.51 while the 32-bit formats reach 14.4 to 15.2 (`top_resolve_rate_32x32`). A 16x16 slot of a 4-byte format at 2x or 4x lies in one part RAM, so its second store port is always refused and each engine takes two clocks a beat: the two engines then read exactly 8 px/clock and every clock without a read is lost (about 2.3 clocks per cleared tile while a new slot settles). RGBA16F at 8 px/clock needs a beat on both store data channels in every clock, and a channel waits while the other engine's burst holds the same manager. Spreading every slot over a pair of parts and starting an older slot's burst while a new one settles reached 15.6 to 16.0 px/clock for RGBA8 in the unit testbench, but made `top_store_start_depth_write` fail (a store 182 cycles after its tile's last return), so it is not in this revision.
