@@ -82,7 +82,7 @@ The software register header is `sw/include/bkn_regs.h`.
 | Figure | Target | Measured | Conditions | Make target |
 |---|---|---|---|---|
 | Binning rate, mesh order | 1 triangle/clock | 0.999 triangles/clock | 4,000 triangles of at most two 16x16 tiles in mesh order, memory 100 cycles | `make test-top_bin_rate_mesh` |
-| Binning rate, scattered | 90% of the write bound R_max (0.200 in this run) | 0.194 triangles/clock (97%) | triangles of at most two tiles placed at random over 2,048 tiles, memory 100 cycles | `make test-top_bin_rate` |
+| Binning rate, scattered | 1 triangle/clock | 0.194 triangles/clock, 40.3% of the bound R_lists 0.482 that the model's lists allow | 4,000 triangles of at most two 16x16 tiles placed at random over 2,048 tiles, memory 100 cycles | `make test-top_bin_rate` |
 | Binning rate, strip binning | 1 triangle/clock | 0.874 triangles/clock (0.923 before the next strip was held behind the flush) | strips of 4 tile rows in mesh order, memory 100 cycles | `make test-top_strip_rate_mesh` |
 | Binning rate, strip binning with stores | 1 triangle/clock | 0.879 triangles/clock with every tile discarded, 0.632 with RGBA8 and D24S8 stored | 4,000 mesh triangles at 1024 x 512, memory 100 cycles | `make test-top_strip_rate_mesh_stores` |
 | Bin setup and tile overlap | 1 triangle/clock | 1.000 triangles/clock | 1- to 2-tile triangles | `make test-tile_overlap_rate` |
@@ -105,7 +105,8 @@ The software register header is `sw/include/bkn_regs.h`.
 | Raster rate, meshes | 13.6 px/clock | 10.61 / 12.56 / 11.96 / 11.60 px/clock at 16x16 tiles, 9.78 / 13.92 / 11.89 / 13.45 at 32x32 | meshes of 16- / 64- / 256- / 1,024-pixel triangles over the render area, 1x, colour blocked and stored, depth discarded | `make test-top_raster_mesh_16x16`, `make test-top_raster_mesh_32x32` |
 | Raster rate, random triangles | 13.6 px/clock | 5.95 / 11.78 / 9.46 / 7.43 px/clock at 16x16 tiles, 7.78 / 11.86 / 10.48 / 10.37 at 32x32 | random 16- to 1,024-pixel triangles at depth complexity 2, 1x, as above | `make test-top_raster_random_16x16`, `make test-top_raster_random_32x32` |
 | Raster rate, separate slots case | 13.6 px/clock | 9.37 / 7.98 px/clock, 8.0 and 9.1 open tiles | meshes of 64- / 256-pixel triangles, 2x, 16x16 tiles, RGBA8 blocked and stored, D24S8 discarded | `make test-top_slots_rate_2x` |
-| List reader | 0.86 pairs/clock for 16-pixel triangles at the raster target | 0.826 triangle-tile pairs/clock | 16x16 tiles, mean list 138, memory 100 cycles | `make test-list_reader_rate` |
+| List reader | 0.85 pairs/clock for 16-pixel triangles at the raster target | 0.826 triangle-tile pairs/clock | 8x8 tiles of 16x16, mean list 138, memory 100 cycles, 32 reads per manager | `make test-list_reader_rate` |
+| List reader, scattered triangles | 0.85 pairs/clock for 16-pixel triangles at the raster target | 0.405 triangle-tile pairs/clock, 2.35 entries per record group | 16x16 tiles of 16x16, one or two neighbouring tiles per triangle, mean list 35.4, memory 100 cycles, 32 reads per manager | `make test-list_reader_rate_random` |
 | Return to retire beat, unparked quad, order unit | 3 of the 10 cycles | 3 cycles | 24,947 beats | `make test-quad_order_random` |
 | Return to tile buffer, unparked quad, top level | 10 cycles | worst 8 cycles for early quads (487) and for late quads (507), last return to last colour write | 256 x 256, 1x RGBA8, early and late states, random return order | `make test-top_order_late_retire` |
 | Return to tile buffer write, blend and late test alone | 10 cycles with the order unit's 3 | 5 cycles in blend, also for blended R32F; the late test's last depth write 6 cycles after the beat (the second depth word of a 4x quad), so 9 with the order unit | every format; late quads of one to four beats at 1x, 2x and 4x, D24S8 and D32F_S8X24, 2,000 quads per phase | `make test-blend_r32f`, `make test-zs_late_random` |
@@ -126,7 +127,7 @@ The software register header is `sw/include/bkn_regs.h`.
 | Layout of `bkn_cmdq` on ASAP7, up to global route | 320 MHz | after global route (read from its database with OpenSTA by hand) setup slack +361.2 ps (slow) and +866.1 ps (fast), hold slack +33.9 ps and +26.4 ps, no overflow, 27,358 cells at 25% utilization; detailed routing was ended by the memory limit at 9.9 GB, halfway through its first pass | slow and fast corners, port delays of half the period (maximum) and 5% (minimum) | `make pnr PNR_UNITS=bkn_cmdq` |
 | Timing of each unit before placement, port delays of half the period, paths from the reset input not timed because its net is not buffered before placement | 320 MHz | passing: `bkn_regs` +1072.8 ps, `bkn_tile_overlap` +968.6, `bkn_cmdq` +875.6, `bkn_bin_setup` +857.1, `bkn_tri_setup` +523.6, `bkn_hiz` +491.8, `bkn_zs_late` +302.0, `bkn_raster` +237.5; failing: `bkn_quad_dispatch` -124.8 (4 endpoints, `i_quad_ready` to `o_issue_valid`), `bkn_list_writer` -316.0 (between flops), `bkn_blend` -350.9 (137 endpoints, tile-buffer read data through the last-write merge into the R32F alignment), `bkn_zs_lane` -785.4 and `bkn_zs` -813.7 (tile-buffer read data through the early test to the hierarchical-Z report); not timed on this RTL: `bkn_quad_order`, `bkn_resolve_store` and `bkn_tile_buffer` (ABC reached the 6 GB memory limit), `bkn_tile_sched`, `bkn_tile_load`, `bkn_list_reader` and the memory port's store request path (`doc/implementation.rst`) | slow corner, full size, RAMs on macros, each unit alone, pre-placement buffering | `make synth`, `syn/synth.sh <unit>` |
 
-Mutants: `dv/mutants/mutants.tsv` holds 32 deliberate one-line test bugs (30 drawn, and 2 brought back as M36 and M37 on the lines that now do the jobs of M07 and M14, whose lines were rewritten), and CI runs every row. In the last full `dv/mutants/run.sh` 27 were killed by unit tests, 3 (M09, M13, M15) were proved equivalent with eqy (`dv/formal/eqy/`), and 2 (M01, M06) are waived with their reasons in the table. eqy, sby, yosys-smtbmc and Bitwuzla are not Debian packages: CI finds them on PATH, and a row that cannot be proved counts as not run.
+Mutants: `dv/mutants/mutants.tsv` holds 32 deliberate one-line test bugs (30 drawn, and 2 brought back as M36 and M37 on the lines that now do the jobs of M07 and M14, whose lines were rewritten), and CI runs every row. In the last full `dv/mutants/run.sh` 27 were killed by unit tests, 3 (M09, M13, M15) were proved equivalent with eqy (`dv/formal/eqy/`), and 2 (M01, M06) were waived. Neither is waived now: run alone, M01 is killed by `bin_setup_wide_boxes` and M06 by `list_reader_large`. eqy, sby, yosys-smtbmc and Bitwuzla are not Debian packages: CI finds them on PATH, and a row that cannot be proved counts as not run.
 
 The quad ordering protocol, with quads of disjoint coverage, the pass of the retire ticket over a run of early retires and the early give-back of credits, is model-checked in Murphi (`make model`, and `make model-neg` for the variants that must fail, among them the review cases R3-1 and R3-5); `doc/ordering_model.rst` gives the models, what each leaves out and the bound on parked quads. `make formal` proves, at a 4x4-pixel tile with 2 tile slots, 16 tags and 4 parking credits, that one lane of the order unit with its parking never flags or drops a legal return beat, retires quads per position in issue order with none lost or duplicated, sends every beat once and in its quad's turn, retires a quad without credits within 10 clocks and a parked quad within 272 clocks of its turn, and returns each quad's credits once (k-induction, `formal_order_lane` and `formal_order_lane_bound`). These proofs leave out independent quads, which are checked to 16 clocks in the lane (`formal_order_lane_independent`) and to 17 clocks with dispatch (`formal_quad_order`, which covers a ticket walk of 8 clocks), and in simulation. Every cover task reaches all its points, the dispatch and order points over three tasks. The pool allocator never hands out a unit twice, for every reachable state and with segment ends allowed (`formal_list_writer_pool`); in the whole list writer with segment ends the same properties are bounded to 14 clocks (`formal_list_writer_segments`). That every hit appears exactly once and in order in its tile's list is checked to a depth of 13 clocks, which reaches no completed list, and in simulation. The proofs run in CI beside the tests; one `make formal` took 41 minutes with two tasks at a time on a loaded machine (`doc/formal.rst`).
 
@@ -134,7 +135,9 @@ The quad ordering protocol, with quads of disjoint coverage, the pass of the ret
 
 Every failing test is listed in `dv/known_failures.txt` with its reason; CI reports them as known failures and does not fail on them.
 
-- Raster rate at the top level is below its target in almost every scene (table above; the raster figures come from the integration run, which also had the withdrawn list reader change and a skid buffer on the memory port's store requests). In the target's conditions (blocked colour stored, depth discarded) the mixed scene gives 7.76 px/clock at 1x, 4.71 at 2x and 2.50 at 4x, with 4.7, 2.4 and 1.0 tiles open, and the meshes 9.8 to 13.9 (64-pixel triangles at 32x32 tiles reach 13.92). With separate colour and depth-stencil slots the tile slots no longer bind, and the probe most often finds no quad to dispatch. With 16-pixel triangles the list reader binds (0.826 triangle pairs per clock in `list_reader_rate` against the 0.86 that the target needs; scattered triangles put about two entries in each record group and every ID beat on one manager). A change that raised `list_reader_rate` to 0.852 delayed a tile's end at the order unit and broke `top_retire_store_busy`, so it was taken out again, and the raster figures above were measured with it. At depth complexity 2 above 16 pixels the 128 parking credits bind. With linear targets and depth stored, as in `top_raster_rate`, the 16 write places of each manager bind (1.67 px/clock). The pipeline probe now gives every channel of the rendering path its transfer, blocked and starved clocks. At 4x with 32x32 tiles (`top_raster_mixed_4x`, 2.44 px/clock) no pair is offered in 95.3% of the clocks, both depth-stencil slots are always taken (0.4 of them by tiles not yet open) and the next tile's first pair comes a mean of 266 clocks (at most 694) after a list ends, because each tile reads its header, chunk and records only once it has its slots. Reading tiles ahead of their slots was built and raised that scene to 4.06 px/clock, but it has not been run against the open-tile, slot, incremental and abort tests, so it is not in this revision. With 16-pixel triangles at 16x16 tiles the list reader gives 0.40 pairs per clock, against a bound of about 0.33 from the 32 read places of manager 1, which takes records 8 to 13 and every ID beat of a record block (`doc/microarch.rst`, read bound with scattered triangles). With 1,024-pixel triangles 20.3 of the 28.8 depth-stencil slots in use belong to tiles merged but still waiting in the list reader's item queue behind credit stalls (52.5% of lane clocks), so only about 2.4 tiles interleave.
+- Binning rate with scattered triangles: 0.194 triangles per clock against 1 (`top_bin_rate`). The reference model's lists of that scene need 1,912 chunks and 286 record blocks, at least 2,484 write bursts of 12,224 beats for 4,000 triangles. At a memory latency of 100 and 16 write places per manager, the specification's Binning rate section bounds any list writer to 0.482 triangles per clock for them, because the 5,684 hits leave 2.8 entries per tile on average, far short of the 13 per chunk that one triangle per clock needs. The block reaches 40.3% of that bound. It issues 1.54 write bursts per triangle, of 2.6 beats on average, against the 0.62 that the lists need.
+- List reader with scattered triangles: 0.405 triangle pairs per clock against 0.85 (`list_reader_rate_random`, with the memory port's 32 reads per manager modelled). Its groups average 2.35 entries, and each needs its own ID read. The ID beats and records 8 to 13 of every record block lie on manager 1, so the 32 read places of that manager bind (Microarchitecture, Read bound with scattered triangles). With the same limit `list_reader_rate` gives 0.826, as without it.
+- Raster rate at the top level is below its target in almost every scene (table above; the raster figures come from the integration run, which also had the withdrawn list reader change and a skid buffer on the memory port's store requests). In the target's conditions (blocked colour stored, depth discarded) the mixed scene gives 7.76 px/clock at 1x, 4.71 at 2x and 2.50 at 4x, with 4.7, 2.4 and 1.0 tiles open, and the meshes 9.8 to 13.9 (64-pixel triangles at 32x32 tiles reach 13.92). With separate colour and depth-stencil slots the tile slots no longer bind, and the probe most often finds no quad to dispatch. With 16-pixel triangles the list reader binds (0.826 triangle pairs per clock in `list_reader_rate` against the 0.85 that the target needs; scattered triangles put about two entries in each record group and every ID beat on one manager). A change that raised `list_reader_rate` to 0.852 delayed a tile's end at the order unit and broke `top_retire_store_busy`, so it was taken out again, and the raster figures above were measured with it. At depth complexity 2 above 16 pixels the 128 parking credits bind. With linear targets and depth stored, as in `top_raster_rate`, the 16 write places of each manager bind (1.67 px/clock). The pipeline probe now gives every channel of the rendering path its transfer, blocked and starved clocks. At 4x with 32x32 tiles (`top_raster_mixed_4x`, 2.44 px/clock) no pair is offered in 95.3% of the clocks, both depth-stencil slots are always taken (0.4 of them by tiles not yet open) and the next tile's first pair comes a mean of 266 clocks (at most 694) after a list ends, because each tile reads its header, chunk and records only once it has its slots. Reading tiles ahead of their slots was built and raised that scene to 4.06 px/clock, but it has not been run against the open-tile, slot, incremental and abort tests, so it is not in this revision. With 16-pixel triangles at 16x16 tiles the list reader gives 0.40 pairs per clock, against a bound of about 0.33 from the 32 read places of manager 1, which takes records 8 to 13 and every ID beat of a record block (`doc/microarch.rst`, read bound with scattered triangles). With 1,024-pixel triangles 20.3 of the 28.8 depth-stencil slots in use belong to tiles merged but still waiting in the list reader's item queue behind credit stalls (52.5% of lane clocks), so only about 2.4 tiles interleave.
 - Strip latency: worst 390 cycles against 320 (`top_strip_latency`, and 351 to 363 in `top_strip_latency_cases`). The flush budget in the specification counts from the `end_of_strip` beat reaching the list writer, but for about 125 cycles after its handshake the triangles still in bin setup and tile overlap reach the list writer only as binning write places free. Giving the strip flush priority from the stream handshake is not built. A binning write already taken into the memory port's input buffer is not raised to flush priority when its strip ends. Strip binning runs at 0.874 triangles/clock against 1 (`top_strip_rate_mesh`, 0.923 before the next strip was held behind the flush). With 12 triangles of 24 to 30 tiles right before every end_of_strip the strip latency is 1,422 cycles (`top_strip_held_end`), because nothing bounds the hits in flight between the stream port and the list writer; the specification's budget assumes at most 4 hits per manager in flight at the end. With stores running, strip binning gives 0.632 triangles per clock (`top_strip_rate_mesh_stores`). Flush priority from the handshake, the stream held at the dirty-line cap and a raise of writes already in the memory port were built, but their first top-level run found triangles duplicated while the stream was held, and the fixed version has not run at the top, so they are not in this revision.
 - While a strip flush runs, a tile's store start reached 42 cycles against 40 (`top_strip_store_flush`). A strip whose last 32 tiles are empty gets the second granule of its header area written 516 cycles after its end, and 4,209 when the next strip ends late (`top_strip_retire_end`).
 - Resolve rate against 8 px/clock: 7.12 to 7.31 for the 32-bit formats drawn and 6.86 to 6.93 for RGBA16F at 16x16 tiles (`top_resolve_rate`), 7.47 with tiles only cleared (7.03 and 6.90 for RGBA16F, `top_resolve_rate_cleared`), and at 32x32 tiles RGBA16F 5.34 to 5.51 while the 32-bit formats reach 14.4 to 15.2 (`top_resolve_rate_32x32`). A 16x16 slot of a 4-byte format at 2x or 4x lies in one part RAM, so its second store port is always refused and each engine takes two clocks a beat: the two engines then read exactly 8 px/clock and every clock without a read is lost (about 2.3 clocks per cleared tile while a new slot settles). RGBA16F at 8 px/clock needs a beat on both store data channels in every clock, and a channel waits while the other engine's burst holds the same manager. Spreading every slot over a pair of parts and starting an older slot's burst while a new one settles reached 15.6 to 16.0 px/clock for RGBA8 in the unit testbench, but made `top_store_start_depth_write` fail (a store 182 cycles after its tile's last return), so it is not in this revision.
