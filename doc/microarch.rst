@@ -424,7 +424,7 @@ Counter                 Step in a clock
 ======================  ====================================================================
 PERF_TRIANGLES          ``o_perf_triangle`` of bin setup
 PERF_CULLED             ``o_perf_culled`` of bin setup
-PERF_HITS               ``o_perf_hits`` of the list writer, 0 to 4
+PERF_HITS               ``o_perf_hits`` of the list writer, every entry written to a tile list or a large list, 0 to 2
 PERF_QUADS              lanes with ``o_quad_valid`` and ``i_quad_ready`` both high
 PERF_TILES              ``o_slot_free_valid`` of the store unit
 PERF_HIZ_REJECTS        ``o_perf_rejects`` of hierarchical Z, 0 to 4

@@ -493,11 +493,11 @@ module bkn_list_writer_cache
     if (o_record_assign) tri_entry_r <= i_record_entry;
   end
 
+  // Count entries of tile lists and large lists
   always_comb begin
     o_perf_hits = '0;
     if (u_commit) begin
-      for (int k = 0; k < HIT_LANES; k++)
-      o_perf_hits = o_perf_hits + 3'(u_slice_r.valid[k] && !u_slice_r.list[k].is_large);
+      for (int k = 0; k < HIT_LANES; k++) o_perf_hits = o_perf_hits + 3'(u_slice_r.valid[k]);
     end
   end
 

@@ -233,6 +233,7 @@ module tb_list_writer;
       add_beat(p, beat, tri_index);
       d.large_list.tris.push_back(tri_index);
       d.recorded.push_back(tri_index);
+      p.large_entries++;
       d.last_hit_beat = p.beats.size() - 1;
       return;
     end
@@ -1211,8 +1212,12 @@ module tb_list_writer;
           fail($sformatf("%0d exhaustion pulses for %0d segments", exhaust_pulses, pass_segments));
       end
 
-      if (perf_sum != cur.tile_hits)
-        fail($sformatf("hit count %0d, expected %0d", perf_sum, cur.tile_hits));
+      // PERF_HITS counts every entry written, in tile lists and large lists alike
+      $display("[%0d] pass %0d: hit count %0d for %0d tile-list and %0d large-list entries", cycle,
+               number, perf_sum, cur.tile_hits, cur.large_entries);
+      if (perf_sum != cur.tile_hits + cur.large_entries)
+        fail($sformatf("hit count %0d, expected %0d tile-list and %0d large-list entries", perf_sum,
+                       cur.tile_hits, cur.large_entries));
       rate = (tris_accepted > 1) ? real'(tris_accepted) / real'(last_tri_cycle - first_tri_cycle + 1) : 0.0;
       bursts_per_tri = real'(pass_bursts) / real'(cur.triangles);
       beats_per_tri = real'(pass_beats) / real'(cur.triangles);

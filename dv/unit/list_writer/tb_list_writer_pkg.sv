@@ -91,6 +91,7 @@ package tb_list_writer_pkg;
     prim_id_t tri_prim[$];
     lw_domain domains[$];
     int tile_hits;
+    int large_entries;
     int triangles;
 
     function pass_t descriptor();

@@ -70,3 +70,9 @@ list_writer_pool_wait_TOP   := tb_list_writer
 list_writer_pool_wait_FILES := $(LIST_WRITER_FILES)
 list_writer_pool_wait_ARGS  := +seed_name=slow_renderer_small_pool +strip=1 +passes=4 +tris=800 +tiles_x=8 \
   +tiles_y=16 +strip_rows=1 +pool_units=40 +release_max=800
+
+UNIT_TESTS += list_writer_large_entries
+list_writer_large_entries_TOP   := tb_list_writer
+list_writer_large_entries_FILES := $(LIST_WRITER_FILES)
+list_writer_large_entries_ARGS  := +seed_name=large_lists_in_segments +mode=exhaust +strip=2 +passes=6 +tris=600 \
+  +tiles_x=8 +tiles_y=8 +strip_rows=2 +pool_units=16 +large_pct=30 +max_hits=12 +hot=20
