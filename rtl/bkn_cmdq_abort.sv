@@ -48,8 +48,9 @@ module bkn_cmdq_abort
   // the shader array still owes, from the dispatch handshake on.
   assign quiet = i_fetch_quiet && i_mem_quiet && i_order_quiet && !i_prim_valid && (i_quad_valid == '0);
 
-  // Sequence the phases. STATUS.ABORTING has a flop of its own that moves with the phase, so that
-  // the status read path starts at a register and the bit never lags ABORT_DONE.
+  // Sequence the phases. STATUS.ABORTING has a flop of its own, so that the status read path starts
+  // at a register. It stays up in the clock of the done pulse, because IRQ_STATUS shows ABORT_DONE
+  // only from the clock after it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r    <= ABORT_IDLE;
@@ -60,12 +61,12 @@ module bkn_cmdq_abort
       done_r <= 1'b0;
       case (state_r)
         ABORT_IDLE: begin
-          settle_r <= '0;
+          settle_r   <= '0;
+          aborting_r <= trigger && i_busy;
           if (trigger && !i_busy) begin
             done_r <= 1'b1;
           end else if (trigger) begin
-            state_r    <= ABORT_CANCEL;
-            aborting_r <= 1'b1;
+            state_r <= ABORT_CANCEL;
           end
         end
 
@@ -77,9 +78,8 @@ module bkn_cmdq_abort
         end
 
         default: begin
-          done_r     <= 1'b1;
-          aborting_r <= 1'b0;
-          state_r    <= ABORT_IDLE;
+          done_r  <= 1'b1;
+          state_r <= ABORT_IDLE;
         end
       endcase
     end
@@ -98,8 +98,11 @@ module bkn_cmdq_abort
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_abort.cancel && o_abort.clear));
 
-  // The status flop follows the phases
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_aborting == (o_abort.cancel || o_abort.clear));
+  // The status flop follows the phases and the clock after them
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_aborting == (o_abort.cancel || o_abort.clear || $past(
+      o_abort.clear
+  )));
 `endif
 
 endmodule

@@ -407,41 +407,31 @@ module bkn_mem_port
       .o_error_resp  (wr_error_resp)
   );
 
-  // Report one error per clock, manager 0 and reads first
-  logic        bus_error_r;
-  logic [31:0] error_info_r;
-  logic [31:0] error_info_nxt;
+  // Report one error per clock, manager 0 and reads first. The error flags come from the
+  // registered response channels, so the report leaves in the clock after the handshake and STATUS
+  // can show the abort from then on.
+  logic [31:0] error_info_now;
 
   function automatic logic [31:0] error_info(logic [2:0] stream, logic manager, logic [1:0] resp);
     return {1'b1, 13'd0, resp, 7'd0, manager, 5'd0, stream};
   endfunction
 
   always_comb begin
-    error_info_nxt = '0;
+    error_info_now = '0;
     if (rd_error_valid[0]) begin
-      error_info_nxt = error_info(rd_error_stream[0], 1'b0, rd_error_resp[0]);
+      error_info_now = error_info(rd_error_stream[0], 1'b0, rd_error_resp[0]);
     end else if (wr_error_valid[0]) begin
-      error_info_nxt = error_info(wr_error_stream[0], 1'b0, wr_error_resp[0]);
+      error_info_now = error_info(wr_error_stream[0], 1'b0, wr_error_resp[0]);
     end else if (rd_error_valid[1]) begin
-      error_info_nxt = error_info(rd_error_stream[1], 1'b1, rd_error_resp[1]);
+      error_info_now = error_info(rd_error_stream[1], 1'b1, rd_error_resp[1]);
     end else if (wr_error_valid[1]) begin
-      error_info_nxt = error_info(wr_error_stream[1], 1'b1, wr_error_resp[1]);
+      error_info_now = error_info(wr_error_stream[1], 1'b1, wr_error_resp[1]);
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      bus_error_r  <= 1'b0;
-      error_info_r <= '0;
-    end else begin
-      bus_error_r  <= |{rd_error_valid, wr_error_valid};
-      error_info_r <= error_info_nxt;
-    end
-  end
-
-  assign o_bus_error  = bus_error_r;
+  assign o_bus_error  = |{rd_error_valid, wr_error_valid};
   assign o_quiet      = rd_quiet && wr_quiet;
-  assign o_error_info = error_info_r;
+  assign o_error_info = error_info_now;
 
   // Raise BREADY and RREADY from the first clock after reset, low in every reset clock
   logic response_ready_r;

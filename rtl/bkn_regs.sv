@@ -39,6 +39,7 @@ module bkn_regs
 );
 
   localparam int unsigned STATUS_BUSY_BIT = 0;
+  localparam int unsigned STATUS_ABORTING_BIT = 3;
   localparam int unsigned ERROR_VALID_BIT = 31;
 
   // Performance counters in address order from PERF_TRIANGLES
@@ -116,6 +117,21 @@ module bkn_regs
     return (old_value & ~mask) | (new_value & mask);
   endfunction
 
+  // Show an abort in STATUS from the clock in which the sequencer takes its trigger. The
+  // sequencer's own flag rises a clock later, and a trigger while the block is idle starts nothing.
+  logic       abort_trigger;
+  logic       abort_start;
+  logic [4:0] status_now;
+
+  assign abort_trigger = abort_r || i_events.bus_error || i_events.protocol_error;
+  assign abort_start   = abort_trigger && i_status[STATUS_BUSY_BIT];
+
+  always_comb begin
+    status_now = i_status;
+    status_now[STATUS_ABORTING_BIT] = i_status[STATUS_ABORTING_BIT] || abort_start;
+    status_now[STATUS_BUSY_BIT] = i_status[STATUS_BUSY_BIT] || status_now[STATUS_ABORTING_BIT];
+  end
+
   assign tail_merged = (ring_tail_r & ~strobe_mask[15:0]) | (i_pwdata[15:0] & strobe_mask[15:0]);
   assign size_merged = (ring_size_r & ~strobe_mask[15:0]) | (i_pwdata[15:0] & strobe_mask[15:0]);
 
@@ -131,7 +147,7 @@ module bkn_regs
         read_value[CTRL_ENABLE_BIT] = enable_r;
         writable = 1'b1;
       end
-      REG_STATUS: read_value = {27'd0, i_status};
+      REG_STATUS: read_value = {27'd0, status_now};
       REG_IRQ_STATUS: begin
         read_value = {{(32 - IRQ_BITS) {1'b0}}, irq_status_r};
         writable   = 1'b1;
@@ -143,18 +159,18 @@ module bkn_regs
       REG_RING_BASE_LO: begin
         read_value = {ring_base_lo_r, 8'd0};
         writable = 1'b1;
-        refused = enable_r || i_status[STATUS_BUSY_BIT];
+        refused = enable_r || status_now[STATUS_BUSY_BIT];
       end
       REG_RING_BASE_HI: begin
         read_value = {24'd0, ring_base_hi_r};
         writable = 1'b1;
-        refused = enable_r || i_status[STATUS_BUSY_BIT];
+        refused = enable_r || status_now[STATUS_BUSY_BIT];
       end
       REG_RING_SIZE: begin
         read_value = {16'd0, ring_size_r};
         writable = 1'b1;
         // A ring of no descriptors is refused too, because RING_HEAD counts modulo RING_SIZE
-        refused = enable_r || i_status[STATUS_BUSY_BIT] || (size_merged == '0);
+        refused = enable_r || status_now[STATUS_BUSY_BIT] || (size_merged == '0);
       end
       REG_RING_HEAD: read_value = {16'd0, i_ring_head};
       REG_RING_TAIL: begin
@@ -293,7 +309,7 @@ module bkn_regs
     perf_step[PERF_STREAM_STALLS] = perf_step_t'(i_perf.stream_stall);
     perf_step[PERF_READ_BEATS] = perf_step_t'(i_perf.read_beats);
     perf_step[PERF_WRITE_BEATS] = perf_step_t'(i_perf.write_beats);
-    perf_step[PERF_BUSY_CLOCKS] = perf_step_t'(i_status[STATUS_BUSY_BIT]);
+    perf_step[PERF_BUSY_CLOCKS] = perf_step_t'(status_now[STATUS_BUSY_BIT]);
   end
 
   always_ff @(posedge i_clk) begin
@@ -364,6 +380,16 @@ module bkn_regs
 
   // The abort request is a single-clock pulse
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_abort |=> !o_abort);
+
+  // The sequencer raises its ABORTING flag exactly in the clock after a start shown here
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      abort_start && !i_status[STATUS_ABORTING_BIT] |=> i_status[STATUS_ABORTING_BIT]);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      i_status[STATUS_ABORTING_BIT]
+  ) |-> $past(
+      abort_start
+  ));
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ring_size != '0);
 

@@ -338,6 +338,7 @@ module tb_mem_port;
   bit word_busy[longint unsigned];
   logic [255:0] exp_mem[longint unsigned];
   logic [31:0] exp_error[$];
+  longint exp_error_cycle[$];
 
   // Figures
   longint read_bursts[READ_STREAMS];
@@ -505,6 +506,7 @@ module tb_mem_port;
     word_busy.delete();
     exp_mem.delete();
     exp_error.delete();
+    exp_error_cycle.delete();
     for (int s = 0; s < STREAMS; s++) wait_now[s] = 0;
   endfunction
 
@@ -839,15 +841,25 @@ module tb_mem_port;
           if (rvalid[m] && rready[m] && rresp[m][1])
             info = {1'b1, 13'd0, rresp[m], 7'd0, 1'(m), 5'd0, 3'(rid[m])};
         end
-        if (info[31]) exp_error.push_back(info);
+        if (info[31]) begin
+          exp_error.push_back(info);
+          exp_error_cycle.push_back(cycle);
+        end
       end
+      // The pulse follows the response in the next clock, so that STATUS.ABORTING can show the
+      // abort from the clock after the handshake
       if (bus_error) begin
         error_pulses++;
         if (exp_error.size() == 0)
           fail($sformatf("bus error pulse with info %h and no error response", error_info));
         else if (exp_error[0] != error_info)
           fail($sformatf("error info %h, expected %h", error_info, exp_error[0]));
-        if (exp_error.size() != 0) void'(exp_error.pop_front());
+        else if (cycle != exp_error_cycle[0] + 1)
+          fail($sformatf("bus error pulse %0d clocks after its response, expected 1", cycle - exp_error_cycle[0]));
+        if (exp_error.size() != 0) begin
+          void'(exp_error.pop_front());
+          void'(exp_error_cycle.pop_front());
+        end
       end
 
       if (mid_reset) begin

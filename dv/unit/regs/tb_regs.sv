@@ -133,6 +133,16 @@ module tb_regs;
     endcase
   endfunction
 
+  // STATUS as a read in this clock sees it. ABORTING is 1 from the clock after a trigger: the
+  // trigger reaches this block as the abort pulse or an error event one clock after it, and the
+  // sequencer's own flag follows one clock later still. A trigger while the block is idle raises
+  // ABORT_DONE only. BUSY is the OR of the other bits.
+  function automatic word_t status_read();
+    logic aborting;
+    aborting = status[3] || ((m_abort_pulse || events.bus_error || events.protocol_error) && status[0]);
+    return {27'd0, status[4], aborting, status[2:1], status[0] || aborting || (status[4:1] != 0)};
+  endfunction
+
   function automatic word_t model_read(logic [11:0] addr);
     case ({
       addr[11:2], 2'b00
@@ -140,7 +150,7 @@ module tb_regs;
       12'h000: return 32'h424B_4E31;
       12'h004: return 32'h0001_0000;
       12'h008: return m_ctrl_enable;
-      12'h00C: return {27'd0, status};
+      12'h00C: return status_read();
       12'h010: return m_irq_status;
       12'h014: return m_irq_enable;
       12'h020: return m_ring_base_lo;
@@ -194,10 +204,10 @@ module tb_regs;
     case ({
       addr[11:2], 2'b00
     })
-      12'h020, 12'h024: return (m_ctrl_enable[0] || status[0]);
+      12'h020, 12'h024: return (m_ctrl_enable[0] || view_setup[12'h00C][0]);
       12'h028: begin
         merged = (m_ring_size & ~mask) | (data & mask);
-        return (m_ctrl_enable[0] || status[0] || merged[15:0] == 0);
+        return (m_ctrl_enable[0] || view_setup[12'h00C][0] || merged[15:0] == 0);
       end
       12'h030: begin
         merged = (m_ring_tail & ~mask) | (data & mask);
@@ -249,7 +259,7 @@ module tb_regs;
         perf.stream_stall,
         perf.read_beats,
         perf.write_beats,
-        status[0]
+        status_read() & 1
     };
     foreach (m_perf[i]) m_perf[i] += word_t'(steps[i]);
     m_abort_pulse = 0;
@@ -300,8 +310,28 @@ module tb_regs;
     error_info   = $urandom;
     last_pass_id = $urandom;
     if ($urandom_range(99, 0) < 5) ring_head = 16'($urandom);
-    if (!hold_status && $urandom_range(99, 0) < 10) status = 5'($urandom);
+    // The command queue is busy while it fetches, bins or renders
+    if (!hold_status && $urandom_range(99, 0) < 10) begin
+      logic [2:0] bits;
+      bits = 3'($urandom);
+      status = {bits[2], status[3], bits[1:0], bits != 0};
+    end
   endtask
+
+  // Stand-in for the abort sequencer: its flag rises in the clock after a trigger that finds the
+  // block busy, and in the random phase falls again at random
+  bit sequencer_start;
+  bit sequencer_falls;
+
+  always @(posedge i_clk) begin
+    sequencer_start <= i_rst_n && (abort || events.bus_error || events.protocol_error) && status[0];
+  end
+
+  always @(negedge i_clk) begin
+    if (!i_rst_n) status[3] = 1'b0;
+    else if (sequencer_start) status[3] = 1'b1;
+    else if (sequencer_falls && !hold_status && $urandom_range(99, 0) < 10) status[3] = 1'b0;
+  end
 
   initial begin
     i_clk = 1'b0;
@@ -570,6 +600,38 @@ module tb_regs;
     end
   endtask
 
+  // Trigger an abort and read STATUS with its setup phase in the clock after the trigger: the
+  // access phase of the CTRL write, or the response or return beat, whose event reaches this
+  // block one clock later
+  task automatic check_aborting_read(string what, int unsigned trigger, logic [4:0] block_status,
+                                     word_t expected);
+    word_t value;
+    status = block_status;
+    idle(2);
+    if (trigger == 0) begin
+      write_reg(REG_CTRL, 32'h3);
+    end else begin
+      if (trigger == 1) events.bus_error = 1'b1;
+      else events.protocol_error = 1'b1;
+      fork
+        begin
+          @(negedge i_clk);
+          events = '0;
+        end
+      join_none
+    end
+    read_reg(REG_STATUS, value);
+    if (value != expected)
+      fail($sformatf("STATUS %h in the clock after %s, expected %h", value, what, expected));
+    read_reg(REG_STATUS, value);
+    if (value[3] != block_status[0])
+      fail($sformatf("STATUS %h two clocks after %s", value, what));
+    write_reg(REG_CTRL, 32'h0);
+    write_reg(REG_IRQ_STATUS, 32'h7F);
+    status = '0;
+    idle(2);
+  endtask
+
   task automatic apply_reset(int unsigned length);
     i_rst_n = 1'b0;
     psel = 1'b0;
@@ -714,9 +776,18 @@ module tb_regs;
     $display("cycle %0d: ring, abort and interrupt cases checked (%0d set-clear collisions)",
              cycle, set_clear_collisions);
 
+    // Read STATUS in the clock after each abort trigger while a pass renders, then while idle
+    check_aborting_read("CTRL.ABORT while rendering", 0, 5'b00101, 32'h0D);
+    check_aborting_read("a bus error while rendering", 1, 5'b00101, 32'h0D);
+    check_aborting_read("a return protocol error while binning", 2, 5'b00011, 32'h0B);
+    check_aborting_read("CTRL.ABORT while idle", 0, 5'b00000, 32'h00);
+    check_aborting_read("a bus error while idle", 1, 5'b00000, 32'h00);
+    $display("cycle %0d: STATUS read in the clock after each abort trigger checked", cycle);
+
     // Random traffic with events, then a reset during a transfer
     event_percent = 20;
     hold_status   = 1'b0;
+    sequencer_falls = 1'b1;
     fork
       begin
         forever begin
