@@ -95,7 +95,7 @@ Read clients (``cmd``, ``list``, ``load``) have ``o_<client>_rd_req_valid``, ``i
 
 Every request and write data channel enters the port through a ``bkn_skid`` buffer, so each ready is a register and no client's valid reaches the arbitration of another in its clock. A request is granted at the earliest in the clock after its handshake. The abort phases and each stream's QoS choice reach the arbitration through registers, so a write of the QOS register applies one clock later. A write place of a manager is taken at the grant, one clock before AWVALID, and is free again in the clock of the burst's B handshake, so the next grant can use it at once. The first W beat of a burst moves in the clock of its AW handshake when no earlier burst of that manager is still sending data. These are the earliest times that the specification's Binning rate allows.
 
-Each manager counts its store W beats from grant to data (``STORE_LEAD_BEATS``, 8), its store places and its first-burst places from grant to the registered B response (``STRIP_STORE_PLACES``, 12, and ``FLUSH_FIRST_PLACES``, 2). The specification's store rules are masks on the store lanes' requests, and a first store burst is given the highest arbitration level. Without the lead in beats the store addresses would run ahead of their data by as many bursts as there are write places, and the first burst of a newly finished tile would wait behind all of them. The counts look at store bursts alone, so binning and flush writes never wait for them. In strip binning a waiting request on a ``bin`` channel masks the older store bursts of its manager as a flush write does, because a write-back forced by the dirty-line cap stalls the update stage until it is launched.
+Each manager counts its store W beats from grant to data (``STORE_LEAD_BEATS``, 8), its store places and its first-burst places from grant to the registered B response (``STRIP_STORE_PLACES``, 12, and ``FLUSH_FIRST_PLACES``, 2). The specification's store rules are masks on the store lanes' requests, and a first store burst is given the highest arbitration level. Without the lead in beats the store addresses would run ahead of their data by as many bursts as there are write places, and the first burst of a newly finished tile would wait behind all of them. Outside strip binning the counts hold back store bursts only, so binning and flush writes never wait for them. While ``i_strip_binning`` is high, no store burst is granted past 12 places on either manager, and a binning or flush write is granted only while neither manager's store count, less a response being taken in the same clock, is above 12. Stores granted for an earlier pass, or between two strip passes, can hold all 16 places when a strip pass starts, and the first list write then waits for their responses. From its grant on, the stores of both managers stay within 12 places until the pass ends, so the specification's count from the first list write's AW handshake holds on both managers. In strip binning a waiting request on a ``bin`` channel masks the older store bursts of its manager as a flush write does, because a write-back forced by the dirty-line cap stalls the update stage until it is launched.
 
 Tile scheduler
 --------------

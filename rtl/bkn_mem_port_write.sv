@@ -215,6 +215,15 @@ module bkn_mem_port_write
   store_beats_t [1:0] store_beats_r;
   outstanding_t [1:0] store_places_r;
   outstanding_t [1:0] first_places_r;
+  logic [1:0] store_answer;
+  logic [1:0] stores_over;
+  logic list_ok;
+
+  // Hold a strip pass's list writes while stores of either manager hold more than their share,
+  // counted for the clock after the grant, when the AW handshake can come at the earliest. Stores
+  // granted before the pass can hold every place, and they drain through their responses because
+  // no store is granted past the share while the pass bins.
+  assign list_ok = !i_strip_binning || (stores_over == '0);
 
   for (genvar m = 0; m < 2; m++) begin : g_manager
     logic [WRITE_LANES-1:0] request;
@@ -252,7 +261,7 @@ module bkn_mem_port_write
         if (i_req_valid[c] && req_first[c] && i_req[c].addr[8] == 1'(m)) first_waiting = 1'b1;
       end
       for (int unsigned c = 0; c < WRITE_LANES; c++) begin
-        if (c < FIRST_STORE_LANE) store_ok[c] = 1'b1;
+        if (c < FIRST_STORE_LANE) store_ok[c] = list_ok;
         else if (req_first[c]) store_ok[c] = store_place && (!flush_waiting || first_room);
         else store_ok[c] = store_place && lead_room && !bin_waiting && !flush_waiting && !first_waiting;
       end
@@ -362,9 +371,10 @@ module bkn_mem_port_write
     // grant to response. Responses are counted from the registered B channel, one clock
     // late, so the counts never fall short.
     logic store_grant;
-    logic store_answer;
-    assign store_grant  = accept[m] && (32'(grant_index) >= FIRST_STORE_LANE);
-    assign store_answer = pending_pop[m][2];
+    assign store_grant     = accept[m] && (32'(grant_index) >= FIRST_STORE_LANE);
+    assign store_answer[m] = pending_pop[m][2];
+    assign stores_over[m]  = store_places_r[m] - outstanding_t'(store_answer[m])
+        > outstanding_t'(STRIP_STORE_PLACES);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -375,9 +385,10 @@ module bkn_mem_port_write
         store_beats_r[m] <= store_beats_r[m]
             + (store_grant ? store_beats_t'(i_req[grant_index].beats_m1) + 1'b1 : store_beats_t'(0))
             - store_beats_t'(w_move[m] && (32'(w_head[m].lane) >= FIRST_STORE_LANE));
-        store_places_r[m] <= store_places_r[m] + outstanding_t'(store_grant) - outstanding_t'(store_answer);
+        store_places_r[m] <= store_places_r[m] + outstanding_t'(store_grant)
+            - outstanding_t'(store_answer[m]);
         first_places_r[m] <= first_places_r[m] + outstanding_t'(store_grant && req_first[grant_index])
-            - outstanding_t'(store_answer && pending_first[m][2]);
+            - outstanding_t'(store_answer[m] && pending_first[m][2]);
       end
     end
 

@@ -354,6 +354,19 @@ module tb_mem_port;
   longint stores_beside_flush;
   int unsigned flush_out[2];
 
+  // Store places as the specification counts them: from the AW handshake through the clock
+  // after the B handshake. Over 12 counts only up to the pass's last list write AW.
+  int unsigned places_held[2];
+  bit store_b_late[2][2];
+  bit strip_list_seen;
+  bit strip_pass_over;
+  int unsigned places_over[2];
+  int unsigned strip_passes;
+  int unsigned strip_passes_over;
+  int unsigned places_at_first_list_max;
+  int unsigned places_at_start_max;
+  bit strip_binning_q;
+
   function automatic bit pending_flush(int unsigned m);
     return flush_out[m] != 0;
   endfunction
@@ -563,6 +576,10 @@ module tb_mem_port;
       store_places  = '{default: 0};
       first_places  = '{default: 0};
       flush_out     = '{default: 0};
+      places_held   = '{default: 0};
+      places_over   = '{default: 0};
+      store_b_late  = '{default: 0};
+      strip_list_seen = 1'b0;
       for (int m = 0; m < 2; m++) begin
         aw_store_order[m].delete();
         b_store_first[m].delete();
@@ -824,6 +841,46 @@ module tb_mem_port;
         end
       end
 
+      // Store places of each manager between a strip pass's first and last list write
+      for (int m = 0; m < 2; m++) begin
+        if (awvalid[m] && awready[m] && awid[m] == AXI_ID_STORE) places_held[m]++;
+        if (store_b_late[m][1] && places_held[m] != 0) places_held[m]--;
+        store_b_late[m][1] = store_b_late[m][0];
+        store_b_late[m][0] = bvalid[m] && bready[m] && bid[m] == AXI_ID_STORE;
+      end
+      if (strip_binning && !strip_binning_q) begin
+        if (places_held[0] > places_at_start_max) places_at_start_max = places_held[0];
+        if (places_held[1] > places_at_start_max) places_at_start_max = places_held[1];
+      end
+      strip_binning_q = strip_binning;
+      if (!strip_binning) begin
+        strip_list_seen = 1'b0;
+        strip_pass_over = 1'b0;
+        places_over = '{default: 0};
+      end else begin
+        bit list_aw;
+        list_aw = 1'b0;
+        for (int m = 0; m < 2; m++)
+          if (awvalid[m] && awready[m] && (awid[m] == AXI_ID_BIN || awid[m] == AXI_ID_FLUSH)) list_aw = 1'b1;
+        if (list_aw && !strip_list_seen) begin
+          strip_list_seen = 1'b1;
+          strip_passes++;
+          if (places_held[0] > places_at_first_list_max) places_at_first_list_max = places_held[0];
+          if (places_held[1] > places_at_first_list_max) places_at_first_list_max = places_held[1];
+        end
+        for (int m = 0; m < 2; m++) begin
+          if (strip_list_seen && places_held[m] > 12 && places_held[m] > places_over[m])
+            places_over[m] = places_held[m];
+          if (list_aw && places_over[m] != 0) begin
+            if (!strip_pass_over) strip_passes_over++;
+            strip_pass_over = 1'b1;
+            fail($sformatf("manager %0d: stores held %0d places before a list write AW of a strip pass",
+                           m, places_over[m]));
+            places_over[m] = 0;
+          end
+        end
+      end
+
       // One error report per clock with an error response, manager 0 and reads first.
       // Write streams use the specification's codes: binning 3, tile store 4, flush 5.
       begin
@@ -911,6 +968,9 @@ module tb_mem_port;
              store_ahead_max);
     $display("  store bursts outstanding on one manager: up to %0d (strip binning %0d)", store_places_max,
              strip_binning);
+    if (mode == "strip_passes")
+      $display("  strip passes with list writes: %0d, %0d of them with over 12 store places, up to %0d places held at a pass start and %0d at a first list write",
+               strip_passes, strip_passes_over, places_at_start_max, places_at_first_list_max);
     $display("  first store bursts granted beside a waiting flush: %0d, store bursts granted with flush writes in flight: %0d",
              firsts_beside_flush, stores_beside_flush);
     $display(
@@ -950,6 +1010,11 @@ module tb_mem_port;
       max_beats_m1 = 0;
       one_manager = 1'b1;
       for (int s = 0; s < STREAMS; s++) request_percent[s] = (s < READ_STREAMS) ? 100 : 0;
+    end else if (mode == "strip_passes") begin
+      // Stores on every clock and a long round trip, so that they fill all 16 places between passes
+      latency_min = 100;
+      latency_max = 200;
+      request_percent[4] = 100;
     end else if (mode == "throughput") begin
       latency_min = 100;
       latency_max = 100;
@@ -994,6 +1059,17 @@ module tb_mem_port;
     run_cycles(2);
     traffic_on = 1'b1;
     $display("cycle %0d: traffic on", cycle);
+
+    // Strip passes with frame binning between them
+    if (mode == "strip_passes") begin
+      strip_binning = 1'b0;
+      fork
+        while (traffic_on) begin
+          run_cycles($urandom_range(2000, 600));
+          strip_binning <= !strip_binning;
+        end
+      join_none
+    end
 
     if (mode == "throughput") begin
       run_cycles(2000);
@@ -1070,6 +1146,8 @@ module tb_mem_port;
         fail("with list idle, load (QoS 4) did not take a larger share than cmd (QoS 0)");
     end
     if (mode == "errors" && error_pulses == 0) fail("no error was injected");
+    if (mode == "strip_passes" && places_at_start_max <= 12)
+      fail($sformatf("no strip pass started with over 12 store places held (up to %0d)", places_at_start_max));
     if (read_bursts[0] == 0 || read_bursts[1] == 0 || read_bursts[2] == 0)
       fail("a read stream moved no data");
     for (int l = 0; l < WRITE_LANES; l++) begin

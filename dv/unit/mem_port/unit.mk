@@ -27,3 +27,8 @@ UNIT_TESTS += mem_port_strip_places
 mem_port_strip_places_TOP   := tb_mem_port
 mem_port_strip_places_FILES := $(MEM_PORT_FILES)
 mem_port_strip_places_ARGS  := +seed_name=stores_beside_flush +mode=random +strip_binning=1
+
+UNIT_TESTS += mem_port_strip_passes
+mem_port_strip_passes_TOP   := tb_mem_port
+mem_port_strip_passes_FILES := $(MEM_PORT_FILES)
+mem_port_strip_passes_ARGS  := +seed_name=strip_passes_after_stores +mode=strip_passes
