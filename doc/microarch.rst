@@ -251,7 +251,7 @@ Abort
 
 An abort runs in two phases that ``bkn_cmdq_abort`` drives through ``abort_t``. A write of CTRL.ABORT, an SLVERR or DECERR response (the memory port's bus error pulse) and a return protocol violation (the order unit's pulse) all start it, and a trigger that arrives while an abort runs is merged into it. A trigger while STATUS.BUSY is 0 raises ABORT_DONE in the next clock and changes nothing else.
 
-Every trigger reaches the sequencer one clock after the event that the specification names: the CTRL write is registered in ``bkn_regs``, the memory port's bus error pulse leaves from the registered response channels in the clock after the B or R handshake, and the order unit's pulse follows the violating return beat by two clocks. The sequencer's ABORTING flag rises a clock after it takes the trigger, so ``bkn_regs`` also sets ABORTING (and BUSY) in a STATUS read whose setup phase is the clock of the trigger pulse when STATUS.BUSY is 1, which is the condition on which the sequencer starts. An assertion in ``bkn_regs`` checks that the flag rises exactly one clock after each such start. The flag stays up in the clock of the ABORT_DONE pulse, because IRQ_STATUS and ABORT_COUNT show the abort's end only from the next clock. A STATUS read therefore shows ABORTING from the clock after a CTRL write or a failing response until ABORT_DONE can be read. After a return protocol violation it shows ABORTING from the second clock after the beat.
+A CTRL write and a failing response reach the sequencer one clock after the event that the specification names, because ``bkn_regs`` registers the write and the memory port sends its bus error pulse from the registered response channels. The order unit's pulse follows the violating return beat by two clocks. The sequencer's ABORTING flag rises a clock after it takes the trigger, so ``bkn_regs`` also sets ABORTING and BUSY in a STATUS read whose setup phase is the clock of the trigger pulse, if STATUS.BUSY is 1 then. That is the condition on which the sequencer starts, and an assertion in ``bkn_regs`` checks that the flag rises in the clock after each such start. The flag stays up in the clock of the ABORT_DONE pulse, because IRQ_STATUS and ABORT_COUNT show the end of the abort only from the next clock. You therefore read ABORTING from the clock after a CTRL write or a failing response until ABORT_DONE can be read, and from the second clock after a violating return beat.
 
 In the first phase ``cancel`` is high. The work is stopped at the ports of the block, and the units in between keep running until the second phase resets them:
 
