@@ -95,7 +95,7 @@ Read clients (``cmd``, ``list``, ``load``) have ``o_<client>_rd_req_valid``, ``i
 
 Every request and write data channel enters the port through a ``bkn_skid`` buffer, so each ready is a register and no client's valid reaches the arbitration of another in its clock. A request is granted at the earliest in the clock after its handshake. The abort phases and each stream's QoS choice reach the arbitration through registers, so a write of the QOS register applies one clock later. A write place of a manager is taken at the grant, one clock before AWVALID, and is free again in the clock of the burst's B handshake, so the next grant can use it at once. The first W beat of a burst moves in the clock of its AW handshake when no earlier burst of that manager is still sending data. These are the earliest times that the specification's Binning rate allows.
 
-Each manager counts its store W beats from grant to data (``STORE_LEAD_BEATS``, 8), its store places and its first-burst places from grant to the registered B response (``STRIP_STORE_PLACES``, 12, and ``FLUSH_FIRST_PLACES``, 2). The specification's store rules are masks on the store lanes' requests, and a first store burst is given the highest arbitration level. Without the lead in beats the store addresses would run ahead of their data by as many bursts as there are write places, and the first burst of a newly finished tile would wait behind all of them. The counts look at store bursts alone, so binning and flush writes never wait for them. In strip binning a waiting request on a ``bin`` channel masks the older store bursts of its manager as a flush write does, because a write-back forced by the dirty-line cap stalls the update stage until it is launched.
+Each manager counts its store W beats from grant to data (``STORE_LEAD_BEATS``, 8), its store places and its first-burst places from grant to the registered B response (``STRIP_STORE_PLACES``, 12, and ``FLUSH_FIRST_PLACES``, 2). The specification's store rules are masks on the store lanes' requests, and a first store burst is given the highest arbitration level. Without the lead in beats the store addresses would run ahead of their data by as many bursts as there are write places, and the first burst of a newly finished tile would wait behind all of them. Outside strip binning the counts hold back store bursts only, so binning and flush writes never wait for them. While ``i_strip_binning`` is high, no store burst is granted past 12 places on either manager, and a binning or flush write is granted only while neither manager's store count, less a response being taken in the same clock, is above 12. Stores granted for an earlier pass, or between two strip passes, can hold all 16 places when a strip pass starts, and the first list write then waits for their responses. From its grant on, the stores of both managers stay within 12 places until the pass ends, so the specification's count from the first list write's AW handshake holds on both managers. In strip binning a waiting request on a ``bin`` channel masks the older store bursts of its manager as a flush write does, because a write-back forced by the dirty-line cap stalls the update stage until it is launched.
 
 Tile scheduler
 --------------
@@ -250,6 +250,8 @@ Abort
 -----
 
 An abort runs in two phases that ``bkn_cmdq_abort`` drives through ``abort_t``. A write of CTRL.ABORT, an SLVERR or DECERR response (the memory port's bus error pulse) and a return protocol violation (the order unit's pulse) all start it, and a trigger that arrives while an abort runs is merged into it. A trigger while STATUS.BUSY is 0 raises ABORT_DONE in the next clock and changes nothing else.
+
+A CTRL write and a failing response reach the sequencer one clock after the event that the specification names, because ``bkn_regs`` registers the write and the memory port sends its bus error pulse from the registered response channels. The order unit's pulse follows the violating return beat by two clocks. The sequencer's ABORTING flag rises a clock after it takes the trigger, so ``bkn_regs`` also sets ABORTING and BUSY in a STATUS read whose setup phase is the clock of the trigger pulse, if STATUS.BUSY is 1 then. That is the condition on which the sequencer starts, and an assertion in ``bkn_regs`` checks that the flag rises in the clock after each such start. The flag stays up in the clock of the ABORT_DONE pulse, because IRQ_STATUS and ABORT_COUNT show the end of the abort only from the next clock. You therefore read ABORTING from the clock after a CTRL write or a failing response until ABORT_DONE can be read, and from the second clock after a violating return beat.
 
 In the first phase ``cancel`` is high. The work is stopped at the ports of the block, and the units in between keep running until the second phase resets them:
 
@@ -424,7 +426,7 @@ Counter                 Step in a clock
 ======================  ====================================================================
 PERF_TRIANGLES          ``o_perf_triangle`` of bin setup
 PERF_CULLED             ``o_perf_culled`` of bin setup
-PERF_HITS               ``o_perf_hits`` of the list writer, 0 to 4
+PERF_HITS               ``o_perf_hits`` of the list writer, every entry written to a tile list or a large list, 0 to 2
 PERF_QUADS              lanes with ``o_quad_valid`` and ``i_quad_ready`` both high
 PERF_TILES              ``o_slot_free_valid`` of the store unit
 PERF_HIZ_REJECTS        ``o_perf_rejects`` of hierarchical Z, 0 to 4
