@@ -220,7 +220,7 @@ module bkn_tb_retire_monitor
         if (delay > worst[record.late]) worst[record.late] = delay;
       end
       if (delay > 10 && (record.kind == QUAD_FREE || check_independent))
-        fail("retire", $sformatf(
+        target_miss("retire_latency", $sformatf(
              "quad at (%0d, %0d), %0s and %0s, reached the tile buffer %0d cycles after its last return, above 10",
              record.position[2*QUAD_COORD_WIDTH-1:QUAD_COORD_WIDTH], record.position[QUAD_COORD_WIDTH-1:0],
              record.late ? "late" : "early", record.kind == QUAD_FREE ? "free" : "independent", delay));

@@ -1958,7 +1958,7 @@ module tb_top;
             fail("bin_rate", $sformatf("binning rate %0.3f, below 90%% of the bound %0.3f", rate,
                  bound));
         end else if (rate < 0.99) begin
-          fail("bin_rate", $sformatf("binning rate %0.3f, below one triangle per clock", rate));
+          target_miss("bin_rate", $sformatf("binning rate %0.3f, below one triangle per clock", rate));
         end
       end
       // Binning and pass sequencing tests
@@ -2016,7 +2016,7 @@ module tb_top;
              "worst %0d cycles, mean %0.1f over %0d strips, against 320 (60-tile strips, memory 100 cycles, tiles loading and storing)",
              worst, $itor(total) / $itor(strips), strips));
         if (worst > 320)
-          fail("strip_latency", $sformatf("a strip's lists were acknowledged %0d cycles after its end, above 320",
+          target_miss("strip_latency", $sformatf("a strip's lists were acknowledged %0d cycles after its end, above 320",
                worst));
         strip_trace_print();
         gen_memory[0].memory.log_writes = 0;
@@ -2082,12 +2082,12 @@ module tb_top;
                spec_tile_end.exists(worst_key) ? spec_tile_end[worst_key] : 0,
                spec_first_store[worst_key]));
           if (worst > 40)
-            fail("retire_store", $sformatf("a tile's store started %0d cycles after its last retire or tile end, above 40",
+            target_miss("store_start", $sformatf("a tile's store started %0d cycles after its last retire or tile end, above 40",
                  worst));
           if (return_tiles == 0)
             fail("retire_store", "no tile whose last retire was an unparked last return");
           else if (worst_old > 50)
-            fail("retire_store", $sformatf("a tile's store started %0d cycles after its last return, above 50",
+            target_miss("return_to_store", $sformatf("a tile's store started %0d cycles after its last return, above 50",
                  worst_old));
         end
         if (no_end != 0)
@@ -2171,7 +2171,7 @@ module tb_top;
                )
                ));
         if (quad_rate < 0.85 * 16)
-          fail("raster_rate", $sformatf("%0.2f pixels per clock, below 13.6", quad_rate));
+          target_miss("raster_rate", $sformatf("%0.2f pixels per clock, below 13.6", quad_rate));
       end
       // Mode tests
       "raster_rate_2x", "raster_rate_4x": begin
@@ -2196,7 +2196,7 @@ module tb_top;
              )
              ));
         if (quad_rate < target)
-          fail("raster_rate", $sformatf(
+          target_miss("raster_rate", $sformatf(
                "%0.2f pixels per clock, below %0.1f", quad_rate, target));
       end
       "resolve_rate": begin
@@ -2226,7 +2226,7 @@ module tb_top;
                    plan_pass
                )
                ));
-        if (rate < 8.0) fail("resolve_rate", $sformatf("%0.2f pixels per clock, below 8", rate));
+        if (rate < 8.0) target_miss("resolve_rate", $sformatf("%0.2f pixels per clock, below 8", rate));
       end
       "store_together": begin
         if (!shader.tile_last_return.exists(0) || !shader.tile_last_return.exists(1) ||
@@ -2250,7 +2250,7 @@ module tb_top;
                    )
                    ));
               if (delay > 50)
-                fail("store_together", $sformatf(
+                target_miss("return_to_store", $sformatf(
                      "tile %0d stored %0d cycles after its last return, above 10 for retire and 40 for the store start",
                      key,
                      delay

@@ -249,7 +249,7 @@
       else if (idle_share >= 0.3)
         binding = "no quad to dispatch (open tiles, list reads or setup; not resolved by the counters)";
       else binding = "not shown by the counters";
-      fail("raster_rate", $sformatf("%0.2f pixels per clock, below %0.1f; binding: %0s", quad_rate,
+      target_miss("raster_rate", $sformatf("%0.2f pixels per clock, below %0.1f; binding: %0s", quad_rate,
            scene_target, binding));
     end
   endtask

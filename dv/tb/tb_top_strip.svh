@@ -270,7 +270,7 @@
     note("strip", $sformatf("tile (5, 0): first store burst %0d cycles after its last retire, against 40",
          longint'(spec_first_store[strip_watch_tile]) - longint'(start)));
     if (spec_first_store[strip_watch_tile] > start + 40)
-      fail("strip", $sformatf("tile (5, 0) started its store %0d cycles after its last retire, above 40",
+      target_miss("store_start", $sformatf("tile (5, 0) started its store %0d cycles after its last retire, above 40",
            spec_first_store[strip_watch_tile] - start));
   endfunction
 

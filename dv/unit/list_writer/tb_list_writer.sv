@@ -1233,8 +1233,8 @@ module tb_list_writer;
                  cfg_store_places, store_bursts, first_bursts);
       if (strip_latency_count == 0) fail("no strip latency measured");
       if (max_strip_latency > cfg_bound)
-        fail($sformatf("strip flush took %0d clocks, over the list writer's share of %0d", max_strip_latency,
-                       cfg_bound));
+        bkn_tb_pkg::target_miss("strip_latency", $sformatf("strip flush took %0d clocks, over the list writer's share of %0d",
+                                max_strip_latency, cfg_bound));
     end
     if (cfg_rate) begin
       $display(
@@ -1247,8 +1247,8 @@ module tb_list_writer;
       $display("from the pass start, after the tail table clear: %0.3f triangles per clock",
                steady_rate);
       if (steady_rate < 0.99)
-        fail($sformatf("binning rate %0.3f triangles per clock from the pass start, below 1",
-                       steady_rate));
+        bkn_tb_pkg::target_miss("bin_rate", $sformatf("binning rate %0.3f triangles per clock from the pass start, below 1",
+                                steady_rate));
     end
     $display(
         "%0d domains checked, %0d bursts and %0d beats in all (%0d with no strobe), %0d resets in traffic",
@@ -1267,8 +1267,7 @@ module tb_list_writer;
       if (ev_mid_triangle == 0) fail("no segment ended inside a triangle's hits");
     end
     if (domains_checked == 0) fail("no domain checked");
-    $display("TEST PASSED");
-    $finish;
+    bkn_tb_pkg::finish_test();
   end
 
 endmodule

@@ -1,6 +1,6 @@
 # Tile list writer
 
-LIST_WRITER_FILES := rtl/bkn_pkg.sv rtl/bkn_list_writer_pkg.sv rtl/common/bkn_fifo.sv rtl/common/bkn_ram_1r1w.sv \
+LIST_WRITER_FILES := rtl/bkn_pkg.sv dv/tb/bkn_tb_pkg.sv rtl/bkn_list_writer_pkg.sv rtl/common/bkn_fifo.sv rtl/common/bkn_ram_1r1w.sv \
   rtl/bkn_list_writer_alloc.sv rtl/bkn_list_writer_records.sv rtl/bkn_list_writer_image.sv \
   rtl/bkn_list_writer_lines.sv rtl/bkn_list_writer_retire.sv \
   rtl/bkn_list_writer_tail.sv rtl/bkn_list_writer_launch.sv rtl/bkn_list_writer_cache.sv rtl/bkn_list_writer.sv \

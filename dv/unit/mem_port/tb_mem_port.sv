@@ -994,7 +994,7 @@ module tb_mem_port;
           latency_min, real'(window_read_beats) / real'(cycle - window_start),
           real'(window_write_beats) / real'(cycle - window_start), cycle - window_start);
       if (real'(window_read_beats) / real'(cycle - window_start) < 1.0)
-        fail("read throughput below one beat per clock with three streams on two managers");
+        bkn_tb_pkg::target_miss("read_rate", "read throughput below one beat per clock with three streams on two managers");
     end else if (mode == "qos") begin
       // Every read stream busy on one manager, then list idle, then all busy against the outstanding limit
       for (int phase = 0; phase < 3; phase++) begin
@@ -1065,8 +1065,7 @@ module tb_mem_port;
     end
 
     if (failures == 0) begin
-      $display("TEST PASSED");
-      $finish;
+      bkn_tb_pkg::finish_test();
     end else begin
       $display("TEST FAILED: %0d errors", failures);
       $fatal(1);

@@ -1,4 +1,4 @@
-MEM_PORT_FILES := rtl/bkn_pkg.sv rtl/common/bkn_ram_1r1w.sv rtl/common/bkn_fifo.sv rtl/common/bkn_skid.sv rtl/common/bkn_abort_stage.sv \
+MEM_PORT_FILES := rtl/bkn_pkg.sv dv/tb/bkn_tb_pkg.sv rtl/common/bkn_ram_1r1w.sv rtl/common/bkn_fifo.sv rtl/common/bkn_skid.sv rtl/common/bkn_abort_stage.sv \
 	rtl/common/bkn_arb_rr.sv rtl/common/bkn_arb_age.sv dv/unit/mem_port/tb_mem_pkg.sv \
 	rtl/bkn_mem_port_read.sv rtl/bkn_mem_port_write.sv rtl/bkn_mem_port.sv \
 	dv/unit/mem_port/tb_axi_mem.sv dv/unit/mem_port/tb_mem_port.sv

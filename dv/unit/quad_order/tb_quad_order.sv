@@ -1576,7 +1576,7 @@ module tb_quad_order;
               "[rate] %0.3f quads per lane per clock over 4000 clocks (32x32 tiles of 256 quads, one RGBA8 target, latency %0d to %0d, ready always)",
               rate, latency_min, latency_max);
           if (rate < 0.9)
-            fail($sformatf("dispatch rate %0.3f below 0.9 quads per lane per clock", rate));
+            bkn_tb_pkg::target_miss("dispatch_rate", $sformatf("dispatch rate %0.3f below 0.9 quads per lane per clock", rate));
         end
       end
       "idle_lane": begin
@@ -1708,8 +1708,7 @@ module tb_quad_order;
       if (tiles.exists(tile) && !tiles[tile].done && mode != "protocol")
         fail($sformatf("tile %0d never done", tile));
     end
-    $display("TEST PASSED");
-    $finish;
+    bkn_tb_pkg::finish_test();
   end
 
 endmodule

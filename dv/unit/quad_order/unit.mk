@@ -2,7 +2,7 @@
 
 QUAD_ORDER_TESTS_BEFORE := $(UNIT_TESTS)
 
-QUAD_ORDER_FILES := rtl/bkn_pkg.sv $(shell cat rtl/common.f) rtl/bkn_quad_dispatch_pkg.sv \
+QUAD_ORDER_FILES := rtl/bkn_pkg.sv dv/tb/bkn_tb_pkg.sv $(shell cat rtl/common.f) rtl/bkn_quad_dispatch_pkg.sv \
   rtl/bkn_quad_dispatch_lane.sv rtl/bkn_quad_dispatch.sv rtl/bkn_quad_order_pkg.sv \
   rtl/bkn_quad_order_park.sv rtl/bkn_quad_order_link.sv rtl/bkn_quad_order_lane.sv rtl/bkn_quad_order.sv \
   dv/unit/quad_order/tb_quad_order_pkg.sv dv/unit/quad_order/tb_quad_order.sv

@@ -1367,7 +1367,7 @@ module tb_raster;
         quads_per_clock, 4.0 * quads_per_clock,
         real'(b.pixels_seen - pixels_before) / real'(cycles), target);
     if (4.0 * quads_per_clock < target) begin
-      b.fail($sformatf("throughput %.2f px/clk below %.2f", 4.0 * quads_per_clock, target));
+      bkn_tb_pkg::target_miss("raster_rate", $sformatf("throughput %.2f px/clk below %.2f", 4.0 * quads_per_clock, target));
     end
   endtask
 
@@ -1716,8 +1716,7 @@ module tb_raster;
         b.fail($sformatf("deal notices announce %0d quads, %0d were checked", hiz_dealt, b.quads_seen));
     end
     if (b.errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
+      bkn_tb_pkg::finish_test();
     end else begin
       $display("TEST FAILED: %0d errors", b.errors);
       $fatal(1, "errors");

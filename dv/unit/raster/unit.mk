@@ -1,6 +1,6 @@
 # Triangle setup and rasterizer
 
-RASTER_FILES := rtl/bkn_pkg.sv rtl/bkn_raster_pkg.sv dv/unit/raster/raster_model_pkg.sv \
+RASTER_FILES := rtl/bkn_pkg.sv dv/tb/bkn_tb_pkg.sv rtl/bkn_raster_pkg.sv dv/unit/raster/raster_model_pkg.sv \
   $(shell cat rtl/common.f) rtl/bkn_tri_setup_delay.sv rtl/bkn_tri_setup_cross.sv rtl/bkn_tri_setup_plane.sv \
   rtl/bkn_tri_setup.sv rtl/bkn_raster_walk.sv rtl/bkn_raster_cover.sv rtl/bkn_raster_lane.sv \
   rtl/bkn_raster.sv dv/unit/raster/tb_raster.sv

@@ -1539,13 +1539,12 @@ module tb_resolve_store;
     // Held responses stop the store once a copy has its most bursts unacknowledged, which the
     // start figure excludes
     if ((mode == "burst") && (ack_delay_min == 0) && (start_worst_retire > 40)) begin
-      report_error($sformatf(
-                   "a tile started its store %0d clocks after its last retire", start_worst_retire
-                   ));
+      bkn_tb_pkg::target_miss("store_start", $sformatf(
+                              "a tile started its store %0d clocks after its last retire", start_worst_retire
+                              ));
     end
     if (errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
+      bkn_tb_pkg::finish_test();
     end else begin
       $display("TEST FAILED: %0d errors", errors);
       $fatal(1, "failed");

@@ -1,6 +1,6 @@
 # Resolve and store, with tile load, blend and the tile buffer
 
-RESOLVE_STORE_FILES := rtl/bkn_pkg.sv $(shell cat rtl/common.f) rtl/bkn_tile_buffer_pkg.sv \
+RESOLVE_STORE_FILES := rtl/bkn_pkg.sv dv/tb/bkn_tb_pkg.sv $(shell cat rtl/common.f) rtl/bkn_tile_buffer_pkg.sv \
   rtl/bkn_resolve_store_pkg.sv rtl/bkn_blend_pixel.sv rtl/bkn_blend_f32.sv rtl/bkn_blend.sv rtl/bkn_tile_buffer_ram.sv \
   rtl/bkn_tile_buffer_bank.sv rtl/bkn_tile_buffer.sv rtl/bkn_resolve_store_average.sv \
   rtl/bkn_resolve_store_beats.sv rtl/bkn_resolve_store_assembly.sv rtl/bkn_resolve_store_engine.sv \

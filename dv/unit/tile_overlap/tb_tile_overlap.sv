@@ -661,7 +661,7 @@ module tb_tile_overlap;
               "tile overlap rate: %0d triangles of one or two tiles (%0d hits) taken in %0d cycles, %.4f triangles per clock (no gaps, output always ready)",
               count, seen_hits, last_in_cycle - first_in_cycle + 1, rate);
           if (items_in != count + 1) fail("rate run lost items");
-          if (rate < 0.99) fail($sformatf("rate %.4f is below one triangle per clock", rate));
+          if (rate < 0.99) bkn_tb_pkg::target_miss("bin_rate", $sformatf("rate %.4f is below one triangle per clock", rate));
         end
       end
       default: fail($sformatf("unknown mode %s", mode));
@@ -672,8 +672,7 @@ module tb_tile_overlap;
       $display("TEST FAILED: %0d errors", errors);
       $fatal(1, "errors");
     end
-    $display("TEST PASSED");
-    $finish;
+    bkn_tb_pkg::finish_test();
   end
 
 endmodule

@@ -1,4 +1,4 @@
-TILE_OVERLAP_FILES := rtl/bkn_pkg.sv rtl/common/bkn_fifo.sv rtl/bkn_bin_cross.sv rtl/bkn_tile_overlap.sv \
+TILE_OVERLAP_FILES := rtl/bkn_pkg.sv dv/tb/bkn_tb_pkg.sv rtl/common/bkn_fifo.sv rtl/bkn_bin_cross.sv rtl/bkn_tile_overlap.sv \
   dv/unit/bin_setup/tb_bin_model_pkg.sv dv/unit/tile_overlap/tb_tile_overlap.sv
 
 UNIT_TESTS += tile_overlap_directed

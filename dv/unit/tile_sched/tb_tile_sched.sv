@@ -996,11 +996,10 @@ module tb_tile_sched;
           "rate conditions: 1920x1080 in 16x16 tiles, %s order, %s binning, no backpressure, stores of %0d to %0d clocks",
           cfg_order, cfg_binning, cfg_store_min, cfg_store_max);
       // A tile takes at least its start and end pairs at the list reader, so half a tile a clock keeps it busy
-      if (rate < 0.5) fail($sformatf("%0.3f tiles per clock, below 0.5", rate));
+      if (rate < 0.5) bkn_tb_pkg::target_miss("tile_rate", $sformatf("%0.3f tiles per clock, below 0.5", rate));
     end
     if (stats_tiles == 0) fail("no tile checked");
-    $display("TEST PASSED");
-    $finish;
+    bkn_tb_pkg::finish_test();
   end
 
 endmodule

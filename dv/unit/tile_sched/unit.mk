@@ -1,6 +1,6 @@
 # Tile scheduler
 
-TILE_SCHED_FILES := rtl/bkn_pkg.sv rtl/bkn_tile_sched_pkg.sv rtl/common/bkn_fifo.sv rtl/common/bkn_skid.sv rtl/common/bkn_ram_1r1w.sv \
+TILE_SCHED_FILES := rtl/bkn_pkg.sv dv/tb/bkn_tb_pkg.sv rtl/bkn_tile_sched_pkg.sv rtl/common/bkn_fifo.sv rtl/common/bkn_skid.sv rtl/common/bkn_ram_1r1w.sv \
   rtl/bkn_tile_sched_walk.sv rtl/bkn_tile_sched_scan.sv rtl/bkn_tile_sched_slots.sv rtl/bkn_tile_sched_hold.sv rtl/bkn_tile_sched.sv dv/unit/tile_sched/tb_tile_sched.sv
 
 UNIT_TESTS += tile_sched_random

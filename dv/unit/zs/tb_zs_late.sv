@@ -886,7 +886,8 @@ module tb_zs_late;
                worst_write, writes_seen, TEST_CLOCKS);
       $display("late quad: in the tile buffer %0d cycles after its return (order unit %0d + late test and blend %0d), limit %0d",
                ORDER_CLOCKS + worst_write, ORDER_CLOCKS, worst_write, RETIRE_LIMIT);
-      if (ORDER_CLOCKS + worst_write > RETIRE_LIMIT) fail("late quad misses the retire latency");
+      if (ORDER_CLOCKS + worst_write > RETIRE_LIMIT)
+        bkn_tb_pkg::target_miss("retire_latency", "late quad misses the retire latency");
     end else if (mode == "two_targets") begin
       two_target_case();
     end else if (mode == "demotion") begin
@@ -894,8 +895,7 @@ module tb_zs_late;
     end else begin
       fail({"unknown mode ", mode});
     end
-    $display("TEST PASSED");
-    $finish;
+    bkn_tb_pkg::finish_test();
   end
 
 endmodule

@@ -39,7 +39,7 @@ zs_markers_FILES := $(ZS_FILES)
 zs_markers_ARGS  := +seed_name=zs_long_tiles +mode=random +tiles=12 +positions=2 +prims_max=250 \
   +fail_run=200 +expect_markers=4
 
-ZS_LATE_FILES := $(ZS_FILES:dv/unit/zs/tb_zs.sv=dv/unit/zs/tb_zs_late.sv)
+ZS_LATE_FILES := $(ZS_FILES:dv/unit/zs/tb_zs.sv=dv/tb/bkn_tb_pkg.sv dv/unit/zs/tb_zs_late.sv)
 ZS_LATE_EXTRA = -Idv/model $(BUILD)/model/libbkn_model.a
 
 UNIT_TESTS += zs_late_random
