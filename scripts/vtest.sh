@@ -172,13 +172,21 @@ rc=$?
 seconds=$(($(date +%s) - start))
 cpu=$(awk '{ printf "%.0f", $1 + $2 }' "$root/build/results/$name.cpu")
 echo "$seconds $limit $cpu" >"$root/build/results/$name.time"
-last=$(grep -E '^(TEST PASSED|TEST FAILED)' "$log" | tail -n 1)
-if [ $rc -eq 0 ] && [ "$last" = "TEST PASSED" ]; then
-  echo "PASS" >"$root/build/results/$name.result"
-  echo "[$name] PASS in $seconds s, $cpu s of CPU (limit $limit s)"
-  exit 0
-fi
 [ $rc -eq 124 ] && echo "TEST FAILED: wall-clock time-out after ${limit}s" >>"$log"
+verdict=$(scripts/verdict.sh --log "$log" "$rc")
+case $verdict in
+  PASS)
+    echo "PASS" >"$root/build/results/$name.result"
+    echo "[$name] PASS in $seconds s, $cpu s of CPU (limit $limit s)"
+    exit 0
+    ;;
+  MISS*)
+    grep 'TARGET MISSED' "$log" | tail -n 20
+    echo "MISS" >"$root/build/results/$name.result"
+    echo "[$name] MISS (targets missed: ${verdict#MISS }) in $seconds s, $cpu s of CPU (limit $limit s)"
+    exit 1
+    ;;
+esac
 tail -n 20 "$log"
 echo "FAIL" >"$root/build/results/$name.result"
 echo "[$name] FAIL (rc $rc) in $seconds s, $cpu s of CPU (limit $limit s)"

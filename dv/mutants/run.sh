@@ -99,11 +99,15 @@ run_one() {
         >"$out/$id.log" 2>&1
       local result
       result=$(cat "$tree/build/results/$test.result" 2>/dev/null || echo MISSING)
+      # A run stopped by the wall-clock limit has not shown a failed check, so it is no kill.
+      # The testbench's own cycle watchdog is a check, and so is a missed target.
       if [ "$result" = PASS ]; then
         outcome=survived
       elif grep -q '^TEST FAILED: build error' "$tree/build/results/$test.log" 2>/dev/null ||
           [ "$result" = MISSING ]; then
         outcome=build-error
+      elif grep -q '^TEST FAILED: wall-clock time-out' "$tree/build/results/$test.log" 2>/dev/null; then
+        outcome=time-out
       else
         outcome=killed
       fi
@@ -118,6 +122,7 @@ run_one() {
     waived) echo "[$id] ${test}" ;;
     stale) echo "[$id] STALE: $file:$line no longer reads as in the table" ;;
     build-error) echo "[$id] NOT KILLED: build error, see build/mutants/$id.log ($file:$line)" ;;
+    time-out) echo "[$id] NOT KILLED: wall-clock time-out of $test after $took ($file:$line)" ;;
     eqy-*) echo "[$id] NOT PROVED: $outcome after $took, see build/mutants/$id.log ($file:$line)" ;;
     *) echo "[$id] SURVIVED $test after $took ($file:$line: $old => $new)" ;;
   esac
@@ -159,5 +164,5 @@ while IFS=$'\t' read -r id _; do
   esac
 done <"$rows"
 touch "$out/summary.tsv"
-echo "mutants: $killed killed, $survived survived, $other not run or not built, $waived waived ($proved of the killed proved by eqy)"
+echo "mutants: $killed killed, $survived survived, $other not run, not built or timed out, $waived waived ($proved of the killed proved by eqy)"
 [ $survived -eq 0 ] && [ $other -eq 0 ]
