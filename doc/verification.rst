@@ -50,7 +50,52 @@ The testbench checks these protocol rules as the tests run, and a violation fail
 - Parking credits: the credits that are surely in use never exceed 128 (see Quad ordering monitor).
 - Reset: every valid and ready output and ``o_irq`` are low in each cycle after an edge that sampled reset, PREADY, BREADY and RREADY are high outside reset, and TREADY is high in the first cycle after reset.
 
-Every test prints its progress and measured figures and ends with ``TEST PASSED`` or ``TEST FAILED: <reason>``. A test stops at 40 errors.
+Every test prints its progress and measured figures. A check of a rate or latency target of the specification reports a figure short of its target as ``TARGET MISSED [<source>] <figure>``, and every other check reports a failure as an error (``ERROR [<source>] <message>``). Misses are counted apart from errors, so a miss neither stops the test nor keeps a later check from running. A test stops at 40 errors. Its last line is one of these verdicts:
+
+- ``TEST PASSED`` when no check failed.
+- ``TEST MISSED TARGET: <first miss>`` when one or more targets were missed and there was no error. The test exits with status 1.
+- ``TEST FAILED: <first error>`` when there was an error, whatever else was missed.
+
+The source of a miss names the figure, and the known-failure list refers to it (see CI):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Figure
+     - Checked in
+   * - ``bin_rate``
+     - One triangle per clock in mesh order
+     - top_bin_rate_mesh, top_strip_rate_mesh, top_strip_rate_mesh_stores, tile_overlap_rate, list_writer_rate
+   * - ``strip_latency``
+     - A strip's writes acknowledged within 320 clocks of its end, or the list writer's share of that budget in its unit testbench
+     - top_strip_latency and the other strip tests, list_writer_strip_latency
+   * - ``store_start``
+     - A tile's first store burst within 40 clocks of its last retire and tile end
+     - top_retire_store and its variants, top_strip_store_flush, top_strip_retire_end, resolve_store_together and its 4x and FP variants
+   * - ``return_to_store``
+     - A tile's first store burst within 50 clocks of its last return, when that quad was not parked
+     - top_retire_store and its variants, top_store_together
+   * - ``retire_latency``
+     - A quad without an earlier quad pending at its position in the tile buffer within 10 clocks of its last return
+     - the tests that run the retire monitor, zs_late_random and zs_late_disjoint
+   * - ``raster_rate``
+     - 13.6 pixels per clock at 1x and 2x, 6.8 at 4x
+     - the raster rate, mesh, random, mixed and slot rate tests, and the raster_perf tests
+   * - ``resolve_rate``
+     - 8 stored pixels per clock
+     - top_resolve_rate, top_resolve_rate_cleared, top_resolve_rate_32x32
+   * - ``tile_rate``
+     - Half a tile per clock from the tile scheduler
+     - the rate tests of tile_sched
+   * - ``read_rate``
+     - One read beat per clock over both managers
+     - mem_port_throughput
+   * - ``dispatch_rate``
+     - 0.9 quads per lane per clock from dispatch
+     - quad_order_rate
+
+``scripts/vtest.sh`` writes the result of a run to ``build/results/<test>.result``. It is ``PASS`` when the test ended with ``TEST PASSED`` and status 0, and ``MISS`` when it ended with ``TEST MISSED TARGET`` and status 1 and its log holds no error line. Anything else is ``FAIL``: an error, an assertion, a crash, a build error, the wall-clock limit, or a run that ended without a verdict.
 
 Quad ordering monitor
 ^^^^^^^^^^^^^^^^^^^^^
@@ -117,7 +162,7 @@ A test step writes the descriptor into the ring and the state table into memory,
 Tests
 -----
 
-Each top-level test builds ``bkn_top`` from ``rtl/bkn_top.f``. A test that fails is listed in ``dv/known_failures.txt`` with its reason.
+Each top-level test builds ``bkn_top`` from ``rtl/bkn_top.f``. A test that fails by missing a target alone is listed in ``dv/known_failures.txt`` (see CI).
 
 The mode tests (top_msaa_2x to top_pass_change) run several passes each, one theme per test. Random passes draw the unspecified modes, formats that fit the specification's footprints and four random states. Only top_formats_color, top_targets_four and top_pass_change use RGBA16F and R32F targets, so that a fault of an FP format shows in those tests and not in every other theme.
 
@@ -748,7 +793,13 @@ The testbench takes these readings where the specification leaves room:
 CI
 --
 
-``.ci/run`` installs what is missing and runs the checks of a landing on a clean clone with an empty HOME. Lint (``make lint``) and then elaboration (``make elab``) run at nice 10 beside ``make test``. After the tests it runs the mutant rows of every unit listed in ``dv/mutants/units.txt`` whose own tests all passed. The run ends with one line ``N passed, N failed``. Lint and elaboration count as one check each, every test and model check of ``make test`` as one, and every mutant row as one, which passes when it is killed or proved equivalent. A waived row is not counted. A missing result file counts as a failure. A check listed in ``dv/known_failures.txt`` is reported and does not fail the run.
+``.ci/run`` installs what is missing and runs the checks of a landing on a clean clone with an empty HOME. Lint (``make lint``) and then elaboration (``make elab``) run at nice 10 beside ``make test``. After the tests it runs the mutant rows of every unit listed in ``dv/mutants/units.txt`` whose own tests all passed. The run ends with one line ``N passed, N failed``. Lint and elaboration count as one check each, every test and model check of ``make test`` as one, and every mutant row as one, which passes when it is killed or proved equivalent. A waived row is not counted. A listed unit whose own tests did not all pass has its mutant rows not run and counts as one failed check. A missing result file, test list or mutant summary counts as a failure.
+
+A test that fails only because it misses targets can be a known failure. ``dv/known_failures.txt`` gives one test per line, in three fields separated by blanks: the test, the sources of its known misses joined by commas, and the reason, which runs to the end of the line. For example::
+
+   top_raster_mixed_4x  raster_rate  2.44 pixels per clock at 4x against 6.8, ...
+
+A listed test counts as a known failure only when its result is ``MISS``, its log shows a clean miss and every source of its ``TARGET MISSED`` lines is on its line. A listed test that fails in any other way (an error, an assertion, a crash, the wall-clock limit, a missing log or a miss of a source not listed) counts as failed. A listed test that passes is reported with a note, so that its line can be removed. ``scripts/verdict.sh`` applies this rule for both ``make test`` (through ``scripts/summarize.sh``) and ``.ci/run``, and ``scripts/vtest.sh`` calls it to classify each run. Known failures are reported and do not fail the run.
 
 Coverage (``make coverage``) and the proofs (``make formal``) are not part of ``.ci/run``. One run of ``.ci/run`` that also ran every test in a coverage build, the proofs at nice 10 and every mutant row beside the tests was stopped after 92 minutes on eight cores with 115 of its tests done. Its first 101 tests had used 27,539 s of CPU against about 14,000 s estimated for the whole suite, and 13 of its 14 proofs had failed on their wall-clock limits, because at nice 10 beside eight top-level simulations each proof got about a tenth of a core. Run that way, CI would exceed its 120-minute limit on eight cores, so ``.ci/run`` keeps the form above until the tests are cheaper. The coverage builds, the cover points and the coverage check are in place for ``make coverage``, and the figures of a full coverage run have not been taken.
 
@@ -860,7 +911,7 @@ Mutants
 
 ``dv/mutants/draw.py --count N`` draws N lines of the units that have a unit testbench, with ``shuf`` on a fixed random source, half of them control lines. It gives each line one fault from a fixed list (flip ``==`` and ``!=``, make a comparison strict or loose, swap ``&&`` and ``||``, invert an ``if``, add one to a sized constant, swap ``_nxt`` and ``_r`` on the right-hand side, drop a reset, swap ``+`` and ``-``, swap ``&`` and ``|``) and appends the rows to ``dv/mutants/mutants.tsv``, with the unit's first test as the catching test. Later draws only add rows. Each row is a deliberate test bug that is applied only to a copy of the tree.
 
-``dv/mutants/run.sh [UNIT|ID...]`` applies each row of the table, or of the given units, or the given rows, to a copy of the tree, runs its test and reports it killed, survived, not built or stale, with the time it took. A build error is not a kill, and a failing test, the cycle watchdog and an assertion included, is. A row whose test column starts with ``waived:`` is not run, and at most two may be. A row follows its line when the code above it moves and the line still reads as in the table. CI runs the rows of every unit listed in ``dv/mutants/units.txt`` whose own tests passed in the same run, after the tests. Run with no argument, ``run.sh`` runs every row, two at a time by default in CI's former form (``MUTANT_JOBS``).
+``dv/mutants/run.sh [UNIT|ID...]`` applies each row of the table, or of the given units, or the given rows, to a copy of the tree, runs its test and reports it killed, survived, not built, timed out or stale, with the time it took. A build error and a run stopped by the wall-clock limit are not kills. A failing test is, and so is a test stopped by its cycle watchdog or an assertion, or one that misses a target. A row whose test column starts with ``waived:`` is not run, and at most two may be. A row follows its line when the code above it moves and the line still reads as in the table. CI runs the rows of every unit listed in ``dv/mutants/units.txt`` whose own tests passed in the same run, after the tests. Run with no argument, ``run.sh`` runs every row, two at a time by default in CI's former form (``MUTANT_JOBS``).
 
 The table holds 32 rows: 30 drawn rows and two that bring back faults whose lines were rewritten. Of these, 27 are killed by a test, three are proved equivalent with eqy and two are waived.
 

@@ -132,7 +132,7 @@ The quad ordering protocol, with quads of disjoint coverage, the pass of the ret
 
 ## Known issues
 
-Every failing test is listed in `dv/known_failures.txt` with its reason; CI reports them as known failures and does not fail on them.
+A test that misses a target of the specification, and fails no other check, is listed in `dv/known_failures.txt` with the figures it misses and the reason. CI reports it as a known failure only while those figures are its only failures (verification document, section CI).
 
 - Raster rate at the top level is below its target in almost every scene (table above; the raster figures come from the integration run, which also had the withdrawn list reader change and a skid buffer on the memory port's store requests). In the target's conditions (blocked colour stored, depth discarded) the mixed scene gives 7.76 px/clock at 1x, 4.71 at 2x and 2.50 at 4x, with 4.7, 2.4 and 1.0 tiles open, and the meshes 9.8 to 13.9 (64-pixel triangles at 32x32 tiles reach 13.92). With separate colour and depth-stencil slots the tile slots no longer bind, and the probe most often finds no quad to dispatch. With 16-pixel triangles the list reader binds (0.826 triangle pairs per clock in `list_reader_rate` against the 0.86 that the target needs; scattered triangles put about two entries in each record group and every ID beat on one manager). A change that raised `list_reader_rate` to 0.852 delayed a tile's end at the order unit and broke `top_retire_store_busy`, so it was taken out again, and the raster figures above were measured with it. At depth complexity 2 above 16 pixels the 128 parking credits bind. With linear targets and depth stored, as in `top_raster_rate`, the 16 write places of each manager bind (1.67 px/clock). The pipeline probe now gives every channel of the rendering path its transfer, blocked and starved clocks. At 4x with 32x32 tiles (`top_raster_mixed_4x`, 2.44 px/clock) no pair is offered in 95.3% of the clocks, both depth-stencil slots are always taken (0.4 of them by tiles not yet open) and the next tile's first pair comes a mean of 266 clocks (at most 694) after a list ends, because each tile reads its header, chunk and records only once it has its slots. Reading tiles ahead of their slots was built and raised that scene to 4.06 px/clock, but it has not been run against the open-tile, slot, incremental and abort tests, so it is not in this revision. With 16-pixel triangles at 16x16 tiles the list reader gives 0.40 pairs per clock, against a bound of about 0.33 from the 32 read places of manager 1, which takes records 8 to 13 and every ID beat of a record block (`doc/microarch.rst`, read bound with scattered triangles). With 1,024-pixel triangles 20.3 of the 28.8 depth-stencil slots in use belong to tiles merged but still waiting in the list reader's item queue behind credit stalls (52.5% of lane clocks), so only about 2.4 tiles interleave.
 - Strip latency: worst 390 cycles against 320 (`top_strip_latency`, and 351 to 363 in `top_strip_latency_cases`). The flush budget in the specification counts from the `end_of_strip` beat reaching the list writer, but for about 125 cycles after its handshake the triangles still in bin setup and tile overlap reach the list writer only as binning write places free. Giving the strip flush priority from the stream handshake is not built. A binning write already taken into the memory port's input buffer is not raised to flush priority when its strip ends. Strip binning runs at 0.874 triangles/clock against 1 (`top_strip_rate_mesh`, 0.923 before the next strip was held behind the flush). With 12 triangles of 24 to 30 tiles right before every end_of_strip the strip latency is 1,422 cycles (`top_strip_held_end`), because nothing bounds the hits in flight between the stream port and the list writer; the specification's budget assumes at most 4 hits per manager in flight at the end. With stores running, strip binning gives 0.632 triangles per clock (`top_strip_rate_mesh_stores`). Flush priority from the handshake, the stream held at the dirty-line cap and a raise of writes already in the memory port were built, but their first top-level run found triangles duplicated while the stream was held, and the fixed version has not run at the top, so they are not in this revision.
