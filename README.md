@@ -133,7 +133,7 @@ The quad ordering protocol, with quads of disjoint coverage, the pass of the ret
 
 ## Known issues
 
-Every failing test is listed in `dv/known_failures.txt` with its reason; CI reports them as known failures and does not fail on them.
+A test that misses a target of the specification, and fails no other check, is listed in `dv/known_failures.txt` with the figures it misses and the reason. CI reports it as a known failure only while those figures are its only failures (verification document, section CI).
 
 - Binning rate with scattered triangles: 0.194 triangles per clock against 1 (`top_bin_rate`). The reference model's lists of that scene need 1,912 chunks and 286 record blocks, at least 2,484 write bursts of 12,224 beats for 4,000 triangles. At a memory latency of 100 and 16 write places per manager, the specification's Binning rate section bounds any list writer to 0.482 triangles per clock for them, because the 5,684 hits leave 2.8 entries per tile on average, far short of the 13 per chunk that one triangle per clock needs. The block reaches 40.3% of that bound. It issues 1.54 write bursts per triangle, of 2.6 beats on average, against the 0.62 that the lists need.
 - List reader with scattered triangles: 0.405 triangle pairs per clock against 0.85 (`list_reader_rate_random`, with the memory port's 32 reads per manager modelled). Its groups average 2.35 entries, and each needs its own ID read. The ID beats and records 8 to 13 of every record block lie on manager 1, so the 32 read places of that manager bind (Microarchitecture, Read bound with scattered triangles). With the same limit `list_reader_rate` gives 0.826, as without it.
