@@ -119,14 +119,9 @@ module bkn_quad_order
   // Quiet once the shader array owes no beat and the table walk is over
   assign o_quiet = (lane_quiet == '1) && !init_valid_r;
 
-  // Report a broken return rule once per clock
-  always_ff @(posedge i_clk) begin
-    if (!rst_n) begin
-      o_protocol_error <= 1'b0;
-    end else begin
-      o_protocol_error <= (lane_error != '0);
-    end
-  end
+  // Report a broken return rule in the clock after its beat, so that STATUS shows the abort from
+  // the clock after the trigger. The lane checks come from its first stage's registers.
+  assign o_protocol_error = (lane_error != '0);
 
   // Count quads in flight and tile ends per tile slot
   logic [    COUNT_WIDTH-1:0] quads_r    [TILE_SLOT_COUNT];
