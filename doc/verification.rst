@@ -23,9 +23,9 @@ The testbench is plain SystemVerilog run in Verilator. Each component is a modul
    * - ``bkn_tb_retire_monitor.sv``
      - Last return to colour write of every quad that takes no credit (free or independent at dispatch by the specification's rule), seen on the ``retire_beat`` channel and the tile buffer's colour write port (below)
    * - ``bkn_tb_axi_mem.sv``
-     - AXI4 subordinate, one per manager, on one shared sparse memory: random latency, random READY on AW, W and AR, random gaps on B and R, reordering across IDs, and error responses on request, for a stream ID or an address range
+     - AXI4 subordinate, one per manager, on one shared sparse memory: random latency, random READY on AW, W and AR, random gaps on B and R, reordering across IDs, a fixed B latency after WLAST on request, and error responses on request, for a stream ID or an address range
    * - ``bkn_tb_apb.sv``
-     - APB4 manager
+     - APB4 manager, whose queued accesses can be held and released so that a setup phase falls in a chosen clock
    * - ``bkn_tb_reset_check.sv``
      - Handshake outputs during and right after reset
    * - ``bkn_tb_watchdog.sv``
@@ -449,6 +449,15 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
    * - top_strip_rate_mesh_stores
      - The scene of top_strip_rate_mesh rendered in full, once with the target discarded and no depth and once with RGBA8 and D24S8 stored, so that stores run while later strips bin. Binning rate against one triangle per clock, and the store bursts granted while the stream was binned
      - fails, listed (0.879 triangles per clock without stores, 0.632 with stores running)
+   * - top_perf_hits_large
+     - PERF_HITS over passes with large primitives: the scene ``perf_hits_large.scene`` (64 x 64, 16x16 tiles, ``large_threshold`` 2, one tile-list entry and two large-list entries), three random frame passes of 200 triangles of up to 4,000 pixels at each tile size with a threshold of 3 to 8 tiles, and a strip pass of two-row strips with a threshold of 4. The rise of PERF_HITS over each pass must equal the entries of the model's tile lists and large lists. Lists and images bit for bit
+     - fails on this revision. PERF_HITS rises by the tile-list entries alone (1 of 3 in the directed pass, and short by 102, 20, 20 and 71, exactly the large-list entries, in the others)
+   * - top_aborting_status
+     - STATUS.ABORTING from the clock after each abort trigger: CTRL.ABORT while idle, while the descriptor is read (reads at 300 clocks) and while binning a slow stream, SLVERR and DECERR on binning writes, store writes, list reads and load reads of both managers, and return beats inside an interval, in the reserved clocks and with a tag not in flight. The first STATUS read has its setup phase in the clock after the trigger (the access phase of the CTRL write, the clock of the error response's handshake or of the return beat), and STATUS is read again until ABORT_DONE and after it. ABORT_DONE with the error bit of the trigger, ABORT_COUNT, nothing outstanding, STATUS idle once TLAST is dropped, then a following pass bit for bit
+     - fails on this revision. In all 14 rounds the read in the clock after the trigger shows STATUS 0x00, 0x11, 0x07 or 0x05 without ABORTING, and every later read before ABORT_DONE shows it. ABORTING is clear in the clock before ``o_irq`` rises, which the reading below allows
+   * - top_strip_store_places
+     - Store places at the ports while a strip pass's list writes go out. Pass A stores four blocked RGBA8 targets (64 x 64, 16x16 tiles, eight triangles over the area), and strip pass B (64 x 32, ``strip_rows`` 2, twelve small triangles) is submitted with it, its beats sent once A's stores hold 14 places of a manager. Writes are answered 300 clocks after WLAST, reads after 20, the shader after 1 to 20 clocks. Three rounds: A in frame binning, A in strip binning, and A in frame binning with B's beats sent once both managers hold 16 store places. On each manager at most 12 store places may be held from the AW handshake of each strip pass's first list write to that of its last. Both images and B's lists bit for bit
+     - fails on this revision. B's first list write finds 16 and 14 store places held on m0 and m1 (16 and 16 in round 2), and more than 12 stay held for 49 of the 65 clocks of B's list writes in round 0
 
 Measured figures
 ^^^^^^^^^^^^^^^^
@@ -743,6 +752,8 @@ The testbench takes these readings where the specification leaves room:
 - ERROR_INFO names the manager and response of the first SLVERR or DECERR handshake seen at the ports, and the stream code of its ID.
 - In strip binning a strip whose lists and records need U pool units ends at least ceil(U / P) - 1 segments, where P is the pool's units, because a segment of the strip holds fewer than P of them. U counts the chunks of the strip's tile lists and large list (four per unit) and the record blocks of its distinct primitives.
 - The 12-place store cap of strip binning holds while the pass is in the list writer, which the ports do not show. The tests check it from the AW handshake of the pass's first list write (ID 8 or 9) to that of its last, where the pass is surely there, and only count the grants after that. A store burst holds its place from its AW handshake through the clock after its B handshake.
+- A STATUS read returns the register as it is in the clock of its setup phase. For top_aborting_status the clock of ABORT_DONE is taken as the rise of ``o_irq`` with only ABORT_DONE enabled. Because ``o_irq`` may follow IRQ_STATUS by a clock, a STATUS read whose setup phase is that clock or the one before it may show ABORTING either way. The specification names no exception for an ABORT written while idle, so the same rule applies there.
+- top_strip_store_places counts the store places of each manager in every clock at the ports, a place from its AW handshake through the clock after its B handshake, and holds the count to 12 from the AW handshake of a strip pass's first list write to that of its last. A list write is an ID 8 or 9 write into the pass's pool or header area, so the writes of another pass are told apart.
 - STRIP_DONE is raised at least once in a strip-binning pass. Segment and strip interrupts that arrive before PASS_DONE are counted and cleared.
 
 CI

@@ -37,6 +37,10 @@ module bkn_tb_apb
   int unsigned wait_limit = 16;
   int unsigned accesses = 0;
 
+  // Queued accesses wait while this is set, so that a test can place a setup phase in the clock
+  // after an event that it sees at a falling edge
+  bit hold_start = 0;
+
   // Requests from the test, completed in order by the bus process
   request_t requests[$];
   longint unsigned issued = 0;
@@ -89,40 +93,39 @@ module bkn_tb_apb
         end
         default: ;
       endcase
-      if (bus_state == BUS_IDLE && requests.size() != 0) drive_setup();
+      if (bus_state == BUS_IDLE && requests.size() != 0 && !hold_start) drive_setup();
     end
   end
 
   // Queue one access and return its ticket; the result stays in result_data for the caller
   function automatic longint unsigned post(input bit write,
                                            input logic [APB_ADDR_WIDTH-1:0] address,
-                                           input logic [31:0] wdata);
+                                           input logic [31:0] wdata,
+                                           input logic [3:0] strobes = 4'hf);
     request_t request;
-    request.write   = write;
-    request.address = address;
-    request.wdata   = wdata;
-    request.strobes = 4'hf;
-    requests.push_back(request);
-    return ++issued;
-  endfunction
-
-  // One access; returns once it has completed
-  task automatic access (input bit write, input logic [APB_ADDR_WIDTH-1:0] address,
-                         input logic [31:0] wdata, input logic [3:0] strobes,
-                         output logic [31:0] rdata, output bit error);
-    request_t request;
-    longint unsigned ticket;
     request.write   = write;
     request.address = address;
     request.wdata   = wdata;
     request.strobes = strobes;
     requests.push_back(request);
-    ticket = ++issued;
+    return ++issued;
+  endfunction
+
+  // Wait for a queued access to complete and take its result
+  task automatic collect(input longint unsigned ticket, output logic [31:0] rdata,
+                         output bit error);
     while (completed < ticket) @(posedge i_clk);
     rdata = result_data[ticket];
     error = result_error[ticket];
     result_data.delete(ticket);
     result_error.delete(ticket);
+  endtask
+
+  // One access; returns once it has completed
+  task automatic access (input bit write, input logic [APB_ADDR_WIDTH-1:0] address,
+                         input logic [31:0] wdata, input logic [3:0] strobes,
+                         output logic [31:0] rdata, output bit error);
+    collect(post(write, address, wdata, strobes), rdata, error);
   endtask
 
   task automatic write(input logic [APB_ADDR_WIDTH-1:0] address, input logic [31:0] data,

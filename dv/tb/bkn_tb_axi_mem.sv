@@ -67,6 +67,9 @@ module bkn_tb_axi_mem
   int unsigned ready_percent = 70;
   int unsigned gap_percent = 20;
   bit check_qos = 1;
+
+  // B response latency after WLAST when not 0, otherwise the latency range above
+  int unsigned write_latency = 0;
   logic [3:0] expected_qos[16];
 
   // Protocol violations are failures unless the test provokes them
@@ -268,7 +271,8 @@ module bkn_tb_axi_mem
                 burst.addr
                 ));
     if (burst.beat == burst.len) begin
-      burst.ready_cycle = cycle + random.range(latency_min, latency_max);
+      burst.ready_cycle = cycle + ((write_latency != 0) ? write_latency :
+                                                          random.range(latency_min, latency_max));
       write_response.push_back(burst);
       void'(write_data.pop_front());
     end else begin

@@ -4386,6 +4386,7 @@ module tb_top;
   `include "tb_top_open.svh"
   `include "tb_top_slots.svh"
   `include "tb_top_closure.svh"
+  `include "tb_top_checks.svh"
 
   initial begin
     int unsigned step = 0;
@@ -4450,6 +4451,8 @@ module tb_top;
       test_slots_rate();
     end else if (closure_test(test_name)) begin
       closure_steps(test_name);
+    end else if (checks_test(test_name)) begin
+      checks_steps(test_name);
     end else begin
       bit rendered = 1;
       int unsigned last_step = '1;

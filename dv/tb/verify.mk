@@ -75,3 +75,15 @@ $(eval $(call bin_top_test,top_strip_retire_end,strip_retire_end,strip_end_at_re
 
 # Store start of a depth-only pass with late quads in the other slots of the bank
 $(eval $(call bin_top_test,top_store_start_depth,store_start_depth,depth_only_store))
+
+# PERF_HITS over passes with large primitives: the directed scene, random frame passes at each
+# tile size and a strip pass
+$(eval $(call bin_top_test,top_perf_hits_large,perf_hits_large,large_list_hits))
+
+# STATUS.ABORTING in the clock after each abort trigger: CTRL.ABORT while idle, fetching and
+# binning, SLVERR and DECERR on reads and writes of both managers, and return rule breaks
+$(eval $(call bin_top_test,top_aborting_status,aborting_status,abort_triggers))
+
+# Store places from the first to the last list write of a strip pass submitted behind a pass
+# whose stores fill the write places, writes answered after 300 clocks
+$(eval $(call bin_top_test,top_strip_store_places,strip_store_places,strip_behind_stores))
