@@ -524,7 +524,7 @@ A chunk or header written twice             The second write waits for the first
 A store and a later load of one region      The load is issued after the store has been acknowledged.
 Two passes writing one region               If a target or depth buffer of pass N+1 overlaps one written by pass N, no tile of pass N+1 is loaded and no store of pass N+1 is issued until every store of pass N has been acknowledged. Otherwise their writes are independent.
 APB write to RING_BASE or RING_SIZE         Refused with PSLVERR while ENABLE or BUSY is 1.
-APB write of ABORT while idle               Raises ABORT_DONE with ABORT_COUNT unchanged.
+APB write of ABORT while idle               Raises ABORT_DONE with ABORT_COUNT unchanged. STATUS.ABORTING is 1 until then, as for any trigger.
 Two passes in flight                        Every piece of work carries the copy of the pass state it belongs to. A pass never reads a live register.
 Interrupt set and W1C clear in one clock    The set wins, so no event is lost.
 ==========================================  ===================================================================================

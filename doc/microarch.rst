@@ -249,9 +249,9 @@ A rejected block counts in PERF_HIZ_REJECTS when the window has covered samples 
 Abort
 -----
 
-An abort runs in two phases that ``bkn_cmdq_abort`` drives through ``abort_t``. A write of CTRL.ABORT, an SLVERR or DECERR response (the memory port's bus error pulse) and a return protocol violation (the order unit's pulse) all start it, and a trigger that arrives while an abort runs is merged into it. A trigger while STATUS.BUSY is 0 raises ABORT_DONE in the next clock and changes nothing else.
+An abort runs in two phases that ``bkn_cmdq_abort`` drives through ``abort_t``. A write of CTRL.ABORT, an SLVERR or DECERR response (the memory port's bus error pulse) and a return protocol violation (the order unit's pulse) all start it, and a trigger that arrives while an abort runs is merged into it. A trigger while STATUS.BUSY is 0 raises ABORT_DONE in the next clock and changes nothing else but STATUS.
 
-A CTRL write and a failing response reach the sequencer one clock after the event that the specification names, because ``bkn_regs`` registers the write and the memory port sends its bus error pulse from the registered response channels. The order unit's pulse follows the violating return beat by two clocks. The sequencer's ABORTING flag rises a clock after it takes the trigger, so ``bkn_regs`` also sets ABORTING and BUSY in a STATUS read whose setup phase is the clock of the trigger pulse, if STATUS.BUSY is 1 then. That is the condition on which the sequencer starts, and an assertion in ``bkn_regs`` checks that the flag rises in the clock after each such start. The flag stays up in the clock of the ABORT_DONE pulse, because IRQ_STATUS and ABORT_COUNT show the end of the abort only from the next clock. You therefore read ABORTING from the clock after a CTRL write or a failing response until ABORT_DONE can be read, and from the second clock after a violating return beat.
+Every trigger reaches the sequencer one clock after the event that the specification names, because ``bkn_regs`` registers the CTRL write, the memory port sends its bus error pulse from the registered response channels, and the order unit sends its pulse from the first stage of its return check. The sequencer's ABORTING flag rises a clock after it takes the trigger, so ``bkn_regs`` also sets ABORTING and BUSY in a STATUS read whose setup phase is the clock of the trigger pulse. An assertion in ``bkn_regs`` checks that the flag rises in the clock after each such pulse. The flag stays up in the clock of the ABORT_DONE pulse, because IRQ_STATUS and ABORT_COUNT show the end of the abort only from the next clock. You therefore read ABORTING from the clock after every trigger, also one while the block is idle, until ABORT_DONE can be read.
 
 In the first phase ``cancel`` is high. The work is stopped at the ports of the block, and the units in between keep running until the second phase resets them:
 

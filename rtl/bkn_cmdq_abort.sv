@@ -49,8 +49,8 @@ module bkn_cmdq_abort
   assign quiet = i_fetch_quiet && i_mem_quiet && i_order_quiet && !i_prim_valid && (i_quad_valid == '0);
 
   // Sequence the phases. STATUS.ABORTING has a flop of its own, so that the status read path starts
-  // at a register. It stays up in the clock of the done pulse, because IRQ_STATUS shows ABORT_DONE
-  // only from the clock after it.
+  // at a register. It rises for a trigger while idle too, and stays up in the clock of the done
+  // pulse, because IRQ_STATUS shows ABORT_DONE only from the clock after it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r    <= ABORT_IDLE;
@@ -62,7 +62,7 @@ module bkn_cmdq_abort
       case (state_r)
         ABORT_IDLE: begin
           settle_r   <= '0;
-          aborting_r <= trigger && i_busy;
+          aborting_r <= trigger;
           if (trigger && !i_busy) begin
             done_r <= 1'b1;
           end else if (trigger) begin
@@ -98,10 +98,12 @@ module bkn_cmdq_abort
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_abort.cancel && o_abort.clear));
 
-  // The status flop follows the phases and the clock after them
+  // The status flop follows the phases, the clock after them and the clock after an idle trigger
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_aborting == (o_abort.cancel || o_abort.clear || $past(
       o_abort.clear
+  ) || $past(
+      state_r == ABORT_IDLE && trigger
   )));
 `endif
 

@@ -117,14 +117,12 @@ module bkn_regs
     return (old_value & ~mask) | (new_value & mask);
   endfunction
 
-  // Show an abort in STATUS from the clock in which the sequencer takes its trigger. The
-  // sequencer's own flag rises a clock later, and a trigger while the block is idle starts nothing.
-  logic       abort_trigger;
+  // Show an abort in STATUS from the clock in which the sequencer takes its trigger, busy or idle.
+  // The sequencer's own flag rises a clock later.
   logic       abort_start;
   logic [4:0] status_now;
 
-  assign abort_trigger = abort_r || i_events.bus_error || i_events.protocol_error;
-  assign abort_start   = abort_trigger && i_status[STATUS_BUSY_BIT];
+  assign abort_start = abort_r || i_events.bus_error || i_events.protocol_error;
 
   always_comb begin
     status_now = i_status;

@@ -133,13 +133,12 @@ module tb_regs;
     endcase
   endfunction
 
-  // STATUS as a read in this clock sees it. ABORTING is 1 from the clock after a trigger: the
-  // trigger reaches this block as the abort pulse or an error event one clock after it, and the
-  // sequencer's own flag follows one clock later still. A trigger while the block is idle raises
-  // ABORT_DONE only. BUSY is the OR of the other bits.
+  // STATUS as a read in this clock sees it. ABORTING is 1 from the clock after a trigger, busy or
+  // idle: the trigger reaches this block as the abort pulse or an error event one clock after it,
+  // and the sequencer's own flag follows one clock later still. BUSY is the OR of the other bits.
   function automatic word_t status_read();
     logic aborting;
-    aborting = status[3] || ((m_abort_pulse || events.bus_error || events.protocol_error) && status[0]);
+    aborting = status[3] || m_abort_pulse || events.bus_error || events.protocol_error;
     return {27'd0, status[4], aborting, status[2:1], status[0] || aborting || (status[4:1] != 0)};
   endfunction
 
@@ -318,13 +317,13 @@ module tb_regs;
     end
   endtask
 
-  // Stand-in for the abort sequencer: its flag rises in the clock after a trigger that finds the
-  // block busy, and in the random phase falls again at random
+  // Stand-in for the abort sequencer: its flag rises in the clock after every trigger, and in the
+  // random phase falls again at random
   bit sequencer_start;
   bit sequencer_falls;
 
   always @(posedge i_clk) begin
-    sequencer_start <= i_rst_n && (abort || events.bus_error || events.protocol_error) && status[0];
+    sequencer_start <= i_rst_n && (abort || events.bus_error || events.protocol_error);
   end
 
   always @(negedge i_clk) begin
@@ -624,7 +623,7 @@ module tb_regs;
     if (value != expected)
       fail($sformatf("STATUS %h in the clock after %s, expected %h", value, what, expected));
     read_reg(REG_STATUS, value);
-    if (value[3] != block_status[0])
+    if (!value[3])
       fail($sformatf("STATUS %h two clocks after %s", value, what));
     write_reg(REG_CTRL, 32'h0);
     write_reg(REG_IRQ_STATUS, 32'h7F);
@@ -780,8 +779,8 @@ module tb_regs;
     check_aborting_read("CTRL.ABORT while rendering", 0, 5'b00101, 32'h0D);
     check_aborting_read("a bus error while rendering", 1, 5'b00101, 32'h0D);
     check_aborting_read("a return protocol error while binning", 2, 5'b00011, 32'h0B);
-    check_aborting_read("CTRL.ABORT while idle", 0, 5'b00000, 32'h00);
-    check_aborting_read("a bus error while idle", 1, 5'b00000, 32'h00);
+    check_aborting_read("CTRL.ABORT while idle", 0, 5'b00000, 32'h09);
+    check_aborting_read("a bus error while idle", 1, 5'b00000, 32'h09);
     $display("cycle %0d: STATUS read in the clock after each abort trigger checked", cycle);
 
     // Random traffic with events, then a reset during a transfer
