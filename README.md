@@ -31,12 +31,12 @@ Working and tested at the top level, bit for bit against the C reference model:
 
 - Descriptor ring with the descriptor check, state tables and pass copies. APB4 registers with interrupts and the thirteen performance counters (`top_regs`, `regs_random`, `regs_busy`). The register header `sw/include/bkn_regs.h` is checked against the register table.
 - Frame binning: culls (zero area, facing, scissor and render area, no sample in the box), tile box, conservative tile test, large-primitive list, record blocks, list chunks and tile headers in memory.
-- Strip binning at every tile size with 1 to 4 tile rows per strip, empty strips, an early TLAST, a large list per strip and beats after the last strip (`top_strip_bin`). A strip's headers are written beside its entries, and its lists are complete once every write of the strip, headers included, has its response. Strips of every tile size and partial strips are acknowledged within 320 cycles with stores running, and stores hold at most 12 write places of a manager while the pass's list writes go out (`top_strip_sizes_16x16`, `top_strip_sizes_32x16`, `top_strip_sizes_32x32`, `top_strip_partial`).
+- Strip binning at every tile size with 1 to 4 tile rows per strip, empty strips, an early TLAST, a large list per strip and beats after the last strip (`top_strip_bin`). A strip's headers are written beside its entries, and its lists are complete once every write of the strip, headers included, has its response. Strips of every tile size and partial strips are acknowledged within 320 cycles with stores running, and stores hold at most 12 write places of a manager from a strip pass's first list write to its last, also when the pass starts while stores of an earlier pass hold every place (`top_strip_sizes_16x16`, `top_strip_sizes_32x16`, `top_strip_sizes_32x32`, `top_strip_partial`, `top_strip_store_places`).
 - Rendering with exact edge functions and the top-left rule, the fused FP32 depth interpolation, early depth and stencil with every function and operation, quads to the shader array with the primitive side channel, in-order retire, blending with every factor and equation, write masks, fast clear and tile store.
 - Quads of disjoint coverage: a quad whose sample mask misses the coverage of the 1 to 16 quads pending at its position takes no credit and retires as soon as its beats return, and a retire in turn passes the whole run of tickets retired early in the same clock (`top_order_disjoint`, `top_order_reverse_masks` with 64 quads at one position newest first, overlapping and disjoint, `top_order_mixed`, `top_retire_latency_independent`, `top_order_late_retire_independent`, and the order unit's tests of the review cases R3-1 and R3-5).
 - Quad parking: a quad that finds an earlier quad pending at its position and meets its coverage takes parking credits and is parked in its lane until its predecessor has retired, dispatch stalls only when the credits run out, and woken quads retire within the specification's bound (`top_order_reverse` with 64 quads at one position returned newest first, `top_order_credits`, `top_order_wake_run`, `top_order_wake_interval`, `top_order_beat_parked`, `top_order_parked_bound`).
 - The late depth and stencil test for states that discard or write depth, on the first beat of a quad, with the kept mask for its other beats, the late-Z pending count and the demotion of early quads behind a late one at 1x, 2x and 4x (`top_pass_discard`, `top_discard_d32f`, `top_order_discard`, `top_order_random`, `top_order_late_retire`, `top_order_two_target_stencil`, `top_late_msaa`). A tile whose every fragment is discarded is among them. Every quad with no earlier quad pending reaches the tile buffer within the specification's 10 cycles (`top_retire_latency`).
-- The register block with its performance counters checked pass by pass against counts made at the ports, through a frame, a strip, a rejected descriptor, pool exhaustion, a bus error and a return-rule abort (`top_regs_counters`). A tile's store starts within 40 cycles of its last retire under the review case R2-6 conditions (`top_retire_store_busy`).
+- The register block with its performance counters checked pass by pass against counts made at the ports, through a frame, a strip, a rejected descriptor, pool exhaustion, a bus error and a return-rule abort (`top_regs_counters`), with PERF_HITS counting tile-list and large-list entries (`top_perf_hits_large`). STATUS.ABORTING reads 1 from the clock after every abort trigger, CTRL.ABORT busy or idle, SLVERR and DECERR on each stream kind and manager and each return-rule break, until ABORT_DONE can be read (`top_aborting_status`). A tile's store starts within 40 cycles of its last retire under the review case R2-6 conditions (`top_retire_store_busy`).
 - 2x and 4x MSAA, every tile size and tile order, a triangle at the coordinate limits at every tile size and sample count, and slivers and fans on tile boundaries at 2x and 4x (`top_msaa_2x`, `top_msaa_4x`, `top_tile_sizes`, `top_tile_orders`, `top_limits_images`, `top_msaa_edges`).
 - Every colour format (RGBA8, RGB10A2, RGBA16F, R32F blended in FP32), up to four targets, FP16 and FP32 resolve, and D32F_S8X24 (`top_formats_color`, `top_targets_four`, `top_depth_d32f`).
 - A linear or blocked layout for each target and for depth. A blocked surface is stored and loaded in whole 256-byte granules of 8 beats, with linear and blocked surfaces mixed in one pass and in incremental render (`top_layout_linear`, `top_layout_blocked`, `top_layout_incremental`, `top_layout_incremental_linear`, `top_layout_incremental_formats`, `top_layout_incremental_linear_formats`, `resolve_store_blocked`, `resolve_store_blocked_mixed`).
@@ -83,28 +83,28 @@ The software register header is `sw/include/bkn_regs.h`.
 |---|---|---|---|---|
 | Binning rate, mesh order | 1 triangle/clock | 0.999 triangles/clock | 4,000 triangles of at most two 16x16 tiles in mesh order, memory 100 cycles | `make test-top_bin_rate_mesh` |
 | Binning rate, scattered | 1 triangle/clock | 0.194 triangles/clock, 40.3% of the bound R_lists 0.482 that the model's lists allow | 4,000 triangles of at most two 16x16 tiles placed at random over 2,048 tiles, memory 100 cycles | `make test-top_bin_rate` |
-| Binning rate, strip binning | 1 triangle/clock | 0.874 triangles/clock (0.923 before the next strip was held behind the flush) | strips of 4 tile rows in mesh order, memory 100 cycles | `make test-top_strip_rate_mesh` |
-| Binning rate, strip binning with stores | 1 triangle/clock | 0.879 triangles/clock with every tile discarded, 0.632 with RGBA8 and D24S8 stored | 4,000 mesh triangles at 1024 x 512, memory 100 cycles | `make test-top_strip_rate_mesh_stores` |
+| Binning rate, strip binning | 1 triangle/clock | 0.874 triangles/clock | strips of 4 tile rows in mesh order, memory 100 cycles | `make test-top_strip_rate_mesh` |
+| Binning rate, strip binning with stores | 1 triangle/clock | 0.879 triangles/clock with every tile discarded, 0.661 with RGBA8 and D24S8 stored | 4,000 mesh triangles at 1024 x 512, memory 100 cycles | `make test-top_strip_rate_mesh_stores` |
 | Bin setup and tile overlap | 1 triangle/clock | 1.000 triangles/clock | 1- to 2-tile triangles | `make test-tile_overlap_rate` |
 | List writer alone | 1 triangle/clock | 0.994 triangles/clock from the pass start | two-tile triangles on a random walk, memory 100 cycles | `make test-list_writer_rate` |
-| Strip latency | 320 cycles | worst 390, mean 350.9 cycles over 8 strips | 60-tile strips, memory 100 cycles, the renderer loading and storing, dirty-line cap 10 per manager | `make test-top_strip_latency` |
+| Strip latency | 320 cycles | worst 381, mean 353.6 cycles over 8 strips | 60-tile strips, memory 100 cycles, the renderer loading and storing, dirty-line cap 10 per manager | `make test-top_strip_latency` |
 | Strip latency, empty tail | 320 cycles | worst 225 cycles | a strip whose tiles 28 to 59 are empty while the next strips end 3,000 clocks late, from the end_of_strip handshake to the last B response, header granules included | `make test-top_strip_empty_tail` |
 | Strip latency, largest strips | 320 cycles | worst 224 / 234 / 228 cycles at 16x16 / 32x16 / 32x32, every held end with 12 store places held | the largest strip of each tile size, stores filling the places the cap allows | `make test-top_strip_largest` |
 | Strip latency, strip end beside a last retire | 320 cycles | worst 226 cycles, closest distance 2 clocks over 6 rounds | 60-tile strips, 16x16 tiles, target and depth loaded and stored | `make test-top_strip_retire_clock` |
-| Strip latency, many hits in flight at the end | 320 cycles | worst 1,422, mean 1,323.8 cycles over 4 strips | 12 triangles of 24 to 30 tiles right before every end_of_strip | `make test-top_strip_held_end` |
+| Strip latency, many hits in flight at the end | 320 cycles | worst 1,392, mean 1,307.5 cycles over 4 strips | 12 triangles of 24 to 30 tiles right before every end_of_strip | `make test-top_strip_held_end` |
 | Strip flush latency, list writer alone | 320 cycles | max 252, mean 228.6 cycles | 60-tile strips, memory 100 cycles, from the last hit accepted | `make test-list_writer_strip_latency` |
 | Rasterizer alone, 1x | 13.6 px/clock | 14.23 / 15.09 / 15.32 / 15.33 px/clock (4 per quad) | 16 / 64 / 256 / 1,024-pixel triangles, 16x16 tiles, ready always | `make test-raster_perf_1x` |
 | Rasterizer alone, 2x | 13.6 px/clock | 14.48 / 14.99 / 15.20 / 15.25 px/clock | as above | `make test-raster_perf_2x` |
 | Rasterizer alone, 4x | 6.8 px/clock | 9.22 / 8.70 / 8.30 / 8.05 px/clock | as above | `make test-raster_perf_4x` |
-| Raster rate at the top level, 1x | 13.6 px/clock | 1.67 px/clock (1.24 covered samples/clock), 0.7 open tiles and 16.2 parking credits in use | 32x32 tiles, 16- to 1,024-pixel triangles, shader 64 to 256 cycles out of order, colour and depth stored linear, memory 100 cycles | `make test-top_raster_rate` |
-| Raster rate at the top level, 2x | 13.6 px/clock | 2.08 px/clock | as above at 2x | `make test-top_raster_rate_2x` |
-| Raster rate at the top level, 4x | 6.8 px/clock | 1.17 px/clock | as above at 4x | `make test-top_raster_rate_4x` |
-| Raster rate per triangle size, 32x32 tiles | 13.6 px/clock | 4.51 / 4.61 / 3.95 / 5.15 px/clock | right triangles of 16 / 64 / 256 / 1,024 pixels on 256 x 256 pixels | `make test-top_raster_rate_32x32` |
-| Raster rate per triangle size, 16x16 tiles | 13.6 px/clock | 2.83 / 2.54 / 2.92 / 2.86 px/clock | as above at 16x16 tiles | `make test-top_raster_rate_16x16` |
-| Raster rate, mixed scene at the target's conditions (integration run, see Known issues) | 13.6 px/clock (6.8 at 4x) | 7.76 px/clock at 1x (4.53 with linear targets), 4.71 at 2x, 2.50 at 4x; 4.7, 2.4 and 1.0 open tiles | the `top_raster_rate` scene, 32x32 tiles, colour blocked and stored, depth discarded, shader 64 to 256 cycles, memory 100 cycles | `make test-top_raster_mixed`, `make test-top_raster_mixed_2x`, `make test-top_raster_mixed_4x` |
-| Raster rate, meshes | 13.6 px/clock | 10.61 / 12.56 / 11.96 / 11.60 px/clock at 16x16 tiles, 9.78 / 13.92 / 11.89 / 13.45 at 32x32 | meshes of 16- / 64- / 256- / 1,024-pixel triangles over the render area, 1x, colour blocked and stored, depth discarded | `make test-top_raster_mesh_16x16`, `make test-top_raster_mesh_32x32` |
-| Raster rate, random triangles | 13.6 px/clock | 5.95 / 11.78 / 9.46 / 7.43 px/clock at 16x16 tiles, 7.78 / 11.86 / 10.48 / 10.37 at 32x32 | random 16- to 1,024-pixel triangles at depth complexity 2, 1x, as above | `make test-top_raster_random_16x16`, `make test-top_raster_random_32x32` |
-| Raster rate, separate slots case | 13.6 px/clock | 9.37 / 7.98 px/clock, 8.0 and 9.1 open tiles | meshes of 64- / 256-pixel triangles, 2x, 16x16 tiles, RGBA8 blocked and stored, D24S8 discarded | `make test-top_slots_rate_2x` |
+| Raster rate at the top level, 1x | 13.6 px/clock | 2.77 px/clock, 1.0 open tiles and 26.8 parking credits in use | 32x32 tiles, 16- to 1,024-pixel triangles, shader 64 to 256 cycles out of order, colour and depth stored linear, memory 100 cycles | `make test-top_raster_rate` |
+| Raster rate at the top level, 2x | 13.6 px/clock | 2.05 px/clock | as above at 2x | `make test-top_raster_rate_2x` |
+| Raster rate at the top level, 4x | 6.8 px/clock | 1.16 px/clock | as above at 4x | `make test-top_raster_rate_4x` |
+| Raster rate per triangle size, 32x32 tiles | 13.6 px/clock | 4.61 / 4.49 / 3.47 / 4.57 px/clock | right triangles of 16 / 64 / 256 / 1,024 pixels on 256 x 256 pixels | `make test-top_raster_rate_32x32` |
+| Raster rate per triangle size, 16x16 tiles | 13.6 px/clock | 3.54 / 2.78 / 2.73 / 2.90 px/clock | as above at 16x16 tiles | `make test-top_raster_rate_16x16` |
+| Raster rate, mixed scene at the target's conditions | 13.6 px/clock (6.8 at 4x) | 7.52 px/clock at 1x (5.10 with linear targets), 4.65 at 2x, 2.44 at 4x; 4.8, 2.4 and 1.0 open tiles | the `top_raster_rate` scene, 32x32 tiles, colour blocked and stored, depth discarded, shader 64 to 256 cycles, memory 100 cycles | `make test-top_raster_mixed`, `make test-top_raster_mixed_2x`, `make test-top_raster_mixed_4x` |
+| Raster rate, meshes | 13.6 px/clock | 10.49 / 12.83 / 12.32 / 11.74 px/clock at 16x16 tiles, 9.54 / 12.25 / 13.94 / 14.99 at 32x32 | meshes of 16- / 64- / 256- / 1,024-pixel triangles over the render area, 1x, colour blocked and stored, depth discarded | `make test-top_raster_mesh_16x16`, `make test-top_raster_mesh_32x32` |
+| Raster rate, random triangles | 13.6 px/clock | 6.31 / 11.59 / 9.34 / 7.01 px/clock at 16x16 tiles, 8.36 / 11.86 / 10.15 / 10.37 at 32x32 | random 16- to 1,024-pixel triangles at depth complexity 2, 1x, as above | `make test-top_raster_random_16x16`, `make test-top_raster_random_32x32` |
+| Raster rate, separate slots case | 13.6 px/clock | 10.42 / 10.00 px/clock, 5.7 and 5.0 open tiles | meshes of 64- / 256-pixel triangles, 2x, 16x16 tiles, RGBA8 blocked and stored, D24S8 discarded | `make test-top_slots_rate_2x` |
 | List reader | 0.85 pairs/clock for 16-pixel triangles at the raster target | 0.826 triangle-tile pairs/clock | 8x8 tiles of 16x16, mean list 138, memory 100 cycles, 32 reads per manager | `make test-list_reader_rate` |
 | List reader, scattered triangles | 0.85 pairs/clock for 16-pixel triangles at the raster target | 0.405 triangle-tile pairs/clock, 2.35 entries per record group | 16x16 tiles of 16x16, one or two neighbouring tiles per triangle, mean list 35.4, memory 100 cycles, 32 reads per manager | `make test-list_reader_rate_random` |
 | Return to retire beat, unparked quad, order unit | 3 of the 10 cycles | 3 cycles | 24,947 beats | `make test-quad_order_random` |
@@ -116,9 +116,9 @@ The software register header is `sw/include/bkn_regs.h`.
 | Store start, depth only | 40 cycles | worst 22 (D24S8) and 26 (D32F_S8X24) cycles, means 15.0 and 19.0 | every colour target discarded, depth stored, 16x16 tiles, memory 20 cycles | `make test-top_retire_store_depth` |
 | Store start, two tiles on one clock | 50 cycles from the last return | worst 31 cycles | two 32x32 tiles, 1x and 4x RGBA8, 1x RGBA16F, memory 20 cycles | `make test-top_store_together` |
 | Store start, review case R2-6 | 40 cycles | worst 19 cycles, mean 16.0 over 64 tiles; two tiles on one clock while others render: worst 17 | full 16x16 tiles blended, four lanes busy, tiles of one bank rendering, memory 20 cycles | `make test-top_retire_store_busy` |
-| Resolve and store rate | 8 px/clock | 7.12 to 7.25 px/clock for the 32-bit formats drawn (7.47 for tiles only cleared), 6.93 at 2x and 6.86 at 4x for RGBA16F | every format at 2x and 4x, 16x16 tiles, memory 20 cycles, always ready | `make test-top_resolve_rate` |
+| Resolve and store rate | 8 px/clock | 7.07 to 7.45 px/clock for the 32-bit formats drawn (7.47 for tiles only cleared), 6.98 at 2x and 6.73 at 4x for RGBA16F | every format at 2x and 4x, 16x16 tiles, memory 20 cycles, always ready | `make test-top_resolve_rate` |
 | Resolve and store rate, tiles only cleared | 8 px/clock | 7.47 px/clock for RGBA8, RGB10A2 and R32F, 7.03 (2x) and 6.90 (4x) for RGBA16F | 16x16 tiles, 128 x 128, memory 20 cycles, always ready | `make test-top_resolve_rate_cleared` |
-| Resolve and store rate, 32x32 tiles | 8 px/clock | 14.40 to 15.21 px/clock for the 32-bit formats, RGBA16F 5.47 (2x) and 5.51 (4x) drawn, 5.34 and 5.41 only cleared | 32x32 tiles, 128 x 128, memory 20 cycles, always ready | `make test-top_resolve_rate_32x32` |
+| Resolve and store rate, 32x32 tiles | 8 px/clock | 14.37 to 15.21 px/clock for the 32-bit formats, RGBA16F 5.34 (2x) and 5.28 (4x) drawn, 5.34 and 5.41 only cleared | 32x32 tiles, 128 x 128, memory 20 cycles, always ready | `make test-top_resolve_rate_32x32` |
 | Layout of `bkn_depth_sum` on ASAP7 | 320 MHz | routed, 0 DRC, setup slack +48.8 ps, hold slack +50.8 ps, 15,881 cells (earlier revision of the flow scripts) | slow and fast corners | `syn/pnr.sh bkn_depth_sum rtl/common.f` |
 | Layout of `bkn_regs` on ASAP7 | 320 MHz | routed, 0 DRC, setup slack +872.6 ps (slow) and +1275.9 ps (fast), hold slack +35.9 ps (slow) and +50.4 ps (fast), 5,587 cells, 751.3 um2 at 46.9% | slow and fast corners, minimum port delays 5% | `make pnr PNR_UNITS=bkn_regs` |
 | Layout of `bkn_cmdq_abort` on ASAP7 | 320 MHz | routed, 0 DRC, setup slack +1344.8 ps (slow) and +1463.3 ps (fast), hold slack +106.6 ps and +52.9 ps, 100 cells | slow and fast corners | `make pnr PNR_UNITS=bkn_cmdq_abort` |
@@ -136,11 +136,11 @@ The quad ordering protocol, with quads of disjoint coverage, the pass of the ret
 A test that misses a target of the specification, and fails no other check, is listed in `dv/known_failures.txt` with the figures it misses and the reason. CI reports it as a known failure only while those figures are its only failures (verification document, section CI).
 
 - Binning rate with scattered triangles: 0.194 triangles per clock against 1 (`top_bin_rate`). The reference model's lists of that scene need 1,912 chunks and 286 record blocks, at least 2,484 write bursts of 12,224 beats for 4,000 triangles. At a memory latency of 100 and 16 write places per manager, the specification's Binning rate section bounds any list writer to 0.482 triangles per clock for them, because the 5,684 hits leave 2.8 entries per tile on average, far short of the 13 per chunk that one triangle per clock needs. The block reaches 40.3% of that bound. It issues 1.54 write bursts per triangle, of 2.6 beats on average, against the 0.62 that the lists need.
-- List reader with scattered triangles: 0.405 triangle pairs per clock against 0.85 (`list_reader_rate_random`, with the memory port's 32 reads per manager modelled). Its groups average 2.35 entries, and each needs its own ID read. The ID beats and records 8 to 13 of every record block lie on manager 1, so the 32 read places of that manager bind (Microarchitecture, Read bound with scattered triangles). With the same limit `list_reader_rate` gives 0.826, as without it.
-- Raster rate at the top level is below its target in almost every scene (table above; the raster figures come from the integration run, which also had the withdrawn list reader change and a skid buffer on the memory port's store requests). In the target's conditions (blocked colour stored, depth discarded) the mixed scene gives 7.76 px/clock at 1x, 4.71 at 2x and 2.50 at 4x, with 4.7, 2.4 and 1.0 tiles open, and the meshes 9.8 to 13.9 (64-pixel triangles at 32x32 tiles reach 13.92). With separate colour and depth-stencil slots the tile slots no longer bind, and the probe most often finds no quad to dispatch. With 16-pixel triangles the list reader binds (0.826 triangle pairs per clock in `list_reader_rate` against the 0.85 that the target needs; scattered triangles put about two entries in each record group and every ID beat on one manager). A change that raised `list_reader_rate` to 0.852 delayed a tile's end at the order unit and broke `top_retire_store_busy`, so it was taken out again, and the raster figures above were measured with it. At depth complexity 2 above 16 pixels the 128 parking credits bind. With linear targets and depth stored, as in `top_raster_rate`, the 16 write places of each manager bind (1.67 px/clock). The pipeline probe now gives every channel of the rendering path its transfer, blocked and starved clocks. At 4x with 32x32 tiles (`top_raster_mixed_4x`, 2.44 px/clock) no pair is offered in 95.3% of the clocks, both depth-stencil slots are always taken (0.4 of them by tiles not yet open) and the next tile's first pair comes a mean of 266 clocks (at most 694) after a list ends, because each tile reads its header, chunk and records only once it has its slots. Reading tiles ahead of their slots was built and raised that scene to 4.06 px/clock, but it has not been run against the open-tile, slot, incremental and abort tests, so it is not in this revision. With 16-pixel triangles at 16x16 tiles the list reader gives 0.40 pairs per clock, against a bound of about 0.33 from the 32 read places of manager 1, which takes records 8 to 13 and every ID beat of a record block (`doc/microarch.rst`, read bound with scattered triangles). With 1,024-pixel triangles 20.3 of the 28.8 depth-stencil slots in use belong to tiles merged but still waiting in the list reader's item queue behind credit stalls (52.5% of lane clocks), so only about 2.4 tiles interleave.
-- Strip latency: worst 390 cycles against 320 (`top_strip_latency`, and 351 to 363 in `top_strip_latency_cases`). The flush budget in the specification counts from the `end_of_strip` beat reaching the list writer, but for about 125 cycles after its handshake the triangles still in bin setup and tile overlap reach the list writer only as binning write places free. Giving the strip flush priority from the stream handshake is not built. A binning write already taken into the memory port's input buffer is not raised to flush priority when its strip ends. Strip binning runs at 0.874 triangles/clock against 1 (`top_strip_rate_mesh`, 0.923 before the next strip was held behind the flush). With 12 triangles of 24 to 30 tiles right before every end_of_strip the strip latency is 1,422 cycles (`top_strip_held_end`), because nothing bounds the hits in flight between the stream port and the list writer; the specification's budget assumes at most 4 hits per manager in flight at the end. With stores running, strip binning gives 0.632 triangles per clock (`top_strip_rate_mesh_stores`). Flush priority from the handshake, the stream held at the dirty-line cap and a raise of writes already in the memory port were built, but their first top-level run found triangles duplicated while the stream was held, and the fixed version has not run at the top, so they are not in this revision.
-- While a strip flush runs, a tile's store start reached 42 cycles against 40 (`top_strip_store_flush`). A strip whose last 32 tiles are empty gets the second granule of its header area written 516 cycles after its end, and 4,209 when the next strip ends late (`top_strip_retire_end`).
-- Resolve rate against 8 px/clock: 7.12 to 7.31 for the 32-bit formats drawn and 6.86 to 6.93 for RGBA16F at 16x16 tiles (`top_resolve_rate`), 7.47 with tiles only cleared (7.03 and 6.90 for RGBA16F, `top_resolve_rate_cleared`), and at 32x32 tiles RGBA16F 5.34 to 5.51 while the 32-bit formats reach 14.4 to 15.2 (`top_resolve_rate_32x32`). A 16x16 slot of a 4-byte format at 2x or 4x lies in one part RAM, so its second store port is always refused and each engine takes two clocks a beat: the two engines then read exactly 8 px/clock and every clock without a read is lost (about 2.3 clocks per cleared tile while a new slot settles). RGBA16F at 8 px/clock needs a beat on both store data channels in every clock, and a channel waits while the other engine's burst holds the same manager. Spreading every slot over a pair of parts and starting an older slot's burst while a new one settles reached 15.6 to 16.0 px/clock for RGBA8 in the unit testbench, but made `top_store_start_depth_write` fail (a store 182 cycles after its tile's last return), so it is not in this revision.
+- List reader: 0.826 triangle pairs per clock in mesh order (`list_reader_rate`) and 0.405 with scattered triangles (`list_reader_rate_random`), against the 0.85 that 16-pixel triangles need at the raster target, both with the memory port's 32 reads per manager modelled. Scattered triangles give record groups of 2.35 entries, each with its own ID read, and the ID beats and records 8 to 13 of every record block lie on manager 1, so the 32 read places of that manager bind (Microarchitecture, Read bound with scattered triangles).
+- Raster rate at the top level is below its target in almost every scene. In the target's conditions (blocked colour stored, depth discarded) the mixed scene gives 7.52 px/clock at 1x, 4.65 at 2x and 2.44 at 4x, with 4.8, 2.4 and 1.0 tiles open (`top_raster_mixed`, `top_raster_mixed_2x`, `top_raster_mixed_4x`). Meshes give 9.5 to 12.8 px/clock, and reach 13.94 and 14.99 with 256- and 1,024-pixel triangles at 32x32 tiles. Random triangles at depth complexity 2 give 6.3 to 11.9. With linear targets and depth stored (`top_raster_rate`, 2.77 px/clock) all 16 write places of each manager are taken in 98.7% of the clocks. Most often no quad is there to dispatch. At 4x with 32x32 tiles no pair is offered in 95.3% of the clocks, both depth-stencil slots are always taken, and the next tile's first pair comes a mean of 266 clocks after a list ends, because each tile reads its header, chunk and records only once it has its slots; reading tiles ahead of their slots is not built. With 16-pixel triangles the list reader binds (above). At depth complexity 2 above 16 pixels the 128 parking credits bind. With 1,024-pixel triangles most depth-stencil slots in use belong to tiles merged but still waiting in the list reader's item queue behind credit stalls, so only about 2.4 tiles interleave.
+- Strip latency: worst 381 cycles (mean 353.6) against 320 (`top_strip_latency`), and 338 to 370 cycles in `top_strip_latency_cases`. The flush budget in the specification counts from the `end_of_strip` beat reaching the list writer, but for about 125 cycles after its handshake the triangles still in bin setup and tile overlap reach the list writer only as binning write places free. Flush priority from the stream handshake is not built, and a binning write already in the memory port's input buffer is not raised to flush priority when its strip ends. With 12 triangles of 24 to 30 tiles right before every `end_of_strip` the latency is 1,392 cycles (`top_strip_held_end`), because nothing bounds the hits in flight between the stream port and the list writer, and the budget assumes at most 4 hits per manager in flight at the end. A strip whose last 32 tiles are empty gets the second granule of its header area written 519 cycles after its end, and 4,211 when the next strip ends late (`top_strip_retire_end`).
+- Strip binning runs at 0.874 triangles per clock against 1 (`top_strip_rate_mesh`), because the next strip's writes wait until the ended strip's last write has been launched and write-backs under the dirty-line cap stall the update stage. With RGBA8 and D24S8 stored while later strips bin it gives 0.661 (`top_strip_rate_mesh_stores`), which has not been analysed.
+- Resolve rate against 8 px/clock: 7.07 to 7.45 for the 32-bit formats drawn, 6.98 (2x) and 6.73 (4x) for RGBA16F at 16x16 tiles (`top_resolve_rate`), 7.47 with tiles only cleared (7.03 and 6.90 for RGBA16F, `top_resolve_rate_cleared`), and at 32x32 tiles RGBA16F 5.28 to 5.41 while the 32-bit formats reach 14.4 to 15.2 (`top_resolve_rate_32x32`). A 16x16 slot of a 4-byte format at 2x or 4x lies in one part RAM, so its second store port is always refused and each engine takes two clocks a beat. The two engines then read exactly 8 px/clock, and every clock without a read is lost (about 2.3 clocks per cleared tile while a new slot settles). RGBA16F at 8 px/clock needs a beat on both store data channels in every clock, and a channel waits while the other engine's burst holds the same manager. Spreading every slot over a pair of parts is not built.
 - Proofs: the order lane proofs run at 2 tile slots. Independent quads are left out of the induction proofs (with them the invariants, which assume in-order retire, fail at once) and are checked to 16 clocks in the lane and 17 with dispatch. The dispatch unit's issue rules are bounded to 17 clocks. The list contents are bounded to 13 clocks, which reach no completed list, and assume that no segment ends; a watched-tile proof is not written. The list writer's pool properties with segment ends are bounded to 14 clocks, which reach no chunk handed out after a segment end (`doc/formal.rst`).
 - Timing at 320 MHz before placement (`make synth`, `doc/implementation.rst`): `bkn_blend` fails by 350.9 ps on 137 endpoints (tile-buffer read data through the last-write merge into the R32F alignment, a path the old R32F rounding miss hid), `bkn_list_writer` by 316.0 ps between flops (the cache's first-stage tile through the victim choice to the tail-table write address), `bkn_quad_dispatch` by 124.8 ps on `i_quad_ready` to `o_issue_valid` (removing it needs the order unit to take the issue notice a clock later, with same-clock forwarding in its tag table), and `bkn_zs_lane` and `bkn_zs` by 785.4 and 813.7 ps (tile-buffer read data through the early test to the hierarchical-Z report). An early lane that registers its read words before the test timed at -52.1 ps alone and +727.3 ps inside `bkn_zs`, but with it a late quad of disjoint coverage reached the tile buffer 13 cycles after its last return (`top_retire_latency_independent`), so it is not in this revision. `bkn_quad_order`, `bkn_resolve_store` and `bkn_tile_buffer` could not be synthesized within the flow's 6 GB memory limit for ABC, and `bkn_tile_sched`, `bkn_tile_load`, `bkn_list_reader` and the memory port's store request path have no run on this RTL.
 - Layout: only `bkn_depth_sum`, `bkn_regs` and `bkn_cmdq_abort` are laid out to the end. `bkn_cmdq` (27,358 cells at 25% utilization) ended global routing with no overflow and positive setup and hold slack at both corners, and its detailed routing was ended by the machine's memory at 9.9 GB halfway through its first pass (two attempts). `bkn_bin_setup`, `bkn_tile_overlap` and `bkn_tile_load` were ended by the memory limit in detailed routing on earlier revisions, and no other unit has been laid out. No unit is laid out at a reduced size yet, and `bkn_top` has no size parameters to reduce it, so `make netlist-reset` on `bkn_top` fails (no netlist); it passes on the netlists of `bkn_cmdq_abort`, `bkn_regs` and `bkn_cmdq`. The RAM macros' collision rule (a read of the word being written returns the old word) is assumed, because their LIB states none.
