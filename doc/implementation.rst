@@ -645,23 +645,36 @@ Results
 
 The table gives the units laid out to the end on this revision, each with
 ``syn/pnr.sh <unit> rtl/bkn_top.f`` on three threads and summarized with
-``make pnr-report PNR_UNITS=<unit>``. Slack is in ps.
+``make pnr-report PNR_UNITS=<unit>``, at the port delays above. Slack is in ps.
 
-==================  =====  ========  =====  ==============  ===  ========  =======  ========  =======
-Unit                Cells  Area um2  Util   Routed nets     DRC  Setup WC  Hold WC  Setup BC  Hold BC
-==================  =====  ========  =====  ==============  ===  ========  =======  ========  =======
-``bkn_cmdq_abort``  100    12.3      51.6%  109 of 109      0    +1344.8   +106.6   +1463.3   +52.9
-``bkn_regs``        5,587  751.3     46.9%  5,665 of 5,665  0    +872.6    +35.9    +1275.9   +50.4
-==================  =====  ========  =====  ==============  ===  ========  =======  ========  =======
+==================  ======  ========  =====  ================  ===  ========  =======  ========  =======
+Unit                Cells   Area um2  Util   Routed nets       DRC  Setup WC  Hold WC  Setup BC  Hold BC
+==================  ======  ========  =====  ================  ===  ========  =======  ========  =======
+``bkn_cmdq_abort``  98      11.8      53.4%  107 of 107        0    +1350.9   +12.7    +1466.0   +22.6
+``bkn_regs``        6,137   789.4     49.3%  6,212 of 6,212    0    +948.6    +10.6    +1298.2   +12.0
+``bkn_depth_sum``   15,983  1,721.1   48.2%  16,065 of 16,065  0    -472.3    +33.5    +634.0    +22.8
+==================  ======  ========  =====  ================  ===  ========  =======  ========  =======
 
-Both units pass. ``bkn_cmdq_abort`` took 3 minutes 22 seconds, and its worst
-setup path runs from ``state_r[2]`` to ``o_abort[1]``. ``bkn_regs`` took 26
-minutes. Its worst setup path runs from ``i_paddr[2]`` to the register of
-``o_prdata[15]``, and its worst hold path from ``i_last_pass_id[24]`` to
-``last_pass_id_r[24]``.
+``bkn_cmdq_abort`` and ``bkn_regs`` pass, and ``make netlist-reset`` passes on
+both netlists. ``bkn_cmdq_abort`` took 2 minutes and ``bkn_regs`` 12. The worst
+setup path of ``bkn_cmdq_abort`` runs from ``state_r[2]`` to ``o_abort[1]`` and
+its worst hold path from ``i_rst_n`` to ``settle_r[4]``. The worst setup path
+of ``bkn_regs`` runs from ``i_paddr[4]`` to ``error_info_r[27]`` and its worst
+hold path from ``i_perf[5]`` to ``perf_count_r[258]``. In both units the worst
+hold path starts at an input, where hold repair works against the 31.25 ps of
+the hold budget.
 
-``bkn_cmdq`` was laid out on this revision with ``syn/pnr.sh bkn_cmdq
-rtl/bkn_top.f`` at 25% utilization on three threads, on a machine loaded far
+``bkn_depth_sum`` is a common block, not a unit of ``bkn_top``. It sits inside
+the rasterizer lanes, hierarchical Z, triangle setup and the late depth test,
+which drive every one of its inputs from a register. Laid out alone at the
+units' port delays it fails setup by 472.3 ps at the slow corner, from
+``i_dx[14]`` to ``sticky_r[2]``, because those delays give its inputs half the
+period. Its timing inside the four units is covered by their synthesis runs
+above.
+
+``bkn_cmdq``, whose RTL this revision does not change, was laid out with
+``syn/pnr.sh bkn_cmdq rtl/bkn_top.f`` at minimum port delays of 5% of the
+period, before the hold budget above, at 25% utilization on three threads, on a machine loaded far
 beyond its eight cores. Synthesis gave 27,358 cells (3,495 um2). After clock
 tree synthesis and hold repair, global routing ended with no overflow and the
 figures below, taken from ``5_1_grt.odb`` with parasitics estimated from the
@@ -685,20 +698,8 @@ that holds its memory down, or a machine with the memory to spare.
 Earlier layouts
 ^^^^^^^^^^^^^^^
 
-The layouts below were run before the summary script existed, on earlier
-revisions. Slack is in ps at the slow corner for setup and at the fast corner
-for hold.
-
-=================  ==========  =========  ===========  ==========  ==========  ===========================
-Module             File list   Cells      Area um2     Setup       Hold        Router DRC violations
-=================  ==========  =========  ===========  ==========  ==========  ===========================
-``bkn_depth_sum``  common.f    15,881     not kept     +48.8       +50.8       0
-``bkn_regs``       bkn_top.f   6,201      777.8        +956.1      +35.6       0
-=================  ==========  =========  ===========  ==========  ==========  ===========================
-
-``bkn_regs`` has no antenna violation and took about 20 minutes.
-
-The following runs did not finish:
+The following runs, on earlier revisions and at minimum port delays of 5% of
+the period, did not finish:
 
 * ``bkn_tile_overlap`` (82,460 cells) reached global routing with a setup
   slack of +955.7 ps and no hold violation after repair, and was stopped in

@@ -119,9 +119,9 @@ The software register header is `sw/include/bkn_regs.h`.
 | Resolve and store rate | 8 px/clock | 7.07 to 7.45 px/clock for the 32-bit formats drawn (7.47 for tiles only cleared), 6.98 at 2x and 6.73 at 4x for RGBA16F | every format at 2x and 4x, 16x16 tiles, memory 20 cycles, always ready | `make test-top_resolve_rate` |
 | Resolve and store rate, tiles only cleared | 8 px/clock | 7.47 px/clock for RGBA8, RGB10A2 and R32F, 7.03 (2x) and 6.90 (4x) for RGBA16F | 16x16 tiles, 128 x 128, memory 20 cycles, always ready | `make test-top_resolve_rate_cleared` |
 | Resolve and store rate, 32x32 tiles | 8 px/clock | 14.37 to 15.21 px/clock for the 32-bit formats, RGBA16F 5.34 (2x) and 5.28 (4x) drawn, 5.34 and 5.41 only cleared | 32x32 tiles, 128 x 128, memory 20 cycles, always ready | `make test-top_resolve_rate_32x32` |
-| Layout of `bkn_depth_sum` on ASAP7 | 320 MHz | routed, 0 DRC, setup slack +48.8 ps, hold slack +50.8 ps, 15,881 cells (earlier revision of the flow scripts) | slow and fast corners | `syn/pnr.sh bkn_depth_sum rtl/common.f` |
-| Layout of `bkn_regs` on ASAP7 | 320 MHz | routed, 0 DRC, setup slack +872.6 ps (slow) and +1275.9 ps (fast), hold slack +35.9 ps (slow) and +50.4 ps (fast), 5,587 cells, 751.3 um2 at 46.9% | slow and fast corners, minimum port delays 5% | `make pnr PNR_UNITS=bkn_regs` |
-| Layout of `bkn_cmdq_abort` on ASAP7 | 320 MHz | routed, 0 DRC, setup slack +1344.8 ps (slow) and +1463.3 ps (fast), hold slack +106.6 ps and +52.9 ps, 100 cells | slow and fast corners | `make pnr PNR_UNITS=bkn_cmdq_abort` |
+| Layout of `bkn_regs` on ASAP7 | 320 MHz | routed, 0 DRC, setup slack +948.6 ps (slow) and +1298.2 ps (fast), hold slack +10.6 ps (slow) and +12.0 ps (fast), 6,137 cells, 789.4 um2 at 49.3% | slow and fast corners, port delays of half the period (maximum) and the hold budget of 1% (minimum) | `make pnr PNR_UNITS=bkn_regs` |
+| Layout of `bkn_cmdq_abort` on ASAP7 | 320 MHz | routed, 0 DRC, setup slack +1350.9 ps (slow) and +1466.0 ps (fast), hold slack +12.7 ps and +22.6 ps, 98 cells | as above | `make pnr PNR_UNITS=bkn_cmdq_abort` |
+| Layout of `bkn_depth_sum` alone on ASAP7 (a common block inside four units) | 320 MHz | routed, 0 DRC, hold slack +33.5 ps and +22.8 ps, setup slack -472.3 ps (slow) from the input `i_dx[14]`, +634.0 ps (fast), 15,983 cells | as above, which gives its inputs half the period although every unit drives them from a register | `make pnr PNR_UNITS=bkn_depth_sum` |
 | Layout of `bkn_tile_overlap` on ASAP7, up to global route | 320 MHz | setup slack +955.7 ps (fmax 461 MHz) after global route, no hold violation after repair, 82,460 cells; detailed routing was stopped at 17 GB | slow corner | `make pnr PNR_UNITS=bkn_tile_overlap` |
 | Layout of `bkn_tile_load` on ASAP7, up to global route | 320 MHz | setup slack +11.4 ps, no hold violation after global route, 27,467 instances at 10% utilization (6,457 ports); detailed routing ended by the memory limit at 50% | slow and fast corners, port delays 30% (an earlier revision) | `make pnr PNR_UNITS=bkn_tile_load` |
 | Layout of `bkn_cmdq` on ASAP7, up to global route | 320 MHz | after global route (read from its database with OpenSTA by hand) setup slack +361.2 ps (slow) and +866.1 ps (fast), hold slack +33.9 ps and +26.4 ps, no overflow, 27,358 cells at 25% utilization; detailed routing was ended by the memory limit at 9.9 GB, halfway through its first pass | slow and fast corners, port delays of half the period (maximum) and 5% (minimum) | `make pnr PNR_UNITS=bkn_cmdq` |
@@ -143,6 +143,6 @@ A test that misses a target of the specification, and fails no other check, is l
 - Resolve rate against 8 px/clock: 7.07 to 7.45 for the 32-bit formats drawn, 6.98 (2x) and 6.73 (4x) for RGBA16F at 16x16 tiles (`top_resolve_rate`), 7.47 with tiles only cleared (7.03 and 6.90 for RGBA16F, `top_resolve_rate_cleared`), and at 32x32 tiles RGBA16F 5.28 to 5.41 while the 32-bit formats reach 14.4 to 15.2 (`top_resolve_rate_32x32`). A 16x16 slot of a 4-byte format at 2x or 4x lies in one part RAM, so its second store port is always refused and each engine takes two clocks a beat. The two engines then read exactly 8 px/clock, and every clock without a read is lost (about 2.3 clocks per cleared tile while a new slot settles). RGBA16F at 8 px/clock needs a beat on both store data channels in every clock, and a channel waits while the other engine's burst holds the same manager. Spreading every slot over a pair of parts is not built.
 - Proofs: the order lane proofs run at 2 tile slots. Independent quads are left out of the induction proofs (with them the invariants, which assume in-order retire, fail at once) and are checked to 16 clocks in the lane and 17 with dispatch. The dispatch unit's issue rules are bounded to 17 clocks. The list contents are bounded to 13 clocks, which reach no completed list, and assume that no segment ends; a watched-tile proof is not written. The list writer's pool properties with segment ends are bounded to 14 clocks, which reach no chunk handed out after a segment end (`doc/formal.rst`).
 - Timing at 320 MHz before placement (`make synth`, `doc/implementation.rst`): `bkn_blend` fails by 350.9 ps on 137 endpoints (tile-buffer read data through the last-write merge into the R32F alignment, a path the old R32F rounding miss hid), `bkn_list_writer` by 316.0 ps between flops (the cache's first-stage tile through the victim choice to the tail-table write address), `bkn_quad_dispatch` by 124.8 ps on `i_quad_ready` to `o_issue_valid` (removing it needs the order unit to take the issue notice a clock later, with same-clock forwarding in its tag table), and `bkn_zs_lane` and `bkn_zs` by 785.4 and 813.7 ps (tile-buffer read data through the early test to the hierarchical-Z report). An early lane that registers its read words before the test timed at -52.1 ps alone and +727.3 ps inside `bkn_zs`, but with it a late quad of disjoint coverage reached the tile buffer 13 cycles after its last return (`top_retire_latency_independent`), so it is not in this revision. `bkn_quad_order`, `bkn_resolve_store` and `bkn_tile_buffer` could not be synthesized within the flow's 6 GB memory limit for ABC, and `bkn_tile_sched`, `bkn_tile_load`, `bkn_list_reader` and the memory port's store request path have no run on this RTL.
-- Layout: only `bkn_depth_sum`, `bkn_regs` and `bkn_cmdq_abort` are laid out to the end. `bkn_cmdq` (27,358 cells at 25% utilization) ended global routing with no overflow and positive setup and hold slack at both corners, and its detailed routing was ended by the machine's memory at 9.9 GB halfway through its first pass (two attempts). `bkn_bin_setup`, `bkn_tile_overlap` and `bkn_tile_load` were ended by the memory limit in detailed routing on earlier revisions, and no other unit has been laid out. No unit is laid out at a reduced size yet, and `bkn_top` has no size parameters to reduce it, so `make netlist-reset` on `bkn_top` fails (no netlist); it passes on the netlists of `bkn_cmdq_abort`, `bkn_regs` and `bkn_cmdq`. The RAM macros' collision rule (a read of the word being written returns the old word) is assumed, because their LIB states none.
+- Layout: on this revision `bkn_regs` and `bkn_cmdq_abort` are laid out to the end and pass at both corners, and their netlists pass `make netlist-reset`. `bkn_depth_sum`, laid out alone, misses setup by 472.3 ps from an input port, because the units' port delays give its inputs half the period (`doc/implementation.rst`). `bkn_mem_port` (59,120 cells after synthesis) and `bkn_list_writer`, which this revision changes, and every other unit are not laid out, because detailed routing of 27,000 cells and more has ended at the machine's memory limit: `bkn_cmdq` (27,358 cells, global routing with positive slack at both corners at minimum port delays of 5%, detailed routing ended at 9.9 GB in two attempts), and `bkn_bin_setup`, `bkn_tile_overlap` and `bkn_tile_load` on earlier revisions. No unit is laid out at a reduced size, and `bkn_top` has no size parameters to reduce it, so `make netlist-reset` on `bkn_top` fails (no netlist). The reset flops of the cleared units in `bkn_top` are therefore not placed or timed in a layout. The RAM macros' collision rule (a read of the word being written returns the old word) is assumed, because their LIB states none.
 - CI run time: the last complete `.ci/run` took 49.4 minutes on eight cores against the 30-minute aim (make test 2,471 s, then the mutants; 281 checks passed, 22 known failures), and a run on two cores is estimated at well over the 120-minute limit (`doc/verification.rst`, Run time). A `.ci/run` that also ran every test in a coverage build, the proofs and every mutant row beside the tests was stopped after 92 minutes with 115 tests done, and its proofs failed on their wall-clock limits at nice 10, so `.ci/run` runs lint, test, elab and mutants only.
 - Coverage and the proofs are not run in CI (see above). `make coverage` builds every test with line and branch coverage and the test plan's cover points (`dv/tb/bkn_tb_cover.sv`) and checks 90% per unit, but it has not been run over the whole suite: five top-level tests together reached 95.0% of the lines, 93.0% of the branches and 36 of the 55 cover points. `make formal` passed all 14 tasks when run alone (41 minutes with two at a time on a loaded machine).
