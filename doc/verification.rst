@@ -402,17 +402,17 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - The scene of top_raster_rate (1,500 triangles of 16 to 1,024 pixels on 512 x 512, 32x32 tiles) under the conditions of the mesh tests, at 1x, 2x and 4x. top_raster_mixed adds the pass with linear targets. 13.6 pixels per clock at 1x and 2x, 6.8 at 4x
      - fail, listed (6.15 and 3.23 linear at 1x, 3.25 at 2x, 1.42 at 4x), every image matches
    * - top_strip_sizes_16x16, top_strip_sizes_32x16, top_strip_sizes_32x32
-     - 60-tile strips of one to four tile rows per strip at one tile size per test, three strips, three triangles in every tile, target and depth loaded and stored, memory 100 clocks. Every strip's lists within 320 clocks of its end-of-strip beat, no header of a strip read before its last write response, and no store burst granted on a manager that holds 12 store places while the pass is in the list writer (see Readings of the specification)
-     - pass (worst 226 to 234, 228 to 241 and 228 to 236 cycles over the four steps at 16x16, 32x16 and 32x32). No store burst was granted with 12 places held while a pass was in the list writer, and up to 16 were outstanding after it
+     - 60-tile strips of one to four tile rows per strip at one tile size per test, three strips, three triangles in every tile, target and depth loaded and stored, memory 100 clocks. Every strip's lists within 320 clocks of its end-of-strip beat, no header of a strip read before its last write response, and no more than 12 store places held on either manager over the pass's list writes (see Readings of the specification)
+     - pass (worst 229 to 237, 229 to 236 and 229 to 235 cycles over the four steps at 16x16, 32x16 and 32x32). Binning ends before the first store in every step, so no store place is held over a pass's list writes and these tests do not load the store cap
    * - top_strip_partial
      - Two 60-tile strips whose every tile ends with a partly filled chunk, alone (1 to 30 entries) and behind a full chunk (32 to 60 entries). Bounds as top_strip_sizes_16x16
-     - passes (worst 209 and 217 cycles)
+     - passes (worst 210 and 211 cycles, no store place held over a pass's list writes)
    * - top_strip_store_flush
      - Three 60-tile strips with two RGBA16F targets and D32F_S8X24, linear and then blocked. The last end-of-strip beat is held until a manager has 12 store bursts outstanding, so that the flush meets every write place that stores may hold. Strip latency, the store cap, and the store start of every tile against 40 clocks
-     - fails, listed (strip latency within 320 and the store cap kept, but store start 66 cycles against 40 while the flush runs)
+     - passes (worst 210 cycles in both steps, store start worst 33 and 20 cycles, at most 12 store places held on a manager over the list writes)
    * - top_strip_retire_end
      - A quad in tile (5, 0) of strip 0 held in the shader model, then released a set number of clocks before the end-of-strip beat of a 60-tile strip 1, after the stores of the empty tiles have drained. Each of eight rounds moves the end toward the tile's last retire, at least one round must put both on one clock, and every round checks the strip latency of both strips and the store start of tile (5, 0) against 40 clocks
-     - fails, listed (strip 0 at 516 cycles, 4,209 in the round where strip 1 ends late, the store cap kept)
+     - fails, listed (strip 0 at 519 cycles, 4,211 in the round where strip 1 ends late). At most 12 store places are held on a manager over the list writes of every round
    * - top_store_start_depth
      - Depth-only passes (target discarded, depth stored), 16x16 D24S8 and 32x32 D32F_S8X24, 20-clock memory, with a late-tested state (``may_discard``) on about half the triangles, so late quads retire in the other slots of the bank while tiles finish. Store start of every tile against 40 clocks
      - passes (worst 23 and 26 cycles)
@@ -481,7 +481,7 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - fails, listed (worst 1,422 cycles, TREADY low for 8,616 clocks of the pass)
    * - top_strip_largest
      - Three 60-tile strips at each tile size (16x16, 32x16 and 32x32) with two RGBA16F targets and D32F_S8X24, all loaded and stored linear. Each end-of-strip beat after the first is held until a manager has 12 store bursts outstanding. Strip latency against 320 clocks, the store cap, and the store places held at every end
-     - passes (worst 224, 234 and 228 cycles at 16x16, 32x16 and 32x32, every held end at 12 store places, no store granted with 12 places held while the pass was in the list writer)
+     - passes (worst 224, 234 and 240 cycles at 16x16, 32x16 and 32x32, every held end at 12 store places, at most 12 store places held on a manager over the list writes)
    * - top_strip_retire_clock
      - Two 60-tile strips with three triangles in every tile and shader latency 1. The end-of-strip beat of strip 1 is moved from round to round toward the last retire of tile 59 of strip 0, the last tile that strip 0 renders. At least one round must put both within 2 clocks, and every round checks the strip latency of both strips
      - passes (closest 2 clocks over six rounds, worst strip latency 226 cycles). No round put both on one clock, because moving the end also moved the retire by a few clocks
@@ -502,7 +502,7 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - fails on this revision. In all 14 rounds the read in the clock after the trigger shows STATUS 0x00, 0x11, 0x07 or 0x05 without ABORTING, and every later read before ABORT_DONE shows it. ABORTING is clear in the clock before ``o_irq`` rises, which the reading below allows
    * - top_strip_store_places
      - Store places at the ports while a strip pass's list writes go out. Pass A stores four blocked RGBA8 targets (64 x 64, 16x16 tiles, eight triangles over the area), and strip pass B (64 x 32, ``strip_rows`` 2, twelve small triangles) is submitted with it, its beats sent once A's stores hold 14 places of a manager. Writes are answered 300 clocks after WLAST, reads after 20, the shader after 1 to 20 clocks. Three rounds: A in frame binning, A in strip binning, and A in frame binning with B's beats sent once both managers hold 16 store places. On each manager at most 12 store places may be held from the AW handshake of each strip pass's first list write to that of its last. Both images and B's lists bit for bit
-     - fails on this revision. B's first list write finds 16 and 14 store places held on m0 and m1 (16 and 16 in round 2), and more than 12 stay held for 49 of the 65 clocks of B's list writes in round 0
+     - passes. B's first list write finds 12 store places held on each manager in rounds 0 and 1, and 10 on m0 and 12 on m1 in round 2, and no clock of B's list writes has more than 12
 
 Measured figures
 ^^^^^^^^^^^^^^^^
@@ -796,9 +796,8 @@ The testbench takes these readings where the specification leaves room:
 - A quad reaches the tile buffer in the clock of its last colour write on the lane's colour write port (``dut.color_wr_en``, the ``color_wr_en`` net of the microarchitecture document). A colour write belongs to the latest retire beat of its lane (``dut.retire_beat``) that entered 5 or more clocks before it, which holds wherever every beat of a step has the same interval. The quad is written with its last beat's last word. A quad is pending at its position from its dispatch handshake until it and every earlier quad there are written, and a write in the clock of a dispatch handshake ends the pending state first. An independent quad is one that finds 1 to 16 quads pending and whose mask meets none of the masks dispatched at the position since it was last free.
 - ERROR_INFO names the manager and response of the first SLVERR or DECERR handshake seen at the ports, and the stream code of its ID.
 - In strip binning a strip whose lists and records need U pool units ends at least ceil(U / P) - 1 segments, where P is the pool's units, because a segment of the strip holds fewer than P of them. U counts the chunks of the strip's tile lists and large list (four per unit) and the record blocks of its distinct primitives.
-- The 12-place store cap of strip binning holds while the pass is in the list writer, which the ports do not show. The tests check it from the AW handshake of the pass's first list write (ID 8 or 9) to that of its last, where the pass is surely there, and only count the grants after that. A store burst holds its place from its AW handshake through the clock after its B handshake.
 - A STATUS read returns the register as it is in the clock of its setup phase. For top_aborting_status the clock of ABORT_DONE is taken as the rise of ``o_irq`` with only ABORT_DONE enabled. Because ``o_irq`` may follow IRQ_STATUS by a clock, a STATUS read whose setup phase is that clock or the one before it may show ABORTING either way. The specification names no exception for an ABORT written while idle, so the same rule applies there.
-- top_strip_store_places counts the store places of each manager in every clock at the ports, a place from its AW handshake through the clock after its B handshake, and holds the count to 12 from the AW handshake of a strip pass's first list write to that of its last. A list write is an ID 8 or 9 write into the pass's pool or header area, so the writes of another pass are told apart.
+- The store cap of strip binning is checked on the store places of each manager, counted in every clock at the ports. A store burst (ID 10) holds its place from its AW handshake through the clock after its B handshake. A list write of a pass is an ID 8 or 9 write into that pass's pool or header area, which tells apart the writes of passes in flight together. For each strip pass on its own, no more than 12 places may be held on either manager in any clock from the AW handshake of the pass's first list write to that of its last, both included. Places that stores of an earlier pass hold when the first list write goes out count as well. An ID 8 or 9 write outside the areas of every pass that the test watches fails the test, because its pass and span cannot be decided. top_strip_store_places uses this count, and so do top_strip_sizes_16x16, top_strip_sizes_32x16, top_strip_sizes_32x32, top_strip_partial, top_strip_store_flush, top_strip_retire_end and top_strip_largest, with one pass watched in each step.
 - STRIP_DONE is raised at least once in a strip-binning pass. Segment and strip interrupts that arrive before PASS_DONE are counted and cleared.
 
 CI

@@ -36,6 +36,7 @@
   bit checks_place_log = 0;
   longint unsigned checks_place_base = 0;
   int unsigned checks_place_history[2][$];
+  int unsigned checks_list_unwatched = 0;
 
   // First and last list write (ID 8 or 9) into the pool or header area of each watched pass
   pass_config_t checks_watch[$];
@@ -81,8 +82,10 @@
 
         // List writes of the watched passes
         if (awvalid[m] && awready[m] && (awid[m] == AXI_ID_BIN || awid[m] == AXI_ID_FLUSH)) begin
+          automatic bit watched = 0;
           foreach (checks_watch[k]) begin
             if (checks_in_lists(checks_watch[k], awaddr[m])) begin
+              watched = 1;
               if (checks_first_list[k] == 0) begin
                 checks_first_list[k] = checks_clock;
                 checks_first_manager[k] = m;
@@ -90,6 +93,7 @@
               checks_last_list[k] = checks_clock;
             end
           end
+          if (checks_place_log && !watched) checks_list_unwatched++;
         end
       end
     end
@@ -400,6 +404,35 @@
     for (int round = 0; round < CHECKS_ABORT_ROUNDS; round++) checks_abort_round(round);
   endtask
 
+  // Log the store places of every clock from here, with no pass watched yet
+  function automatic void checks_place_start();
+    checks_watch.delete();
+    checks_first_list.delete();
+    checks_last_list.delete();
+    checks_first_manager.delete();
+    checks_place_history[0].delete();
+    checks_place_history[1].delete();
+    checks_list_unwatched = 0;
+    checks_place_log = 1;
+  endfunction
+
+  // Watch the list writes of one more pass
+  function automatic void checks_place_watch(pass_config_t pass);
+    checks_watch.push_back(pass);
+    checks_first_list.push_back(0);
+    checks_last_list.push_back(0);
+    checks_first_manager.push_back(0);
+  endfunction
+
+  // Stop the log. A list write outside every watched area belongs to no known pass, and the span
+  // that it extends cannot be decided.
+  function automatic void checks_place_stop(string what);
+    checks_place_log = 0;
+    if (checks_list_unwatched != 0)
+      fail("strip", $sformatf("%s: %0d list writes (ID 8 or 9) outside the pool and header areas of every watched pass",
+           what, checks_list_unwatched));
+  endfunction
+
   // Store places held on each manager from the first list write of a watched pass to its last
   function automatic void checks_place_span(int unsigned index, string what);
     longint unsigned first = checks_first_list[index];
@@ -437,9 +470,9 @@
       note("strip", $sformatf("%s: m%0d held at most %0d store places, %0d clocks after the first list write; %0d clocks above %0d",
            what, m, most, most_clock - first, over, CHECKS_STORE_CAP));
       if (over != 0)
-        fail("strip", $sformatf("%s: m%0d stores held %0d places %0d clocks after the first list write, above %0d, in %0d clocks of the %0d to the last",
-             what, m, checks_place_history[m][first_over - checks_place_base], first_over - first,
-             CHECKS_STORE_CAP, over, last - first + 1));
+        fail("strip", $sformatf("%s: m%0d stores held %0d places at clock %0d, %0d clocks after the first list write, above %0d, and in %0d of the %0d clocks to the last",
+             what, m, checks_place_history[m][first_over - checks_place_base], first_over,
+             first_over - first, CHECKS_STORE_CAP, over, last - first + 1));
     end
   endfunction
 
@@ -491,19 +524,8 @@
     vertex.gap_percent = 0;
 
     // Watch both passes, and log the store places of every clock
-    checks_watch.delete();
-    checks_first_list.delete();
-    checks_last_list.delete();
-    checks_first_manager.delete();
-    for (int k = 0; k < 2; k++) begin
-      checks_watch.push_back(group_pass[k]);
-      checks_first_list.push_back(0);
-      checks_last_list.push_back(0);
-      checks_first_manager.push_back(0);
-    end
-    checks_place_history[0].delete();
-    checks_place_history[1].delete();
-    checks_place_log = 1;
+    checks_place_start();
+    for (int k = 0; k < 2; k++) checks_place_watch(group_pass[k]);
 
     // Both descriptors at once, and B's beats held back
     held_beats = group_beats[1];
@@ -523,7 +545,7 @@
     foreach (held_beats[i]) vertex.push(held_beats[i]);
     finish_group(lasts, done_before, 0);
     void'(check_lists(group_pass[1]));
-    checks_place_log = 0;
+    checks_place_stop($sformatf("round %0d", round));
 
     // The cap over every strip pass's list writes
     for (int k = 0; k < 2; k++) begin

@@ -570,6 +570,7 @@
       note("strip", $sformatf("%0s step %0d: %0d strips of %0d tiles (%0dx%0d), %0d triangles",
            name, step, tiles_y_of(plan_pass), tiles_x_of(plan_pass), tile_width_of(plan_pass),
            tile_height_of(plan_pass), plan_beats.size() + closure_tail.size()));
+      if (name == "strip_largest") strip_store_watch();
       fork
         closure_feed_strips(delay, name == "strip_largest");
       join_none
@@ -586,7 +587,7 @@
             fail("strip", $sformatf("strip %0d ended with %0d store places held, expected %0d",
                  i + 1, closure_end_places[i], STRIP_STORE_PLACES));
         end
-        strip_store_cap();
+        strip_store_cap(name, step);
       end
 
       // Aim the next round's end_of_strip at the last retire of tile 59

@@ -274,79 +274,17 @@
            spec_first_store[strip_watch_tile] - start));
   endfunction
 
-  // Span of the pass's list writes on one manager, by the memory model's clock
-  function automatic void strip_list_span(ref write_record_t log[$], inout longint unsigned first,
-                                          inout longint unsigned last, inout longint unsigned last_ack);
-    foreach (log[i]) begin
-      if (log[i].id != AXI_ID_BIN && log[i].id != AXI_ID_FLUSH) continue;
-      if (log[i].request_cycle < first) first = log[i].request_cycle;
-      if (log[i].request_cycle > last) last = log[i].request_cycle;
-      if (log[i].response_cycle > last_ack) last_ack = log[i].response_cycle;
-    end
+  // Log the store places of every clock and watch the planned pass's list writes
+  function automatic void strip_store_watch();
+    checks_place_start();
+    checks_place_watch(plan_pass);
   endfunction
 
-  // Store grants of one manager that found 12 places held. A burst's place is counted through
-  // the clock after its B handshake, as the memory port counts it.
-  function automatic void strip_full_grants(ref write_record_t log[$], input int unsigned manager,
-                                            ref longint unsigned full[$], inout int unsigned most);
-    longint unsigned grants[$];
-    longint unsigned frees[$];
-    int unsigned freed = 0;
-    foreach (log[i]) begin
-      if (log[i].id != AXI_ID_STORE) continue;
-      grants.push_back(log[i].request_cycle);
-      frees.push_back(log[i].response_cycle + 2);
-    end
-    grants.sort();
-    frees.sort();
-    foreach (grants[i]) begin
-      int unsigned held;
-      while (freed < frees.size() && frees[freed] <= grants[i]) freed++;
-      held = i - freed;
-      if (held > most) most = held;
-      if (held >= STRIP_STORE_PLACES) begin
-        full.push_back(grants[i]);
-        if (full.size() <= 5)
-          note("strip", $sformatf("m%0d granted a store burst at clock %0d with %0d store places held",
-               manager, grants[i], held));
-      end
-    end
-  endfunction
-
-  // Hold the store cap of strip binning while the pass is in the list writer. That is certain
-  // from its first list write to the launch of its last, and grants after that are counted only.
-  function automatic void strip_store_cap();
-    longint unsigned first_list = '1;
-    longint unsigned last_list = 0;
-    longint unsigned last_list_ack = 0;
-    longint unsigned full[$];
-    int unsigned most = 0;
-    int unsigned in_span = 0;
-    int unsigned draining = 0;
-    int unsigned after = 0;
-
-    // Find the list writes and the grants at the cap
-    strip_list_span(gen_memory[0].memory.write_log, first_list, last_list, last_list_ack);
-    strip_list_span(gen_memory[1].memory.write_log, first_list, last_list, last_list_ack);
-    strip_full_grants(gen_memory[0].memory.write_log, 0, full, most);
-    strip_full_grants(gen_memory[1].memory.write_log, 1, full, most);
-    if (last_list == 0) begin
-      fail("strip", "no list write logged");
-      return;
-    end
-
-    // Sort them by the pass's span in the list writer
-    foreach (full[i]) begin
-      if (full[i] >= first_list && full[i] <= last_list) in_span++;
-      else if (full[i] > last_list && full[i] <= last_list_ack) draining++;
-      else if (full[i] > last_list_ack) after++;
-    end
-    note("strip", $sformatf(
-         "list writes from clock %0d, last launched at %0d and answered at %0d; %0d store places held at most, grants with 12 held: %0d in that span, %0d before its last response, %0d after",
-         first_list, last_list, last_list_ack, most, in_span, draining, after));
-    if (in_span != 0)
-      fail("strip", $sformatf("%0d store bursts granted on a manager with %0d store places held while the pass was in the list writer",
-           in_span, STRIP_STORE_PLACES));
+  // Check the store places held on each manager over the list writes of the step's pass
+  function automatic void strip_store_cap(string name, int unsigned step);
+    string what = $sformatf("%0s step %0d pass 0x%0h", name, step, plan_pass.pass_id);
+    checks_place_stop(what);
+    checks_place_span(0, what);
   endfunction
 
   task automatic strip_steps(string name);
@@ -364,6 +302,7 @@
           strip_release(delay);
         join_none
       end
+      if (name.substr(0, 16) != "store_start_depth") strip_store_watch();
       execute_plan();
       if (!plan_lists) void'(check_lists(plan_pass));
       if (name.substr(0, 16) != "store_start_depth") begin
@@ -372,7 +311,7 @@
         note("strip", $sformatf(
              "%0d store bursts granted, at most %0d outstanding on a manager, %0d at the last end_of_strip",
              strip_stores_granted, strip_store_most, strip_store_at_end));
-        strip_store_cap();
+        strip_store_cap(name, step);
       end
       if (name == "strip_store_flush" || name.substr(0, 16) == "store_start_depth") measure("retire_store");
       if (name == "strip_store_flush" && strip_store_at_end < STRIP_STORE_PLACES)
