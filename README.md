@@ -89,7 +89,7 @@ The software register header is `sw/include/bkn_regs.h`.
 | List writer alone | 1 triangle/clock | 0.994 triangles/clock from the pass start | two-tile triangles on a random walk, memory 100 cycles | `make test-list_writer_rate` |
 | Strip latency | 320 cycles | worst 381, mean 353.6 cycles over 8 strips | 60-tile strips, memory 100 cycles, the renderer loading and storing, dirty-line cap 10 per manager | `make test-top_strip_latency` |
 | Strip latency, empty tail | 320 cycles | worst 225 cycles | a strip whose tiles 28 to 59 are empty while the next strips end 3,000 clocks late, from the end_of_strip handshake to the last B response, header granules included | `make test-top_strip_empty_tail` |
-| Strip latency, largest strips | 320 cycles | worst 224 / 234 / 228 cycles at 16x16 / 32x16 / 32x32, every held end with 12 store places held | the largest strip of each tile size, stores filling the places the cap allows | `make test-top_strip_largest` |
+| Strip latency, largest strips | 320 cycles | worst 224 / 234 / 240 cycles at 16x16 / 32x16 / 32x32, every held end with 12 store places held | the largest strip of each tile size, stores filling the places the cap allows | `make test-top_strip_largest` |
 | Strip latency, strip end beside a last retire | 320 cycles | worst 226 cycles, closest distance 2 clocks over 6 rounds | 60-tile strips, 16x16 tiles, target and depth loaded and stored | `make test-top_strip_retire_clock` |
 | Strip latency, many hits in flight at the end | 320 cycles | worst 1,392, mean 1,307.5 cycles over 4 strips | 12 triangles of 24 to 30 tiles right before every end_of_strip | `make test-top_strip_held_end` |
 | Strip flush latency, list writer alone | 320 cycles | max 252, mean 228.6 cycles | 60-tile strips, memory 100 cycles, from the last hit accepted | `make test-list_writer_strip_latency` |
