@@ -164,6 +164,8 @@ Tests
 
 Each top-level test builds ``bkn_top`` from ``rtl/bkn_top.f``. A test that fails by missing a target alone is listed in ``dv/known_failures.txt`` (see CI).
 
+The Status column gives the result of the last full CI run (``.ci/run``) of this revision's RTL and the figures that its logs print. "Misses its target, listed" means that the test ended with ``TEST MISSED TARGET``, with every missed source on its line of the known-failure list. In that run the strip tests other than top_strip_store_places checked the store cap only at store grants, where no burst may be granted with 12 places held between a pass's first and last list write. The count of places in every clock, given in Readings of the specification, has not yet been part of a full CI run for those tests.
+
 The mode tests (top_msaa_2x to top_pass_change) run several passes each, one theme per test. Random passes draw the unspecified modes, formats that fit the specification's footprints and four random states. Only top_formats_color, top_targets_four and top_pass_change use RGBA16F and R32F targets, so that a fault of an FP format shows in those tests and not in every other theme.
 
 .. list-table::
@@ -205,10 +207,10 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - passes
    * - top_bin_rate
      - Binning rate with triangles on at most two tiles scattered over 2,048 tiles, 100-clock memory, against one triangle per clock. The bound ``R_lists`` of the specification's Binning rate section is computed from the model's chunks and record blocks and printed with the rate as a fraction of it, beside the bound of the bursts and beats that each manager took
-     - known failure (0.194 triangles per clock, 40.3% of ``R_lists`` 0.482)
+     - misses its target, listed (0.194 triangles per clock, 40.3% of ``R_lists`` 0.482)
    * - top_bin_rate_mesh
      - Binning rate with triangles in mesh order (a cursor tile that steps to a neighbour about once in ten triangles), at most two tiles each, 100-clock memory, and write bursts per triangle
-     - passes (0.992 triangles per clock)
+     - passes (0.999 triangles per clock, 0.233 write bursts per triangle)
    * - top_pass_directed
      - A depth-tested scene with clamped depths, then an additive mesh on tile boundaries in which any sample hit twice or missed changes the image
      - passes
@@ -223,34 +225,34 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - passes
    * - top_raster_rate
      - Raster throughput with the shader at 64 to 256 clocks, out of order
-     - fails, listed (1.27 px/clock, parking not built)
+     - misses its target, listed (2.77 pixels per clock)
    * - top_retire_store
      - Store start of every tile of 400 random triangles on 16x16 tiles against the specification's Tile store timing. The first store burst (target or depth) must follow the later of the last retire and the tile end at the order unit by at most 40 clocks, and the last return by at most 50 clocks where that quad was not parked and retired last
-     - passes (worst 24 cycles over 256 tiles, last return to first burst worst 30)
+     - passes (worst 25 cycles over 256 tiles, last return to first burst worst 29)
    * - top_retire_store_busy
      - The store start of top_retire_store under the conditions of review case R2-6: full 16x16 tiles drawn with blending on every quad, so that all four lanes are busy and many tiles of one bank render together, and then two tiles whose only quads return on one clock (shader held, then oldest first at one clock) while the tiles below them render
-     - passes (worst 20 cycles in the blending step, 19 in the step with two tiles on one clock)
+     - passes (worst 18 cycles in the blending step, 17 in the step with two tiles on one clock)
    * - top_retire_store_depth
      - The store start of top_retire_store for passes whose every target is discarded and whose depth is stored, D24S8 and then D32F_S8X24, 300 random triangles on 128 x 128 pixels in 16x16 tiles drawn with two states, one of which may discard so that its quads are tested late. The first burst of every tile reads depth while the other tiles of its bank run early and late tests
-     - passes (worst 20 cycles with D24S8 and 26 with D32F_S8X24, 64 tiles each)
+     - passes (worst 19 cycles with D24S8 and 30 with D32F_S8X24, 64 tiles each)
    * - top_strip_bin
      - Strip binning at 16x16 (1 row per strip), 32x16 (2 rows, strip tile order, an empty strip sent as a marker), 32x32 (1 row, Morton order, TLAST on the third of five strips) and 16x16 (4 rows, a large list per strip, an end of strip, a culled triangle and a marker after the last strip). Each strip's headers, lists and records against the model, the image bit for bit, and at least one STRIP_DONE
      - passes
    * - top_strip_latency
      - Eight 60-tile strips (960 x 128, 16x16, one row each), memory at 100 clocks, the renderer loading target and depth and storing while later strips bin. Per strip, from its end-of-strip beat to the last write response of its headers, chunks and record blocks, and no read of the strip's header area before that response
-     - fails, listed (worst 483 cycles, mean 415.8, measured before binning writes went ahead of older stores and the next strip was held; not run since)
+     - misses its target, listed (worst 381 cycles, mean 353.6 over 8 strips)
    * - top_strip_latency_cases
      - As top_strip_latency with the 60-tile strips of 32x16 tiles (1920 x 96) and of 32x32 tiles (1920 x 128), and with 16x16 strips that end with a triangle in each of their 60 tiles, so that every tile has a partial chunk to write
-     - fails, listed (worst 396, 462 and 506 cycles, measured with top_strip_latency; not run since)
+     - misses its target, listed (worst 370 cycles at 32x16, 338 at 32x32 and 348 for the 16x16 strips that end in every tile)
    * - top_strip_rate_mesh
      - Binning rate in strip binning (8 strips of 4 tile rows) with triangles in mesh order, as top_bin_rate_mesh, and every strip's lists
-     - fails, listed (0.937 triangles per clock, measured with top_strip_latency; not run since)
+     - misses its target, listed (0.874 triangles per clock)
    * - top_incremental, top_incremental_4x, top_incremental_4x_records
      - Pool of 8,192 bytes (16 units): chunks run out inside triangles of 2,000 to 12,000 pixels (steps 0 and 2) and record blocks among 700 small triangles (steps 1 and 3), at 1x D24S8, 1x D32F_S8X24, 4x D32F_S8X24 and 4x D24S8, with stencil increments and two large primitives over the whole area, one of them in the first segment. The image bit for bit against the unbroken pass, SEGMENT_DONE, and SEGMENT_COUNT at least the pool units that the model's lists need divided by the pool units, minus one
-     - pass. top_incremental runs steps 0 and 1 (10 and 21 segments), top_incremental_4x step 2 (11 segments) and top_incremental_4x_records step 3 (22 segments), each 4x step alone with its own seed and a 900 s limit
+     - pass. top_incremental runs steps 0 and 1 (10 and 21 segments), top_incremental_4x step 2 (11 segments) and top_incremental_4x_records step 3 (22 segments), each 4x step alone with its own seed
    * - top_incremental_split
      - Pool of 8,192 bytes. In each step 60 random triangles are followed by one listed triangle over many tiles and 60 more random triangles, so the pool runs out inside the listed triangle's hits. Step 0 is 1x D24S8 at 16x16 over 256 x 128 pixels (the listed triangle covers the area), step 1 is 4x D32F_S8X24 at 32x16 over 128 x 128 (a 3 x 8 tile box, and one more triangle over the whole area in the large list), and step 2 is 1x D32F_S8X24 at 32x32 over 256 x 192 (the whole area). Additive blending and stencil increments show a sample hit twice or missed. Checks as top_incremental, and at least one segment over the test must end inside a triangle's hits (seen at the list writer)
-     - passes (17 segments over the three steps, 2 of them inside a triangle's hits; 391 s)
+     - passes (17 segments over the three steps, 2 of them inside a triangle's hits)
    * - top_pass_modes
      - Passes submitted back to back and running together: 1x D24S8 raster frame, then 2x with two targets and D32F_S8X24 in Morton order with strip binning, then 4x without depth in strip order. Then 4x RGBA16F in Morton order with strip binning, then four targets of every format with D32F_S8X24. Every image bit for bit
      - passes
@@ -265,7 +267,7 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - passes
    * - top_order_reverse
      - 64 quads at one quad position (three-pixel triangles over quad (5, 3)), every return held until dispatch has been quiet for 300 clocks and then returned newest first, in four steps: one target early, one target late, four targets early, four targets late. Order-dependent blending, stencil INCR_WRAP and a depth write make any reordering visible in the image. At least 63 quads with one target, and 32 with four (one pool of credits), must be dispatched behind an earlier quad, and with four targets the quads return newest first in batches that the pool allows
-     - passes
+     - passes (63 quads behind an earlier quad in every step)
    * - top_order_discard
      - The scene of top_pass_discard with two and with four targets, a late state that writes depth, stencil REPLACE and INVERT operations, returned in random and newest-first order
      - passes
@@ -274,22 +276,22 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - passes
    * - top_order_credits
      - 400 one-pixel triangles on four positions (one and four targets) and on sixteen positions (two targets). Returns are held until dispatch has been quiet for 500 clocks. The credits surely in use stay at or below 128 in every clock, and at the first stall they exceed 128 less the target count while quads are still to be dispatched
-     - passes
+     - passes (128 credits in use at each first stall, with 132, 36 and 80 of 400 quads dispatched)
    * - top_order_parked_bound
      - 400 overlapping triangles on a 64 x 64 area, early and late states, one and two targets, newest-first returns. Every parked beat's entry into retire against 64 x (p + 1) + 6 clocks from the clock in which it became ready
-     - passes
+     - passes (658 parked beats measured, least slack 42 cycles)
    * - top_order_late_retire
      - 300 small triangles on a 256 x 256 area, early and late states, random return order. Last return to last retire beat, and last return to last colour write in the tile buffer, of every free quad (retire monitor), at most 10 clocks to the tile buffer for early and for late quads. Independent quads are printed apart
-     - passes
+     - passes (free quads worst 3 cycles to the last retire beat and 9 to the last colour write, early and late)
    * - top_retire_latency_independent, top_order_late_retire_independent
      - top_retire_latency and top_order_late_retire with ``+check_independent``, which holds independent quads to the same 10 clocks
-     - passes
+     - pass (independent quads worst 10 cycles in top_retire_latency_independent and 9 in top_order_late_retire_independent)
    * - top_order_disjoint
      - Quads of disjoint coverage returned newest first, each image bit for bit: the four pixels of quad (5, 3) at 1x, the same at quads (5, 3) and (7, 3) of one lane, the sixteen samples of quad (5, 3) at 4x, those sixteen and then a quad on sample 0 (dependent, woken when the run of sixteen has retired), and review row R3-1 at 1x (A on pixel 0, B on pixel 1, C on both, returned B, C 20 clocks later, A 40 clocks after that). PERF_PARKED must rise by 0, 0, 0, 1 and 1, and every quad without credits reaches the tile buffer within 10 clocks of its last return
-     - passes
+     - passes (PERF_PARKED rose by 0, 0, 0, 1 and 1, worst 10 cycles to the tile buffer)
    * - top_order_reverse_masks
      - 64 quads at quad (5, 3) returned newest first: all on pixel 0 at 1x, on the sixteen samples in turn at 4x, and on the four pixels in turn at 1x. PERF_PARKED must rise by 63, 48 and 60
-     - passes
+     - passes (PERF_PARKED rose by 63, 48 and 60)
    * - top_order_mixed
      - 600 triangles over eight quad positions (single samples, pixel pairs, pixels, whole quads with neighbours) with four states (early, discard, shader depth, both), random stencil, four targets, random returns after 1 to 300 clocks, at 1x and 4x. Every image bit for bit, no quad ahead of an earlier one whose mask meets its own, PERF_PARKED at least the dependent quads that the monitor finds
      - passes
@@ -298,19 +300,19 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - passes
    * - top_order_wake_run
      - Quads A and B at one position and 200 unparked one-pixel quads on the same lane. The script returns B, then A, then the 200 quads back to back, so B is woken ahead of a dense run and must enter retire within 70 clocks of A's retire
-     - passes
+     - passes (B entered retire 24 cycles after A's retire)
    * - top_order_wake_interval
      - As top_order_wake_run with an R32F target, where B's state blends (interval 2) and every other quad's does not (interval 1)
-     - passes
+     - passes (B entered retire 35 cycles after A's retire)
    * - top_order_beat_parked
      - Two targets, quads A, B and C at one position, 40 passes. B's first beat returns before A, and its second beat 0 to 16 clocks after A's last beat, before or after C's first beat. B fails its late depth test in half of the passes and passes in the others
      - passes
    * - top_raster_rate_16x16
      - Raster rate of right triangles of exactly 16, 64, 256 and 1,024 pixels (one step each, about 64,000 pixels per step on a 256 x 256 area), 16x16 tiles, shader 64 to 256 clocks out of order, each step against 13.6 pixels per clock
-     - fails, listed (parking not built)
+     - misses its target, listed (3.54, 2.78, 2.73 and 2.90 pixels per clock)
    * - top_raster_rate_32x32
      - As top_raster_rate_16x16 with 32x32 tiles
-     - fails, listed (parking not built)
+     - misses its target, listed (4.61, 4.49, 3.47 and 4.57 pixels per clock)
    * - top_msaa_2x
      - Four random passes at 2x, one per tile size and a second 16x16 one, with one to four RGBA8 and RGB10A2 targets, every depth format, random tile order, and four random states each (depth function and write, stencil, blend enable, factors, equations and write mask per target)
      - passes
@@ -343,19 +345,19 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - passes
    * - top_hiz
      - Three scenes, each with ``hiz_off`` 0 and then 1, every image bit for bit: a full-area occluder at 0.2 (ALWAYS) and 400 LESS triangles behind it, at least one block rejected with hierarchical Z on; review case R2-2 on every 8x8 block of a 64 x 64 area (block at 0.2, an ALWAYS quad at 0.9 with depth write, early on even blocks and late with shader depth on odd ones, then a LESS quad at 0.5); the occluder with LESS triangles behind it whose stencil operations write, where no block may be rejected. PERF_HIZ_REJECTS is printed per pass and must not rise with ``hiz_off`` set
-     - passes
+     - passes (PERF_HIZ_REJECTS rose by 351 in step 0 and by 0 in every other step)
    * - top_hiz_bounds
      - Rejections per pass against what the specification makes certain, on a 64 x 64 area with 16x16 tiles, every pass with ``hiz_off`` 0 and then 1 and every image bit for bit. Steps 0 to 15: the depth clear value is the occluder (0.25 for LESS and LEQUAL, 0.75 for GREATER and GEQUAL), at 1x and 4x with D24S8 and D32F_S8X24. 48 triangles of constant depth fail against it (LESS and GREATER also at exactly the clear value, the second function with stencil on and every stencil operation KEEP), then 8 ALWAYS triangles draw. PERF_HIZ_REJECTS must rise by exactly the (triangle, 8x8 block) pairs in which a triangle covers a sample, computed in the testbench from the edge functions of the specification. Steps 16 to 19: an ALWAYS quad at 0.9 with depth write (late with a discarding shader on every other block at 1x) and then a LESS quad at 0.5 on the same samples over every block (review case R2-2), then NEVER, EQUAL, NOTEQUAL, ALWAYS and a LESS state whose depth-fail operation writes stencil, where no block may be rejected. Steps 20 to 23: a full-area occluder drawn first and 150 triangles behind it, at least one block rejected and at most the pairs in which those triangles cover a sample. Steps 24 to 27: depth loaded from a buffer of noise (the full range), 48 triangles at the end of the range that fail against every value (LESS at 1.0 with D24S8 at 1x, GREATER at 0 with D32F_S8X24 at 4x), counted exactly, then 16 that test without writing depth and can never be rejected. Steps 28 to 35 repeat the scene of steps 0 to 15 on 32-pixel-wide tiles (32x32 at 1x with D24S8, 32x16 at 4x with D32F_S8X24, 32x32 at 2x with D24S8 and at 1x with D32F_S8X24), where a triangle's box that starts inside a block reaches a third block column and, at 1x, a third block row from its first quad, counted exactly
-     - passes
+     - passes (every exact count met, and 118 and 236 rejections in steps 20 and 22 against bounds of 454 and 361)
    * - top_retire_latency
      - Retire latency of the specification's Return timing and parking: 300 random triangles on a 128 x 128 area with one early state (depth ALWAYS with write) and one late state (shader depth), shader at 16 to 256 clocks, then 1 to 40 clocks, at 1x, then 16 to 256 clocks at 2x, then with four RGBA8 targets at 1x, then the early state alone at 4x (two colour words per beat), returns in random order. Every quad that found no earlier quad pending at its position at dispatch must have its last beat written to the tile buffer within 10 clocks of its last return. Independent quads are measured and printed apart, and top_retire_latency_independent (``+check_independent``) holds them to the same 10 clocks. The worst and mean figures are printed for early and late quads
-     - passes (worst 8 cycles for early and late quads at 1x and 2x, 9 at 4x, 12,972 quads measured)
+     - passes (worst 9 cycles for early and late quads at 1x and 2x, 10 for early quads at 4x, 11,916 quads measured)
    * - top_late_msaa
      - Late depth and stencil tests at 4x on a 64 x 64 area, D24S8 and then D32F_S8X24: 300 random triangles with one early state and three late ones (discarding shader, depth-writing shader, both), LEQUAL or ALWAYS, random stencil, blending. The image bit for bit
      - passes
    * - top_incremental_strip
      - Pool exhaustion in strip binning: 256 x 128 pixels, 16x16 tiles, strips of 4 tile rows (64 tiles), a pool of 8,192 bytes. Two squares over 60 tiles of every strip need a chunk per tile and a record block, more than the pool, between small triangles, and a triangle over the whole area goes to every strip's large list. 1x D24S8, then 4x D32F_S8X24, LEQUAL with stencil increments. The image bit for bit against the unbroken pass, and SEGMENT_COUNT at least the sum over the strips of the strip's pool units divided by the pool units, minus one
-     - passes
+     - passes (5 segments in each step, at least 2 needed)
    * - top_abort_bus
      - Error responses chosen by address range: SLVERR on a tile store write of m0, DECERR on a list read of m0, SLVERR on a binning write of m1, DECERR on a depth load of m1. Then a return beat one clock after a beat of interval 2 (4x), and a return beat in the reserved clocks of a frame. Each round checks BUS_ERROR or PROTOCOL_ERROR, ABORT_DONE, ERROR_INFO built from the first error response seen at the ports, ABORT_COUNT, no tile store burst presented later than 8 clocks after the trigger, nothing outstanding at ABORT_DONE, ERROR_INFO cleared with BUS_ERROR, STATUS idle, then a following pass bit for bit
      - passes
@@ -364,25 +366,25 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - pass (6, 7, 3 and 3 segments)
    * - top_raster_rate_2x, top_raster_rate_4x
      - The scene and conditions of top_raster_rate at 2x and 4x
-     - fail, listed (1.73 and 1.16 px/clock)
+     - miss their targets, listed (2.05 and 1.16 pixels per clock)
    * - top_resolve_rate
      - Store rate per format on a 128 x 128 area, 16x16 tiles, at 4x and 2x, with the area drawn by two triangles and then cleared only
-     - fails, listed (7.10 to 7.48 px/clock for the 32-bit formats, 7.13 for RGBA16F at 2x and 6.92 at 4x)
+     - misses its target, listed (7.07 to 7.47 pixels per clock for the 32-bit formats, 6.98 for RGBA16F at 2x and 6.73 at 4x)
    * - top_store_together
      - One quad in each of two 32x32 tiles, held in the shader model and returned on one clock, at 1x, at 4x with D24S8 and with RGBA16F
-     - passes (worst 37 cycles)
+     - passes (worst 30 cycles)
    * - top_discard_d32f
      - 2x D32F_S8X24 with a discarding shader, stencil increment on pass and invert on depth fail, and a tile whose every fragment is discarded
      - passes
    * - top_pass_change
      - A 4x pass followed by a 1x RGBA8 pass (interval 1) submitted while the first has quads in flight, in three rounds: a one-tile 4x RGBA8 pass (interval 2), a 128 x 96 one, and a one-tile 4x RGBA16F pass (interval 4). Both images are checked
-     - fails, listed. The one-tile passes have 400 triangles, so that they still render while the 1x pass is binned and its lists are read. Rounds 0 and 1 reach the case with 73 and 141 quads in flight. In round 0 the 4x pass takes its stream in 4,549 cycles and issues 2,486 quads, 1,972 of them with credits. In round 2 the RGBA16F pass takes its stream in 811 cycles, but hierarchical Z and the early test reject nearly all of its scene. It never has 8 quads in flight and completes before the 1x pass is submitted, so the case is not reached and the 1x pass takes copy 0. The test prints every stream time in cycles. The time stamps at the start of its lines count 10 per clock
+     - passes (55, 103 and 49 quads of the first pass in flight at the second pass's first dispatch)
    * - top_hiz_pass_change
      - Two passes submitted back to back with new modes, the second rendering while the first stores: a 4x D32F_S8X24 pass of 32x16 tiles with GREATER and GEQUAL behind a clear value of 0.75, then a 1x D24S8 pass of 16x16 tiles with LESS and LEQUAL behind 0.25, each with 120 flat triangles behind the clear value and 24 drawn over it, on 64 x 64. Three rounds: hierarchical Z on in both passes, off in the second, off in the first. Both images are checked against the model, the second pass's first dispatch must come before the first pass's last store burst, and PERF_HIZ_REJECTS must rise by exactly the covered (triangle, block) pairs of the passes with hierarchical Z on
-     - passes. The second pass dispatches 548, 550 and 578 cycles before the first pass's last store burst, and PERF_HIZ_REJECTS rises by 623, 357 and 294 as predicted
+     - passes. The second pass dispatches 740, 577 and 642 cycles before the first pass's last store burst, and PERF_HIZ_REJECTS rises by 623, 357 and 294 as predicted
    * - top_failed_lanes
      - One 16x16 tile at 1x behind a clear depth of 0.25 with hierarchical Z off: 300 triangles over the tile at 0.5 with LESS fail the early test on every lane, then two squares in front are drawn. This is more tokens than dispatch keeps open, so every lane must close them with no quad to dispatch (Return timing and parking). The image and lists are checked, no quad of the failing state may be dispatched, and no lane may trail the taken tokens by 240
-     - passes (92 quads dispatched, lanes at most 77 tokens behind)
+     - passes (92 quads dispatched, lanes at most 78 tokens behind)
    * - top_layout_linear
      - Eight passes of 88 x 72 pixels, so that the last block row and column are partial, with two targets of different formats. Target 0 takes each of the four formats with D24S8 and again with D32F_S8X24, at 1x, 2x and 4x and every tile size. Each pass loads one target and clears the other, and loads depth in half of them, over preloaded noise. Every surface is stored and compared bit for bit, linear layouts
      - passes
@@ -391,31 +393,31 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - passes
    * - top_layout_incremental, top_layout_incremental_linear
      - Incremental render on an 8,192-byte pool with a large primitive first and 700 small triangles: 1x 16x16 RGBA8 and RGBA16F with D24S8, then 2x 32x32 RGB10A2 and R32F with D32F_S8X24 loaded. Blocked targets and depth (the second target linear in the second pass), and the same passes all linear. Scratch keeps its own layout. At least one segment must end, and each image matches the unbroken pass bit for bit
-     - top_layout_incremental_linear passes (6 and 1 segments). top_layout_incremental fails, listed, as top_layout_blocked
+     - pass (6 and 1 segments in each)
    * - top_raster_mesh_16x16, top_raster_mesh_32x32
      - Raster rate on a 256 x 256 area covered once by a mesh in mesh order (squares split on a diagonal, row by row) of 16-, 64-, 256- and 1,024-pixel triangles, then the 256-pixel mesh with linear targets. 1x, RGBA8 blocked and stored, D24S8 discarded, shader 64 to 256 clocks out of order, memory 100 clocks. Each step checks its image and 13.6 pixels per clock
-     - fail, listed (16x16: 10.22, 13.49, 12.17, 11.80 and 5.71 linear; 32x32: 12.18, 12.66, 11.52, 10.50 and 7.11 linear), every image matches
+     - miss their targets, listed (10.49, 12.83, 12.32 and 11.74 pixels per clock at 16x16, 9.54, 12.25, 13.94 and 14.99 at 32x32, and 5.59 and 12.59 with linear targets), every image matches
    * - top_raster_random_16x16, top_raster_random_32x32
      - As the mesh tests with right triangles of 16, 64, 256 and 1,024 pixels at random places and orientations, twice as many as cover the area once (depth complexity 2)
-     - fail, listed (16x16: 3.62, 5.19, 5.52, 5.49; 32x32: 5.01, 7.53, 7.84, 8.85), every image matches
+     - miss their targets, listed (6.31, 11.59, 9.34 and 7.01 pixels per clock at 16x16, 8.36, 11.86, 10.15 and 10.37 at 32x32), every image matches
    * - top_raster_mixed, top_raster_mixed_2x, top_raster_mixed_4x
      - The scene of top_raster_rate (1,500 triangles of 16 to 1,024 pixels on 512 x 512, 32x32 tiles) under the conditions of the mesh tests, at 1x, 2x and 4x. top_raster_mixed adds the pass with linear targets. 13.6 pixels per clock at 1x and 2x, 6.8 at 4x
-     - fail, listed (6.15 and 3.23 linear at 1x, 3.25 at 2x, 1.42 at 4x), every image matches
+     - miss their targets, listed (7.52 pixels per clock at 1x and 5.10 with linear targets, 4.65 at 2x and 2.44 at 4x), every image matches
    * - top_strip_sizes_16x16, top_strip_sizes_32x16, top_strip_sizes_32x32
      - 60-tile strips of one to four tile rows per strip at one tile size per test, three strips, three triangles in every tile, target and depth loaded and stored, memory 100 clocks. Every strip's lists within 320 clocks of its end-of-strip beat, no header of a strip read before its last write response, and no more than 12 store places held on either manager over the pass's list writes (see Readings of the specification)
-     - pass (worst 229 to 237, 229 to 236 and 229 to 235 cycles over the four steps at 16x16, 32x16 and 32x32). Binning ends before the first store in every step, so no store place is held over a pass's list writes and these tests do not load the store cap
+     - pass (worst 229 to 237, 229 to 236 and 229 to 235 cycles over the four steps at 16x16, 32x16 and 32x32). No store burst was granted with 12 places held while a pass was in the list writer, and up to 16 were outstanding after it
    * - top_strip_partial
      - Two 60-tile strips whose every tile ends with a partly filled chunk, alone (1 to 30 entries) and behind a full chunk (32 to 60 entries). Bounds as top_strip_sizes_16x16
-     - passes (worst 210 and 211 cycles, no store place held over a pass's list writes)
+     - passes (worst 210 and 211 cycles)
    * - top_strip_store_flush
      - Three 60-tile strips with two RGBA16F targets and D32F_S8X24, linear and then blocked. The last end-of-strip beat is held until a manager has 12 store bursts outstanding, so that the flush meets every write place that stores may hold. Strip latency, the store cap, and the store start of every tile against 40 clocks
-     - passes (worst 210 cycles in both steps, store start worst 33 and 20 cycles, at most 12 store places held on a manager over the list writes)
+     - passes (worst strip latency 210 cycles in both steps, no store granted with 12 places held while the pass was in the list writer, store start worst 33 and 20 cycles)
    * - top_strip_retire_end
      - A quad in tile (5, 0) of strip 0 held in the shader model, then released a set number of clocks before the end-of-strip beat of a 60-tile strip 1, after the stores of the empty tiles have drained. Each of eight rounds moves the end toward the tile's last retire, at least one round must put both on one clock, and every round checks the strip latency of both strips and the store start of tile (5, 0) against 40 clocks
-     - fails, listed (strip 0 at 519 cycles, 4,211 in the round where strip 1 ends late). At most 12 store places are held on a manager over the list writes of every round
+     - misses its target, listed (strip 0 at 4,211 cycles in round 0 and 519 in the others, strip 1 at 207, store start of tile (5, 0) 14 cycles, both on one clock in 7 rounds)
    * - top_store_start_depth
      - Depth-only passes (target discarded, depth stored), 16x16 D24S8 and 32x32 D32F_S8X24, 20-clock memory, with a late-tested state (``may_discard``) on about half the triangles, so late quads retire in the other slots of the bank while tiles finish. Store start of every tile against 40 clocks
-     - passes (worst 23 and 26 cycles)
+     - passes (worst 22 and 26 cycles)
    * - top_open_long_list
      - One tile whose list is far longer than its neighbours': 600 triangles of 8 to 96 pixels inside one tile among 120 random triangles over a 256 x 128 area, four random states. 16x16 tiles at 1x with D24S8, then 32x32 tiles at 2x with D32F_S8X24. Lists and images bit for bit
      - passes
@@ -433,73 +435,73 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - passes (5 and 6 segments)
    * - top_open_abort
      - CTRL.ABORT while a tile store burst is outstanding and at least 8 quads are at the shader array, 16x16 tiles at 1x and 32x32 at 4x, shader 64 to 256 clocks. ABORT_DONE alone in IRQ_STATUS, nothing outstanding at ABORT_DONE, no tile store burst presented later than 8 clocks after the APB write, ABORT_COUNT up by one, STATUS idle once TLAST is dropped, then a following pass bit for bit
-     - passes (257 and 16 quads at the shader array when ABORT is written)
+     - passes (352 and 8 quads at the shader array when ABORT is written)
    * - top_open_layout_change
      - Two passes submitted back to back: linear 4x RGBA16F on 32x32 tiles with D24S8, then two blocked targets (RGBA8 and RGB10A2, or RGBA8 blocked and R32F linear) with blocked D32F_S8X24 at 1x on 16x16 and then 32x16 tiles. The second pass's first dispatch must come before the first pass's last store burst, and both images are checked
-     - fails, listed. Both images match in both rounds, but the first dispatch of the second pass is recorded as cycle 0, so the premise check fails
+     - passes (the second pass dispatches 1,463 and 2,076 cycles before the first pass's last store burst)
    * - top_open_load_wait
      - A pass that loads and blends onto the RGBA8 target that the pass before it stores, submitted back to back, the second on 32x16 and then 16x16 tiles. Every store burst of the first pass must be acknowledged before the second pass's first load read and before its first store burst, and both images are checked
-     - passes (the first load read 115 and 106 clocks after the last store response of the first pass)
+     - passes (the first load read 70 and 58 cycles after the first pass's last store response)
    * - top_reset_first_cycle
      - Reset of the block, the memory and the shader array in eight rounds, two in each of four traffic states: stream beats waiting with binning writes outstanding, quads at the shader array with reads outstanding, a tile store burst sending data, and quads at the shader array with stores outstanding. A round fails if its state is not reached. An APB access queued during reset (a read of ID, or a write of IRQ_ENABLE read back afterwards) must have its setup phase in the first cycle after reset and complete in the second, and a stream beat offered from the first cycle must be taken at the edge that ends it. The beat opens the next pass, which is checked bit for bit
-     - not yet run in this form. An earlier form, which presented the setup phase in the last reset cycle so that the access completed in the first cycle, passed with every traffic state reached
+     - passes (every traffic state reached, and in each of the eight rounds the APB access set up in the first cycle after reset and completed in the second, with the first beat taken in the first)
    * - top_store_start_depth_write
      - The passes of top_store_start_depth with the late state's shader also returning depth (``writes_depth``)
-     - passes (worst 20 and 26 cycles)
+     - passes (worst 21 and 29 cycles)
    * - top_layout_incremental_linear_formats
      - The first pass of top_layout_incremental_formats with every surface linear: RGBA16F, R32F and RGB10A2 targets and D24S8 depth, all loaded, at 1x on 16x16 tiles, a large primitive first and 300 small triangles on an 8,192-byte pool. At least one segment must end, and the image matches the unbroken pass bit for bit
      - passes (9 segments)
    * - top_slots_small
      - Passes with small footprints, so that many tiles are open: RGBA8 and D24S8 on 16x16 tiles over 256 x 128, four random states of which one discards in the shader and one returns depth, and a small triangle of one of those two late states last in every tile, so that late quads are still at the shader array when each list ends (shader 64 to 256 clocks). The four steps are 2x with depth stored, 2x with depth discarded, 1x with depth loaded and stored, and 2x with LESS and LEQUAL triangles behind occluders at 0.25, where hierarchical Z must reject at least one block. Lists and every target, depth and stencil word bit for bit
-     - passes (16, 1, 0 and 68 blocks rejected by hierarchical Z in the four steps; 2.1, 2.9, 1.0 and 2.2 open tiles on average, with up to 9.4 of the 16 slots held by tiles after their last retire)
+     - passes (17, 1, 0 and 81 blocks rejected by hierarchical Z in the four steps)
    * - top_slots_incremental
      - The modes of top_slots_small on 128 x 128 with an 8,192-byte pool: 2x with target and depth loaded and stored, then 1x with depth stored. At least one segment must end in each step, and each image matches the unbroken pass bit for bit
-     - passes (11 and 10 segments, 249 s)
+     - passes (11 and 10 segments)
    * - top_slots_pass_change
      - Two passes of the kind of top_slots_small submitted back to back, in two rounds: 2x with depth stored and then 2x with depth discarded, and 2x with depth stored and then 1x D32F_S8X24 stored on 32x16 tiles. The second pass's first dispatch must come before the first pass's last store burst, and both images are checked
-     - passes (the second pass dispatches 1,112 and 367 cycles before the first pass's last store burst)
+     - passes (the second pass dispatches 1,133 and 411 cycles before the first pass's last store burst)
    * - top_slots_rate_2x
      - Raster rate under the conditions of the mesh tests at 2x on 16x16 tiles (RGBA8 blocked and stored, D24S8 discarded, so 16 depth-stencil slots), meshes of 64- and 256-pixel triangles, against 13.6 pixels per clock. Each image is checked
-     - fails, listed (7.58 and 6.76 pixels per clock, 4.2 and 3.5 open tiles), both images match
+     - misses its target, listed (10.42 and 10.00 pixels per clock, 5.7 and 5.0 open tiles), both images match
    * - top_readahead_incremental
      - Incremental render with target and depth loaded and a triangle over the whole area first, so that every tile is stored to scratch in the first segment and every tile of a later segment loads colour and depth from scratch. 90 triangles of 1,500 to 9,000 pixels on 256 x 128 with 16x16 tiles at 1x, D24S8 and a 16,384-byte pool, then 300 triangles of 300 to 3,000 pixels on 192 x 128 with 32x32 tiles at 2x, D32F_S8X24 and an 8,192-byte pool. At least one segment must end and scratch must be read, and each image matches the unbroken pass bit for bit
-     - passes (3 segments ended in each step, 10,400 and 9,216 scratch load bursts, 274 s)
+     - passes (3 segments ended in each step, 10,400 and 9,216 scratch load bursts)
    * - top_readahead_load_wait
      - Two passes of 288 tiles on 384 x 192 submitted back to back on one RGBA8 target and one D24S8 buffer. The second loads and blends onto both, on 16x16 and then on 32x32 tiles. Every load burst must come after the response to the first pass's store of the same bytes, and both images are checked
-     - passes (no load ahead of its store's response, the closest 41,511 and 30,782 cycles after it, so the second pass loads only once the first has stored)
+     - passes (no load ahead of its store's response, the closest 35,198 and 30,983 cycles after it)
    * - top_readahead_abort
      - A pass of 700 random triangles on 384 x 256 (384 tiles of 16x16 at 1x, then 96 tiles of 32x32 at 4x) with every shader return held, so that dispatch stops with tiles queued behind the open ones. CTRL.ABORT is written once dispatch has been quiet for 1,000 clocks, and the returns are then released. ABORT_DONE alone, nothing outstanding at ABORT_DONE, ABORT_COUNT up by one and STATUS idle, then a following pass bit for bit. The headers read and the tiles with quads dispatched at the abort are printed
-     - passes (at the abort 60 of 384 tiles' headers had been read and 32 tiles had dispatched quads at 16x16, 28 of 96 and 2 at 32x32 4x, with 1,018 and 371 quads held; ABORT_DONE 331 and 243 clocks after ABORT)
+     - passes (at the abort 60 of 384 headers had been read, 32 tiles had dispatched quads and 1,018 quads were held at 16x16, and 28 of 96, 2 and 371 at 32x32 4x. ABORT_DONE came 325 and 243 cycles after ABORT)
    * - top_readahead_pass_change
      - A pass of 900 triangles on 384 x 256 tiles of 16x16, followed at once by a pass of two targets on 32x32 tiles at 2x and then 4x. The second pass's first binning write must come before the first pass's last list read, and both images are checked. The clocks by which the second pass's binning and list reads lead the first pass's last list read are printed
-     - passes (the second pass binned about 46,700 cycles and read its first list about 720 cycles before the first pass's last list read)
+     - passes (the second pass started binning 45,819 and 46,584 cycles and reading lists 685 and 704 cycles before the first pass's last list read)
    * - top_strip_empty_tail
      - Three 60-tile strips of 16x16 tiles, target and depth loaded and stored, memory 100 clocks. Strip 0 has triangles in tiles 0 to 27 only, so the second granule of its header area holds empty tiles alone, and the end-of-strip beats of strips 1 and 2 are sent 3,000 clocks after their last triangles. Every strip's lists within 320 clocks of its end-of-strip handshake, and the lists bit for bit
      - passes (worst 225 cycles, for strip 0, whose last write was the header granule of its empty tiles)
    * - top_strip_held_end
      - Four 60-tile strips, each of 120 small triangles followed by 12 triangles of 24 to 30 tiles right before its end-of-strip beat, so that about 330 hits are in flight behind the end. Strip latency against 320 clocks, with the clocks of TREADY low printed
-     - fails, listed (worst 1,422 cycles, TREADY low for 8,616 clocks of the pass)
+     - misses its target, listed (worst 1,392 cycles, TREADY low for 8,615 clocks of the pass)
    * - top_strip_largest
      - Three 60-tile strips at each tile size (16x16, 32x16 and 32x32) with two RGBA16F targets and D32F_S8X24, all loaded and stored linear. Each end-of-strip beat after the first is held until a manager has 12 store bursts outstanding. Strip latency against 320 clocks, the store cap, and the store places held at every end
-     - passes (worst 224, 234 and 240 cycles at 16x16, 32x16 and 32x32, every held end at 12 store places, at most 12 store places held on a manager over the list writes)
+     - passes (worst 224, 234 and 240 cycles at 16x16, 32x16 and 32x32, every held end at 12 store places, no store granted with 12 places held while the pass was in the list writer)
    * - top_strip_retire_clock
      - Two 60-tile strips with three triangles in every tile and shader latency 1. The end-of-strip beat of strip 1 is moved from round to round toward the last retire of tile 59 of strip 0, the last tile that strip 0 renders. At least one round must put both within 2 clocks, and every round checks the strip latency of both strips
-     - passes (closest 2 clocks over six rounds, worst strip latency 226 cycles). No round put both on one clock, because moving the end also moved the retire by a few clocks
+     - passes (both on one clock in the second of two rounds, worst strip latency 225 cycles)
    * - top_resolve_rate_cleared
      - The conditions of top_resolve_rate with tiles only cleared, for every format at 2x and 4x on 16x16 tiles, against 8 pixels per clock
-     - fails, listed (7.47 px/clock for the 32-bit formats, 7.03 for RGBA16F at 2x and 6.90 at 4x)
+     - misses its target, listed (7.47 pixels per clock for the 32-bit formats, 7.03 for RGBA16F at 2x and 6.90 at 4x)
    * - top_resolve_rate_32x32
      - The conditions of top_resolve_rate on 32x32 tiles, every format at 2x and 4x, drawn and then only cleared, against 8 pixels per clock
-     - fails, listed (RGBA16F 5.47 and 5.51 px/clock drawn, 5.34 and 5.41 cleared; 14.40 to 15.21 for the 32-bit formats)
+     - misses its target, listed (RGBA16F 5.34 and 5.28 pixels per clock drawn, 5.34 and 5.41 cleared, and 14.37 to 15.21 for the 32-bit formats)
    * - top_strip_rate_mesh_stores
      - The scene of top_strip_rate_mesh rendered in full, once with the target discarded and no depth and once with RGBA8 and D24S8 stored, so that stores run while later strips bin. Binning rate against one triangle per clock, and the store bursts granted while the stream was binned
-     - fails, listed (0.879 triangles per clock without stores, 0.632 with stores running)
+     - misses its target, listed (0.879 triangles per clock without stores, 0.661 with stores running, 564 store bursts granted while the stream was binned)
    * - top_perf_hits_large
      - PERF_HITS over passes with large primitives: the scene ``perf_hits_large.scene`` (64 x 64, 16x16 tiles, ``large_threshold`` 2, one tile-list entry and two large-list entries), three random frame passes of 200 triangles of up to 4,000 pixels at each tile size with a threshold of 3 to 8 tiles, and a strip pass of two-row strips with a threshold of 4. The rise of PERF_HITS over each pass must equal the entries of the model's tile lists and large lists. Lists and images bit for bit
-     - fails on this revision. PERF_HITS rises by the tile-list entries alone (1 of 3 in the directed pass, and short by 102, 20, 20 and 71, exactly the large-list entries, in the others)
+     - passes (PERF_HITS rose by 3, 322, 579, 388 and 397, the tile-list and large-list entries of each pass)
    * - top_aborting_status
      - STATUS.ABORTING from the clock after each abort trigger: CTRL.ABORT while idle, while the descriptor is read (reads at 300 clocks) and while binning a slow stream, SLVERR and DECERR on binning writes, store writes, list reads and load reads of both managers, and return beats inside an interval, in the reserved clocks and with a tag not in flight. The first STATUS read has its setup phase in the clock after the trigger (the access phase of the CTRL write, the clock of the error response's handshake or of the return beat), and STATUS is read again until ABORT_DONE and after it. ABORT_DONE with the error bit of the trigger, ABORT_COUNT, nothing outstanding, STATUS idle once TLAST is dropped, then a following pass bit for bit
-     - fails on this revision. In all 14 rounds the read in the clock after the trigger shows STATUS 0x00, 0x11, 0x07 or 0x05 without ABORTING, and every later read before ABORT_DONE shows it. ABORTING is clear in the clock before ``o_irq`` rises, which the reading below allows
+     - passes (in all 14 rounds the read in the clock after the trigger shows ABORTING, and no read before ABORT_DONE is wrong)
    * - top_strip_store_places
      - Store places at the ports while a strip pass's list writes go out. Pass A stores four blocked RGBA8 targets (64 x 64, 16x16 tiles, eight triangles over the area), and strip pass B (64 x 32, ``strip_rows`` 2, twelve small triangles) is submitted with it, its beats sent once A's stores hold 14 places of a manager. Writes are answered 300 clocks after WLAST, reads after 20, the shader after 1 to 20 clocks. Three rounds: A in frame binning, A in strip binning, and A in frame binning with B's beats sent once both managers hold 16 store places. On each manager at most 12 store places may be held from the AW handshake of each strip pass's first list write to that of its last. Both images and B's lists bit for bit
      - passes. B's first list write finds 12 store places held on each manager in rounds 0 and 1, and 10 on m0 and 12 on m1 in round 2, and no clock of B's list writes has more than 12
