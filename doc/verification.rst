@@ -164,7 +164,7 @@ Tests
 
 Each top-level test builds ``bkn_top`` from ``rtl/bkn_top.f``. A test that fails by missing a target alone is listed in ``dv/known_failures.txt`` (see CI).
 
-The Status column gives the result of the last full CI run (``.ci/run``) of this revision's RTL and the figures that its logs print. "Misses its target, listed" means that the test ended with ``TEST MISSED TARGET``, with every missed source on its line of the known-failure list. In that run the strip tests other than top_strip_store_places checked the store cap only at store grants, where no burst may be granted with 12 places held between a pass's first and last list write. The count of places in every clock, given in Readings of the specification, has not yet been part of a full CI run for those tests.
+The Status column gives the result of the last full CI run (``.ci/run``) of this revision's RTL and the figures that its logs print. "Misses its target, listed" means that the test ended with ``TEST MISSED TARGET``, with every missed source on its line of the known-failure list.
 
 The mode tests (top_msaa_2x to top_pass_change) run several passes each, one theme per test. Random passes draw the unspecified modes, formats that fit the specification's footprints and four random states. Only top_formats_color, top_targets_four and top_pass_change use RGBA16F and R32F targets, so that a fault of an FP format shows in those tests and not in every other theme.
 
@@ -405,13 +405,13 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - miss their targets, listed (7.52 pixels per clock at 1x and 5.10 with linear targets, 4.65 at 2x and 2.44 at 4x), every image matches
    * - top_strip_sizes_16x16, top_strip_sizes_32x16, top_strip_sizes_32x32
      - 60-tile strips of one to four tile rows per strip at one tile size per test, three strips, three triangles in every tile, target and depth loaded and stored, memory 100 clocks. Every strip's lists within 320 clocks of its end-of-strip beat, no header of a strip read before its last write response, and no more than 12 store places held on either manager over the pass's list writes (see Readings of the specification)
-     - pass (worst 229 to 237, 229 to 236 and 229 to 235 cycles over the four steps at 16x16, 32x16 and 32x32). No store burst was granted with 12 places held while a pass was in the list writer, and up to 16 were outstanding after it
+     - pass (worst 229 to 233, 229 to 230 and 231 to 235 cycles over the steps at 16x16, 32x16 and 32x32). No store place was held while a pass's list writes went out, because binning ends before the first store
    * - top_strip_partial
      - Two 60-tile strips whose every tile ends with a partly filled chunk, alone (1 to 30 entries) and behind a full chunk (32 to 60 entries). Bounds as top_strip_sizes_16x16
      - passes (worst 210 and 211 cycles)
    * - top_strip_store_flush
      - Three 60-tile strips with two RGBA16F targets and D32F_S8X24, linear and then blocked. The last end-of-strip beat is held until a manager has 12 store bursts outstanding, so that the flush meets every write place that stores may hold. Strip latency, the store cap, and the store start of every tile against 40 clocks
-     - passes (worst strip latency 210 cycles in both steps, no store granted with 12 places held while the pass was in the list writer, store start worst 33 and 20 cycles)
+     - passes (at most 12 store places held on a manager while a pass's list writes went out, store start worst 20 cycles, last return to first store burst worst 30)
    * - top_strip_retire_end
      - A quad in tile (5, 0) of strip 0 held in the shader model, then released a set number of clocks before the end-of-strip beat of a 60-tile strip 1, after the stores of the empty tiles have drained. Each of eight rounds moves the end toward the tile's last retire, at least one round must put both on one clock, and every round checks the strip latency of both strips and the store start of tile (5, 0) against 40 clocks
      - misses its target, listed (strip 0 at 4,211 cycles in round 0 and 519 in the others, strip 1 at 207, store start of tile (5, 0) 14 cycles, both on one clock in 7 rounds)
@@ -483,7 +483,7 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - misses its target, listed (worst 1,392 cycles, TREADY low for 8,615 clocks of the pass)
    * - top_strip_largest
      - Three 60-tile strips at each tile size (16x16, 32x16 and 32x32) with two RGBA16F targets and D32F_S8X24, all loaded and stored linear. Each end-of-strip beat after the first is held until a manager has 12 store bursts outstanding. Strip latency against 320 clocks, the store cap, and the store places held at every end
-     - passes (worst 224, 234 and 240 cycles at 16x16, 32x16 and 32x32, every held end at 12 store places, no store granted with 12 places held while the pass was in the list writer)
+     - passes (worst 240 cycles, every held end at 12 store places, at most 12 held on a manager while a pass's list writes went out)
    * - top_strip_retire_clock
      - Two 60-tile strips with three triangles in every tile and shader latency 1. The end-of-strip beat of strip 1 is moved from round to round toward the last retire of tile 59 of strip 0, the last tile that strip 0 renders. At least one round must put both within 2 clocks, and every round checks the strip latency of both strips
      - passes (both on one clock in the second of two rounds, worst strip latency 225 cycles)
@@ -829,21 +829,21 @@ Each test prints its wall-clock time and limit, and the summary lists the ten sl
 Run time
 ^^^^^^^^
 
-The table below gives the ten slowest tests of the last complete ``.ci/run`` before coverage, proofs and every mutant row joined it, in a clean clone with an empty HOME on eight cores of a machine that also ran one layout. The run took 3,029 s (50.5 minutes), of which ``make test`` took 2,593 s and the mutants about 7 minutes. The top-level build took 340 s with eight compile jobs (verilation 179 s of it). Lint took 187 s beside the tests, and elaboration, at a lower priority beside them, 2,401 s. The wall times of all 252 tests add up to 12,926 s and those of the 39 builds to 7,563 s. The two longest tests are 4x incremental-render steps of about 18 minutes each, which cannot be split further because each is one step.
+The table below gives the ten slowest tests of the last complete ``.ci/run``, in a clean clone with an empty HOME on eight cores. The run took 1,659 s (27.7 minutes), of which ``make test`` took 1,375 s and the mutants the rest. The top-level build took 288 s with eight compile jobs (verilation 199 s of it). Lint took 163 s beside the tests, and elaboration, at a lower priority beside them, ended 1,317 s into the run. The 278 tests used 6,660 s of CPU and their builds 3,238 s, so ``make test`` alone would take about 82 minutes on two cores. The two longest tests are 4x incremental-render steps, which cannot be split further because each is one step.
 
 ================================  =======  =======
 Test                              Seconds  Limit
 ================================  =======  =======
-top_incremental_4x                1093     3600
-top_incremental_4x_records        1074     3600
-top_incremental_hits_4x           661      2700
-top_incremental                   619      2700
-top_incremental_strip             607      2700
-top_incremental_split             540      1800
-top_layout_incremental_formats    510      2700
-tile_load_scratch                 311      1800
-top_strip_retire_end              311      1800
-top_strip_sizes_32x16             277      1800
+top_incremental_4x                512      3600
+top_incremental_4x_records        503      3600
+top_incremental_hits_4x           284      2700
+top_layout_incremental_formats    261      2700
+top_incremental_strip             255      2700
+top_incremental                   252      2700
+top_incremental_split             211      1800
+top_slots_incremental             199      2700
+top_strip_largest                 189      1800
+top_strip_rate_mesh_stores        188      1800
 ================================  =======  =======
 
 The pieces below, for a ``.ci/run`` with coverage builds, proofs and every mutant row (see CI), were measured one by one on the shared eight-core machine at a load of 16 to 27, so a wall time is an upper bound and the CPU time (user and system) is the figure to use.

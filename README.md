@@ -127,9 +127,9 @@ The software register header is `sw/include/bkn_regs.h`.
 | Layout of `bkn_cmdq` on ASAP7, up to global route | 320 MHz | after global route (read from its database with OpenSTA by hand) setup slack +361.2 ps (slow) and +866.1 ps (fast), hold slack +33.9 ps and +26.4 ps, no overflow, 27,358 cells at 25% utilization; detailed routing was ended by the memory limit at 9.9 GB, halfway through its first pass | slow and fast corners, port delays of half the period (maximum) and 5% (minimum) | `make pnr PNR_UNITS=bkn_cmdq` |
 | Timing of each unit before placement, port delays of half the period, paths from the reset input not timed because its net is not buffered before placement | 320 MHz | passing: `bkn_regs` +1072.8 ps, `bkn_tile_overlap` +968.6, `bkn_cmdq` +875.6, `bkn_bin_setup` +857.1, `bkn_tri_setup` +523.6, `bkn_hiz` +491.8, `bkn_zs_late` +302.0, `bkn_raster` +237.5; failing: `bkn_quad_dispatch` -124.8 (4 endpoints, `i_quad_ready` to `o_issue_valid`), `bkn_list_writer` -316.0 (between flops), `bkn_blend` -350.9 (137 endpoints, tile-buffer read data through the last-write merge into the R32F alignment), `bkn_zs_lane` -785.4 and `bkn_zs` -813.7 (tile-buffer read data through the early test to the hierarchical-Z report); not timed on this RTL: `bkn_quad_order`, `bkn_resolve_store` and `bkn_tile_buffer` (ABC reached the 6 GB memory limit), `bkn_tile_sched`, `bkn_tile_load`, `bkn_list_reader` and the memory port's store request path (`doc/implementation.rst`) | slow corner, full size, RAMs on macros, each unit alone, pre-placement buffering | `make synth`, `syn/synth.sh <unit>` |
 
-Mutants: `dv/mutants/mutants.tsv` holds 32 deliberate one-line test bugs (30 drawn, and 2 brought back as M36 and M37 on the lines that now do the jobs of M07 and M14, whose lines were rewritten), and CI runs every row. None is waived. In the last CI run 26 rows were killed by unit tests, among them M01 by `bin_setup_wide_boxes` and M06 by `list_reader_large`, and 3 (M09, M13, M15) were proved equivalent with eqy (`dv/formal/eqy/`). M19, M20 and M35 failed in that run because their lines had moved, and on the corrected table all three are killed (`dv/mutants/run.sh M19 M20 M35`). eqy, sby, yosys-smtbmc and Bitwuzla are not Debian packages: CI finds them on PATH, and a row that cannot be proved counts as not run.
+Mutants: `dv/mutants/mutants.tsv` holds 32 deliberate one-line test bugs (30 drawn, and 2 brought back as M36 and M37 on the lines that now do the jobs of M07 and M14, whose lines were rewritten), and CI runs every row. None is waived. In the last CI run 29 rows were killed by unit tests, among them M01 by `bin_setup_wide_boxes` and M06 by `list_reader_large`, and 3 (M09, M13, M15) were proved equivalent with eqy (`dv/formal/eqy/`). eqy, sby, yosys-smtbmc and Bitwuzla are not Debian packages: CI finds them on PATH, and a row that cannot be proved counts as not run.
 
-The quad ordering protocol, with quads of disjoint coverage, the pass of the retire ticket over a run of early retires and the early give-back of credits, is model-checked in Murphi (`make model`, and `make model-neg` for the variants that must fail, among them the review cases R3-1 and R3-5); `doc/ordering_model.rst` gives the models, what each leaves out and the bound on parked quads. `make formal` proves, at a 4x4-pixel tile with 2 tile slots, 16 tags and 4 parking credits, that one lane of the order unit with its parking never flags or drops a legal return beat, retires quads per position in issue order with none lost or duplicated, sends every beat once and in its quad's turn, retires a quad without credits within 10 clocks and a parked quad within 272 clocks of its turn, and returns each quad's credits once (k-induction, `formal_order_lane` and `formal_order_lane_bound`). These proofs leave out independent quads, which are checked to 16 clocks in the lane (`formal_order_lane_independent`) and to 17 clocks with dispatch (`formal_quad_order`, which covers a ticket walk of 8 clocks), and in simulation. Every cover task reaches all its points, the dispatch and order points over three tasks. The pool allocator never hands out a unit twice, for every reachable state and with segment ends allowed (`formal_list_writer_pool`); in the whole list writer with segment ends the same properties are bounded to 14 clocks (`formal_list_writer_segments`). That every hit appears exactly once and in order in its tile's list is checked to a depth of 13 clocks, which reaches no completed list, and in simulation. The proofs run in CI beside the tests; one `make formal` took 41 minutes with two tasks at a time on a loaded machine (`doc/formal.rst`).
+The quad ordering protocol, with quads of disjoint coverage, the pass of the retire ticket over a run of early retires and the early give-back of credits, is model-checked in Murphi (`make model`, and `make model-neg` for the variants that must fail, among them the review cases R3-1 and R3-5); `doc/ordering_model.rst` gives the models, what each leaves out and the bound on parked quads. `make formal` proves, at a 4x4-pixel tile with 2 tile slots, 16 tags and 4 parking credits, that one lane of the order unit with its parking never flags or drops a legal return beat, retires quads per position in issue order with none lost or duplicated, sends every beat once and in its quad's turn, retires a quad without credits within 10 clocks and a parked quad within 272 clocks of its turn, and returns each quad's credits once (k-induction, `formal_order_lane` and `formal_order_lane_bound`). These proofs leave out independent quads, which are checked to 16 clocks in the lane (`formal_order_lane_independent`) and to 17 clocks with dispatch (`formal_quad_order`, which covers a ticket walk of 8 clocks), and in simulation. Every cover task reaches all its points, the dispatch and order points over three tasks. The pool allocator never hands out a unit twice, for every reachable state and with segment ends allowed (`formal_list_writer_pool`); in the whole list writer with segment ends the same properties are bounded to 14 clocks (`formal_list_writer_segments`). That every hit appears exactly once and in order in its tile's list is checked to a depth of 13 clocks, which reaches no completed list, and in simulation. The proofs are not run in CI. One `make formal` passed every task in 41 minutes, with two tasks at a time on a loaded machine, before the order unit's protocol error output lost its register, and `formal_quad_order`, which asserts that output, has not been run since (`doc/formal.rst`).
 
 ## Known issues
 
@@ -144,5 +144,5 @@ A test that misses a target of the specification, and fails no other check, is l
 - Proofs: the order lane proofs run at 2 tile slots. Independent quads are left out of the induction proofs (with them the invariants, which assume in-order retire, fail at once) and are checked to 16 clocks in the lane and 17 with dispatch. The dispatch unit's issue rules are bounded to 17 clocks. The list contents are bounded to 13 clocks, which reach no completed list, and assume that no segment ends; a watched-tile proof is not written. The list writer's pool properties with segment ends are bounded to 14 clocks, which reach no chunk handed out after a segment end (`doc/formal.rst`).
 - Timing at 320 MHz before placement (`make synth`, `doc/implementation.rst`): `bkn_blend` fails by 350.9 ps on 137 endpoints (tile-buffer read data through the last-write merge into the R32F alignment, a path the old R32F rounding miss hid), `bkn_list_writer` by 316.0 ps between flops (the cache's first-stage tile through the victim choice to the tail-table write address), `bkn_quad_dispatch` by 124.8 ps on `i_quad_ready` to `o_issue_valid` (removing it needs the order unit to take the issue notice a clock later, with same-clock forwarding in its tag table), and `bkn_zs_lane` and `bkn_zs` by 785.4 and 813.7 ps (tile-buffer read data through the early test to the hierarchical-Z report). An early lane that registers its read words before the test timed at -52.1 ps alone and +727.3 ps inside `bkn_zs`, but with it a late quad of disjoint coverage reached the tile buffer 13 cycles after its last return (`top_retire_latency_independent`), so it is not in this revision. `bkn_quad_order`, `bkn_resolve_store` and `bkn_tile_buffer` could not be synthesized within the flow's 6 GB memory limit for ABC, and `bkn_tile_sched`, `bkn_tile_load`, `bkn_list_reader` and the memory port's store request path have no run on this RTL.
 - Layout: on this revision `bkn_regs` and `bkn_cmdq_abort` are laid out to the end and pass at both corners, and their netlists pass `make netlist-reset`. `bkn_depth_sum`, laid out alone, misses setup by 472.3 ps from an input port, because the units' port delays give its inputs half the period (`doc/implementation.rst`). `bkn_mem_port` (59,120 cells after synthesis) and `bkn_list_writer`, which this revision changes, and every other unit are not laid out, because detailed routing of 27,000 cells and more has ended at the machine's memory limit: `bkn_cmdq` (27,358 cells, global routing with positive slack at both corners at minimum port delays of 5%, detailed routing ended at 9.9 GB in two attempts), and `bkn_bin_setup`, `bkn_tile_overlap` and `bkn_tile_load` on earlier revisions. No unit is laid out at a reduced size, and `bkn_top` has no size parameters to reduce it, so `make netlist-reset` on `bkn_top` fails (no netlist). The reset flops of the cleared units in `bkn_top` are therefore not placed or timed in a layout. The RAM macros' collision rule (a read of the word being written returns the old word) is assumed, because their LIB states none.
-- CI run time: the last complete `.ci/run` took 32.5 minutes on eight cores against the 30-minute aim (make test 1,669 s, then the mutants). Its builds and tests used 9,833 s of CPU, so `make test` alone would take about 82 minutes on two cores, and lint, elaboration and the mutants add to that, close to the 120-minute limit. That run counted 284 checks passed and 25 known failures. Its 3 failures were mutant rows M19, M20 and M35 whose lines had moved in this revision. Their line numbers are corrected, and run alone on the corrected table the three rows are killed. A `.ci/run` that also ran every test in a coverage build, the proofs and every mutant row beside the tests was stopped after 92 minutes with 115 tests done, so `.ci/run` runs lint, test, elab and mutants only.
-- Coverage and the proofs are not run in CI (see above). `make coverage` builds every test with line and branch coverage and the test plan's cover points (`dv/tb/bkn_tb_cover.sv`) and checks 90% per unit, but it has not been run over the whole suite: five top-level tests together reached 95.0% of the lines, 93.0% of the branches and 36 of the 55 cover points. `make formal` passed all 14 tasks when run alone (41 minutes with two at a time on a loaded machine).
+- CI run time: the last complete `.ci/run` took 27.7 minutes on eight cores, within the 30-minute aim (make test 1,375 s, then the mutants), and counted 287 checks passed, 0 failed and 25 known failures. Its builds and tests used 9,898 s of CPU, so `make test` alone would take about 82 minutes on two cores, and lint, elaboration and the mutants add to that, close to the 120-minute limit; a two-core run has not been made. A `.ci/run` that also ran every test in a coverage build, the proofs and every mutant row beside the tests was stopped after 92 minutes with 115 tests done, so `.ci/run` runs lint, test, elab and mutants only.
+- Coverage and the proofs are not run in CI (see above). `make coverage` builds every test with line and branch coverage and the test plan's cover points (`dv/tb/bkn_tb_cover.sv`) and checks 90% per unit, but it has not been run over the whole suite: five top-level tests together reached 95.0% of the lines, 93.0% of the branches and 36 of the 55 cover points. `make formal` passed all 14 tasks when run alone on the revision before this one.
