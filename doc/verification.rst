@@ -677,7 +677,7 @@ Code coverage
 
 ``make coverage`` runs every test in a coverage build and then checks the line and branch coverage of ``rtl/`` over all of them. A coverage build is verilated with ``--coverage-line --coverage-user`` and ``dv/coverage_scope.vlt``, which turns code coverage off in ``dv/`` so that only the RTL and the cover points are counted. Each test writes its own data file to ``build/coverage/``. The figures come from the tests of ``make test`` themselves and not from a second run, because the counters cost a unit test little more than the spread of the load, while a second run would repeat every test (see Run time). ``scripts/coverage.py`` merges them with ``verilator_coverage``, writes ``build/coverage/merged.info`` for ``genhtml``, and adds up every source point over its instances and testbenches, so a unit reached only by its own testbench and one reached only at the top level count alike.
 
-A line is a Verilator line point, which is one block of statements. A branch is one arm of a decision: an ``if`` or ``else`` arm, a ``case`` item or one side of a conditional operator. The threshold is 90% of the lines and 90% of the branches of each unit, where a unit is the group of files named after it (``bkn_list_writer_*.sv`` belong to ``list_writer``, ``rtl/common/`` is ``common``). A unit below the threshold fails the check ``coverage_<unit>``, unless ``dv/known_failures.txt`` lists that name with its reason. ``coverage-report`` prints each unit's figures, the total over ``rtl/`` and every cover point not reached.
+A line is a Verilator line point, which is one block of statements. A branch is one arm of a decision: an ``if`` or ``else`` arm, a ``case`` item or one side of a conditional operator. The threshold is 90% of the lines and 90% of the branches of each unit, where a unit is the group of files named after it (``bkn_list_writer_*.sv`` belong to ``list_writer``, ``rtl/common/`` is ``common``). A unit below the threshold fails the check ``coverage_<unit>``, and a cover point not reached fails ``cover_<point>``. The known-failure list does not apply to these checks, which only an exclusion with its reason in ``dv/coverage_exclusions.txt`` can narrow. ``coverage-report`` prints each unit's figures, the total over ``rtl/`` and every cover point not reached.
 
 ``dv/coverage_exclusions.txt`` lists the code that is left out of the figures, one file or line range per line, each with its reason. A line without a reason fails the check ``coverage``, and so does a run with no coverage data.
 

@@ -12,7 +12,6 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 COVERAGE_DIR = os.path.join(ROOT, "build", "coverage")
 RESULTS_DIR = os.path.join(ROOT, "build", "results")
 EXCLUSIONS = os.path.join(ROOT, "dv", "coverage_exclusions.txt")
-KNOWN = os.path.join(ROOT, "dv", "known_failures.txt")
 COVER_FILE = "dv/tb/bkn_tb_cover.sv"
 THRESHOLD = 90.0
 
@@ -82,17 +81,6 @@ def read_exclusions():
     return exclusions, errors
 
 
-def read_known():
-    known = {}
-    if os.path.exists(KNOWN):
-        with open(KNOWN) as handle:
-            for line in handle:
-                parts = line.split(None, 1)
-                if parts and not parts[0].startswith("#"):
-                    known[parts[0]] = parts[1].strip() if len(parts) > 1 else ""
-    return known
-
-
 def planned_cover_points():
     """Cover property labels and covergroup bins written in the cover file."""
     planned = set()
@@ -134,7 +122,6 @@ def main():
     options = parser.parse_args()
     os.makedirs(RESULTS_DIR, exist_ok=True)
     failures = []
-    known = read_known()
 
     # Merge the runs
     runs = sorted(glob.glob(os.path.join(COVERAGE_DIR, "*.dat")))
@@ -206,11 +193,11 @@ def main():
         branch_percent = percent(branches_hit, branches)
         passed = line_percent >= THRESHOLD and branch_percent >= THRESHOLD
         name = f"coverage_{unit}"
-        verdict = "ok" if passed else ("known failure" if name in known else "FAILED")
+        verdict = "ok" if passed else "FAILED"
         print(f"{unit:<16}{line_percent:>8.1f}% {lines_hit:>6}/{lines:<6}"
               f"{branch_percent:>8.1f}% {branches_hit:>6}/{branches:<6} {verdict}")
         write_result(name, passed)
-        if not passed and name not in known:
+        if not passed:
             failures.append(name)
     print(f"{'rtl/':<16}{percent(all_lines[1], all_lines[0]):>8.1f}% {all_lines[1]:>6}/{all_lines[0]:<6}"
           f"{percent(all_lines[3], all_lines[2]):>8.1f}% {all_lines[3]:>6}/{all_lines[2]:<6}")
@@ -226,10 +213,8 @@ def main():
         passed = bool(count)
         state = f"{count} hits" if count else ("not reached" if count == 0 else "missing from the data")
         if not passed:
-            verdict = "known failure" if check in known else "FAILED"
-            print(f"  {name:<48} {state} {verdict}")
-            if check not in known:
-                failures.append(check)
+            print(f"  {name:<48} {state} FAILED")
+            failures.append(check)
         write_result(check, passed)
 
     failures += ["coverage"] if errors else []
