@@ -44,6 +44,12 @@
   longint unsigned checks_last_list[$];
   int unsigned checks_first_manager[$];
 
+  // SLVERR or DECERR handshake on a manager in this clock
+  function automatic bit checks_error_response(int m);
+    return (bvalid[m] && bready[m] && bresp[m] != AXI_RESP_OKAY) ||
+        (rvalid[m] && rready[m] && rresp[m] != AXI_RESP_OKAY);
+  endfunction
+
   function automatic bit checks_in_lists(pass_config_t pass, addr_t address);
     return (address >= pass.pool_base && address < pass.pool_base + addr_t'(pass.pool_bytes)) ||
         (address >= pass.header_base &&
@@ -69,9 +75,7 @@
       for (int m = 0; m < 2; m++) begin
         // Descriptor reads and error responses
         if (arvalid[m] && arready[m] && arid[m] == AXI_ID_CMD) checks_fetch_reads++;
-        if ((bvalid[m] && bready[m] && bresp[m] != AXI_RESP_OKAY) ||
-            (rvalid[m] && rready[m] && rresp[m] != AXI_RESP_OKAY))
-          checks_error_responses++;
+        if (checks_error_response(m)) checks_error_responses++;
 
         // Count this clock's store places, then drop those whose B handshake was a clock ago
         if (awvalid[m] && awready[m] && awid[m] == AXI_ID_STORE) checks_places[m]++;
@@ -105,9 +109,7 @@
     if (rst_n && checks_armed) begin
       automatic bit seen = inject_return || shader.break_cycle != 0;
       for (int m = 0; m < 2; m++) begin
-        if ((bvalid[m] && bready[m] && bresp[m] != AXI_RESP_OKAY) ||
-            (rvalid[m] && rready[m] && rresp[m] != AXI_RESP_OKAY))
-          seen = 1;
+        if (checks_error_response(m)) seen = 1;
       end
       if (seen) begin
         checks_trigger = checks_clock + 1;
