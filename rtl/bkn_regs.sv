@@ -99,7 +99,6 @@ module bkn_regs
   word_t                        prdata_r;
   logic                         pslverr_r;
   logic                         write_ok_r;
-  logic                         pready_r;
 
   assign setup = i_psel && !i_penable;
   assign access = i_psel && i_penable;
@@ -216,16 +215,9 @@ module bkn_regs
     end
   end
 
-  // Raise PREADY from the first clock after reset, so that it is low in every reset clock
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pready_r <= 1'b0;
-    end else begin
-      pready_r <= 1'b1;
-    end
-  end
-
-  assign o_pready  = pready_r;
+  // Take PREADY from the reset flop, so that it is low in every reset clock and high from the
+  // first clock after reset
+  assign o_pready  = i_rst_n;
   assign o_prdata  = prdata_r;
   assign o_pslverr = pslverr_r;
 
@@ -347,7 +339,7 @@ module bkn_regs
     end
   end
 
-  assign o_irq = irq_r;
+  assign o_irq = irq_r && i_rst_n;
   assign o_enable = enable_r;
   assign o_abort = abort_r;
   assign o_ring_base = {ring_base_hi_r, ring_base_lo_r, 8'd0};
