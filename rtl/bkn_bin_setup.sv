@@ -187,18 +187,8 @@ module bkn_bin_setup
     return shift_five ? tile_coord_t'(pixel >> 5) : tile_coord_t'(pixel >> 4);
   endfunction
 
-  // Track reset release
-  logic active_r;
   logic pipe_rst_n;
   abort_t abort_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      active_r <= 1'b0;
-    end else begin
-      active_r <= 1'b1;
-    end
-  end
 
   // Take the abort phases one clock late. Used straight from the port, cancel and clear reached
   // the pass end and output valid in the same clock, which leaves no time for the unit behind.
@@ -224,7 +214,8 @@ module bkn_bin_setup
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign in_beat = {i_tri_tlast, i_tri_tuser, i_tri_tdata};
-  assign o_tri_tready = in_push_ready && active_r;
+  // The buffer holds its ready low in reset, so TREADY is low in every reset clock
+  assign o_tri_tready = in_push_ready;
 
   bkn_fifo #(
       .WIDTH($bits(beat_t)),
@@ -232,7 +223,7 @@ module bkn_bin_setup
   ) u_in_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_push_valid(i_tri_tvalid && active_r),
+      .i_push_valid(i_tri_tvalid),
       .o_push_ready(in_push_ready),
       .i_push_data (in_beat),
       .o_pop_valid (head_valid),
