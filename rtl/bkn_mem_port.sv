@@ -433,19 +433,18 @@ module bkn_mem_port
   assign o_quiet      = rd_quiet && wr_quiet;
   assign o_error_info = error_info_now;
 
-  // Raise BREADY and RREADY from the first clock after reset, low in every reset clock
-  logic response_ready_r;
+  // Mask every valid and ready of the managers with the reset, so that each is low in every reset
+  // clock. BREADY and RREADY are the reset itself, high from the first clock after reset.
+  logic [1:0] awvalid_out;
+  logic [1:0] wvalid_out;
+  logic [1:0] arvalid_out;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      response_ready_r <= 1'b0;
-    end else begin
-      response_ready_r <= 1'b1;
-    end
-  end
+  assign awvalid_out = awvalid & {2{i_rst_n}};
+  assign wvalid_out = wvalid & {2{i_rst_n}};
+  assign arvalid_out = arvalid & {2{i_rst_n}};
 
   // Manager ports
-  assign o_m0_axi_awvalid = awvalid[0];
+  assign o_m0_axi_awvalid = awvalid_out[0];
   assign awready[0] = i_m0_axi_awready;
   assign o_m0_axi_awid = awid[0];
   assign o_m0_axi_awaddr = awaddr[0];
@@ -456,16 +455,16 @@ module bkn_mem_port
   assign o_m0_axi_awcache = AXI_CACHE_NORMAL;
   assign o_m0_axi_awprot = 3'b000;
   assign o_m0_axi_awqos = awqos[0];
-  assign o_m0_axi_wvalid = wvalid[0];
+  assign o_m0_axi_wvalid = wvalid_out[0];
   assign wready[0] = i_m0_axi_wready;
   assign o_m0_axi_wdata = wdata[0];
   assign o_m0_axi_wstrb = wstrb[0];
   assign o_m0_axi_wlast = wlast[0];
-  assign bvalid[0] = i_m0_axi_bvalid && response_ready_r;
-  assign o_m0_axi_bready = response_ready_r;
+  assign bvalid[0] = i_m0_axi_bvalid && i_rst_n;
+  assign o_m0_axi_bready = i_rst_n;
   assign bid[0] = i_m0_axi_bid;
   assign bresp[0] = i_m0_axi_bresp;
-  assign o_m0_axi_arvalid = arvalid[0];
+  assign o_m0_axi_arvalid = arvalid_out[0];
   assign arready[0] = i_m0_axi_arready;
   assign o_m0_axi_arid = arid[0];
   assign o_m0_axi_araddr = araddr[0];
@@ -476,14 +475,14 @@ module bkn_mem_port
   assign o_m0_axi_arcache = AXI_CACHE_NORMAL;
   assign o_m0_axi_arprot = 3'b000;
   assign o_m0_axi_arqos = arqos[0];
-  assign rvalid[0] = i_m0_axi_rvalid && response_ready_r;
-  assign o_m0_axi_rready = response_ready_r;
+  assign rvalid[0] = i_m0_axi_rvalid && i_rst_n;
+  assign o_m0_axi_rready = i_rst_n;
   assign rid[0] = i_m0_axi_rid;
   assign rdata[0] = i_m0_axi_rdata;
   assign rresp[0] = i_m0_axi_rresp;
   assign rlast[0] = i_m0_axi_rlast;
 
-  assign o_m1_axi_awvalid = awvalid[1];
+  assign o_m1_axi_awvalid = awvalid_out[1];
   assign awready[1] = i_m1_axi_awready;
   assign o_m1_axi_awid = awid[1];
   assign o_m1_axi_awaddr = awaddr[1];
@@ -494,16 +493,16 @@ module bkn_mem_port
   assign o_m1_axi_awcache = AXI_CACHE_NORMAL;
   assign o_m1_axi_awprot = 3'b000;
   assign o_m1_axi_awqos = awqos[1];
-  assign o_m1_axi_wvalid = wvalid[1];
+  assign o_m1_axi_wvalid = wvalid_out[1];
   assign wready[1] = i_m1_axi_wready;
   assign o_m1_axi_wdata = wdata[1];
   assign o_m1_axi_wstrb = wstrb[1];
   assign o_m1_axi_wlast = wlast[1];
-  assign bvalid[1] = i_m1_axi_bvalid && response_ready_r;
-  assign o_m1_axi_bready = response_ready_r;
+  assign bvalid[1] = i_m1_axi_bvalid && i_rst_n;
+  assign o_m1_axi_bready = i_rst_n;
   assign bid[1] = i_m1_axi_bid;
   assign bresp[1] = i_m1_axi_bresp;
-  assign o_m1_axi_arvalid = arvalid[1];
+  assign o_m1_axi_arvalid = arvalid_out[1];
   assign arready[1] = i_m1_axi_arready;
   assign o_m1_axi_arid = arid[1];
   assign o_m1_axi_araddr = araddr[1];
@@ -514,8 +513,8 @@ module bkn_mem_port
   assign o_m1_axi_arcache = AXI_CACHE_NORMAL;
   assign o_m1_axi_arprot = 3'b000;
   assign o_m1_axi_arqos = arqos[1];
-  assign rvalid[1] = i_m1_axi_rvalid && response_ready_r;
-  assign o_m1_axi_rready = response_ready_r;
+  assign rvalid[1] = i_m1_axi_rvalid && i_rst_n;
+  assign o_m1_axi_rready = i_rst_n;
   assign rid[1] = i_m1_axi_rid;
   assign rdata[1] = i_m1_axi_rdata;
   assign rresp[1] = i_m1_axi_rresp;
