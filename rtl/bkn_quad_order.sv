@@ -40,10 +40,11 @@ module bkn_quad_order
   // Return frames count from the first clock after reset
   logic [FRAME_WIDTH-1:0] frame_r;
 
-  // Reset to the last frame position, so the clock after the first edge out of reset is position 0
+  // Reset to position 0, because the unit's reset flop holds the unit in reset up to the edge that
+  // starts the block's first clock after reset
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      frame_r <= '1;
+      frame_r <= '0;
     end else begin
       frame_r <= frame_r + 1'b1;
     end

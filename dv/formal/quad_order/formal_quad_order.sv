@@ -540,10 +540,11 @@ module formal_quad_order
   interval_t [LANES-1:0] last_interval_r;
   interval_t [LANES-1:0] prior_interval_r;
 
-  // Frame position 0 is the first cycle after reset, the period after the first edge that sees reset released
+  // Frame position 0 is the clock after the last edge that sees reset. In the block the unit's reset
+  // comes from a flop, so that clock is the block's first clock after reset.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      frame_r          <= '1;
+      frame_r          <= '0;
       since_r          <= '1;
       last_interval_r  <= {LANES{interval_t'(1)}};
       prior_interval_r <= {LANES{interval_t'(1)}};

@@ -215,7 +215,8 @@ module tb_formal_quad_order;
     tokens_taken = 0;
     next_prim = 0;
     for (int slot = 0; slot < TILE_SLOT_COUNT; slot++) slot_busy[slot] = 0;
-    frame_position = RETURN_FRAME_CLOCKS - 1;
+    // Position 0 is the clock after the last reset edge, in which this runs
+    frame_position = 0;
   endfunction
 
   task automatic fail(string message);

@@ -1280,8 +1280,9 @@ module tb_quad_order;
     end
     clear_models();
     i_rst_n <= 1'b1;
-    // Frame position 0 is the clock after the first edge that sees reset released
-    first_cycle = cycle + 1;
+    // Frame position 0 is the clock after the last edge that sees reset, because in the block the
+    // unit's reset comes from a flop and that clock is the block's first clock after reset
+    first_cycle = cycle;
     in_reset = 1'b0;
   endtask
 

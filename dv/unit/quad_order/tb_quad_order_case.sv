@@ -439,9 +439,9 @@ module tb_quad_order_case;
     issue = '0;
     state_write_valid = 1'b0;
     state_write = '0;
+    // Count from the clock after the last reset edge, which is frame position 0
     repeat (3) @(posedge i_clk);
     i_rst_n <= 1'b1;
-    @(posedge i_clk);
     cycle = 0;
 
     // Start the case on a frame boundary after the ticket tables are cleared
