@@ -217,13 +217,16 @@ module bkn_bin_setup
   // The buffer holds its ready low in reset, so TREADY is low in every reset clock
   assign o_tri_tready = in_push_ready;
 
+  // Offer a beat to the buffer only when it has room, because the buffer's hold checks would fail
+  // on a beat that the source drops in the clock before the first reset edge, while this unit still
+  // runs. The stream's hold rule is checked at the end of the module instead.
   bkn_fifo #(
       .WIDTH($bits(beat_t)),
       .DEPTH(IN_DEPTH)
   ) u_in_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_push_valid(i_tri_tvalid),
+      .i_push_valid(i_tri_tvalid && in_push_ready),
       .o_push_ready(in_push_ready),
       .i_push_data (in_beat),
       .o_pop_valid (head_valid),
@@ -619,6 +622,21 @@ module bkn_bin_setup
   );
 
 `ifdef BKN_ASSERT
+  // Check that a stalled beat is held, unless the block's reset is low at the stall edge or the next
+  // one. The unit sees such an edge as its own reset one edge later, so the check waits for that.
+  logic  stream_stall_r;
+  beat_t stream_beat_r;
+  logic  stream_broken_r;
+
+  always_ff @(posedge i_clk) begin
+    stream_stall_r  <= i_tri_tvalid && !o_tri_tready;
+    stream_beat_r   <= in_beat;
+    stream_broken_r <= i_rst_n && stream_stall_r && !(i_tri_tvalid && in_beat == stream_beat_r);
+  end
+
+  a_stream_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !stream_broken_r);
+
   // Check the output handshake
   a_out_hold :
   assert property (@(posedge i_clk) disable iff (!pipe_rst_n)
