@@ -27,7 +27,7 @@ Every other input            1,562.5 ps (50%)      31.25 ps (1%)
 Every output                 1,562.5 ps (50%)      31.25 ps (1%)
 ===========================  ====================  ====================
 
-``i_rst_n`` must therefore come from a flop placed at the block, such as the last flop of the system's reset synchronizer. Inside the block it resets the register block, the command queue, bin setup, the memory port, quad dispatch and the order unit directly, and every other unit through a flop of its own, so those units stay in reset one clock longer. Their valid and ready signals stay low meanwhile, so the units around them wait, and the rules above hold at every port.
+``i_rst_n`` must therefore come from a flop placed at the block, such as the last flop of the system's reset synchronizer. Inside the block it only loads one reset flop per unit, placed at the unit, and every unit takes its reset from its own flop. All units therefore enter reset at the edge after the first edge at which ``i_rst_n`` is low and leave it at the edge after the first edge at which it is high, together, for a reset of any length from one edge on. Each unit masks the valid and ready outputs that it drives at the ports with its own reset, so the rules above hold at every port.
 
 APB4 register port
 ------------------

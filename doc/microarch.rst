@@ -246,6 +246,26 @@ A tested block is rejected when all of the following hold: the pass has a depth 
 
 A rejected block counts in PERF_HIZ_REJECTS when the window has covered samples in it (``hiz_query.covered``) and the block has not been counted for the same pair before. The record of counted blocks starts again with the first window of each pair (``hiz_query.first``), because a block spans several windows.
 
+Reset
+-----
+
+Every unit takes its reset from a flop of its own in ``bkn_top``, which is loaded from ``i_rst_n`` at every edge and placed at the unit, so the reset net inside each unit starts at a flop, as the units' port delays assume (Baikonur-TBR implementation, "Port delays"). No unit takes ``i_rst_n`` itself. All units enter reset at the edge after the first edge at which ``i_rst_n`` is low and leave it at the edge after the first edge at which it is high, so they are in reset together for a reset of any length, one edge included, and each unit meets only neighbours in the same state. In the clock after the first reset edge the units still hold the state of the clock before, so every unit that drives a port masks its valid and ready outputs with its own reset:
+
+=====================================================  =====================  ==================================================================================
+Port                                                   Unit                   Output
+=====================================================  =====================  ==================================================================================
+``o_pready``                                           ``bkn_regs``           The unit's reset
+``o_irq``                                              ``bkn_regs``           Interrupt flop AND reset
+``o_tri_tready``                                       ``bkn_bin_setup``      Ready of the input buffer, which ``bkn_fifo`` gates with its reset
+``o_mN_axi_awvalid``, ``wvalid``, ``arvalid``          ``bkn_mem_port``       Valid register of the write or read unit AND reset
+``o_mN_axi_bready``, ``o_mN_axi_rready``               ``bkn_mem_port``       The unit's reset, which also gates BVALID and RVALID inside the unit
+``o_quad_valid``, ``o_prim_valid``                     ``bkn_quad_dispatch``  Valid of the output skid buffer, which ``bkn_skid`` gates with the unit's reset and the abort clear
+=====================================================  =====================  ==================================================================================
+
+Each of these is low in the clock after every edge at which ``i_rst_n`` is low. In the first clock after reset every reset flop is high and every unit holds its reset state, so PREADY, BREADY, RREADY and TREADY are high, and the setup phase of the first APB access and a stream beat in that clock are taken at the edge that ends it. The order unit's frame count resets to position 0, so that its frames start with the block's first clock after reset, as the shader array's do.
+
+The flops of the units that an abort clears also take ``clear`` (see Abort). A ``clear`` that the sequencer shows while it is itself in reset is dropped, because after a reset of one edge it would keep the cleared units in reset one clock longer than the others. Assertions at the end of ``bkn_top`` check that the flops of each group agree, that the cleared units leave reset with the others except after a ``clear``, and the port outputs in and out of reset. Yosys merges flops with the same input, so a flow that synthesizes ``bkn_top`` flat must keep the reset flops apart to place one at each unit.
+
 Abort
 -----
 
@@ -269,7 +289,7 @@ A tile store burst can only start at a grant of the memory port, which follows t
 
 The sequencer moves to the second phase once the command queue has no descriptor read open, both managers have no transaction outstanding, no quad or planes valid is up and the order unit is quiet, and all of this has held for 16 clocks. The order unit's ``o_quiet`` stands for the quads in the shader array: it is high while the shader array owes no beat and the unit's intake holds none, counted from the dispatch handshake, which also writes the quad into the order unit.
 
-In the second phase ``clear`` is high for one clock and acts as a synchronous reset of every unit except the register block, the command queue and the input buffer and pass state of bin setup. Bin setup, dispatch and the memory port take ``abort_t`` through a ``bkn_abort_stage`` register, so they see both phases one clock after the command queue and the order unit. Each other cleared unit takes its reset from a flop of its own in ``bkn_top``, which registers ``clear`` together with ``i_rst_n`` and is placed at the unit, so every cleared unit except the order unit is reset in the clock after ``clear``, together with its neighbours, and stays in reset one clock past ``i_rst_n``. The reset net inside each unit thus starts at a flop, as the units' port delays assume (Baikonur-TBR implementation, "Port delays"). Every pool pointer, tile slot, tag, primitive slot, credit, ticket and late-Z count therefore returns to its reset value, and the units that clear a table by a walk after reset (dispatch, order and the list writer's tail table) walk again and hold their inputs until done, as after ``i_rst_n``. In the same clock the command queue frees both rendering copies and reports the cancelled passes (the rendering copies that were valid and the fetches consumed during ``cancel``) to ABORT_COUNT, and ABORT_DONE is raised in the next clock. Bin setup keeps dropping the stream up to the TLAST of each cancelled pass, so a descriptor fetched after the abort binds to the right beats.
+In the second phase ``clear`` is high for one clock and acts as a synchronous reset of every unit except the register block, the command queue and the input buffer and pass state of bin setup. Bin setup, dispatch and the memory port take ``abort_t`` through a ``bkn_abort_stage`` register, so they see both phases one clock after the command queue and the order unit. The reset flop of each other cleared unit (see Reset) registers ``clear`` together with ``i_rst_n``, so every cleared unit except the order unit is reset in the clock after ``clear``, together with its neighbours. Every pool pointer, tile slot, tag, primitive slot, credit, ticket and late-Z count therefore returns to its reset value, and the units that clear a table by a walk after reset (dispatch, order and the list writer's tail table) walk again and hold their inputs until done, as after ``i_rst_n``. In the same clock the command queue frees both rendering copies and reports the cancelled passes (the rendering copies that were valid and the fetches consumed during ``cancel``) to ABORT_COUNT, and ABORT_DONE is raised in the next clock. Bin setup keeps dropping the stream up to the TLAST of each cancelled pass, so a descriptor fetched after the abort binds to the right beats.
 
 A return beat that breaks a timing rule of the return channel goes through the order unit with an empty mask, so it writes nothing and its quad retires. A beat dropped for its tag or target order ends its quad when ``last`` is set. Either way the abort that the beat starts finds every returned quad accounted for.
 

@@ -129,21 +129,30 @@ module bkn_top
   logic [1:0] abort_cancelled;
   logic fetch_quiet;
   logic mem_quiet;
-  // Cleared units, one reset flop each
-  localparam int unsigned RESET_TILE_OVERLAP = 0;
-  localparam int unsigned RESET_LIST_WRITER = 1;
-  localparam int unsigned RESET_TILE_SCHED = 2;
-  localparam int unsigned RESET_LIST_READER = 3;
-  localparam int unsigned RESET_TRI_SETUP = 4;
-  localparam int unsigned RESET_RASTER = 5;
-  localparam int unsigned RESET_ZS = 6;
-  localparam int unsigned RESET_HIZ = 7;
-  localparam int unsigned RESET_TILE_BUFFER = 8;
-  localparam int unsigned RESET_RESOLVE_STORE = 9;
-  localparam int unsigned RESET_TILE_LOAD = 10;
-  localparam int unsigned RESET_BLEND = 11;
+  // Unit resets, one flop each. The units from tile overlap on also take the abort clear.
+  localparam int unsigned RESET_REGS = 0;
+  localparam int unsigned RESET_CMDQ = 1;
+  localparam int unsigned RESET_CMDQ_ABORT = 2;
+  localparam int unsigned RESET_BIN_SETUP = 3;
+  localparam int unsigned RESET_MEM_PORT = 4;
+  localparam int unsigned RESET_QUAD_DISPATCH = 5;
+  localparam int unsigned RESET_QUAD_ORDER = 6;
+  localparam int unsigned RESET_TILE_OVERLAP = 7;
+  localparam int unsigned RESET_LIST_WRITER = 8;
+  localparam int unsigned RESET_TILE_SCHED = 9;
+  localparam int unsigned RESET_LIST_READER = 10;
+  localparam int unsigned RESET_TRI_SETUP = 11;
+  localparam int unsigned RESET_RASTER = 12;
+  localparam int unsigned RESET_ZS = 13;
+  localparam int unsigned RESET_HIZ = 14;
+  localparam int unsigned RESET_TILE_BUFFER = 15;
+  localparam int unsigned RESET_RESOLVE_STORE = 16;
+  localparam int unsigned RESET_TILE_LOAD = 17;
+  localparam int unsigned RESET_BLEND = 18;
   localparam int unsigned UNIT_RESETS = RESET_BLEND + LANES;
+  localparam logic [UNIT_RESETS-1:0] CLEARED_UNITS = {UNIT_RESETS{1'b1}} << RESET_TILE_OVERLAP;
   logic [UNIT_RESETS-1:0] unit_rst_n_r;
+  logic unit_clear;
   addr_t ring_base;
   logic [15:0] ring_size;
   logic [15:0] ring_tail;
@@ -401,7 +410,7 @@ module bkn_top
   // Sequence aborts, and clear the binning and rendering units with a one-clock reset
   bkn_cmdq_abort u_cmdq_abort (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (unit_rst_n_r[RESET_CMDQ_ABORT]),
       .i_abort_write   (abort),
       .i_bus_error     (bus_error),
       .i_protocol_error(protocol_error),
@@ -422,21 +431,24 @@ module bkn_top
     status[STATUS_ABORTING_BIT] = aborting;
   end
 
-  // Give each cleared unit its reset from a flop of its own, placed at the unit, so that the reset
-  // net inside the unit starts at a flop as its port delay assumes. The flop takes the clear one
-  // clock after the phase, together with the units that take the phases through their own register
-  // (bin setup, dispatch and the memory port), and holds a unit in reset one clock past i_rst_n.
+  // Give every unit its reset from a flop of its own, placed at the unit, so that the reset net
+  // inside the unit starts at a flop as its port delay assumes. All units enter and leave reset
+  // one edge after i_rst_n, and each masks its valid and ready outputs with its own reset. A clear
+  // that the sequencer shows in its reset clock is dropped, because after a reset of one edge it
+  // would hold the cleared units in reset one clock longer than the others.
+  assign unit_clear = abort_seq.clear && unit_rst_n_r[RESET_CMDQ_ABORT];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       unit_rst_n_r <= '0;
     end else begin
-      unit_rst_n_r <= {UNIT_RESETS{!abort_seq.clear}};
+      unit_rst_n_r <= ~({UNIT_RESETS{unit_clear}} & CLEARED_UNITS);
     end
   end
 
   bkn_regs u_regs (
       .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_rst_n       (unit_rst_n_r[RESET_REGS]),
       .i_psel        (i_psel),
       .i_penable     (i_penable),
       .i_pwrite      (i_pwrite),
@@ -466,7 +478,7 @@ module bkn_top
 
   bkn_cmdq u_cmdq (
       .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
+      .i_rst_n            (unit_rst_n_r[RESET_CMDQ]),
       .i_enable           (enable),
       .i_abort            (abort_seq),
       .i_ring_base        (ring_base),
@@ -500,7 +512,7 @@ module bkn_top
 
   bkn_mem_port u_mem_port (
       .i_clk                (i_clk),
-      .i_rst_n              (i_rst_n),
+      .i_rst_n              (unit_rst_n_r[RESET_MEM_PORT]),
       .i_cmd_rd_req_valid   (cmd_rd_req_valid),
       .o_cmd_rd_req_ready   (cmd_rd_req_ready),
       .i_cmd_rd_req         (cmd_rd_req),
@@ -620,7 +632,7 @@ module bkn_top
 
   bkn_bin_setup u_bin_setup (
       .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
+      .i_rst_n            (unit_rst_n_r[RESET_BIN_SETUP]),
       .i_tri_tvalid       (i_tri_tvalid),
       .o_tri_tready       (o_tri_tready),
       .i_tri_tdata        (i_tri_tdata),
@@ -870,7 +882,7 @@ module bkn_top
 
   bkn_quad_dispatch u_quad_dispatch (
       .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
+      .i_rst_n            (unit_rst_n_r[RESET_QUAD_DISPATCH]),
       .i_abort            (abort_seq),
       .i_zs_quad_valid    (zs_quad_valid),
       .o_zs_quad_ready    (zs_quad_ready),
@@ -899,7 +911,7 @@ module bkn_top
 
   bkn_quad_order u_quad_order (
       .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
+      .i_rst_n            (unit_rst_n_r[RESET_QUAD_ORDER]),
       .i_abort            (abort_seq),
       .o_quiet            (order_quiet),
       .i_ret_valid        (i_ret_valid),
@@ -1096,5 +1108,36 @@ module bkn_top
       .i_slot_free_valid      (slot_free_valid),
       .i_slot_free            (slot_free)
   );
+
+`ifdef BKN_ASSERT
+  // Every unit's reset flop agrees with the others that take the same inputs
+  a_reset_agree :
+  assert property (@(posedge i_clk)
+      (unit_rst_n_r & ~CLEARED_UNITS) == ({UNIT_RESETS{unit_rst_n_r[RESET_REGS]}} & ~CLEARED_UNITS));
+  a_reset_agree_cleared :
+  assert property (@(posedge i_clk)
+      (unit_rst_n_r & CLEARED_UNITS) == ({UNIT_RESETS{unit_rst_n_r[RESET_TILE_OVERLAP]}} & CLEARED_UNITS));
+
+  // The cleared units are in reset with the others, and alone only in the clock after a clear
+  a_reset_cleared :
+  assert property (@(posedge i_clk) !unit_rst_n_r[RESET_REGS] |-> !unit_rst_n_r[RESET_TILE_OVERLAP]);
+  a_reset_clear_only :
+  assert property (@(posedge i_clk)
+      unit_rst_n_r[RESET_REGS] && !unit_rst_n_r[RESET_TILE_OVERLAP] |-> $past(
+      unit_clear
+  ));
+
+  // Every valid and ready output is low in the clock after an edge that sees reset
+  a_outputs_in_reset :
+  assert property (@(posedge i_clk) !unit_rst_n_r[RESET_REGS] |-> !(o_pready || o_irq || o_tri_tready
+      || o_m0_axi_awvalid || o_m0_axi_wvalid || o_m0_axi_bready || o_m0_axi_arvalid || o_m0_axi_rready
+      || o_m1_axi_awvalid || o_m1_axi_wvalid || o_m1_axi_bready || o_m1_axi_arvalid || o_m1_axi_rready
+      || (|o_quad_valid) || o_prim_valid));
+
+  // PREADY, BREADY and RREADY are high outside reset
+  a_ready_outside_reset :
+  assert property (@(posedge i_clk) unit_rst_n_r[RESET_REGS] |-> o_pready && o_m0_axi_bready
+      && o_m0_axi_rready && o_m1_axi_bready && o_m1_axi_rready);
+`endif
 
 endmodule
