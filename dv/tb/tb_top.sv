@@ -316,6 +316,7 @@ module tb_top;
 
   random_source random;
   string test_name;
+  int unsigned power_up_edges = 5;
   int unsigned ring_tail = 0;
   int unsigned passes_done = 0;
 
@@ -4437,13 +4438,18 @@ module tb_top;
     bkn_dpi_reset();
     memory_clear();
 
-    // Hold the block's assertions off for the first two edges of reset. The units that take their
-    // reset from a flop in the top run one clock on their random power-up state before it.
+    // Hold the block's assertions off for the first edge of reset only, because no flop holds a
+    // value before it. They come on at the falling edge after it, so that the first rising edge
+    // is left out whatever the order of processes there. The power-up reset lasts
+    // +power_up_edges rising edges.
+    void'($value$plusargs("power_up_edges=%d", power_up_edges));
+    if (power_up_edges == 0) power_up_edges = 1;
     $assertoff(0, dut);
     rst_n <= 1'b0;
-    repeat (2) @(posedge clk);
+    @(posedge clk);
+    @(negedge clk);
     $asserton(0, dut);
-    repeat (3) @(posedge clk);
+    repeat (power_up_edges - 1) @(posedge clk);
     rst_n <= 1'b1;
 
     if (test_name == "regs") begin
