@@ -4427,6 +4427,7 @@ module tb_top;
   `include "tb_top_slots.svh"
   `include "tb_top_closure.svh"
   `include "tb_top_checks.svh"
+  `include "tb_top_reset.svh"
 
   initial begin
     int unsigned step = 0;
@@ -4498,6 +4499,8 @@ module tb_top;
       closure_steps(test_name);
     end else if (checks_test(test_name)) begin
       checks_steps(test_name);
+    end else if (reset_test(test_name)) begin
+      reset_steps(test_name);
     end else begin
       bit rendered = 1;
       int unsigned last_step = '1;
