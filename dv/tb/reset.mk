@@ -10,10 +10,10 @@ $(eval $(call bin_top_test,top_reset_power_up_two_edges,reset_power_up,power_up_
 top_reset_power_up_two_edges_ARGS += +power_up_edges=2
 
 # A reset of each length in binning, in rendering with list reads, loads and stores in flight,
-# with AWREADY and ARREADY held low for 150 clocks before it, and with a W burst and a load R
-# burst part-way at 2x and at 4x. Each is followed by 400 clocks without an APB access in which
-# no request, quad or planes may leave the block, the reset values, and a pass checked against
-# the model.
+# with AWREADY and ARREADY held low for 150 clocks before it, and four times each at 2x and at 4x
+# with a W burst part-way and load beats arriving. Each is followed by 400 clocks without an APB
+# access in which no request, quad or planes may leave the block, the reset values, and a pass
+# checked against the model.
 $(eval $(call bin_top_test,top_reset_one_edge,reset_one_edge,reset_one_edge_traffic))
 $(eval $(call bin_top_test,top_reset_two_clocks,reset_two_clocks,reset_two_clocks_traffic))
 $(eval $(call bin_top_test,top_reset_three_clocks,reset_three_clocks,reset_three_clocks_traffic))

@@ -15,13 +15,17 @@
   // Clocks for which AWREADY and ARREADY are held low before the reset of the held round
   localparam int unsigned RESET_HOLD_CLOCKS = 150;
 
+  // Resets at each point with W and R bursts part-way. Whether a load beat is held inside the
+  // block at the reset edge is not seen at the ports, so each point is tried several times.
+  localparam int unsigned RESET_BURST_TRIES = 4;
+
   localparam int unsigned RESET_POINTS = 5;
   string reset_point_names[RESET_POINTS] = '{
       "binning, with beats waiting and binning writes outstanding",
       "rendering, with list reads, loads, stores and quads in flight",
       "rendering, with AWREADY and ARREADY held low for 150 clocks",
-      "rendering at 2x, with a W burst and a load R burst part-way and quads in flight",
-      "rendering at 4x, with a W burst and a load R burst part-way and quads in flight"
+      "rendering at 2x, with a W burst part-way and load beats arriving",
+      "rendering at 4x, with a W burst part-way and load beats arriving"
   };
 
   // Requests outstanding at the ports by AXI ID, and bursts with beats still to come
@@ -30,6 +34,7 @@
   bit reset_write_open[2] = '{0, 0};
   bit reset_read_open[2] = '{0, 0};
   axi_id_t reset_read_open_id[2];
+  bit reset_load_beat = 0;
 
   // Edges since reset ended. The values sampled at edge n belong to cycle n - 1 after reset,
   // where cycle 0 is the last clock of reset.
@@ -86,11 +91,13 @@
       reset_after++;
 
       // Count requests and open bursts at the ports
+      reset_load_beat = 0;
       for (int m = 0; m < 2; m++) begin
         if (arvalid[m] && arready[m]) reset_reads[arid[m]]++;
         if (rvalid[m] && rready[m]) begin
           reset_read_open[m] = !rlast[m];
           reset_read_open_id[m] = rid[m];
+          if (rid[m] == AXI_ID_LOAD && !rlast[m]) reset_load_beat = 1;
           if (rlast[m] && reset_reads[rid[m]] != 0) reset_reads[rid[m]]--;
         end
         if (awvalid[m] && awready[m]) reset_writes[awid[m]]++;
@@ -133,15 +140,15 @@
   endtask
 
   // A pass posted after the window, checked in full against the model
-  task automatic reset_fresh_pass();
+  task automatic reset_fresh_pass(int unsigned size, int unsigned triangles);
     model_enabled = 1;
     set_memory(20, 120, 80, 10);
     vertex.gap_percent = 20;
-    plan_defaults(128, 128, 0, 1);
+    plan_defaults(size, size, 0, 1);
     plan_states[0].depth_enable = 1;
     plan_states[0].depth_func = 1;
     plan_states[0].depth_write = 1;
-    random_scene(random, 150, 128, 128, 16, 800, 1, plan_beats);
+    random_scene(random, triangles, size, size, 16, 800, 1, plan_beats);
     setup_ring();
     execute_plan();
   endtask
@@ -154,7 +161,7 @@
     reset_quiet_left = RESET_QUIET_CLOCKS;
     reset_quiet_end("power-up");
     note("reset", "pass after power-up");
-    reset_fresh_pass();
+    reset_fresh_pass(128, 150);
     if (reset_check.reset_cycles_checked < power_up_edges ||
         reset_check.first_cycles_checked < 1)
       fail("reset", "reset checks did not run");
@@ -163,15 +170,14 @@
   function automatic bit reset_point_reached(int unsigned point, int unsigned beats_before);
     bit rendering = shader.in_flight() != 0 && reset_reads[AXI_ID_LIST] != 0 &&
         reset_reads[AXI_ID_LOAD] != 0 && reset_writes[AXI_ID_STORE] != 0;
-    bit load_open = (reset_read_open[0] && reset_read_open_id[0] == AXI_ID_LOAD) ||
-        (reset_read_open[1] && reset_read_open_id[1] == AXI_ID_LOAD);
     case (point)
       0:
       return vertex.pending.size() != 0 && beats_accepted - beats_before >= 150 &&
           reset_writes[AXI_ID_BIN] != 0;
       1, 2: return rendering;
       default:
-      return shader.in_flight() != 0 && (reset_write_open[0] || reset_write_open[1]) && load_open;
+      return shader.in_flight() != 0 && (reset_write_open[0] || reset_write_open[1]) &&
+          reset_load_beat;
     endcase
   endfunction
 
@@ -187,23 +193,27 @@
   endfunction
 
   // One round: traffic up to the point, a reset of the given clocks, the window, a fresh pass
-  task automatic reset_round(int unsigned clocks, int unsigned point);
+  task automatic reset_round(int unsigned clocks, int unsigned point, int unsigned try_index);
     int unsigned beats_before = beats_accepted;
     int unsigned waited = 0;
     int unsigned reset_clocks_before;
     int unsigned first_cycles_before;
+    bit bursts = point >= 3;
     string what = $sformatf("%0d-clock reset in %s", clocks, reset_point_names[point]);
 
-    // Run traffic up to the point
+    // Run traffic up to the point. Bursts stream without gaps at the burst points, so that load
+    // data arrives as fast as the ports allow.
+    if (bursts) what = $sformatf("%s (try %0d of %0d)", what, try_index + 1, RESET_BURST_TRIES);
     note("reset", what);
     group_size = 1;
-    group_member(0, 256, 192, point % 3, 1, 600);
-    group_pass[0].samples = (point >= 3) ? point - 2 : 0;
+    group_member(0, 256, 192, (point + try_index) % 3, 1, 600);
+    group_pass[0].samples = bursts ? point - 2 : 0;
     group_pass[0].color_load = 4'h1;
     group_place(0);
     shader.latency_min = 64;
     shader.latency_max = 256;
-    set_memory(20, 120, 90, 10);
+    if (bursts) set_memory(20, 120, 100, 0);
+    else set_memory(20, 120, 90, 10);
     setup_ring();
     submit_group();
     while (!reset_point_reached(point, beats_before) && waited < 400_000 && !irq) begin
@@ -260,7 +270,8 @@
       fail("reset", $sformatf("%s: reset checks did not run", what));
 
     note("reset", "pass after the reset");
-    reset_fresh_pass();
+    if (bursts) reset_fresh_pass(64, 60);
+    else reset_fresh_pass(128, 150);
   endtask
 
   // Resets of one length at every point; +first_step and +last_step choose the points
@@ -273,7 +284,11 @@
       fail("reset", $sformatf("no point %0d to %0d", first_point, last_point));
       return;
     end
-    for (int unsigned point = first_point; point <= last_point; point++) reset_round(clocks, point);
+    for (int unsigned point = first_point; point <= last_point; point++) begin
+      for (int unsigned try_index = 0; try_index < ((point >= 3) ? RESET_BURST_TRIES : 1);
+           try_index++)
+      reset_round(clocks, point, try_index);
+    end
   endtask
 
   task automatic reset_steps(string name);
