@@ -917,6 +917,14 @@ module tb_quad_order;
   endfunction
 
   // Check the retire pipeline outputs
+  // Count protocol errors against the rules broken on purpose
+  task automatic count_error();
+    if (protocol_error) begin
+      errors_seen++;
+      if (errors_seen > errors_expected) fail("protocol error without a broken rule");
+    end
+  endtask
+
   task automatic check_retire();
     for (int lane = 0; lane < LANES; lane++) begin
       if (beat_valid[lane]) begin
@@ -1152,10 +1160,7 @@ module tb_quad_order;
       slot_free_at[slot] = cycle + longint'(rng.range(1, 40));
       last_progress = cycle;
     end
-    if (protocol_error) begin
-      errors_seen++;
-      if (errors_seen > errors_expected) fail("protocol error without a broken rule");
-    end
+    count_error();
   endtask
 
   // Every valid and ready output is low while in reset
@@ -1177,6 +1182,7 @@ module tb_quad_order;
       foreach (flight[lane][index]) if (flight[lane][index].next_beat < flight[lane][index].targets) owed = 1'b1;
     end
     if (order_quiet && owed) fail("the order unit is quiet while the shader array owes a beat");
+    count_error();
   endtask
 
   // A quad whose predecessor has retired, and none of whose beats had returned by the clock after
@@ -1448,6 +1454,136 @@ module tb_quad_order;
     errors_seen = protocol_errors;
   endtask
 
+  // Cancel until the shader array owes no beat and the unit is quiet, then clear. The depth unit
+  // and the rasterizer drain into dispatch, and the shader returns everything.
+  task automatic cancel_and_clear(string label);
+    longint stop;
+    int     left;
+    int     retired;
+    int     dispatched;
+    tile_target = tiles_made;
+    cancelling  = 1'b1;
+    abort_seq.cancel <= 1'b1;
+    stop = cycle;
+    retired = retires_seen;
+    dispatched = quads_dispatched;
+    forever begin
+      bit owed;
+      step();
+      owed = 1'b0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        foreach (flight[lane][index]) begin
+          if (flight[lane][index].next_beat < flight[lane][index].targets) owed = 1'b1;
+        end
+      end
+      if (order_quiet && !owed && quad_valid == '0 && !prim_valid && zs_valid == '0 && !token_valid)
+        break;
+      if (cycle - stop > 40000) fail("the order unit did not become quiet");
+    end
+    left = flight[0].num() + flight[1].num() + flight[2].num() + flight[3].num();
+    $display(
+        "[%s] quiet %0d cycles after cancel, %0d quads retired and %0d dispatched meanwhile, %0d left parked",
+        label, cycle - stop, retires_seen - retired, quads_dispatched - dispatched, left);
+    if (quads_dispatched - dispatched > int'(LANES))
+      fail("dispatch sent more quads than its output registers held when the abort started");
+
+    // Clear, then the tables, tags and credits are as after reset
+    abort_seq.cancel <= 1'b0;
+    abort_seq.clear  <= 1'b1;
+    @(posedge i_clk);
+    cycle++;
+    abort_seq.clear <= 1'b0;
+    cancelling = 1'b0;
+    @(posedge i_clk);
+    cycle++;
+    // Dispatch takes the phases through a register, so its clear comes one clock later
+    @(posedge i_clk);
+    cycle++;
+    if (u_dispatch.credits_r != $bits(u_dispatch.credits_r)'(PARK_CREDITS))
+      fail("credits not returned by the clear");
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (u_order.lane_parked[lane] != '0)
+        fail($sformatf("lane %0d parking not empty after the clear", lane));
+    end
+    if (!order_quiet) begin
+      // The retire table walk keeps the unit busy
+      $display("[%s] the order unit walks its tables after the clear", label);
+    end
+    clear_models();
+    last_progress = cycle;
+  endtask
+
+  // Clock without traffic in which nothing may retire and the unit owes a quad's beat
+  task automatic held_clock(string label);
+    @(posedge i_clk);
+    cycle++;
+    count_error();
+    if (beat_valid != '0 || retire_valid != '0)
+      fail($sformatf("%s: a beat or retire for the dropped beat", label));
+    if (order_quiet)
+      fail($sformatf("%s: the unit is quiet while the dispatched quad is owed", label));
+  endtask
+
+  // Return a beat for a quad's tag in the clock of the quad's dispatch handshake. The tag is not in
+  // flight yet, so the beat must raise the protocol error in the next clock, write nothing and
+  // leave the quad owed. The quad's own beat then comes back while the abort cancels.
+  task automatic issue_clock_beat(int lane, string label);
+    int     tag;
+    int     errors;
+    int     ready_percent;
+    longint start;
+    longint handshake;
+    start = cycle;
+    ready_percent = quad_ready_percent;
+    quad_ready_percent = 0;
+    tile_target = tiles_made + 1;
+    make_tile(0, 0, 1, 1, 1, 1'b0, 1 << lane, -1);
+
+    // Hold the quad at the dispatch output until its stream is taken and the frame has room
+    forever begin
+      bit taken;
+      step();
+      taken = (token_items.size() == 0) && (zs_valid == '0) && !token_valid;
+      for (int other = 0; other < LANES; other++) begin
+        if (lane_items[other].size() != 0) taken = 1'b0;
+      end
+      if (quad_valid[lane] && taken && (cycle - first_cycle) % RETURN_FRAME_CLOCKS + 2 <= FRAME_END)
+        break;
+      if (cycle - start > 20000) fail($sformatf("%s: the quad never reached the dispatch output", label));
+    end
+    tag = int'(quad[lane].tag);
+    if (flight[lane].exists(tag)) fail($sformatf("%s: tag %0d dispatched twice", label, tag));
+
+    // Take the quad and return its beat in the same clock
+    quad_ready <= LANES'(1) << lane;
+    send_beat(lane, tag, 0, 1'b1);
+    @(posedge i_clk);
+    cycle++;
+    check_dispatch();
+    quad_ready <= '0;
+    ret_valid  <= '0;
+    if (!flight[lane].exists(tag) || flight[lane][tag].dispatched != cycle - 1)
+      fail($sformatf("%s: tag %0d was not dispatched in the clock of its beat", label, tag));
+    handshake = cycle - 1;
+    if (protocol_error) fail($sformatf("%s: protocol error before the beat", label));
+
+    // The error comes in the clock after the beat, and nothing retires for it
+    errors = errors_seen;
+    held_clock(label);
+    if (errors_seen != errors + 1)
+      fail($sformatf("%s: no protocol error in the clock after the beat", label));
+    repeat (8) held_clock(label);
+    if (errors_seen != errors + 1)
+      fail($sformatf("%s: %0d protocol errors, expected 1", label, errors_seen - errors));
+    $display(
+        "[issue_clock] %s: lane %0d tag %0d, beat in the handshake clock %0d, error in the next clock, nothing retired",
+        label, lane, tag, handshake);
+    quad_ready_percent = ready_percent;
+    cancel_and_clear("issue_clock");
+    tiles_made = 0;
+    tiles_done = 0;
+  endtask
+
   initial begin
     if (!$value$plusargs("seed_name=%s", seed_name)) seed_name = "quad_order";
     if (!$value$plusargs("mode=%s", mode)) mode = "random";
@@ -1591,8 +1727,6 @@ module tb_quad_order;
       "abort": begin
         longint stop;
         int     left;
-        int     retired;
-        int     dispatched;
         run_traffic("before abort");
         tile_target = tiles_made + tile_target;
         stop = cycle + 3000;
@@ -1601,54 +1735,29 @@ module tb_quad_order;
         $display("[abort] cancel with %0d tiles in progress and %0d quads in flight", tiles_made - tiles_done, left);
         if (left == 0) fail("no quad in flight when the abort starts");
 
-        // Cancel: the depth unit and the rasterizer drain into dispatch, the shader returns everything
-        tile_target = tiles_made;
-        cancelling = 1'b1;
-        abort_seq.cancel <= 1'b1;
-        stop = cycle;
-        retired = retires_seen;
-        dispatched = quads_dispatched;
-        forever begin
-          bit owed;
-          step();
-          owed = 1'b0;
-          for (int lane = 0; lane < LANES; lane++)
-            foreach (flight[lane][index]) if (flight[lane][index].next_beat < flight[lane][index].targets) owed = 1'b1;
-          if (order_quiet && !owed && quad_valid == '0 && !prim_valid && zs_valid == '0 && !token_valid) break;
-          if (cycle - stop > 40000) fail("the order unit did not become quiet");
-        end
-        left = flight[0].num() + flight[1].num() + flight[2].num() + flight[3].num();
-        $display("[abort] quiet %0d cycles after cancel, %0d quads retired and %0d dispatched meanwhile, %0d left parked",
-                 cycle - stop, retires_seen - retired, quads_dispatched - dispatched, left);
-        if (quads_dispatched - dispatched > int'(LANES))
-          fail("dispatch sent more quads than its output registers held when the abort started");
-
-        // Clear, then the tables, tags and credits are as after reset
-        abort_seq.cancel <= 1'b0;
-        abort_seq.clear <= 1'b1;
-        @(posedge i_clk);
-        cycle++;
-        abort_seq.clear <= 1'b0;
-        cancelling = 1'b0;
-        @(posedge i_clk);
-        cycle++;
-        // Dispatch takes the phases through a register, so its clear comes one clock later
-        @(posedge i_clk);
-        cycle++;
-        if (u_dispatch.credits_r != $bits(u_dispatch.credits_r)'(PARK_CREDITS)) fail("credits not returned by the clear");
-        for (int lane = 0; lane < LANES; lane++) begin
-          if (u_order.lane_parked[lane] != '0) fail($sformatf("lane %0d parking not empty after the clear", lane));
-        end
-        if (!order_quiet) begin
-          // The retire table walk keeps the unit busy
-          $display("[abort] the order unit walks its tables after the clear");
-        end
-        clear_models();
+        cancel_and_clear("abort");
         tiles_made = 0;
         tiles_done = 0;
         tile_target = 60;
         run_traffic("after abort");
         if (!order_quiet) fail("the order unit is not quiet after the traffic that follows the abort");
+      end
+      "issue_clock": begin
+        // Twice on every lane: first from reset or a clear with the lane's tags unused, then after
+        // an abort whose pass used the same tag, so that the tag table holds an older quad's entry
+        int tile_count;
+        tile_count = tile_target;
+        errors_expected = 2 * LANES;
+        for (int round = 0; round < 2; round++) begin
+          for (int lane = 0; lane < LANES; lane++) begin
+            issue_clock_beat(lane, (round == 0 && lane == 0) ? "first pass after reset" : $sformatf(
+                             "after abort %0d", round * LANES + lane));
+          end
+        end
+        tile_target = tile_count;
+        run_traffic("after the aborts");
+        if (!order_quiet)
+          fail("the order unit is not quiet after the traffic that follows the aborts");
       end
       "reset": begin
         longint stop;

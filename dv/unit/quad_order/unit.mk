@@ -93,6 +93,13 @@ quad_order_abort_FILES := $(QUAD_ORDER_FILES)
 quad_order_abort_ARGS  := +seed_name=order_abort_traffic +mode=abort +tiles=30 +latency_min=20 +latency_max=400 \
   +targets=2
 
+# A return beat in its quad's dispatch handshake clock, on every lane after reset and after aborts
+UNIT_TESTS += quad_order_issue_clock
+quad_order_issue_clock_TOP   := tb_quad_order
+quad_order_issue_clock_FILES := $(QUAD_ORDER_FILES)
+quad_order_issue_clock_ARGS  := +seed_name=order_issue_clock +mode=issue_clock +tiles=20 +latency_min=150 \
+  +latency_max=250
+
 # Quads of disjoint samples at one position, returned newest first
 UNIT_TESTS += quad_order_independent_pair
 quad_order_independent_pair_TOP   := tb_quad_order
