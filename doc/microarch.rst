@@ -304,6 +304,8 @@ Ready list               1          Head, tail and count of the lane's ready par
 
 A returned beat reads its tag entry in the clock after its return and the position's retire state in the clock after that. A beat of a free or independent quad goes straight to the retire stage. A beat of a dependent quad goes straight when its quad holds the ticket and has no beat parked. Otherwise it is written into a free entry and appended to the ready list if its quad holds the ticket, or to its quad's own list if not. Parked beats leave from the head of the ready list through a one-clock read of the parking RAM, so a pick is made only for a clock whose beat slot (the clock before the pick) carries no return and no running interval. A beat longer than one clock is picked only for a slot in the reserved clocks of a frame from which its interval ends with the frame. Blend forwards a stored word only from the write of the clock in which it reads it, so beats of one position and target whose samples meet must enter blend at least five clocks apart. The order unit keeps the keys (position and target) and masks of the last four beats that entered the retire stage. A returned beat of a dependent quad whose dispatched mask meets one of them too closely is parked as a ready beat, and a pick whose head meets one waits. Free and independent quads never meet this case: dispatch applies each retire notice 5 clocks after the order unit sends it, and a quad leaves dispatch at the earliest 2 clocks after the notice is applied, so a free quad is handed out after its predecessor's last colour write (6 clocks after the retire beat), and an independent quad's samples miss those of every quad that can still be in blend. The delay also holds the tag, the credits and the primitive reference 5 clocks longer. The return path takes 3 clocks from the return to the retire beat (``o_retire_beat``).
 
+For the return check a tag is in flight from the clock after its dispatch handshake until its last beat enters the intake. The handshake clock is also the clock of the issue pulse, and the issue sets the tag's in-flight flag and writes its tag entry at the edge that ends that clock. A beat of that clock would therefore find the flag set and read the entry of the tag's previous quad. To avoid this, the lane compares the beat's tag with the issued tag in the beat's own clock and keeps the result with the beat, and a match counts as a tag not in flight. The beat raises the protocol error from the intake stage like any other broken rule, writes nothing and leaves the new quad owed. It is also not taken as an arrival of the new quad, so that quad's early credit return is unchanged.
+
 A dependent quad gives its credits back early when it can no longer park. Let T be the later of its issue and the clock in which the retire ticket reaches it. The check runs in clock T + 2: a wake queues it from the wake's clock, and a quad found holding the ticket one clock after its issue joins the check's second stage. Its beats go straight to retire from then on unless one of them arrived by clock T + 1: such a beat meets the spacing behind the last beat before it, or holds no ticket yet. A per-tag flag records every beat that reaches the intake, and the check also looks at the beat in the intake stage of clock T + 2. If neither shows a beat, the credits go to dispatch on ``credit_return`` and a second per-tag flag zeroes the credits of the quad's retire notice. Two checks can end in a clock, so the count can reach 8 per lane. Dispatch adds the count to its pool in the next clock, without the 5-clock delay of the retire notices, because a credit does not guard a position.
 
 The spacing delays a ready parked beat only behind an earlier beat of its position whose samples meet its own, and such a beat entered the retire stage no later than the clock in which the ready beat's quad was reached by the retire ticket. Later quads of the position whose samples meet it are dependent and retire after it. A pick is therefore free of the spacing from 3 clocks after that, and every beat ahead of it in the ready list is too, because it became ready earlier. The window argument of the ordering model then holds from that clock, which gives the specification's 64 x (p + 1) + 6 clocks. The unit tests measure every ready parked beat against it, counting the beats without samples that leave no retire beat.

@@ -108,6 +108,7 @@ module bkn_quad_order_lane
   logic                    s1_valid_r;
   beat_t                   s1_beat_r;
   logic                    s1_tag_range_r;
+  logic                    s1_issued_r;
   logic  [FRAME_WIDTH-1:0] s1_frame_r;
   logic  [            2:0] s1_gap_r;
   logic  [            2:0] since_r;
@@ -135,6 +136,7 @@ module bkn_quad_order_lane
       s1_beat_r.depth <= i_ret.depth;
       s1_beat_r.discard <= i_ret.discard;
       s1_tag_range_r <= (32'(i_ret.tag) < TAGS);
+      s1_issued_r <= issue_quad && (i_ret.tag == i_issue.tag);
       s1_frame_r <= i_frame;
       s1_gap_r <= since_r;
     end
@@ -156,7 +158,9 @@ module bkn_quad_order_lane
   quad_mask_t            s1_mask;
   quad_mask_t            discarded;
 
-  assign tag_known = s1_tag_range_r && in_flight_r[s1_beat_r.tag];
+  // A beat in its tag's issue clock names a tag not yet in flight, although the issue has set
+  // in_flight_r by now. The tag read of that clock returned the entry from before the issue's write.
+  assign tag_known = s1_tag_range_r && in_flight_r[s1_beat_r.tag] && !s1_issued_r;
   assign interval = tag_known ? entry.interval : interval_t'(1);
   assign order_ok = (s1_beat_r.target == expect_r[s1_beat_r.tag])
       && (s1_beat_r.last == (s1_beat_r.target == entry.targets_m1));
@@ -599,13 +603,16 @@ module bkn_quad_order_lane
     end
   end
 
-  // Links, registrations and early credit return
+  // Links, registrations and early credit return. A beat in its tag's issue clock does not arrive
+  // for the new quad, so it leaves the quad's early credit return alone.
+  logic       arrival_valid;
   logic       race_valid;
   tag_index_t race_tag;
   logic       wake_valid;
   tag_index_t wake_tag;
   logic       retire_returned;
 
+  assign arrival_valid = s1_valid_r && !s1_issued_r;
   assign wake_valid = s3_wake_r || race_valid;
   assign wake_tag = s3_wake_r ? s3_wake_tag_r : race_tag;
 
@@ -644,7 +651,7 @@ module bkn_quad_order_lane
       .o_race_tag         (race_tag),
       .i_wake_valid       (wake_valid),
       .i_wake_tag         (wake_tag),
-      .i_arrival_valid    (s1_valid_r),
+      .i_arrival_valid    (arrival_valid),
       .i_arrival_tag      (s1_beat_r.tag),
       .o_retire_returned  (retire_returned),
       .o_credit_return    (o_credit_return)
@@ -751,6 +758,11 @@ module bkn_quad_order_lane
   // The read of a pick is never taken by a returned beat
   a_read_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(s1_accept && pick));
+
+  // A beat in its tag's issue clock is a protocol error and never counts as the quad's beat
+  a_issue_clock_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ret_valid && issue_quad && (i_ret.tag == i_issue.tag) |=> o_error && !s1_accept && !s1_done);
 
   // A tag is issued only while free
   a_issue_free :

@@ -709,7 +709,7 @@ module formal_order_lane
       (u_lane.s1_frame_r == frame_r - 1'b1 &&
        7'(u_lane.s1_frame_r) + 7'(interval_r[s1_tag]) <= 7'(LAST_BEAT_END) &&
        32'(u_lane.s1_gap_r) >= 32'(prior_interval_r) && last_interval_r == interval_r[s1_tag] &&
-       u_lane.s1_tag_range_r))
+       u_lane.s1_tag_range_r && !u_lane.s1_issued_r))
   `FORMAL_HELPER(h_s1_beat,
                  !i_rst_n || !s1_valid ||
       (busy_r[s1_tag] && 3'(s1_target) + 3'd1 == returned[s1_tag] && s1_target <= targets_m1_r[s1_tag] &&
