@@ -195,7 +195,7 @@ Quad dispatch and order
 
 The dispatch and order model runs ``bkn_quad_dispatch`` and ``bkn_quad_order`` together, four lanes, at the same size with 4 primitive slots.
 
-The environment follows the specification. The rasterizer hands out primitive tokens in order, and a quad names a token already taken and no older than the last item of its lane. Quads have a non-empty mask. Every channel holds its payload until it is taken. The shader array returns only dispatched tags, from the clock after the dispatch handshake, each target exactly once in target order, with ``last`` on the final target. A beat starts only when the interval of the lane's previous beat has passed, and no beat or its interval reaches into the last 4 clocks of a frame. Frame position 0 is the first cycle after reset, as the specification defines it. A tile token or lane marker names the next token or a taken one, never older than the last item of its lane. A token named further ahead is handled by dispatch like the next one, so the model needs no case of its own for it. Pass modes, state flags and the ready inputs are free. The shader returns no discard, because discard changes data and not order, and each beat's colour carries its tag and target so that retired beats can be identified.
+The environment follows the specification. The rasterizer hands out primitive tokens in order, and a quad names a token already taken and no older than the last item of its lane. Quads have a non-empty mask. Every channel holds its payload until it is taken. The shader array returns only dispatched tags, from the clock after the dispatch handshake, each target exactly once in target order, with ``last`` on the final target. A beat starts only when the interval of the lane's previous beat has passed, and no beat or its interval reaches into the last 4 clocks of a frame. Frame position 0 is the clock after the last edge at which the order unit sees reset, which in the block is the first cycle after reset as the specification defines it, because the unit takes its reset from a flop in ``bkn_top``. A tile token or lane marker names the next token or a taken one, never older than the last item of its lane. A token named further ahead is handled by dispatch like the next one, so the model needs no case of its own for it. Pass modes, state flags and the ready inputs are free. The shader returns no discard, because discard changes data and not order, and each beat's colour carries its tag and target so that retired beats can be identified.
 
 .. list-table::
    :header-rows: 1

@@ -122,9 +122,8 @@ path between units add up to one period, and a path from an input straight to
 an output of a unit gets no time and must be registered. The minimum delays
 are described under Port delays. The reset input ``i_rst_n`` alone has a
 maximum delay of 10% of the period, because in every unit it comes straight
-from a flop: the integrator's reset synchronizer for the units that ``bkn_top``
-gives ``i_rst_n``, and a reset flop of the unit's own in ``bkn_top`` for the
-units that an abort clears. A valid or ready that is gated with the reset therefore
+from a flop, a reset flop of the unit's own in ``bkn_top`` that takes
+``i_rst_n`` (and, for the units that an abort clears, the clear). A valid or ready that is gated with the reset therefore
 reaches an output port within the period in a layout, where the reset is
 timed. The layout of ``bkn_bin_setup`` at half the period on every input
 ended global routing at -246.4 ps on such a path (``i_rst_n`` through six

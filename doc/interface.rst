@@ -345,7 +345,7 @@ Word    Bits     Field
 5+t     [19:16]  ``dst_alpha`` factor
 5+t     [22:20]  ``alpha_equation``
 5+t     [27:24]  colour write mask: [24] R, [25] G, [26] B, [27] A
-9 to 12          blend constant R, G, B, A as FP32
+9-12             blend constant R, G, B, A as FP32
 13-15            reserved
 ======  =======  ============================================================================
 

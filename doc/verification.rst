@@ -112,6 +112,7 @@ Retire is not seen at the ports. For the figures that need it, the monitor obser
 
 - A quad retires only after all of its beats have returned. It may retire ahead of an earlier quad at its position only if their sample masks do not meet and it took no credit.
 - A beat that enters retire more than 3 clocks after its return was parked. It is ready from the later of two clocks: 2 clocks after its return, when it parks, and its quad's turn, the retire notice of the last earlier quad at its position, which marks the entry of that quad's last beat. It must enter retire within 64 x (p + 1) + 6 clocks of becoming ready, the specification's bound. p counts the parked beats of its lane that became ready before it and entered retire 3 or more clocks after it became ready (a beat picked in that clock enters 2 clocks later). Beats woken in the clock in which it parks count as ahead, and so do its own quad's earlier beats. A beat without samples leaves no retire beat, so it counts as waiting until its quad's retire notice, which can only raise p.
+
 The monitor also counts, from the retire notices, the credits taken by dependent quads, less the credits that such a quad gives back early by the specification's rule (no beat returned by the clock after its turn). Its peak and its mean over the clocks with quads in flight are printed beside PERF_PARKED and PERF_CREDIT_STALLS, which every ordering test reads over each step. The count is not checked, because the clock in which the block takes its decision is not visible.
 
 The retire monitor measures the retire latency of the specification for top_retire_latency, top_order_late_retire and top_order_disjoint. It classifies every quad at its dispatch handshake as free, independent or dependent by the rule of Return timing and parking, with a quad pending at its position until it and every earlier quad there have been written to the tile buffer. Free and independent quads are measured from their last return to the colour write of their last beat, early and late quads apart. Free quads are held to 10 clocks in every test. Independent quads are held to them in top_order_disjoint and in the tests run with ``+check_independent``, and otherwise printed. Blend writes a beat's first word 5 clocks after the beat enters it (microarchitecture document, "Blend") and its further words in the clocks after that, so a colour write belongs to the latest retire beat of its lane that entered 5 or more clocks before it. A quad counts as written once the clock of its last beat's last word has passed, whether or not a write came. A quad whose samples were all discarded or failed the late test writes nothing and is not measured. A quad whose last beat leaves no retire beat ends with its retire notice.

@@ -98,9 +98,10 @@ module bkn_cmdq_abort
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_abort.cancel && o_abort.clear));
 
-  // The status flop follows the phases, the clock after them and the clock after an idle trigger
+  // The status flop follows the phases, the clock after them and the clock after an idle trigger.
+  // Skip the clock after reset, whose past values are those before it.
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_aborting == (o_abort.cancel || o_abort.clear || $past(
+      $past(i_rst_n) |-> o_aborting == (o_abort.cancel || o_abort.clear || $past(
       o_abort.clear
   ) || $past(
       state_r == ABORT_IDLE && trigger

@@ -12,6 +12,11 @@ module tb_top;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
 
+  // Follow the units' reset, which comes one edge after the port's (Clock and reset), for the
+  // monitors of internal channels: a unit still runs at the first edge of a reset
+  logic unit_rst_n = 1'b0;
+  always @(posedge clk) unit_rst_n <= rst_n;
+
   always #5 clk = ~clk;
 
   // APB
@@ -245,7 +250,7 @@ module tb_top;
 
   bkn_tb_order_monitor order_monitor (
       .i_clk(clk),
-      .i_rst_n(rst_n),
+      .i_rst_n(unit_rst_n),
       .i_clear(dut.abort_seq.clear),
       .i_quad_valid(quad_valid),
       .i_quad_ready(quad_ready),
@@ -263,7 +268,7 @@ module tb_top;
 
   bkn_tb_retire_monitor retire_monitor (
       .i_clk(clk),
-      .i_rst_n(rst_n),
+      .i_rst_n(unit_rst_n),
       .i_quad_valid(quad_valid),
       .i_quad_ready(quad_ready),
       .i_quad(quad),
