@@ -86,6 +86,19 @@ module bkn_tb_shader
   localparam int unsigned FRAME_OPEN = RETURN_FRAME_CLOCKS - RETURN_RESERVED_CLOCKS;
   int unsigned frame_clock;
 
+  // Beats of the model, and beats that a test drives between two edges
+  logic [LANES-1:0] model_ret_valid;
+  quad_return_t [LANES-1:0] model_ret;
+  logic [LANES-1:0] early_valid = '0;
+  quad_return_t [LANES-1:0] early_ret = '0;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      o_ret_valid[lane] = model_ret_valid[lane] | early_valid[lane];
+      o_ret[lane] = early_valid[lane] ? early_ret[lane] : model_ret[lane];
+    end
+  end
+
   // Primitive slots and quads in flight
   prim_planes_t planes[PRIM_SLOTS];
   bit planes_valid[PRIM_SLOTS];
@@ -323,7 +336,7 @@ module bkn_tb_shader
     int tag;
     int unsigned interval;
     bit breaking = 0;
-    o_ret_valid[lane] <= 1'b0;
+    model_ret_valid[lane] <= 1'b0;
     if (hold || quiet_holding()) return;
 
     // A deliberate break goes first, with a quad that is in flight
@@ -374,8 +387,8 @@ module bkn_tb_shader
         beat.discard[pixel] = random.chance(50);
       end
     end
-    o_ret_valid[lane] <= 1'b1;
-    o_ret[lane] <= beat;
+    model_ret_valid[lane] <= 1'b1;
+    model_ret[lane] <= beat;
     beats_returned++;
     lane_free_cycle[lane] = cycle + interval;
     lane_beat_cycle[lane] = cycle;
@@ -403,6 +416,18 @@ module bkn_tb_shader
     end
   endfunction
 
+  // Drive a beat on a lane from now to the next call of early_clear. A test calls both from a
+  // falling edge, so that the block takes the beat at one rising edge only. The beat overrides
+  // the model's own beat of that clock.
+  function automatic void early_beat(int unsigned lane, quad_return_t beat);
+    early_valid[lane] = 1'b1;
+    early_ret[lane] = beat;
+  endfunction
+
+  function automatic void early_clear();
+    early_valid = '0;
+  endfunction
+
   function automatic void reset_state();
     for (int lane = 0; lane < LANES; lane++) begin
       flight[lane].delete();
@@ -421,8 +446,8 @@ module bkn_tb_shader
     quiet_released = 0;
     o_quad_ready <= '0;
     o_prim_ready <= 1'b0;
-    o_ret_valid <= '0;
-    o_ret <= '0;
+    model_ret_valid <= '0;
+    model_ret <= '0;
   endfunction
 
   always @(posedge i_clk) begin
