@@ -1,8 +1,10 @@
-// Hit counter, abort status and strip store place tests of tb_top
+// Hit counter, abort status, strip store place and restart tests of tb_top
 
   function automatic bit checks_test(string name);
     case (name)
-      "perf_hits_large", "aborting_status", "strip_store_places": return 1;
+      "perf_hits_large", "aborting_status", "strip_store_places", "strip_latency_restart",
+          "return_dispatch_clock":
+        return 1;
       default: return 0;
     endcase
   endfunction
@@ -44,6 +46,24 @@
   longint unsigned checks_last_list[$];
   int unsigned checks_first_manager[$];
 
+  // First cycle after the latest reset, end_of_strip handshakes, and the read of one watched
+  // descriptor, all by checks_clock
+  longint unsigned checks_reset_end = 0;
+  longint unsigned checks_strip_ends[$];
+  addr_t checks_descriptor_address = '0;
+  bit checks_descriptor_armed = 0;
+  longint unsigned checks_descriptor_read = 0;
+
+  // A return beat in the clock of a dispatch handshake on one lane, after the given number of
+  // handshakes there, and the beat that was driven
+  bit checks_early_armed = 0;
+  int unsigned checks_early_lane = 0;
+  int unsigned checks_early_skip = 0;
+  int unsigned checks_early_seen = 0;
+  longint unsigned checks_early_clock = 0;
+  quad_return_t checks_early_sent;
+  bit checks_early_taken = 0;
+
   // SLVERR or DECERR handshake on a manager in this clock
   function automatic bit checks_error_response(int m);
     return (bvalid[m] && bready[m] && bresp[m] != AXI_RESP_OKAY) ||
@@ -61,7 +81,17 @@
     if (!rst_n) begin
       checks_places = '{0, 0};
       checks_freeing = '{0, 0};
+      checks_reset_end = checks_clock + 2;
     end else begin
+      // End-of-strip handshakes, and the early beat taken beside its quad's dispatch
+      if (tri_tvalid && tri_tready && tri_tuser[38]) checks_strip_ends.push_back(checks_clock);
+      if (checks_early_armed && quad_valid[checks_early_lane] && quad_ready[checks_early_lane])
+        checks_early_seen++;
+      if (checks_early_clock == checks_clock)
+        checks_early_taken = quad_valid[checks_early_lane] && quad_ready[checks_early_lane] &&
+            quad[checks_early_lane].tag == checks_early_sent.tag && ret_valid[checks_early_lane] &&
+            ret[checks_early_lane] == checks_early_sent;
+
       // APB setup phases, STATUS reads and writes of CTRL.ABORT
       if (psel && !penable) checks_setup = checks_clock;
       if (psel && penable && pready) begin
@@ -75,6 +105,11 @@
       for (int m = 0; m < 2; m++) begin
         // Descriptor reads and error responses
         if (arvalid[m] && arready[m] && arid[m] == AXI_ID_CMD) checks_fetch_reads++;
+        if (checks_descriptor_armed && arvalid[m] && arready[m] && arid[m] == AXI_ID_CMD &&
+            araddr[m] == checks_descriptor_address) begin
+          checks_descriptor_read = checks_clock;
+          checks_descriptor_armed = 0;
+        end
         if (checks_error_response(m)) checks_error_responses++;
 
         // Count this clock's store places, then drop those whose B handshake was a clock ago
@@ -103,11 +138,52 @@
     end
   end
 
+  // Drive the armed beat in a clock in which its lane completes a dispatch handshake, with the
+  // tag of that quad. The model must return nothing on the lane in that clock, and the clock
+  // must keep the interval and frame rules, so that the dispatch clock is the only rule broken.
+  // The beat's colours are the opposite of the shader's, so that a stored trace of it shows.
+  function automatic void checks_early_drive();
+    int unsigned lane = checks_early_lane;
+    quad_dispatch_t dispatched = quad[lane];
+    prim_planes_t planes;
+    quad_return_t beat = '0;
+    shader.early_clear();
+    if (!rst_n || !checks_early_armed || checks_early_seen < checks_early_skip) return;
+    if (!quad_valid[lane] || !quad_ready[lane] || shader.model_ret_valid[lane]) return;
+    if (shader.cycle < shader.lane_free_cycle[lane] || shader.frame_clock < 1 ||
+        shader.frame_clock + 2 > RETURN_FRAME_CLOCKS - RETURN_RESERVED_CLOCKS)
+      return;
+    planes = shader.planes[dispatched.prim_slot];
+    beat.tag = dispatched.tag;
+    beat.target = 2'd0;
+    beat.last = 1'b1;
+    for (int pixel = 0; pixel < 4; pixel++) begin
+      logic [63:0] color;
+      logic [31:0] depth;
+      bit discard;
+      shader_function(planes.prim_id, planes.state_id, 2 * dispatched.qx + pixel % 2,
+                      2 * dispatched.qy + pixel / 2, 0, color, depth, discard);
+      for (int channel = 0; channel < 4; channel++) begin
+        logic [15:0] value = color[16*channel+:16];
+        beat.color[pixel][16*channel+:16] = (!value[15] && value >= 16'h3800) ? 16'h0000 :
+            16'h3c00;
+      end
+    end
+    shader.early_beat(lane, beat);
+    checks_early_sent = beat;
+    checks_early_clock = checks_clock + 1;
+    checks_early_armed = 0;
+    note("early", $sformatf("beat on lane %0d with tag %0d in clock %0d, in which that tag is dispatched",
+         lane, beat.tag, checks_early_clock));
+  endfunction
+
   // Release the held STATUS read in the clock of the trigger, so that its setup phase is the
   // next clock. A falling edge sees the trigger's clock before the driver's next rising edge.
   always @(negedge clk) begin
+    checks_early_drive();
     if (rst_n && checks_armed) begin
-      automatic bit seen = inject_return || shader.break_cycle != 0;
+      automatic bit seen = inject_return || shader.break_cycle != 0 ||
+          checks_early_clock == checks_clock + 1;
       for (int m = 0; m < 2; m++) begin
         if (checks_error_response(m)) seen = 1;
       end
@@ -563,10 +639,337 @@
     for (int round = 0; round < 3; round++) checks_places_round(round);
   endtask
 
+  // Reset the block with the memory and the shader array, then set up the ring again
+  task automatic checks_reset();
+    note("reset", "block, memory and shader array reset");
+    rst_n <= 1'b0;
+    vertex.flush();
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    bkn_dpi_reset();
+    ring_tail = 0;
+    @(posedge clk);
+    setup_ring();
+  endtask
+
+  // Watch the read of the next descriptor that execute_plan posts
+  function automatic void checks_descriptor_watch();
+    checks_descriptor_address = RING_BASE + addr_t'(256 * ring_tail);
+    checks_descriptor_read = 0;
+    checks_descriptor_armed = 1;
+  endfunction
+
+  // Memory of 100 clocks for reads and writes, READY always high, shader 20 to 60 clocks
+  function automatic void checks_restart_setup();
+    set_memory(100, 100, 100, 0);
+    shader.latency_min = 20;
+    shader.latency_max = 60;
+    vertex.gap_percent = 0;
+  endfunction
+
+  // Strip pass of 960 x 32 on 16x16 tiles, one RGBA8 target and no depth: two strips of 60
+  // tiles, each with one small triangle in each of its tiles 0, 1 and 2
+  function automatic void checks_restart_strip_plan();
+    plan_defaults(960, 32, 0, 0);
+    plan_pass.strip_mode = 1;
+    plan_pass.strip_rows = 1;
+    plan_pass.tile_order = 1;
+    plan_pass.header_bytes = header_area_bytes(plan_pass);
+    for (int row = 0; row < 2; row++) begin
+      for (int tile = 0; tile < 3; tile++)
+      scene_builder::push_small_triangle(random, (16 * tile + random.range(0, 8)) * PIXEL,
+                                         (16 * row + random.range(0, 8)) * PIXEL, 0, plan_beats);
+      plan_beats[$].tuser[38] = 1'b1;
+    end
+    plan_beats[$].tlast = 1'b1;
+  endfunction
+
+  // Run the strip pass, then give each strip's latency from its end_of_strip handshake, which
+  // the strip latency measurement holds to the specification's 320, and from the given event
+  task automatic checks_restart_strip(string what, longint unsigned since, string since_what);
+    checks_restart_strip_plan();
+    strip_end_cycles.delete();
+    checks_strip_ends.delete();
+    read_log.delete();
+    gen_memory[0].memory.write_log.delete();
+    gen_memory[1].memory.write_log.delete();
+    gen_memory[0].memory.log_writes = 1;
+    gen_memory[1].memory.log_writes = 1;
+    checks_place_start();
+    checks_place_watch(plan_pass);
+    checks_descriptor_watch();
+    note("restart", $sformatf("strip pass %0s: two strips of 60 tiles, three triangles each",
+         what));
+    execute_plan();
+    checks_place_stop(what);
+    if (checks_descriptor_read == 0) fail("restart", $sformatf("%s: no descriptor read seen", what));
+    if (checks_strip_ends.size() != 2 || strip_end_cycles.size() != 2) begin
+      fail("restart", $sformatf("%s: %0d end_of_strip handshakes, expected 2", what,
+           checks_strip_ends.size()));
+      return;
+    end
+    note("restart", $sformatf(
+         "%s: descriptor read in clock %0d, end_of_strip handshakes in clocks %0d and %0d, first list write in clock %0d, counted from %0s",
+         what, longint'(checks_descriptor_read) - longint'(since),
+         longint'(checks_strip_ends[0]) - longint'(since),
+         longint'(checks_strip_ends[1]) - longint'(since),
+         longint'(checks_first_list[0]) - longint'(since), since_what));
+
+    // Last acknowledged write of each strip, in the memory model's clocks
+    for (int strip = 0; strip < 2; strip++) begin
+      bit lines[addr_t];
+      int unsigned header_size = 32 + 8 * tiles_x_of(plan_pass);
+      addr_t header_low = plan_pass.header_base + addr_t'(strip * ((header_size + 255) / 256 * 256));
+      longint unsigned last_ack = 0;
+      longint unsigned last_entry = 0;
+      longint unsigned first_header = '1;
+      longint signed latency;
+      scoreboard::domain_lines(plan_pass, strip, lines);
+      scoreboard::domain_write_times(gen_memory[0].memory.write_log, lines, header_low,
+                                     header_low + addr_t'(header_size), last_ack, last_entry,
+                                     first_header);
+      scoreboard::domain_write_times(gen_memory[1].memory.write_log, lines, header_low,
+                                     header_low + addr_t'(header_size), last_ack, last_entry,
+                                     first_header);
+      latency = longint'(last_ack) - longint'(strip_end_cycles[strip]);
+      note("restart", $sformatf(
+           "%s: strip %0d acknowledged %0d clocks after its end_of_strip handshake and %0d after %0s, against 320 from the handshake",
+           what, strip, latency,
+           latency + longint'(checks_strip_ends[strip]) - longint'(since), since_what));
+    end
+    measure("strip_latency");
+  endtask
+
+  // Frame pass of 128 x 96, one RGBA8 target, checked in full, with the clocks from its
+  // descriptor read to its first list write
+  task automatic checks_restart_frame(string what);
+    plan_defaults(128, 96, 0, 0);
+    random_scene(random, 200, 128, 96, 16, 600, 1, plan_beats);
+    checks_place_start();
+    checks_place_watch(plan_pass);
+    checks_descriptor_watch();
+    note("restart", $sformatf("frame pass %0s", what));
+    execute_plan();
+    checks_place_stop(what);
+    if (checks_descriptor_read == 0 || checks_first_list[0] == 0) begin
+      fail("restart", $sformatf("%s: no descriptor read or no list write seen", what));
+      return;
+    end
+    note("restart", $sformatf(
+         "%s: frame pass descriptor read (AR handshake) to first list write (AW handshake) %0d clocks; the specification states no bound for it, so it is printed and not held to one",
+         what, longint'(checks_first_list[0]) - longint'(checks_descriptor_read)));
+  endtask
+
+  // Frame pass of 128 x 96 aborted once 100 of its quads have been dispatched
+  task automatic checks_abort_render(output longint unsigned abort_clock);
+    logic [31:0] status;
+    int unsigned lasts = last_beats_accepted + 1;
+    int unsigned quads_before = shader.quads_dispatched;
+    int unsigned waited = 0;
+    plan_defaults(128, 96, 0, 0);
+    random_scene(random, 300, 128, 96, 16, 1000, 1, plan_beats);
+    plan_stop_after = 1;
+    note("restart", "frame pass aborted while it renders");
+    register_write(REG_IRQ_ENABLE, 32'h1 << IRQ_ABORT_DONE_BIT);
+    execute_plan();
+    while (shader.quads_dispatched - quads_before < 100 && waited++ < 200_000) @(posedge clk);
+    if (shader.quads_dispatched - quads_before < 100)
+      fail("restart", "fewer than 100 quads dispatched in the pass to abort");
+
+    // Abort, and wait for ABORT_DONE and the end of the dropped stream
+    register_write(REG_CTRL, 32'h3);
+    abort_clock = checks_abort_write;
+    for (waited = 0; !irq && waited < 200_000; waited++) @(posedge clk);
+    note("restart", $sformatf("CTRL.ABORT after %0d quads, ABORT_DONE %0d clocks after its access phase",
+         shader.quads_dispatched - quads_before, longint'(checks_clock) - longint'(abort_clock)));
+    register_read(REG_IRQ_STATUS, status);
+    if ((status & 32'h7f) != (32'h1 << IRQ_ABORT_DONE_BIT))
+      fail("restart", $sformatf("IRQ_STATUS 0x%02h after the abort, expected 0x%02h", status,
+           32'h1 << IRQ_ABORT_DONE_BIT));
+    abort_quiet_check("frame pass aborted while it renders");
+    register_write(REG_IRQ_STATUS, status);
+    register_write(REG_IRQ_ENABLE, 32'h7f);
+    for (waited = 0; last_beats_accepted < lasts && waited < 200_000; waited++) @(posedge clk);
+    if (last_beats_accepted < lasts) fail("restart", "the aborted stream was not taken up to TLAST");
+    void'(bkn_dpi_finish_pass());
+    passes_done++;
+  endtask
+
+  task automatic test_strip_latency_restart();
+    longint unsigned abort_clock;
+    setup_ring();
+    checks_restart_setup();
+
+    // Strip passes after the power-up reset and after an abort
+    checks_restart_strip("after the power-up reset", checks_reset_end, "the first cycle after reset");
+    checks_abort_render(abort_clock);
+    checks_restart_strip("after an abort", abort_clock, "the access phase of the ABORT write");
+
+    // Frame passes after a reset and after an abort
+    checks_reset();
+    checks_restart_frame("after a reset");
+    checks_abort_render(abort_clock);
+    checks_restart_frame("after an abort");
+  endtask
+
+  // Words of target 0 before the pass, to tell the stored words from those left alone
+  logic [31:0] checks_target_before[$];
+
+  function automatic void checks_target_snapshot(pass_config_t pass);
+    checks_target_before.delete();
+    for (int unsigned offset = 0;
+         offset < surface_bytes(pass.target_pitch[0], pass.height, pass.target_layout[0]);
+         offset += 4)
+    checks_target_before.push_back(memory_read32(pass.target_base[0] + addr_t'(offset)));
+  endfunction
+
+  // Every word of target 0 that the block changed must hold the model's final value, because a
+  // tile is stored only once all its quads have retired
+  function automatic void checks_stored_words(pass_config_t pass, string what);
+    int unsigned stored = 0;
+    int unsigned wrong = 0;
+    foreach (checks_target_before[i]) begin
+      addr_t address = pass.target_base[0] + addr_t'(4 * i);
+      logic [31:0] seen = memory_read32(address);
+      logic [31:0] expected = bkn_dpi_mem_read32(longint'(address));
+      int unsigned x;
+      int unsigned y;
+      if (seen == checks_target_before[i]) continue;
+      stored++;
+      if (seen == expected) continue;
+      surface_pixel(4 * i, pass.target_pitch[0], 4, pass.target_layout[0], x, y);
+      if (wrong < 4)
+        fail("early", $sformatf("%s: stored pixel (%0d, %0d) 0x%08h, the model gives 0x%08h",
+             what, x, y, seen, expected));
+      wrong++;
+    end
+    note("early", $sformatf("%s: %0d words of target 0 stored, %0d of them unlike the model",
+         what, stored, wrong));
+  endfunction
+
+  // One pass of 128 x 96 with one RGBA8 target and a shader of 150 to 250 clocks, and a beat in
+  // the dispatch clock of one of its quads on the given lane
+  task automatic checks_early_round(int unsigned round, int unsigned lane);
+    logic [31:0] data;
+    logic [31:0] status;
+    logic [31:0] aborts_before;
+    logic [31:0] expected_status = (32'h1 << IRQ_PROTOCOL_ERROR_BIT) |
+        (32'h1 << IRQ_ABORT_DONE_BIT);
+    longint unsigned read_ticket;
+    int unsigned lasts = last_beats_accepted + 1;
+    int unsigned waited;
+    bit error;
+    string what = $sformatf("round %0d, %0s, lane %0d", round, (round % 2 == 1) ?
+                            "the pass after the abort" : (round == 0) ?
+                            "the first pass after the power-up reset" :
+                            "the first pass after a reset", lane);
+
+    plan_defaults(128, 96, 0, 0);
+    random_scene(random, 200, 128, 96, 16, 600, 1, plan_beats);
+    plan_stop_after = 1;
+    shader.latency_min = 150;
+    shader.latency_max = 250;
+    checks_early_lane = lane;
+    checks_early_skip = random.range(60, 300);
+    checks_early_seen = 0;
+    checks_early_taken = 0;
+    note("early", $sformatf("%s: a beat in the clock of the lane's dispatch handshake %0d or later, with that quad's tag",
+         what, checks_early_skip + 1));
+
+    // Only ABORT_DONE drives o_irq, so its rise marks ABORT_DONE
+    register_read(REG_ABORT_COUNT, aborts_before);
+    register_write(REG_IRQ_ENABLE, 32'h1 << IRQ_ABORT_DONE_BIT);
+    checks_status_reads.delete();
+    checks_irq_rise = 0;
+    checks_logging = 1;
+    execute_plan();
+    checks_target_snapshot(plan_pass);
+
+    // The beat, with a STATUS read whose setup phase is the clock after it
+    read_ticket = checks_arm();
+    checks_early_armed = 1;
+    for (waited = 0; waited < 400_000 && checks_armed; waited++) @(posedge clk);
+    if (checks_armed) begin
+      fail("early", $sformatf("%s: no clock for the beat found", what));
+      checks_armed = 0;
+      checks_early_armed = 0;
+      apb.hold_start = 0;
+    end
+    apb.collect(read_ticket, data, error);
+    if (!checks_early_taken)
+      fail("early", $sformatf("%s: the beat's clock shows no dispatch handshake of its tag", what));
+
+    // STATUS on every read until ABORT_DONE, or until the pass ends without one
+    for (waited = 0; !irq && waited < 100_000; waited++) begin
+      register_read(REG_STATUS, data);
+      if (!data[0]) break;
+    end
+    repeat (4) register_read(REG_STATUS, data);
+    @(posedge clk);
+    checks_logging = 0;
+    checks_aborting(what, checks_early_clock);
+
+    // Interrupts and counts
+    register_read(REG_IRQ_STATUS, status);
+    if ((status & 32'h1f) != expected_status)
+      fail("early", $sformatf("%s: IRQ_STATUS 0x%02h, expected 0x%02h", what, status,
+           expected_status));
+    if (status[IRQ_ABORT_DONE_BIT]) abort_quiet_check(what);
+    register_read(REG_ABORT_COUNT, data);
+    if (data - aborts_before != 1)
+      fail("early", $sformatf("%s: ABORT_COUNT rose by %0d, expected 1", what, data - aborts_before));
+    register_write(REG_IRQ_STATUS, status);
+
+    // A pass that was not cancelled ends on its own, and its interrupts are cleared
+    for (waited = 0; waited < 400_000; waited += 100) begin
+      register_read(REG_STATUS, data);
+      if (data[4:0] == 0 && last_beats_accepted >= lasts) break;
+      repeat (100) @(posedge clk);
+    end
+    if (data[4:0] != 0) fail("early", $sformatf("%s: STATUS 0x%02h long after the beat", what, data));
+    if (last_beats_accepted < lasts) fail("early", $sformatf("%s: stream not taken up to TLAST", what));
+    register_read(REG_IRQ_STATUS, data);
+    register_write(REG_IRQ_STATUS, data);
+    register_write(REG_IRQ_ENABLE, 32'h7f);
+
+    // Stored words against the model, and the whole image of a pass that completed
+    void'(bkn_dpi_finish_pass());
+    checks_stored_words(plan_pass, what);
+    if (!status[IRQ_ABORT_DONE_BIT] && (status[IRQ_PASS_DONE_BIT] || data[IRQ_PASS_DONE_BIT]))
+      void'(check_images(plan_pass));
+    passes_done++;
+  endtask
+
+  // Rounds 0 and 2 are the first passes after a reset, rounds 1 and 3 the passes after their
+  // aborts. Each round takes its own lane.
+  task automatic test_return_dispatch_clock();
+    int unsigned lanes[LANES];
+    foreach (lanes[i]) lanes[i] = i;
+    for (int i = LANES - 1; i > 0; i--) begin
+      int unsigned other = random.range(0, i);
+      int unsigned kept = lanes[i];
+      lanes[i] = lanes[other];
+      lanes[other] = kept;
+    end
+    setup_ring();
+    for (int round = 0; round < 4; round++) begin
+      if (round == 2) checks_reset();
+      checks_early_round(round, lanes[round]);
+    end
+
+    // The following pass is checked in full
+    note("early", "following pass");
+    plan_defaults(64, 64, 0, 0);
+    random_scene(random, 100, 64, 64, 16, 400, 1, plan_beats);
+    execute_plan();
+  endtask
+
   task automatic checks_steps(string name);
     case (name)
       "perf_hits_large": test_perf_hits_large();
       "aborting_status": test_aborting_status();
+      "strip_latency_restart": test_strip_latency_restart();
+      "return_dispatch_clock": test_return_dispatch_clock();
       default: test_strip_store_places();
     endcase
   endtask

@@ -87,3 +87,13 @@ $(eval $(call bin_top_test,top_aborting_status,aborting_status,abort_triggers))
 # Store places from the first to the last list write of a strip pass submitted behind a pass
 # whose stores fill the write places, writes answered after 300 clocks
 $(eval $(call bin_top_test,top_strip_store_places,strip_store_places,strip_behind_stores))
+
+# Strip latency of the first strip pass after the power-up reset and of the one after an abort,
+# and the first list write of a frame pass after a reset and after an abort
+$(eval $(call bin_top_test,top_strip_latency_restart,strip_latency_restart,strip_restart))
+
+# A return beat in its quad's dispatch clock, in the first pass after a reset and in the pass
+# after the abort that follows, twice over on four lanes in an order and at dispatches drawn from
+# the seed, with two seeds
+$(eval $(call bin_top_test,top_return_dispatch_clock,return_dispatch_clock,return_in_dispatch))
+$(eval $(call bin_top_test,top_return_dispatch_clock_b,return_dispatch_clock,return_in_dispatch_b))
