@@ -896,6 +896,8 @@
       apb.hold_start = 0;
     end
     apb.collect(read_ticket, data, error);
+    note("early", $sformatf("%s: STATUS 0x%02h in the read whose setup phase follows the beat",
+         what, data));
     if (!checks_early_taken)
       fail("early", $sformatf("%s: the beat's clock shows no dispatch handshake of its tag", what));
 
