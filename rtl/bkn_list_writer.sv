@@ -113,6 +113,7 @@ module bkn_list_writer
   logic [31:0] stride_r;
   logic start;
   logic tail_ready;
+  tile_count_t tail_cleared;
 
   logic head_valid, head_pop;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -158,7 +159,7 @@ module bkn_list_writer
       .o_count     (in_count)
   );
 
-  assign start = !pass_active_r && tail_ready && head_valid && i_bin_valid;
+  assign start = !pass_active_r && head_valid && i_bin_valid;
 
   always_ff @(posedge i_clk) begin
     if (start) begin
@@ -564,6 +565,7 @@ module bkn_list_writer
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .o_ready      (tail_ready),
+      .o_cleared    (tail_cleared),
       .i_read_valid (tail_read_valid),
       .i_read_tile  (tail_read_tile),
       .o_read_data  (tail_read_data),
@@ -600,6 +602,7 @@ module bkn_list_writer
       .o_tail_write_tile  (tail_write_tile),
       .o_tail_write_data  (tail_write_data),
       .i_tail_ready       (tail_ready && !walk_busy),
+      .i_tail_cleared     (tail_cleared),
       .o_image_write_valid(image_write_valid),
       .o_image_write_line (image_write_line),
       .o_image_write_slot (image_write_slot),
@@ -757,6 +760,8 @@ module bkn_list_writer
       .o_clear_valid     (clear_valid),
       .o_clear_tile      (clear_tile),
       .o_walk_busy       (walk_busy),
+      .i_tail_ready      (tail_ready),
+      .i_tail_cleared    (tail_cleared),
       .i_ack_valid       (i_bin_wr_ack_valid),
       .i_ack_tag         (i_bin_wr_ack_tag),
       .i_lookup_tag      (lookup_tag),

@@ -30,6 +30,7 @@ module bkn_list_writer_cache
     output tile_index_t [   HIT_LANES-1:0] o_tail_write_tile,
     output tail_t       [   HIT_LANES-1:0] o_tail_write_data,
     input  logic                           i_tail_ready,
+    input  tile_count_t                    i_tail_cleared,
     // Chunk images
     output logic        [   HIT_LANES-1:0] o_image_write_valid,
     output line_t       [   HIT_LANES-1:0] o_image_write_line,
@@ -266,8 +267,29 @@ module bkn_list_writer_cache
     s1_tail_ok     = !(need_read || need_write) || i_tail_ready;
   end
 
+  // Hold a slice whose tiles the table's clear has not reached. The flag is taken from
+  // a register, so that it adds nothing to the path from the way lookup to the table.
+  logic s1_cleared_r;
+
+  function automatic logic slice_cleared(logic [HIT_LANES-1:0] valid, list_id_t [HIT_LANES-1:0] list,
+                                         tile_count_t cleared);
+    logic ok;
+    ok = 1'b1;
+    for (int k = 0; k < HIT_LANES; k++) begin
+      if (valid[k] && !list[k].is_large && tile_count_t'(list[k].tile) >= cleared) ok = 1'b0;
+    end
+    return ok;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) s1_cleared_r <= 1'b0;
+    else if (o_slice_ready) s1_cleared_r <= slice_cleared(i_slice.valid, i_slice.list, i_tail_cleared);
+    else s1_cleared_r <= slice_cleared(s1_slice_r.valid, s1_slice_r.list, i_tail_cleared);
+  end
+
   assign u_token = u_valid_r && u_slice_r.kind != BIN_TRIANGLE;
-  assign s1_go = s1_valid_r && s2_accept && !u_token && (!any_miss || (victim_found && s1_tail_ok));
+  assign s1_go = s1_valid_r && s1_cleared_r && s2_accept && !u_token &&
+      (!any_miss || (victim_found && s1_tail_ok));
 
   always_comb begin
     lanes_go = s1_slice_r.valid;

@@ -50,6 +50,8 @@ module bkn_list_writer_launch
     output logic        [  TAIL_BANKS-1:0]       o_clear_valid,
     output tile_index_t [  TAIL_BANKS-1:0]       o_clear_tile,
     output logic                                 o_walk_busy,
+    input  logic                                 i_tail_ready,
+    input  tile_count_t                          i_tail_cleared,
     // Write tags
     input  logic                                 i_ack_valid,
     input  logic        [             7:0]       i_ack_tag,
@@ -222,6 +224,23 @@ module bkn_list_writer_launch
   // job, if any, is issuing its last beat
   assign hdr_free = !hdr_job[!hdr_slot] || finish[!hdr_slot];
 
+  // Start a granule only once the table's clear has passed every tile that it walks,
+  // which ends 28 tiles into the first granule and 32 into each later one. The flag
+  // is registered and dropped for the clock after a granule starts, whose tiles it
+  // did not see.
+  logic [TILE_INDEX_WIDTH+1:0] hdr_reach;
+  logic hdr_cleared_r, hdr_start;
+
+  assign hdr_reach = (TILE_INDEX_WIDTH + 2)'(i_hdr.first) +
+      ((TILE_INDEX_WIDTH + 2)'(hdr_granule_r) << $clog2(HALF_BEATS * TAIL_BANKS)) +
+      (TILE_INDEX_WIDTH + 2)'((HALF_BEATS - 1) * TAIL_BANKS);
+  assign hdr_start = select[hdr_slot] && select_kind[hdr_slot] == JOB_HEADER;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) hdr_cleared_r <= 1'b0;
+    else hdr_cleared_r <= !hdr_start && i_tail_ready && hdr_reach <= (TILE_INDEX_WIDTH + 2)'(i_tail_cleared);
+  end
+
   // The pointer word goes with a chunk's first write and with its next pointer,
   // so later write-backs cover only the beats with new entries
   for (genvar m = 0; m < 2; m++) begin : g_chunk_burst
@@ -251,7 +270,7 @@ module bkn_list_writer_launch
       select_addr[m]     = chunk_addr[m];
       select_domain[m]   = i_chunk[m].domain;
       select_urgent[m]   = 1'b0;
-      if (i_hdr_valid && hdr_slot == 1'(m) && hdr_free) begin
+      if (i_hdr_valid && hdr_slot == 1'(m) && hdr_free && hdr_cleared_r) begin
         select[m]          = 1'b1;
         select_kind[m]     = JOB_HEADER;
         select_beats_m1[m] = hdr_beats_m1;
@@ -272,7 +291,7 @@ module bkn_list_writer_launch
     select[1] = select[1] && can_select[1] && (tag_two || (tag_free && !select[0]));
   end
 
-  assign o_hdr_done = select[hdr_slot] && select_kind[hdr_slot] == JOB_HEADER && hdr_last;
+  assign o_hdr_done = hdr_start && hdr_last;
 
   always_comb begin
     for (int m = 0; m < 2; m++) begin
@@ -300,8 +319,7 @@ module bkn_list_writer_launch
         if (select[m]) job_active_r[m] <= 1'b1;
       end
       if (o_hdr_done) hdr_granule_r <= '0;
-      else if (select[hdr_slot] && select_kind[hdr_slot] == JOB_HEADER)
-        hdr_granule_r <= hdr_granule_r + 1'b1;
+      else if (hdr_start) hdr_granule_r <= hdr_granule_r + 1'b1;
     end
   end
 
@@ -334,7 +352,7 @@ module bkn_list_writer_launch
   end
 
   always_ff @(posedge i_clk) begin
-    if (select[hdr_slot] && select_kind[hdr_slot] == JOB_HEADER) begin
+    if (hdr_start) begin
       job_hdr_large_r <= hdr_granule_r == '0;
       job_hdr_r <= '{
           first_bank: i_hdr.first[BANK_WIDTH-1:0],
@@ -348,7 +366,7 @@ module bkn_list_writer_launch
 
   // Step the walk by four tiles a beat
   always_ff @(posedge i_clk) begin
-    if (select[hdr_slot] && select_kind[hdr_slot] == JOB_HEADER && hdr_granule_r == '0) begin
+    if (hdr_start && hdr_granule_r == '0) begin
       hdr_rel_r <= '0;
       for (int b = 0; b < TAIL_BANKS; b++) begin
         walk_tile_r[b] <= i_hdr.first + tile_index_t'(BANK_WIDTH'(BANK_WIDTH'(b) - i_hdr.first[BANK_WIDTH-1:0]));

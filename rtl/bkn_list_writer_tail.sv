@@ -9,6 +9,8 @@ module bkn_list_writer_tail
     input  logic                         i_clk,
     input  logic                         i_rst_n,
     output logic                         o_ready,
+    // Tiles below this count are cleared, all ones once the clear has ended
+    output tile_count_t                  o_cleared,
     // Update pipeline, one read and one write per lane in different banks, data on the next clock
     input  logic        [ HIT_LANES-1:0] i_read_valid,
     input  tile_index_t [ HIT_LANES-1:0] i_read_tile,
@@ -30,6 +32,14 @@ module bkn_list_writer_tail
   localparam int unsigned ADDR_WIDTH = $clog2(DEPTH);
   localparam int unsigned BANK_WIDTH = $clog2(TAIL_BANKS);
 
+  // Consecutive clocks that staged writes may keep the clear out before the update
+  // pipeline and the header walk are held for it
+  localparam int unsigned CLEAR_WAIT = 8;
+  // Once they are held, the walk still finishes its granule and one more picked in the
+  // same clock (16 beats of clears), and the last update write is still staged
+  localparam int unsigned CLEAR_WAIT_MAX = CLEAR_WAIT + 2 * HALF_BEATS + 2;
+  localparam int unsigned WAIT_WIDTH = $clog2(CLEAR_WAIT_MAX + 1);
+
   typedef logic [ADDR_WIDTH-1:0] tail_addr_t;
 
   function automatic tail_addr_t address(tile_index_t tile);
@@ -37,21 +47,42 @@ module bkn_list_writer_tail
   endfunction
 
 
-  // Clear every entry after reset, because the RAM starts from any value
-  logic init_r;
-  tail_addr_t init_addr_r;
+  // Clear the table after reset in tile order, one address of every bank a clock,
+  // because the RAM starts from any value and an abort leaves its tails behind. The
+  // clear takes the write ports only in clocks without a staged write.
+  logic clearing_r, clear_go, ready_r;
+  tail_addr_t clear_addr_r;
+  tile_count_t cleared_r;
+  logic [WAIT_WIDTH-1:0] clear_wait_r;
+  logic [TAIL_BANKS-1:0] stage_busy;
+
+  assign clear_go = clearing_r && stage_busy == '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      init_r      <= 1'b1;
-      init_addr_r <= '0;
-    end else if (init_r) begin
-      init_addr_r <= init_addr_r + 1'b1;
-      if (init_addr_r == tail_addr_t'(DEPTH - 1)) init_r <= 1'b0;
+      clearing_r   <= 1'b1;
+      clear_addr_r <= '0;
+      cleared_r    <= '0;
+      clear_wait_r <= '0;
+      ready_r      <= 1'b1;
+    end else begin
+      if (clear_go) begin
+        clear_addr_r <= clear_addr_r + 1'b1;
+        cleared_r    <= cleared_r + tile_count_t'(TAIL_BANKS);
+        if (clear_addr_r == tail_addr_t'(DEPTH - 1)) begin
+          clearing_r <= 1'b0;
+          cleared_r  <= '1;
+        end
+      end
+      clear_wait_r <= (clearing_r && !clear_go) ? clear_wait_r + 1'b1 : '0;
+
+      // Hold the table's users while the clear has waited too long
+      ready_r <= !(clearing_r && !clear_go && 32'(clear_wait_r) + 1 >= CLEAR_WAIT);
     end
   end
 
-  assign o_ready = !init_r;
+  assign o_ready   = ready_r;
+  assign o_cleared = cleared_r;
 
   logic  [HIT_LANES-1:0][BANK_WIDTH-1:0] read_bank_r;
   tail_t [TAIL_BANKS-1:0]                 bank_data;
@@ -100,7 +131,7 @@ module bkn_list_writer_tail
     // RAM's write pins in the same clock. A read of the staged entry takes the staged data,
     // which keeps the table's read-before-write behaviour as seen from the ports.
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n || init_r) begin
+      if (!i_rst_n) begin
         stage_en_r <= 1'b0;
         forward_r  <= 1'b0;
       end else begin
@@ -125,12 +156,13 @@ module bkn_list_writer_tail
         .i_rd_en  (rd_en),
         .i_rd_addr(rd_addr),
         .o_rd_data(ram_data),
-        .i_wr_en  (init_r || stage_en_r),
-        .i_wr_addr(init_r ? init_addr_r : stage_addr_r),
-        .i_wr_data(init_r ? '0 : stage_data_r)
+        .i_wr_en  (stage_en_r || clear_go),
+        .i_wr_addr(stage_en_r ? stage_addr_r : clear_addr_r),
+        .i_wr_data(stage_en_r ? stage_data_r : '0)
     );
 
-    assign bank_data[b] = forward_r ? forward_data_r : ram_data;
+    assign stage_busy[b] = stage_en_r;
+    assign bank_data[b]  = forward_r ? forward_data_r : ram_data;
   end
 
   always_ff @(posedge i_clk) begin
@@ -169,10 +201,49 @@ module bkn_list_writer_tail
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear_valid[b] |-> g_bank[b].wr_lane == '0);
   end
 
-  // Nothing but the initial clear runs until it is done
-  a_init_alone :
+  // Nothing reads or writes an entry that the clear has not reached
+  for (genvar k = 0; k < HIT_LANES; k++) begin : g_lane_cleared
+    a_read_cleared :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_read_valid[k] |-> tile_count_t'(i_read_tile[k]) < cleared_r);
+    a_write_cleared :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_write_valid[k] |-> tile_count_t'(i_write_tile[k]) < cleared_r);
+  end
+  for (genvar b = 0; b < TAIL_BANKS; b++) begin : g_bank_cleared
+    a_walk_cleared :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_walk_valid |-> tile_count_t'(i_walk_tile[b]) < cleared_r);
+    a_clear_cleared :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_clear_valid[b] |-> tile_count_t'(i_clear_tile[b]) < cleared_r);
+  end
+
+  // The clear point only rises, by four tiles in each free clock
+  a_clear_rises :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> cleared_r >= $past(cleared_r));
+  a_clear_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    init_r |-> i_read_valid == '0 && i_write_valid == '0 && !i_walk_valid && i_clear_valid == '0);
+    clear_go |=> cleared_r == $past(cleared_r) + tile_count_t'(TAIL_BANKS) || cleared_r == '1);
+  a_clear_point :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    clearing_r |-> cleared_r == tile_count_t'(clear_addr_r) * tile_count_t'(TAIL_BANKS));
+
+  // The clear is never kept out for long, so it ends, and stays ended
+  logic [$clog2(DEPTH * (CLEAR_WAIT_MAX + 1) + 1)-1:0] clear_clocks_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) clear_clocks_r <= '0;
+    else if (clearing_r) clear_clocks_r <= clear_clocks_r + 1'b1;
+  end
+
+  a_clear_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(clear_wait_r) <= CLEAR_WAIT_MAX);
+  a_clear_ends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    clearing_r |-> 32'(clear_clocks_r) < DEPTH * (CLEAR_WAIT_MAX + 1));
+  a_clear_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !clearing_r |=> !clearing_r && cleared_r == '1);
 
   // Tiles stay in the table
   for (genvar k = 0; k < HIT_LANES; k++) begin : g_range
