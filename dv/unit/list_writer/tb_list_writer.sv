@@ -15,6 +15,13 @@ module tb_list_writer;
   localparam int unsigned MANAGER_WRITES = 16;
   localparam int unsigned STALL_LIMIT = 40000;
 
+  // Tail table clear after reset: the first triangles of a pass hit tiles below
+  // CLEAR_LOW_TILES and must be entered within CLEAR_LOW_BOUND clocks, and a hit of a
+  // tile t waits for the clear at four tiles a clock, so within t / 4 + CLEAR_LOW_BOUND
+  localparam int CLEAR_LOW_TRIS = 8;
+  localparam int CLEAR_LOW_TILES = 64;
+  localparam int CLEAR_LOW_BOUND = 40;
+
   // ---------------------------------------------------------------------------
   // Configuration
 
@@ -47,6 +54,8 @@ module tb_list_writer;
   int cfg_store_places = 0;
   int cfg_first_period = 0;
   int cfg_bound = 320;
+  bit cfg_clear = 0;
+  int cfg_reset_after = 100;
   lw_random rnd;
 
   // ---------------------------------------------------------------------------
@@ -197,6 +206,20 @@ module tb_list_writer;
     end
   endfunction
 
+  // Put the first triangles of a clear test on low tiles and the next one on the
+  // pass's last tile, which the clear reaches last
+  function automatic void pick_clear_tiles(lw_pass p, lw_domain d, int tri_index, ref int tiles[$]);
+    int span;
+    span = (d.tiles < CLEAR_LOW_TILES) ? d.tiles : CLEAR_LOW_TILES;
+    if (tri_index < CLEAR_LOW_TRIS) begin
+      foreach (tiles[i]) tiles[i] = d.first_tile + (tiles[i] - d.first_tile) % span;
+      tiles.sort();
+      for (int i = tiles.size() - 1; i > 0; i--) if (tiles[i] == tiles[i-1]) tiles.delete(i);
+    end else if (tri_index == CLEAR_LOW_TRIS && !p.strip) begin
+      tiles = '{p.tiles - 1};
+    end
+  endfunction
+
   function automatic void add_beat(lw_pass p, bin_hits_t beat, int tri_index);
     p.beats.push_back(beat);
     p.beat_tri.push_back(tri_index);
@@ -239,6 +262,7 @@ module tb_list_writer;
     end
     k = cfg_rate ? 2 : 1 + int'(rnd.below(cfg_max_hits));
     pick_tiles(p, d, k, tiles);
+    if (cfg_clear) pick_clear_tiles(p, d, tri_index, tiles);
     if (tiles.size() == 0) return;
     d.recorded.push_back(tri_index);
     p.tile_hits += tiles.size();
@@ -326,14 +350,14 @@ module tb_list_writer;
         p.domains.push_back(d);
       end
       ended = p.strips;
-      if (!cfg_rate && !cfg_latency && rnd.percent(cfg_early_end))
+      if (!cfg_rate && !cfg_latency && !cfg_clear && rnd.percent(cfg_early_end))
         ended = int'(rnd.below(p.strips + 1));
       per_strip = cfg_tris / p.strips;
       if (per_strip < 1) per_strip = 1;
       for (int s = 0; s < p.strips; s++) begin
         if (s < ended || (s == ended && ended < p.strips)) begin
           int n;
-          n = cfg_latency ? per_strip : int'(rnd.below(2 * per_strip + 1));
+          n = (cfg_latency || cfg_clear) ? per_strip : int'(rnd.below(2 * per_strip + 1));
           for (int t = 0; t < n; t++) add_triangle(p, p.domains[s]);
         end
         if (s < ended) begin
@@ -365,7 +389,7 @@ module tb_list_writer;
   int tris_before_run;
   longint unsigned last_progress;
 
-  // Note where the unit starts the pass, after its tail table is cleared
+  // Note where the unit starts the pass
   always @(posedge clk) begin
     if (rst_n && dut.start && run_start_cycle == 0) run_start_cycle = cycle;
   end
@@ -460,6 +484,50 @@ module tb_list_writer;
       if (pool_exhausted) exhaust_pulses++;
     end
   end
+
+  // Note when each triangle first reaches the update stage and is entered in its lists,
+  // counted from the last clock edge with reset asserted
+  longint unsigned reset_edge_cycle;
+  longint unsigned commit_cycle[prim_id_t];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_edge_cycle <= cycle;
+      commit_cycle.delete();
+    end else if (dut.u_cache.u_commit && dut.u_cache.u_slice_r.kind == BIN_TRIANGLE &&
+                 dut.u_cache.u_slice_r.valid != '0 && !commit_cycle.exists(dut.u_cache.u_slice_r.prim_id)) begin
+      commit_cycle[dut.u_cache.u_slice_r.prim_id] = cycle - reset_edge_cycle;
+    end
+  end
+
+  // Check the clear test's bounds for a pass that started right after reset
+  function automatic void check_clear(lw_pass p);
+    int worst_low, high_tile;
+    longint unsigned high_bound;
+    worst_low = 0;
+    for (int t = 0; t < CLEAR_LOW_TRIS && t < p.triangles; t++) begin
+      prim_id_t prim;
+      prim = p.tri_prim[t];
+      if (!commit_cycle.exists(prim))
+        fail($sformatf("pass %0d: low-tile triangle %0d not entered in its lists", p.number, t));
+      if (int'(commit_cycle[prim]) > worst_low) worst_low = int'(commit_cycle[prim]);
+    end
+    $display("[%0d] pass %0d: first %0d triangles, on tiles below %0d, entered %0d clocks after reset at the latest (bound %0d)",
+             cycle, p.number, CLEAR_LOW_TRIS, CLEAR_LOW_TILES, worst_low, CLEAR_LOW_BOUND);
+    if (worst_low >= CLEAR_LOW_BOUND)
+      fail($sformatf("pass %0d: a low-tile triangle waited %0d clocks after reset, bound %0d", p.number,
+                     worst_low, CLEAR_LOW_BOUND));
+    if (p.strip || p.triangles <= CLEAR_LOW_TRIS) return;
+    high_tile  = p.tiles - 1;
+    high_bound = longint'(high_tile / 4 + CLEAR_LOW_BOUND);
+    if (!commit_cycle.exists(p.tri_prim[CLEAR_LOW_TRIS]))
+      fail($sformatf("pass %0d: triangle on tile %0d not entered in its list", p.number, high_tile));
+    $display("[%0d] pass %0d: triangle on tile %0d entered %0d clocks after reset (bound %0d)", cycle,
+             p.number, high_tile, commit_cycle[p.tri_prim[CLEAR_LOW_TRIS]], high_bound);
+    if (commit_cycle[p.tri_prim[CLEAR_LOW_TRIS]] > high_bound)
+      fail($sformatf("pass %0d: triangle on tile %0d waited %0d clocks after reset, bound %0d", p.number,
+                     high_tile, commit_cycle[p.tri_prim[CLEAR_LOW_TRIS]], high_bound));
+  endfunction
 
   // Pool accounting, on request
   always @(posedge clk) begin
@@ -1111,7 +1179,9 @@ module tb_list_writer;
   endfunction
 
   int resets_done;
+  int clear_checks;
   bit cut_short;
+  bit pass_after_reset;
   longint unsigned reset_at;
   real rate, steady_rate, bursts_per_tri, beats_per_tri;
 
@@ -1141,7 +1211,9 @@ module tb_list_writer;
     void'($value$plusargs("store_places=%d", cfg_store_places));
     void'($value$plusargs("first_period=%d", cfg_first_period));
     void'($value$plusargs("bound=%d", cfg_bound));
+    void'($value$plusargs("reset_after=%d", cfg_reset_after));
     cfg_rate    = mode == "rate";
+    cfg_clear   = mode == "clear";
     cfg_latency = mode == "latency";
     cfg_exhaust = mode == "exhaust";
     rnd = new(seed_name);
@@ -1165,6 +1237,7 @@ module tb_list_writer;
 
 
     for (int number = 0; number < cfg_passes; number++) begin
+      pass_after_reset = number == 0 || cut_short;
       if (number == 0 || cut_short) begin
         if (number == 0) do_reset(2 + int'(rnd.below(4)));
         cut_short = 1'b0;
@@ -1180,7 +1253,7 @@ module tb_list_writer;
       // Reset tests cut a pass short at a random clock, except the last
       reset_at = 0;
       if (resets_done < cfg_resets && number < cfg_passes - 1)
-        reset_at = cycle + 4200 + rnd.below(cur.beats.size() * 3 + 400);
+        reset_at = cycle + longint'(cfg_reset_after) + rnd.below(cur.beats.size() * 3 + 400);
 
       while (!(pass_done && next_domain == cur.domains.size())) begin
         @(negedge clk);
@@ -1189,6 +1262,7 @@ module tb_list_writer;
                    cycle, number, accept_index, cur.beats.size(), next_domain);
           resets_done++;
           cut_short = 1'b1;
+          if (cfg_clear && pass_after_reset) check_clear(cur);
           do_reset(2 + int'(rnd.below(4)));
           break;
         end
@@ -1203,6 +1277,10 @@ module tb_list_writer;
       if (cut_short) continue;
       bin_valid <= 1'b0;
       driving = 1'b0;
+      if (cfg_clear && pass_after_reset) begin
+        check_clear(cur);
+        clear_checks++;
+      end
 
       if (cfg_exhaust) begin
         $display("[%0d] pass %0d: %0d segments ended by pool exhaustion on %0d units, %0d inside a triangle's hits",
@@ -1247,9 +1325,9 @@ module tb_list_writer;
           rate);
       $display("data channels bound at two beats per clock: %0.3f triangles per clock",
                2.0 / beats_per_tri);
-      // Judge the rate from the pass start, because the tail table clear runs once after reset
+      // Judge the rate from the pass start as well, which leaves out the clocks before it
       steady_rate = real'(tris_accepted - tris_before_run) / real'(last_tri_cycle - run_start_cycle + 1);
-      $display("from the pass start, after the tail table clear: %0.3f triangles per clock",
+      $display("from the pass start: %0.3f triangles per clock",
                steady_rate);
       if (steady_rate < 0.99)
         bkn_tb_pkg::target_miss("bin_rate", $sformatf("binning rate %0.3f triangles per clock from the pass start, below 1",
@@ -1271,6 +1349,9 @@ module tb_list_writer;
                segments_checked, ev_mid_triangle);
       if (ev_mid_triangle == 0) fail("no segment ended inside a triangle's hits");
     end
+    if (resets_done < cfg_resets)
+      fail($sformatf("%0d resets in traffic, expected %0d", resets_done, cfg_resets));
+    if (cfg_clear && clear_checks == 0) fail("no complete pass after reset checked");
     if (domains_checked == 0) fail("no domain checked");
     bkn_tb_pkg::finish_test();
   end

@@ -76,3 +76,15 @@ list_writer_large_entries_TOP   := tb_list_writer
 list_writer_large_entries_FILES := $(LIST_WRITER_FILES)
 list_writer_large_entries_ARGS  := +seed_name=large_lists_in_segments +mode=exhaust +strip=2 +passes=6 +tris=600 \
   +tiles_x=8 +tiles_y=8 +strip_rows=2 +pool_units=16 +large_pct=30 +max_hits=12 +hot=20
+
+UNIT_TESTS += list_writer_clear
+list_writer_clear_TOP   := tb_list_writer
+list_writer_clear_FILES := $(LIST_WRITER_FILES)
+list_writer_clear_ARGS  := +seed_name=clear_after_reset +mode=clear +strip=0 +passes=3 +tris=600 +tiles_x=128 \
+  +tiles_y=128 +max_hits=2 +large_pct=0 +gap=0 +resets=1 +reset_after=4200
+
+UNIT_TESTS += list_writer_clear_strip
+list_writer_clear_strip_TOP   := tb_list_writer
+list_writer_clear_strip_FILES := $(LIST_WRITER_FILES)
+list_writer_clear_strip_ARGS  := +seed_name=clear_before_strips +mode=clear +strip=1 +passes=3 +tris=400 +tiles_x=60 \
+  +tiles_y=20 +strip_rows=1 +max_hits=2 +large_pct=2 +gap=0 +resets=1
