@@ -88,7 +88,7 @@ You need Yosys with its ``read_slang`` front end, SymbiYosys and the Yices and B
    * - ``list_writer_lists_cover``
      - ``list_writer.sby``, ``cover``
      - the same, memory and renderer always ready
-     - every cover point reached within 17 clocks
+     - every cover point reached within 16 clocks
      - 400
      - 225 s
    * - ``list_writer_segments``
@@ -100,7 +100,7 @@ You need Yosys with its ``read_slang`` front end, SymbiYosys and the Yices and B
    * - ``list_writer_segments_cover``
      - ``list_writer.sby``, ``segments_cover``
      - the same, memory and renderer always ready
-     - every cover point reached within 12 clocks, the first segment end at 9
+     - every cover point reached within 11 clocks, the first segment end at 8
      - 400
      - 139 s
 
@@ -257,9 +257,9 @@ The list property uses one symbolic tile and one symbolic list position in the f
      - bounded, 13 clocks (``bmc``), and 14 clocks with segment ends on a pool of 4 units (``segments``)
    * - Every accepted triangle-tile hit appears exactly once, in order, in its tile's list
      - ``a_header_written``, ``a_header_count``, ``a_header_head``, ``a_pointer_written``, ``a_entry_written``, ``a_next_entry_written``, ``a_entry_record``, ``a_next_entry_record``, ``a_entry_slot``
-     - not proved. The bounded run does not reach a completed domain: the earliest pool write is in the last of its 13 clocks, and a domain completes only after its record blocks, its chunks and its headers are written and acknowledged. With memory and renderer always ready the first domain completes and is checked at clock 17 (``c_domain_checked``), and a bounded run to that depth did not finish within the time limit. The property is checked in simulation only.
+     - not proved. The bounded run does not reach a completed domain: the earliest pool write is in clock 11 of its 13, and a domain completes only after its record blocks, its chunks and its headers are written and acknowledged. With memory and renderer always ready the first domain completes and is checked at clock 16 (``c_domain_checked``), and a bounded run to that depth did not finish within the time limit. The property is checked in simulation only.
 
-The list property counts a tile's hits per pass, so the ``bmc`` and ``cover`` tasks assume that no segment ends on an exhausted pool (``as_no_segment``, on the unit's ``o_pool_exhausted``). The ``segments`` task drops that assumption and the list property. It runs the pool properties and the allocator's interface rules with a pool of 4 units, in which the first segment ends at step 9 (``c_segment_end`` of ``segments_cover``). A unit handed out after a segment end needs that segment's domain to complete and be released first, which lies beyond the depth of the task. The allocator proof covers that case for every reachable state, because it takes any domain end, of a strip or of a segment. The lists across segments are checked in simulation by ``list_writer_exhaust``, which follows each tile's list across the segments of a pass, and the pool properties across segments by ``formal_sva_list_writer_segments``.
+The list property counts a tile's hits per pass, so the ``bmc`` and ``cover`` tasks assume that no segment ends on an exhausted pool (``as_no_segment``, on the unit's ``o_pool_exhausted``). The ``segments`` task drops that assumption and the list property. It runs the pool properties and the allocator's interface rules with a pool of 4 units, in which the first segment ends at step 8 (``c_segment_end`` of ``segments_cover``). A unit handed out after a segment end needs that segment's domain to complete and be released first, which lies beyond the depth of the task. The allocator proof covers that case for every reachable state, because it takes any domain end, of a strip or of a segment. The lists across segments are checked in simulation by ``list_writer_exhaust``, which follows each tile's list across the segments of a pass, and the pool properties across segments by ``formal_sva_list_writer_segments``.
 
 The allocator proof needs invariants on the ring of units in use: the free count and the fresh units follow the bump and release pointers, a unit outside the ring is unused, the half units and spares of both classes belong to the open domain with their unused chunks unused, and domain ends wait for release in order.
 

@@ -436,6 +436,8 @@ Strip latency
 
 In strip binning every write of a strip (its records, chunks and headers) is acknowledged within 320 clocks of the handshake of the strip's ``end_of_strip`` beat. The figure holds for strips of 60 tiles, with the testbench memory model at a latency setting of 100, READY always high, and tiles of earlier strips loading and storing at the same time. Binning goes on into the next strip meanwhile. A strip's tiles are queued for rendering, behind those of earlier strips, as soon as its writes are acknowledged, and its pool range is released once the lists of its last tile have been read.
 
+After a reset or an abort the list writer clears its table of list tails in the background, from tile 0 in raster order at four tiles a clock. A pass waits for a tile's entry at most until the clear reaches it, so a strip pass waits only in its first clocks, and in frame binning a hit of tile ``t`` waits until about ``t`` / 4 clocks after reset.
+
 The bound is built from a budget. The list writer keeps few lines of a strip dirty, so that little is left to write at its end:
 
 - A dirty line that no hit has touched for a whole epoch of 32 clocks is written back at the next epoch boundary, so the lines of tiles that binning has left are clean before the strip ends.

@@ -171,6 +171,25 @@ Rasterizer
 
 The rasterizer walks each pair in windows 16 pixels wide and 16, 8 or 4 rows tall (1x, 2x, 4x), one window per clock. A window starts on a block column (a multiple of 8 pixels), and at 1x also on a block row, so it touches at most two block columns and two block rows. Windows of 8 and 4 rows start on the pair's first quad row, because they touch at most two block rows from any quad row, and a start on a block row would add a row of windows. Within a 16-pixel tile this start adds no window. In a 32-pixel tile it can add a window column or row to a pair, which costs rate only where windows and not lanes bound it. A triangle window asks hierarchical Z which 8x8 blocks of the tile reject it in the clock it enters the cover stage (``hiz_query``), and its coverage waits ``HIZ_LATENCY`` clocks for the answer. The answer is registered with the window on arrival, and the samples in rejected blocks are cleared in the next clock, when the window is dealt to the lane queues and ``hiz_deal`` reports the quads that each lane takes. The lane queues and the token queue are ``HIZ_LATENCY`` entries deeper to keep one window per clock. Windows that are held for the answer are not yet counted in ``hiz_deal``, so hierarchical Z reads its counts again just before it answers and counts the two windows that are answered but not yet dealt from their covered and rejected blocks (see Hierarchical Z).
 
+List writer tail table
+----------------------
+
+``bkn_list_writer_tail`` holds the tail of every tile's list in four banks of 4,096 entries (``MAX_TILES`` / ``TAIL_BANKS``), banked by the low tile bits so that the header walk reads four tiles a clock. An entry with a generation of 0 holds no list. The update pipeline reads a tail when it installs a list in a way and writes it back when the way is evicted or its domain ends. The header walk reads the tails of an ended domain and clears the entries that held a list. Every write is staged one clock before it reaches the RAM, and a read of the staged entry takes the staged data.
+
+After a reset, and after an abort, whose clear phase resets the list writer, the table is cleared in the background. The RAM starts from any value after power-up and holds the aborted pass's tails after an abort, so no entry may be used before it is cleared. The clear writes one address of every bank per clock, so it passes four tiles a clock in tile order from tile 0 and ends 4,096 clocks after reset when nothing else writes the table. It takes the write ports only in clocks in which no bank has a staged write. The count of cleared tiles is a register (``o_cleared``, all ones once the clear has ended), and only the work that needs an entry beyond it waits:
+
+===============================================  ===========================================================================================
+Work                                             Waits until
+===============================================  ===========================================================================================
+A slice in the cache's first stage               Each of its tile lists lies below the cleared count. The flag (``s1_cleared_r``) is registered as the slice enters the stage, so it adds nothing to the path from the way lookup to the staged tail write address
+A header granule of the walk                     The last tile that the granule walks lies below the count, 28 tiles into the first granule and 32 into each later one. The flag (``hdr_cleared_r``) is registered and dropped in the clock after a granule starts
+A tail write-back, a walked-entry clear          Nothing, because these entries were read after the clear had passed them
+===============================================  ===========================================================================================
+
+A pass starts at once. A hit names the pass-wide raster index of its tile for every tile order and layout, and strip ``s`` covers the indices from ``s`` x ``strip_rows`` x tiles_x up, so the hits of a strip pass come in tile order from strip to strip. The clear passes the 60 tiles of a first strip within 15 clocks and then stays ahead of binning. In frame binning a hit of tile ``t`` waits until about ``t`` / 4 clocks after reset, and the headers of a frame follow the clear closely.
+
+Staged writes could keep the clear out for as long as binning goes on among tiles already cleared, so the clear is given a share. After 8 clocks in a row without a step it lowers the table's ready (``o_ready``), so that the update pipeline starts no tail read or write and the walk starts no granule until the clear has taken its next step. A walk granule already started still finishes, so the clear waits at most 26 clocks for a step. The unit asserts that no read, write, walk read or walked-entry clear reaches an entry at or beyond the cleared count, that the count only rises, by four tiles in every clock in which the clear writes, and that the clear ends within that bound per step.
+
 Incremental render
 ------------------
 
@@ -269,7 +288,7 @@ A tile store burst can only start at a grant of the memory port, which follows t
 
 The sequencer moves to the second phase once the command queue has no descriptor read open, both managers have no transaction outstanding, no quad or planes valid is up and the order unit is quiet, and all of this has held for 16 clocks. The order unit's ``o_quiet`` stands for the quads in the shader array: it is high while the shader array owes no beat and the unit's intake holds none, counted from the dispatch handshake, which also writes the quad into the order unit.
 
-In the second phase ``clear`` is high for one clock and acts as a synchronous reset of every unit except the register block, the command queue and the input buffer and pass state of bin setup. Bin setup, dispatch and the memory port take ``abort_t`` through a ``bkn_abort_stage`` register, so they see both phases one clock after the command queue and the order unit. Each other cleared unit takes its reset from a flop of its own in ``bkn_top``, which registers ``clear`` together with ``i_rst_n`` and is placed at the unit, so every cleared unit except the order unit is reset in the clock after ``clear``, together with its neighbours, and stays in reset one clock past ``i_rst_n``. The reset net inside each unit thus starts at a flop, as the units' port delays assume (Baikonur-TBR implementation, "Port delays"). Every pool pointer, tile slot, tag, primitive slot, credit, ticket and late-Z count therefore returns to its reset value, and the units that clear a table by a walk after reset (dispatch, order and the list writer's tail table) walk again and hold their inputs until done, as after ``i_rst_n``. In the same clock the command queue frees both rendering copies and reports the cancelled passes (the rendering copies that were valid and the fetches consumed during ``cancel``) to ABORT_COUNT, and ABORT_DONE is raised in the next clock. Bin setup keeps dropping the stream up to the TLAST of each cancelled pass, so a descriptor fetched after the abort binds to the right beats.
+In the second phase ``clear`` is high for one clock and acts as a synchronous reset of every unit except the register block, the command queue and the input buffer and pass state of bin setup. Bin setup, dispatch and the memory port take ``abort_t`` through a ``bkn_abort_stage`` register, so they see both phases one clock after the command queue and the order unit. Each other cleared unit takes its reset from a flop of its own in ``bkn_top``, which registers ``clear`` together with ``i_rst_n`` and is placed at the unit, so every cleared unit except the order unit is reset in the clock after ``clear``, together with its neighbours, and stays in reset one clock past ``i_rst_n``. The reset net inside each unit thus starts at a flop, as the units' port delays assume (Baikonur-TBR implementation, "Port delays"). Every pool pointer, tile slot, tag, primitive slot, credit, ticket and late-Z count therefore returns to its reset value, dispatch and the order unit walk their tables again and hold their inputs until done, and the list writer clears its tail table again in the background (see List writer tail table), as after ``i_rst_n``. In the same clock the command queue frees both rendering copies and reports the cancelled passes (the rendering copies that were valid and the fetches consumed during ``cancel``) to ABORT_COUNT, and ABORT_DONE is raised in the next clock. Bin setup keeps dropping the stream up to the TLAST of each cancelled pass, so a descriptor fetched after the abort binds to the right beats.
 
 A return beat that breaks a timing rule of the return channel goes through the order unit with an empty mask, so it writes nothing and its quad retires. A beat dropped for its tag or target order ends its quad when ``last`` is set. Either way the abort that the beat starts finds every returned quad accounted for.
 
