@@ -24,87 +24,87 @@ You need Yosys with its ``read_slang`` front end, SymbiYosys and the Yices and B
      - one order lane with its parking, 4 tags, 4 credits, 2 tile slots, no independent quads
      - proved, k-induction at depth 1
      - 900
-     - 586 s
+     - 452 s
    * - ``order_lane_bound``
      - ``order_lane.sby``, ``park_bound``
      - the same
      - proved, k-induction at depth 1
      - 300
-     - 223 s
+     - 77 s
    * - ``order_lane_cover``
      - ``order_lane.sby``, ``cover``
      - the same, with independent quads
      - every cover point reached within 19 clocks
      - 900
-     - 323 s
+     - 224 s
    * - ``order_lane_independent``
      - ``order_lane.sby``, ``independent``
      - the same, with independent quads
      - bounded only, no counterexample in 16 clocks
      - 600
-     - 565 s
+     - 321 s
    * - ``quad_order``
      - ``dv/formal/quad_order/quad_order.sby``, ``bmc``
      - dispatch and order, 16 tags, 4 credits, 2 tile slots
      - bounded only, no counterexample in 17 clocks
      - 900
-     - 744 s
+     - 398 s
    * - ``quad_order_cover``
      - ``quad_order.sby``, ``cover``
      - the same, lane 0 only
      - ``c_wait_behind`` and ``c_independent`` reached within 14 clocks
      - 900
-     - 338 s
+     - 224 s
    * - ``quad_order_cover_tags``
      - ``quad_order.sby``, ``cover_tags``
      - the same, lane 0 only, its returns held back
      - ``c_all_tags`` reached at 17 clocks
      - 900
-     - 590 s
+     - 403 s
    * - ``quad_order_cover_beats``
      - ``quad_order.sby``, ``cover_beats``
      - the same, lane 0 only
      - ``c_back_to_back`` reached at 15 clocks
      - 900
-     - 560 s
+     - 272 s
    * - ``list_writer_pool``
      - ``dv/formal/list_writer/list_writer.sby``, ``pool``
      - pool allocator, 8 units
      - proved, k-induction at depth 2
      - 200
-     - 72 s
+     - 62 s
    * - ``list_writer_pool_cover``
      - ``list_writer.sby``, ``pool_cover``
      - the same
      - every cover point reached within 24 clocks
      - 100
-     - 5 s
+     - 4 s
    * - ``list_writer_lists_bmc``
      - ``list_writer.sby``, ``bmc``
      - list writer, 2 x 2 tiles, 8 pool units, no segment end
      - bounded only, no counterexample in 13 clocks
      - 400
-     - 215 s
+     - 213 s
    * - ``list_writer_lists_cover``
      - ``list_writer.sby``, ``cover``
      - the same, memory and renderer always ready
      - every cover point reached within 16 clocks
      - 400
-     - 225 s
+     - 120 s
    * - ``list_writer_segments``
      - ``list_writer.sby``, ``segments``
      - list writer, 2 x 2 tiles, 4 pool units, segment ends, no list property
      - bounded only, no counterexample in 14 clocks
      - 600
-     - 348 s
+     - 215 s
    * - ``list_writer_segments_cover``
      - ``list_writer.sby``, ``segments_cover``
      - the same, memory and renderer always ready
      - every cover point reached within 11 clocks, the first segment end at 8
      - 400
-     - 139 s
+     - 50 s
 
-The times come from one ``make formal`` run, two tasks at a time, on the 8-core development machine while other synthesis and simulation jobs kept the load average between 20 and 27. That run took 2,481 s (41 minutes), and every task passed. A cover task spends most of its time writing the witness of each trace, for example about 8 of the 10 minutes of ``quad_order_cover_tags``. The depth of a bounded task is chosen to stay below ten minutes, because each further clock roughly doubles its run time.
+The times come from runs of the current RTL, two tasks at a time on the 8-core development machine beside simulation builds and a layout run, in three groups: the order lane tasks, the list writer tasks other than the pool, and the dispatch and order tasks with the pool. Every task passed. The last single ``make formal`` run, of an earlier revision under a load average of 20 to 27, took 2,481 s (41 minutes). A cover task spends most of its time writing the witness of each trace, for example about 8 of the 10 minutes of ``quad_order_cover_tags``. The depth of a bounded task is chosen to stay below ten minutes, because each further clock roughly doubles its run time.
 
 How a proof is built
 --------------------

@@ -650,16 +650,19 @@ The table gives the units laid out to the end on this revision, each with
 Unit                Cells   Area um2  Util   Routed nets       DRC  Setup WC  Hold WC  Setup BC  Hold BC
 ==================  ======  ========  =====  ================  ===  ========  =======  ========  =======
 ``bkn_cmdq_abort``  98      11.8      53.4%  107 of 107        0    +1350.9   +12.7    +1466.0   +22.6
-``bkn_regs``        6,137   789.4     49.3%  6,212 of 6,212    0    +948.6    +10.6    +1298.2   +12.0
+``bkn_regs``        6,208   797.9     49.2%  6,285 of 6,285    0    +890.6    +13.9    +1130.2   +15.5
 ``bkn_depth_sum``   15,983  1,721.1   48.2%  16,065 of 16,065  0    -472.3    +33.5    +634.0    +22.8
 ==================  ======  ========  =====  ================  ===  ========  =======  ========  =======
 
 ``bkn_cmdq_abort`` and ``bkn_regs`` pass, and ``make netlist-reset`` passes on
-both netlists. ``bkn_cmdq_abort`` took 2 minutes and ``bkn_regs`` 12. The worst
-setup path of ``bkn_cmdq_abort`` runs from ``state_r[2]`` to ``o_abort[1]`` and
-its worst hold path from ``i_rst_n`` to ``settle_r[4]``. The worst setup path
-of ``bkn_regs`` runs from ``i_paddr[4]`` to ``error_info_r[27]`` and its worst
-hold path from ``i_perf[5]`` to ``perf_count_r[258]``. In both units the worst
+both netlists. ``bkn_cmdq_abort`` took 2 minutes and ``bkn_regs`` 38, beside
+simulation builds. The worst setup path of ``bkn_cmdq_abort`` runs from
+``state_r[2]`` to ``o_abort[1]`` and its worst hold path from ``i_rst_n`` to
+``settle_r[4]``. The worst setup path of ``bkn_regs`` runs from ``i_paddr[10]``
+to ``o_prdata[3]`` and its worst hold path from ``i_perf[11]`` to
+``perf_count_r[161]``. ``o_pready`` is the unit's reset input itself, a path
+from ``i_rst_n`` to an output that the reset's early arrival leaves 40% of the
+period. In both units the worst
 hold path starts at an input, where hold repair works against the 31.25 ps of
 the hold budget.
 

@@ -43,9 +43,9 @@ Working and tested at the top level, bit for bit against the C reference model:
 - Hierarchical Z: a minimum and maximum per 8x8 block of each tile slot, kept from per-quad ranges, rejects a block wherever the specification's conditions hold, at every depth function, both depth formats and every sample count, also in the third block column and row of a rasterizer window (`top_hiz`, `top_hiz_bounds`, counted exactly against the edge functions).
 - Store start within 40 cycles also for a pass whose every colour target is discarded, with late-tested quads in the bank, because depth and stencil store reads have their own copy of the RAM (`top_retire_store_depth`, `top_store_start_depth`, `top_store_start_depth_write`). A store engine starts no burst of a pass copy while 64 of its bursts wait for their acknowledgement (`tile_load_scratch`, `resolve_store_held_acks`).
 - Passes with new modes back to back, one starting while the previous one stores (`top_pass_modes`, and `top_pass_change` and `top_hiz_pass_change`, where the second pass dispatches while quads of the first are in flight or its tiles store, with hierarchical Z on in both passes or off in one), and loads and stores of a pass held behind the previous pass's stores when their target or depth regions overlap (`top_pass_overlap`).
-- Abort of every started pass by CTRL.ABORT in mid-binning, mid-render and mid-store and with two passes in flight, by SLVERR or DECERR on each stream kind of either manager, and by a return beat that breaks the interval or reserved-clock rule, each followed by a pass bit for bit (`top_abort`, `top_abort_bus`).
+- Abort of every started pass by CTRL.ABORT in mid-binning, mid-render and mid-store and with two passes in flight, by SLVERR or DECERR on each stream kind of either manager, and by a return beat that breaks the interval or reserved-clock rule or comes in its quad's dispatch clock, each followed by a pass bit for bit (`top_abort`, `top_abort_bus`, `top_return_dispatch_clock`, `top_return_dispatch_clock_b`).
 - Incremental render: a segment ends when the pool runs out and binning resumes with the interrupted triangle's record written again, in frame and strip binning (`list_writer_exhaust`, 44 segments, `list_writer_exhaust_strip`, 85 segments), tiles are stored unresolved to scratch and loaded back (`resolve_store_segments`), and a segment renders only the tiles with entries in its headers and the tiles inside its large primitives' tile box (`tile_sched_segments`, `tile_sched_random`). At the top level, frame binning matches the unbroken pass bit for bit when the pool runs out inside a triangle's hits and among small triangles, at 1x and 4x with both depth formats and large primitives in the segments (`top_incremental`, `top_incremental_4x`, `top_incremental_4x_records`, `top_incremental_split`, `top_incremental_hits`), and strip binning ends a segment of a strip that alone exhausts the pool (`top_incremental_strip`).
-- Reset in mid-traffic in every mode, with an access in the first clock after reset (`top_reset_modes`, `top_reset_traffic`, `top_reset_first_cycle`).
+- Reset in mid-traffic in every mode, with an access in the first clock after reset (`top_reset_modes`, `top_reset_traffic`, `top_reset_first_cycle`). Resets of one to four clocks while binning, while rendering with list reads, loads, stores and quads in flight, and with requests held inside the block by AWREADY and ARREADY low, and a power-up reset of one edge, after which nothing leaves the block until a pass is posted (`top_reset_one_edge`, `top_reset_two_clocks`, `top_reset_three_clocks`, `top_reset_four_clocks`, `top_reset_power_up`, `top_reset_power_up_other_state`, `top_reset_power_up_two_edges`). Every unit takes its reset from a flop of its own, so all units enter and leave reset at the same edge.
 - Separate colour and depth-stencil tile slots, each kind allocated by its own footprint. A tile opens with one of each, gives its depth-stencil slot back once its end has passed the early depth test, no late-tested quad of it is pending and its depth is stored or discarded, and its colour slot once its store has read it out (`top_slots_small`, `top_slots_incremental`, `top_slots_pass_change`, with late-tested quads last in every tile, depth stored, discarded and loaded, hierarchical Z on and a pass change, and `tile_sched_random`, `tile_sched_layouts`).
 - Interleaved open tiles: the list reader keeps up to 16 tiles open, takes one item of each per turn in its own submission order, admits a tile only once its slot is ready, and ends and stores tiles in the order their lists end (`top_open_long_list`, `top_open_footprint`, `top_open_large`, `top_open_strip`, `top_open_abort`, `top_open_layout_change`, `top_open_load_wait`, and the list reader's unit tests).
 - Many tiles queued behind the open ones: incremental render with every tile of the later segments loading, a pass whose loads wait for the previous pass's stores over 288 tiles, CTRL.ABORT with hundreds of tiles queued and a pass change while the old pass's lists are still being read, each bit for bit (`top_readahead_incremental`, `top_readahead_load_wait`, `top_readahead_abort`, `top_readahead_pass_change`).
@@ -119,7 +119,7 @@ The software register header is `sw/include/bkn_regs.h`.
 | Resolve and store rate | 8 px/clock | 7.07 to 7.45 px/clock for the 32-bit formats drawn (7.47 for tiles only cleared), 6.98 at 2x and 6.73 at 4x for RGBA16F | every format at 2x and 4x, 16x16 tiles, memory 20 cycles, always ready | `make test-top_resolve_rate` |
 | Resolve and store rate, tiles only cleared | 8 px/clock | 7.47 px/clock for RGBA8, RGB10A2 and R32F, 7.03 (2x) and 6.90 (4x) for RGBA16F | 16x16 tiles, 128 x 128, memory 20 cycles, always ready | `make test-top_resolve_rate_cleared` |
 | Resolve and store rate, 32x32 tiles | 8 px/clock | 14.37 to 15.21 px/clock for the 32-bit formats, RGBA16F 5.34 (2x) and 5.28 (4x) drawn, 5.34 and 5.41 only cleared | 32x32 tiles, 128 x 128, memory 20 cycles, always ready | `make test-top_resolve_rate_32x32` |
-| Layout of `bkn_regs` on ASAP7 | 320 MHz | routed, 0 DRC, setup slack +948.6 ps (slow) and +1298.2 ps (fast), hold slack +10.6 ps (slow) and +12.0 ps (fast), 6,137 cells, 789.4 um2 at 49.3% | slow and fast corners, port delays of half the period (maximum) and the hold budget of 1% (minimum) | `make pnr PNR_UNITS=bkn_regs` |
+| Layout of `bkn_regs` on ASAP7 | 320 MHz | routed, 0 DRC, setup slack +890.6 ps (slow) and +1130.2 ps (fast), hold slack +13.9 ps (slow) and +15.5 ps (fast), 6,208 cells, 797.9 um2 at 49.2% | slow and fast corners, port delays of half the period (maximum) and the hold budget of 1% (minimum) | `make pnr PNR_UNITS=bkn_regs` |
 | Layout of `bkn_cmdq_abort` on ASAP7 | 320 MHz | routed, 0 DRC, setup slack +1350.9 ps (slow) and +1466.0 ps (fast), hold slack +12.7 ps and +22.6 ps, 98 cells | as above | `make pnr PNR_UNITS=bkn_cmdq_abort` |
 | Layout of `bkn_depth_sum` alone on ASAP7 (a common block inside four units) | 320 MHz | routed, 0 DRC, hold slack +33.5 ps and +22.8 ps, setup slack -472.3 ps (slow) from the input `i_dx[14]`, +634.0 ps (fast), 15,983 cells | as above, which gives its inputs half the period although every unit drives them from a register | `make pnr PNR_UNITS=bkn_depth_sum` |
 | Layout of `bkn_tile_overlap` on ASAP7, up to global route | 320 MHz | setup slack +955.7 ps (fmax 461 MHz) after global route, no hold violation after repair, 82,460 cells; detailed routing was stopped at 17 GB | slow corner | `make pnr PNR_UNITS=bkn_tile_overlap` |
@@ -129,7 +129,7 @@ The software register header is `sw/include/bkn_regs.h`.
 
 Mutants: `dv/mutants/mutants.tsv` holds 32 deliberate one-line test bugs (30 drawn, and 2 brought back as M36 and M37 on the lines that now do the jobs of M07 and M14, whose lines were rewritten), and CI runs every row. None is waived. In the last CI run 29 rows were killed by unit tests, among them M01 by `bin_setup_wide_boxes` and M06 by `list_reader_large`, and 3 (M09, M13, M15) were proved equivalent with eqy (`dv/formal/eqy/`). eqy, sby, yosys-smtbmc and Bitwuzla are not Debian packages: CI finds them on PATH, and a row that cannot be proved counts as not run.
 
-The quad ordering protocol, with quads of disjoint coverage, the pass of the retire ticket over a run of early retires and the early give-back of credits, is model-checked in Murphi (`make model`, and `make model-neg` for the variants that must fail, among them the review cases R3-1 and R3-5); `doc/ordering_model.rst` gives the models, what each leaves out and the bound on parked quads. `make formal` proves, at a 4x4-pixel tile with 2 tile slots, 16 tags and 4 parking credits, that one lane of the order unit with its parking never flags or drops a legal return beat, retires quads per position in issue order with none lost or duplicated, sends every beat once and in its quad's turn, retires a quad without credits within 10 clocks and a parked quad within 272 clocks of its turn, and returns each quad's credits once (k-induction, `formal_order_lane` and `formal_order_lane_bound`). These proofs leave out independent quads, which are checked to 16 clocks in the lane (`formal_order_lane_independent`) and to 17 clocks with dispatch (`formal_quad_order`, which covers a ticket walk of 8 clocks), and in simulation. Every cover task reaches all its points, the dispatch and order points over three tasks. The pool allocator never hands out a unit twice, for every reachable state and with segment ends allowed (`formal_list_writer_pool`); in the whole list writer with segment ends the same properties are bounded to 14 clocks (`formal_list_writer_segments`). That every hit appears exactly once and in order in its tile's list is checked to a depth of 13 clocks, which reaches no completed list, and in simulation. The proofs are not run in CI. One `make formal` passed every task in 41 minutes, with two tasks at a time on a loaded machine, before the order unit's protocol error output lost its register, and `formal_quad_order`, which asserts that output, has not been run since (`doc/formal.rst`).
+The quad ordering protocol, with quads of disjoint coverage, the pass of the retire ticket over a run of early retires and the early give-back of credits, is model-checked in Murphi (`make model`, and `make model-neg` for the variants that must fail, among them the review cases R3-1 and R3-5); `doc/ordering_model.rst` gives the models, what each leaves out and the bound on parked quads. `make formal` proves, at a 4x4-pixel tile with 2 tile slots, 16 tags and 4 parking credits, that one lane of the order unit with its parking never flags or drops a legal return beat, retires quads per position in issue order with none lost or duplicated, sends every beat once and in its quad's turn, retires a quad without credits within 10 clocks and a parked quad within 272 clocks of its turn, and returns each quad's credits once (k-induction, `formal_order_lane` and `formal_order_lane_bound`). These proofs leave out independent quads, which are checked to 16 clocks in the lane (`formal_order_lane_independent`) and to 17 clocks with dispatch (`formal_quad_order`, which covers a ticket walk of 8 clocks), and in simulation. Every cover task reaches all its points, the dispatch and order points over three tasks. The pool allocator never hands out a unit twice, for every reachable state and with segment ends allowed (`formal_list_writer_pool`); in the whole list writer with segment ends the same properties are bounded to 14 clocks (`formal_list_writer_segments`). That every hit appears exactly once and in order in its tile's list is checked to a depth of 13 clocks, which reaches no completed list, and in simulation. The proofs are not run in CI. Every one of the 14 tasks passed on the RTL of this revision, run in groups of two at a time beside simulation builds rather than as one `make formal`: the four `quad_order` tasks in 224 to 403 s each, `formal_list_writer_pool` in 62 s and its cover in 4 s, and the lane and list writer tasks on the same files in the branches that changed them (`doc/formal.rst`). The order lane proofs' environment never returns a beat in its quad's dispatch clock, so that rule is checked by an assertion in the lane and by simulation only.
 
 ## Known issues
 
