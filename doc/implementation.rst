@@ -390,8 +390,17 @@ Unit                   Path that failed                                        C
 The store requests and their data were later taken into the memory port
 without the skid buffer again. The buffer accepted an older store burst ahead
 of a new tile's first burst and hid the first burst from the grant, so store
-start reached 166 cycles in ``make test-top_store_start_depth_write``. The
-store request paths of ``bkn_mem_port`` have not been timed since.
+start reached 166 cycles in ``make test-top_store_start_depth_write``.
+Timed again on the current RTL with ``syn/synth.sh bkn_mem_port`` (65,674
+cells, 60 macros), the unit fails by 1262.5 ps on four endpoints, all paths
+from an input straight to an output, which get no time at these port delays:
+``i_strip_binning`` to ``o_store_wr_req_ready[0]`` and ``[1]`` (-1262.5 and
+-1097.3 ps, through the strip store-place check), ``i_store_wr_data_valid[0]``
+to ``o_store_wr_data_ready[0]`` (-377.5 ps) and ``i_m1_axi_wready`` to
+``o_store_wr_data_ready[1]`` (-345.9 ps). Its worst path between flops has
++1275.6 ps. In the same run ``bkn_bin_setup`` passes at +848.8 ps (45,658
+cells), and ``bkn_list_writer`` did not finish within the 1,500 s limit on a
+machine loaded with a CI run.
 
 The abort phases already leave ``bkn_cmdq_abort`` from flops, so one more
 register in ``bkn_top`` would shorten no real path, and a unit timed alone

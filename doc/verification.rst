@@ -194,6 +194,15 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
    * - top_reset_traffic
      - Reset 300 and 4,000 clocks into a pass, outputs low during reset, an APB access, a stream beat and ready response channels right after it, then a clean pass
      - passes
+   * - top_reset_one_edge
+     - A reset of one edge at five points of a pass: binning with beats waiting and binning writes outstanding, rendering with list reads, loads, stores and quads in flight, the same with AWREADY and ARREADY held low for the 150 clocks before it, and at 2x and 4x with a W burst part-way and load beats arriving (four tries each). After each reset, 400 clocks without an APB access in which no AR, AW or W valid, quad or planes valid, ``o_irq`` or PSEL may rise, every register and counter at its reset value, then a pass bit for bit
+     - passes (every point reached, no request, quad, planes or interrupt in any window)
+   * - top_reset_two_clocks, top_reset_three_clocks, top_reset_four_clocks
+     - The same with resets of two, three and four clocks
+     - pass
+   * - top_reset_power_up, top_reset_power_up_other_state, top_reset_power_up_two_edges
+     - Power-up with ``i_rst_n`` low at one rising edge, from two random initial states, and at two edges, each followed by the window above, the registers and a 128 x 128 pass. The block's assertions are held off only up to the first rising edge, before which no flop has a value
+     - pass
    * - top_bin_limits
      - Triangles with vertices at the coordinate limits over a 2048 x 2048 area, listed in every tile, then in the large list, and a triangle that hits no tile
      - passes
@@ -241,10 +250,13 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - passes
    * - top_strip_latency
      - Eight 60-tile strips (960 x 128, 16x16, one row each), memory at 100 clocks, the renderer loading target and depth and storing while later strips bin. Per strip, from its end-of-strip beat to the last write response of its headers, chunks and record blocks, and no read of the strip's header area before that response
-     - misses its target, listed (worst 381 cycles, mean 353.6 over 8 strips)
+     - misses its target, listed (worst 381 cycles, mean 351.5 over 8 strips)
    * - top_strip_latency_cases
      - As top_strip_latency with the 60-tile strips of 32x16 tiles (1920 x 96) and of 32x32 tiles (1920 x 128), and with 16x16 strips that end with a triangle in each of their 60 tiles, so that every tile has a partial chunk to write
-     - misses its target, listed (worst 370 cycles at 32x16, 338 at 32x32 and 348 for the 16x16 strips that end in every tile)
+     - misses its target, listed (worst 368 cycles at 32x16, 355 at 32x32 and 352 for the 16x16 strips that end in every tile)
+   * - top_strip_latency_restart
+     - The first strip pass after the power-up reset and the strip pass posted right after ABORT_DONE of an aborted frame pass (960 x 32, 16x16 tiles, two 60-tile strips of three one-tile triangles, memory 100 cycles, READY high, shader 20 to 60 cycles): each strip's latency against 320, lists and image against the model. It also prints the clocks from the descriptor read to the first list write of a frame pass after a reset and after an abort, for which the specification states no bound
+     - misses its target, listed (first strips 535 cycles, second strips 179, after the reset and after the abort; frame pass descriptor read to first list write 399 and 401 cycles)
    * - top_strip_rate_mesh
      - Binning rate in strip binning (8 strips of 4 tile rows) with triangles in mesh order, as top_bin_rate_mesh, and every strip's lists
      - misses its target, listed (0.874 triangles per clock)
@@ -286,7 +298,7 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - passes (free quads worst 3 cycles to the last retire beat and 9 to the last colour write, early and late)
    * - top_retire_latency_independent, top_order_late_retire_independent
      - top_retire_latency and top_order_late_retire with ``+check_independent``, which holds independent quads to the same 10 clocks
-     - pass (independent quads worst 10 cycles in top_retire_latency_independent and 9 in top_order_late_retire_independent)
+     - top_retire_latency_independent misses its target, listed (a late independent quad 33 cycles after its last return); top_order_late_retire_independent passes (independent quads worst 9 cycles)
    * - top_order_disjoint
      - Quads of disjoint coverage returned newest first, each image bit for bit: the four pixels of quad (5, 3) at 1x, the same at quads (5, 3) and (7, 3) of one lane, the sixteen samples of quad (5, 3) at 4x, those sixteen and then a quad on sample 0 (dependent, woken when the run of sixteen has retired), and review row R3-1 at 1x (A on pixel 0, B on pixel 1, C on both, returned B, C 20 clocks later, A 40 clocks after that). PERF_PARKED must rise by 0, 0, 0, 1 and 1, and every quad without credits reaches the tile buffer within 10 clocks of its last return
      - passes (PERF_PARKED rose by 0, 0, 0, 1 and 1, worst 10 cycles to the tile buffer)
@@ -362,6 +374,9 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
    * - top_abort_bus
      - Error responses chosen by address range: SLVERR on a tile store write of m0, DECERR on a list read of m0, SLVERR on a binning write of m1, DECERR on a depth load of m1. Then a return beat one clock after a beat of interval 2 (4x), and a return beat in the reserved clocks of a frame. Each round checks BUS_ERROR or PROTOCOL_ERROR, ABORT_DONE, ERROR_INFO built from the first error response seen at the ports, ABORT_COUNT, no tile store burst presented later than 8 clocks after the trigger, nothing outstanding at ABORT_DONE, ERROR_INFO cleared with BUS_ERROR, STATUS idle, then a following pass bit for bit
      - passes
+   * - top_return_dispatch_clock, top_return_dispatch_clock_b
+     - A return beat on lane L naming the tag of the quad whose dispatch handshake on L is in the same clock (target 0, ``last`` set, colours opposite to the shader's), four rounds over the lanes chosen by the seed, in the first pass after reset and in the pass after the abort that follows: PROTOCOL_ERROR, ABORTING in the STATUS read whose setup phase is the next clock and until ABORT_DONE, ABORT_COUNT, nothing outstanding at ABORT_DONE, no trace of the beat in memory, then a clean pass
+     - pass (PROTOCOL_ERROR and ABORTING from the next clock in every round)
    * - top_incremental_hits, top_incremental_hits_4x, top_incremental_hits_records
      - Pool of 8,192 bytes. Chunks run out inside the hits of one triangle over about 130 tiles (1x D32F_S8X24 in step 0, then 4x D24S8 in step 1), and record blocks run out among 400 triangles on the corner of four tiles (1x D24S8, then 4x D32F_S8X24, steps 2 and 3). A large primitive over the whole area opens every pass and another one closes it. Each image bit for bit against the model's unbroken pass, SEGMENT_COUNT between the pool units needed divided by the pool units, minus one, and the pool units needed, and at least one and at most SEGMENT_COUNT SEGMENT_DONE interrupts. The three tests run step 0, step 1, and steps 2 and 3 with one seed, and each draws and drops the scenes of the steps before its first, so every step gets the scene of the full run
      - pass (6, 7, 3 and 3 segments)
@@ -448,7 +463,7 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - passes (every traffic state reached, and in each of the eight rounds the APB access set up in the first cycle after reset and completed in the second, with the first beat taken in the first)
    * - top_store_start_depth_write
      - The passes of top_store_start_depth with the late state's shader also returning depth (``writes_depth``)
-     - passes (worst 21 and 29 cycles)
+     - misses its target, listed (first pass: store start 21 cycles from the later of the last retire and the tile end, but 137 from the last return of tile (13, 3), against 50)
    * - top_layout_incremental_linear_formats
      - The first pass of top_layout_incremental_formats with every surface linear: RGBA16F, R32F and RGB10A2 targets and D24S8 depth, all loaded, at 1x on 16x16 tiles, a large primitive first and 300 small triangles on an 8,192-byte pool. At least one segment must end, and the image matches the unbroken pass bit for bit
      - passes (9 segments)
@@ -654,6 +669,10 @@ The tests also count some conditions themselves and fail when they are not reach
      - top_reset_traffic
    * - Reset during strip binning, an incremental render, an abort and two passes
      - top_reset_modes
+   * - Reset of one to four clocks with requests held inside the block, and a power-up reset of one edge
+     - top_reset_one_edge, top_reset_two_clocks, top_reset_three_clocks, top_reset_four_clocks, top_reset_power_up
+   * - A return beat in its quad's dispatch clock, after reset and after an abort
+     - top_return_dispatch_clock, top_return_dispatch_clock_b, and the unit test quad_order_issue_clock
    * - An empty strip, and TLAST before the last strip
      - top_strip_bin
    * - An error response on each stream kind and on each manager
