@@ -849,21 +849,21 @@ Each test prints its wall-clock time and limit, and the summary lists the ten sl
 Run time
 ^^^^^^^^
 
-The table below gives the ten slowest tests of the last complete ``.ci/run``, in a clean clone with an empty HOME on eight cores. The run took 1,659 s (27.7 minutes), of which ``make test`` took 1,375 s and the mutants the rest. The top-level build took 288 s with eight compile jobs (verilation 199 s of it). Lint took 163 s beside the tests, and elaboration, at a lower priority beside them, ended 1,317 s into the run. The 278 tests used 6,660 s of CPU and their builds 3,238 s, so ``make test`` alone would take about 82 minutes on two cores. The two longest tests are 4x incremental-render steps, which cannot be split further because each is one step.
+The table below gives the ten slowest tests of the last complete ``.ci/run``, in a clean clone with an empty HOME on eight cores. The run took 3,024 s (50.4 minutes), of which ``make test`` took 2,492 s and the mutants the rest. The top-level build took 373 s with eight compile jobs (verilation 193 s of it). Lint took 152 s beside the tests, and elaboration, at a lower priority beside them, ended 2,170 s into the run. The tests used 11,468 s of CPU, against 6,660 s in the run before this revision, so ``make test`` alone would take about 96 minutes on two cores; why the tests of this revision take more CPU has not been analysed. The two longest tests are 4x incremental-render steps, which cannot be split further because each is one step.
 
 ================================  =======  =======
 Test                              Seconds  Limit
 ================================  =======  =======
-top_incremental_4x                512      3600
-top_incremental_4x_records        503      3600
-top_incremental_hits_4x           284      2700
-top_layout_incremental_formats    261      2700
-top_incremental_strip             255      2700
-top_incremental                   252      2700
-top_incremental_split             211      1800
-top_slots_incremental             199      2700
-top_strip_largest                 189      1800
-top_strip_rate_mesh_stores        188      1800
+top_incremental_4x_records        830      3600
+top_incremental_4x                829      3600
+top_incremental_hits_4x           465      2700
+top_layout_incremental_formats    427      2700
+top_incremental                   412      2700
+top_incremental_strip             405      2700
+top_incremental_split             361      1800
+top_strip_rate_mesh_stores        334      1800
+top_strip_largest                 331      1800
+top_slots_incremental             318      2700
 ================================  =======  =======
 
 The pieces below, for a ``.ci/run`` with coverage builds, proofs and every mutant row (see CI), were measured one by one on the shared eight-core machine at a load of 16 to 27, so a wall time is an upper bound and the CPU time (user and system) is the figure to use.

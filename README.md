@@ -146,5 +146,5 @@ A test that misses a target of the specification, and fails no other check, is l
 - Proofs: the order lane proofs run at 2 tile slots. Independent quads are left out of the induction proofs (with them the invariants, which assume in-order retire, fail at once) and are checked to 16 clocks in the lane and 17 with dispatch. The dispatch unit's issue rules are bounded to 17 clocks. The list contents are bounded to 13 clocks, which reach no completed list, and assume that no segment ends; a watched-tile proof is not written. The list writer's pool properties with segment ends are bounded to 14 clocks, which reach no chunk handed out after a segment end (`doc/formal.rst`).
 - Timing at 320 MHz before placement (`make synth`, `doc/implementation.rst`): `bkn_mem_port` fails by 1262.5 ps on four paths from an input straight to an output of its store requests (`i_strip_binning` through the strip store-place check to `o_store_wr_req_ready`, and the store data valid and `i_m1_axi_wready` to `o_store_wr_data_ready`), which need a register between the store engines and the memory port that does not hide a new tile's first burst; `bkn_blend` fails by 350.9 ps on 137 endpoints (tile-buffer read data through the last-write merge into the R32F alignment, a path the old R32F rounding miss hid), `bkn_list_writer` by 316.0 ps between flops (the cache's first-stage tile through the victim choice to the tail-table write address, measured before its tail table was cleared in the background; the run of the current RTL did not finish within its 1,500 s limit), `bkn_quad_dispatch` by 124.8 ps on `i_quad_ready` to `o_issue_valid` (removing it needs the order unit to take the issue notice a clock later, with same-clock forwarding in its tag table), and `bkn_zs_lane` and `bkn_zs` by 785.4 and 813.7 ps (tile-buffer read data through the early test to the hierarchical-Z report). An early lane that registers its read words before the test timed at -52.1 ps alone and +727.3 ps inside `bkn_zs`, but with it a late quad of disjoint coverage reached the tile buffer 13 cycles after its last return (`top_retire_latency_independent`), so it is not in this revision. `bkn_quad_order`, `bkn_resolve_store` and `bkn_tile_buffer` could not be synthesized within the flow's 6 GB memory limit for ABC, and `bkn_tile_sched`, `bkn_tile_load` and `bkn_list_reader` have no run on this RTL. `bkn_quad_order` did synthesize in the layout flow at 573,277 cells (120,142 um2) on the revision before its dispatch-clock check; its layout was stopped before placement, because routing at that size is far beyond the machine's memory.
 - Layout: on this revision `bkn_regs` and `bkn_cmdq_abort` are laid out to the end and pass at both corners, and their netlists pass `make netlist-reset`. `bkn_depth_sum`, laid out alone, misses setup by 472.3 ps from an input port, because the units' port delays give its inputs half the period (`doc/implementation.rst`). `bkn_mem_port` (59,120 cells after the layout flow's synthesis), `bkn_bin_setup`, `bkn_list_writer` and `bkn_quad_order` (573,277 cells), which this revision changes, and every other unit are not laid out, because detailed routing of 27,000 cells and more has ended at the machine's memory limit: `bkn_cmdq` (27,358 cells, global routing with positive slack at both corners at minimum port delays of 5%, detailed routing ended at 9.9 GB in two attempts), and `bkn_bin_setup`, `bkn_tile_overlap` and `bkn_tile_load` on earlier revisions. No unit is laid out at a reduced size, and `bkn_top` has no size parameters to reduce it, so `make netlist-reset` on `bkn_top` fails (no netlist). The reset flops in `bkn_top`, one per unit, are therefore not placed or timed in a layout, and a flat synthesis of `bkn_top` would merge them (Yosys merges flops with the same input). The RAM macros' collision rule (a read of the word being written returns the old word) is assumed, because their LIB states none.
-- CI run time: the last complete `.ci/run` took 27.7 minutes on eight cores, within the 30-minute aim (make test 1,375 s, then the mutants), and counted 287 checks passed, 0 failed and 25 known failures. Its builds and tests used 9,898 s of CPU, so `make test` alone would take about 82 minutes on two cores, and lint, elaboration and the mutants add to that, close to the 120-minute limit; a two-core run has not been made. A `.ci/run` that also ran every test in a coverage build, the proofs and every mutant row beside the tests was stopped after 92 minutes with 115 tests done, so `.ci/run` runs lint, test, elab and mutants only.
-- Coverage and the proofs are not run in CI (see above). `make coverage` builds every test with line and branch coverage and the test plan's cover points (`dv/tb/bkn_tb_cover.sv`) and checks 90% per unit, but it has not been run over the whole suite: five top-level tests together reached 95.0% of the lines, 93.0% of the branches and 36 of the 55 cover points. `make formal` passed all 14 tasks when run alone on the revision before this one.
+- CI run time: the last complete `.ci/run`, in a clean clone of this revision with an empty HOME on eight cores, took 50.4 minutes (make test 2,492 s, then the mutants), over the 30-minute aim, and counted 297 checks passed, 0 failed and 28 known failures, with all 32 mutant rows killed (3 proved by eqy) and none waived. Its builds and tests used 11,468 s of CPU, so `make test` alone would take about 96 minutes on two cores, and lint, elaboration and the mutants add to that, so a two-core run would likely exceed the 120-minute limit; a two-core run has not been made. The tests used 72% more CPU than in the run before this revision (6,660 s), which has not been analysed. A `.ci/run` that also ran every test in a coverage build, the proofs and every mutant row beside the tests was stopped after 92 minutes with 115 tests done, so `.ci/run` runs lint, test, elab and mutants only.
+- Coverage and the proofs are not run in CI (see above). `make coverage` builds every test with line and branch coverage and the test plan's cover points (`dv/tb/bkn_tb_cover.sv`) and checks 90% per unit, but it has not been run over the whole suite: five top-level tests together reached 95.0% of the lines, 93.0% of the branches and 36 of the 55 cover points. All 14 proof tasks pass on this revision's RTL, run outside CI (see above).
