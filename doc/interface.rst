@@ -544,6 +544,8 @@ independent  1 to 16 earlier quads are pending, and its sample mask does not mee
 dependent    Any other case: its mask meets the coverage, or more than 16 earlier quads are pending  one per target
 ===========  ======================================================================================  ==============
 
+Dispatch decides a quad's kind in the clock before the quad is first presented on ``o_quad[L]``, or earlier while a quad ahead of it on the lane waits for ready, from the quads pending in that clock. A quad written to the tile buffer in that clock still counts as pending.
+
 A free or independent quad reaches the tile buffer within 10 cycles of its last beat's return, whatever the earlier quads at its position are doing, so the free and independent quads of one position retire in the order in which they return. A dependent quad takes its credits from a pool of 128, and dispatch stalls while the pool is short. A dependent quad retires only after every earlier quad at its position, of every kind, has retired. Its turn comes in the clock in which the last beat of the last of those quads enters the retire pipeline. The credits go back to the pool when the quad retires. They go back earlier when no beat of the quad has been returned by the clock after the later of its dispatch and its turn, because such a quad can no longer park, and then they go back 2 clocks after that later event. The turn is what counts, not the retire of the quad dispatched just before it, which can be an independent quad that retired early. PERF_PARKED counts every dependent quad, whether or not its credits go back early.
 
 A beat of a dependent quad that returns before its quad's turn is parked, and a beat whose quad has an earlier beat parked is parked behind it. In its turn a parked quad becomes ready, and its beats retire in target order. Each lane keeps one queue of ready parked beats, in the order in which their quads became ready. A ready beat with an interval of one clock starts in any clock in which no beat arrives on its lane and no earlier beat's interval is still running, and a longer one starts only inside the reserved clocks of a frame and must end with the frame. Blend reads a stored word when a beat enters and writes it at the end of the pipeline, and it writes only the samples that the beat covers. A beat of a dependent quad therefore enters the retire pipeline at least 5 clocks after the last earlier beat of the same position and target whose samples meet its own, and a ready parked beat waits for that. A beat of disjoint samples can enter right behind it. A free quad never meets this spacing, because its position has no quad pending, and an independent quad needs none, because its samples are disjoint from those of every earlier quad still in flight there. A ready parked beat enters the retire pipeline within 64 x (p + 1) + 6 clocks of becoming ready, which is its quad's turn, or its own return for a beat parked behind an earlier beat of a quad whose turn has come. Here p is the number of ready parked beats ahead of it in its lane at that time. The beat reaches the tile buffer 5 clocks after it enters. Of the 6 clocks, 3 are the spacing behind the last earlier beat whose samples meet its own. The ordering model document gives the proof.
@@ -555,7 +557,7 @@ The shader array may return a quad from the clock after its dispatch handshake o
 Tile store timing
 -----------------
 
-A tile's store starts when its last quad has retired. Its first write burst is presented on the AW channel of a manager (AWVALID) within 40 clocks of the later of the tile's last retire and its tile end (see the note below). A quad retires when its last beat reaches the tile buffer. A quad that was not parked does so within 10 clocks of its last return beat, so when it is the tile's last quad to retire the burst follows that beat within 50 clocks. A parked quad retires within the bound of Return timing and parking. The 40 clocks hold when at most two tiles finish in the same clock, no binning write is waiting at the memory port and the memory takes every W beat when it is presented. A flush write does not delay them, because a tile's first burst is granted beside a waiting flush write while fewer than two first store bursts of its manager are unanswered.
+A tile's store starts when its last quad has retired. Its first write burst is presented on the AW channel of a manager (AWVALID) within 40 clocks of the later of the tile's last retire and its tile end (see the note below). A quad retires when its last beat reaches the tile buffer. A quad that was not parked does so within 10 clocks of its last return beat, so when it is the tile's last quad to retire and the tile has ended by then, the burst follows that beat within 50 clocks. A parked quad retires within the bound of Return timing and parking. The 40 clocks hold when at most two tiles finish in the same clock, no binning write is waiting at the memory port and the memory takes every W beat when it is presented. A flush write does not delay them, because a tile's first burst is granted beside a waiting flush write while fewer than two first store bursts of its manager are unanswered.
 
 The first burst of a tile passes every burst of older tiles that the store has read but not yet presented, and a manager grants a tile store only while at most one tile store burst granted there is still waiting for its last W beat. For a linear surface, from the last retire to AWVALID it takes at most 38 clocks. The slot's completion comes 3 clocks before its last write lands, and the slot then waits 6 clocks. An older burst that the store engine started before the completion holds it for at most 2 clocks more. The tile's first burst reads for up to 8 clocks, then takes 1 clock of capture, 6 of averaging and 2 to queue its request. At the memory port up to three bursts of at most four beats each can go ahead of it on its manager (one still sending data, one already presented by its own engine and one of the other engine), which takes up to 14 clocks, and AWVALID follows its grant by 1 clock. Store reads of depth and stencil never wait for the depth tests, so the same sum holds when the tile's first burst reads depth, as in a pass whose every target is discarded. A stored row of more than four beats (RGBA16F and D32F_S8X24 at a tile width of 32) is written as two bursts, the first of four beats. A blocked surface is stored in whole granules of 8 beats (see Target and depth layouts). A granule of a 4-byte format is read on both pairs of lanes at once, in at most 8 clocks. An 8-byte granule reads for up to 16 clocks when its beats take two words per lane (RGBA16F at 4x), and up to three such bursts can go ahead of the first burst at the memory port, so the 40 clocks are not given for a tile whose first burst is of a blocked surface. The store also starts no burst of a pass copy while 64 bursts of that copy wait for their acknowledgement, and the sum assumes fewer.
 

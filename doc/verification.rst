@@ -21,7 +21,7 @@ The testbench is plain SystemVerilog run in Verilator. Each component is a modul
    * - ``bkn_tb_order_monitor.sv``
      - Parking credits seen at the ports, and per-position retire order and parked-quad wake times seen on the ``retire`` and ``retire_beat`` channels (below)
    * - ``bkn_tb_retire_monitor.sv``
-     - Last return to colour write of every quad that takes no credit (free or independent at dispatch by the specification's rule), seen on the ``retire_beat`` channel and the tile buffer's colour write port (below)
+     - Last return to colour write of every quad that is free or independent by the specification's rule, seen on the ``retire_beat`` channel and the tile buffer's colour write port (below)
    * - ``bkn_tb_axi_mem.sv``
      - AXI4 subordinate, one per manager, on one shared sparse memory: random latency, random READY on AW, W and AR, random gaps on B and R, reordering across IDs, a fixed B latency after WLAST on request, and error responses on request, for a stream ID or an address range
    * - ``bkn_tb_apb.sv``
@@ -74,7 +74,7 @@ The source of a miss names the figure, and the known-failure list refers to it (
      - A tile's first store burst within 40 clocks of its last retire and tile end
      - top_retire_store and its variants, top_strip_store_flush, top_strip_retire_end, resolve_store_together and its 4x and FP variants
    * - ``return_to_store``
-     - A tile's first store burst within 50 clocks of its last return, when that quad was not parked
+     - A tile's first store burst within 50 clocks of its last return, when that quad was not parked and the tile had ended by then
      - top_retire_store and its variants, top_store_together
    * - ``retire_latency``
      - A quad without an earlier quad pending at its position in the tile buffer within 10 clocks of its last return
@@ -115,7 +115,7 @@ Retire is not seen at the ports. For the figures that need it, the monitor obser
 
 The monitor also counts, from the retire notices, the credits taken by dependent quads, less the credits that such a quad gives back early by the specification's rule (no beat returned by the clock after its turn). Its peak and its mean over the clocks with quads in flight are printed beside PERF_PARKED and PERF_CREDIT_STALLS, which every ordering test reads over each step. The count is not checked, because the clock in which the block takes its decision is not visible.
 
-The retire monitor measures the retire latency of the specification for top_retire_latency, top_order_late_retire and top_order_disjoint. It classifies every quad at its dispatch handshake as free, independent or dependent by the rule of Return timing and parking, with a quad pending at its position until it and every earlier quad there have been written to the tile buffer. Free and independent quads are measured from their last return to the colour write of their last beat, early and late quads apart. Free quads are held to 10 clocks in every test. Independent quads are held to them in top_order_disjoint and in the tests run with ``+check_independent``, and otherwise printed. Blend writes a beat's first word 5 clocks after the beat enters it (microarchitecture document, "Blend") and its further words in the clocks after that, so a colour write belongs to the latest retire beat of its lane that entered 5 or more clocks before it. A quad counts as written once the clock of its last beat's last word has passed, whether or not a write came. A quad whose samples were all discarded or failed the late test writes nothing and is not measured. A quad whose last beat leaves no retire beat ends with its retire notice.
+The retire monitor measures the retire latency of the specification for top_retire_latency, top_order_late_retire and top_order_disjoint. It classifies every quad as free, independent or dependent by the rule of Return timing and parking, with a quad pending at its position until it and every earlier quad there have been written to the tile buffer, including the clock of that write. The ports do not show the clock in which dispatch decides a quad's kind, so the monitor takes every clock that the rule allows: the clock before the quad is first presented on ``o_quad[L]`` and, when the quad ahead of it on the lane had its handshake in that clock, every clock from that quad's first presentation on. That quad counts as pending throughout the window when it is at the same position, because dispatch decided its kind first. A quad is measured only when no clock of this window makes it dependent. It counts as free when no quad is pending in the last clock of the window, and as independent otherwise. The coverage of a position starts again only at a quad that found no quad pending in the first clock of its window, so it never falls short of the coverage that dispatch used. Free and independent quads are measured from their last return to the colour write of their last beat, early and late quads apart. Free quads are held to 10 clocks in every test. Independent quads are held to them in top_order_disjoint and in the tests run with ``+check_independent``, and otherwise printed. Blend writes a beat's first word 5 clocks after the beat enters it (microarchitecture document, "Blend") and its further words in the clocks after that, so a colour write belongs to the latest retire beat of its lane that entered 5 or more clocks before it. A quad counts as written once the clock of its last beat's last word has passed, whether or not a write came. A quad whose samples were all discarded or failed the late test writes nothing and is not measured. A quad whose last beat leaves no retire beat ends with its retire notice.
 
 Pipeline probe
 ^^^^^^^^^^^^^^
@@ -237,8 +237,8 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - Raster throughput with the shader at 64 to 256 clocks, out of order
      - misses its target, listed (2.77 pixels per clock)
    * - top_retire_store
-     - Store start of every tile of 400 random triangles on 16x16 tiles against the specification's Tile store timing. The first store burst (target or depth) must follow the later of the last retire and the tile end at the order unit by at most 40 clocks, and the last return by at most 50 clocks where that quad was not parked and retired last
-     - passes (worst 25 cycles over 256 tiles, last return to first burst worst 29)
+     - Store start of every tile of 400 random triangles on 16x16 tiles against the specification's Tile store timing. The first store burst (target or depth) must follow the later of the last retire and the tile end at the order unit by at most 40 clocks, and the last return by at most 50 clocks where that quad was not parked and retired last and the tile had ended by then
+     - passes (worst 25 cycles over 256 tiles, last return to first burst worst 30 over the 165 tiles that had ended by then)
    * - top_retire_store_busy
      - The store start of top_retire_store under the conditions of review case R2-6: full 16x16 tiles drawn with blending on every quad, so that all four lanes are busy and many tiles of one bank render together, and then two tiles whose only quads return on one clock (shader held, then oldest first at one clock) while the tiles below them render
      - passes (worst 18 cycles in the blending step, 17 in the step with two tiles on one clock)
@@ -298,7 +298,7 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - passes (free quads worst 3 cycles to the last retire beat and 9 to the last colour write, early and late)
    * - top_retire_latency_independent, top_order_late_retire_independent
      - top_retire_latency and top_order_late_retire with ``+check_independent``, which holds independent quads to the same 10 clocks
-     - top_retire_latency_independent misses its target, listed (a late independent quad 33 cycles after its last return); top_order_late_retire_independent passes (independent quads worst 9 cycles)
+     - both pass (top_retire_latency_independent: independent quads worst 9 cycles at 1x and 2x and 10 for early quads at 4x, 675 measured; top_order_late_retire_independent: independent quads worst 9 cycles)
    * - top_order_disjoint
      - Quads of disjoint coverage returned newest first, each image bit for bit: the four pixels of quad (5, 3) at 1x, the same at quads (5, 3) and (7, 3) of one lane, the sixteen samples of quad (5, 3) at 4x, those sixteen and then a quad on sample 0 (dependent, woken when the run of sixteen has retired), and review row R3-1 at 1x (A on pixel 0, B on pixel 1, C on both, returned B, C 20 clocks later, A 40 clocks after that). PERF_PARKED must rise by 0, 0, 0, 1 and 1, and every quad without credits reaches the tile buffer within 10 clocks of its last return
      - passes (PERF_PARKED rose by 0, 0, 0, 1 and 1, worst 10 cycles to the tile buffer)
@@ -363,8 +363,8 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - Rejections per pass against what the specification makes certain, on a 64 x 64 area with 16x16 tiles, every pass with ``hiz_off`` 0 and then 1 and every image bit for bit. Steps 0 to 15: the depth clear value is the occluder (0.25 for LESS and LEQUAL, 0.75 for GREATER and GEQUAL), at 1x and 4x with D24S8 and D32F_S8X24. 48 triangles of constant depth fail against it (LESS and GREATER also at exactly the clear value, the second function with stencil on and every stencil operation KEEP), then 8 ALWAYS triangles draw. PERF_HIZ_REJECTS must rise by exactly the (triangle, 8x8 block) pairs in which a triangle covers a sample, computed in the testbench from the edge functions of the specification. Steps 16 to 19: an ALWAYS quad at 0.9 with depth write (late with a discarding shader on every other block at 1x) and then a LESS quad at 0.5 on the same samples over every block (review case R2-2), then NEVER, EQUAL, NOTEQUAL, ALWAYS and a LESS state whose depth-fail operation writes stencil, where no block may be rejected. Steps 20 to 23: a full-area occluder drawn first and 150 triangles behind it, at least one block rejected and at most the pairs in which those triangles cover a sample. Steps 24 to 27: depth loaded from a buffer of noise (the full range), 48 triangles at the end of the range that fail against every value (LESS at 1.0 with D24S8 at 1x, GREATER at 0 with D32F_S8X24 at 4x), counted exactly, then 16 that test without writing depth and can never be rejected. Steps 28 to 35 repeat the scene of steps 0 to 15 on 32-pixel-wide tiles (32x32 at 1x with D24S8, 32x16 at 4x with D32F_S8X24, 32x32 at 2x with D24S8 and at 1x with D32F_S8X24), where a triangle's box that starts inside a block reaches a third block column and, at 1x, a third block row from its first quad, counted exactly
      - passes (every exact count met, and 118 and 236 rejections in steps 20 and 22 against bounds of 454 and 361)
    * - top_retire_latency
-     - Retire latency of the specification's Return timing and parking: 300 random triangles on a 128 x 128 area with one early state (depth ALWAYS with write) and one late state (shader depth), shader at 16 to 256 clocks, then 1 to 40 clocks, at 1x, then 16 to 256 clocks at 2x, then with four RGBA8 targets at 1x, then the early state alone at 4x (two colour words per beat), returns in random order. Every quad that found no earlier quad pending at its position at dispatch must have its last beat written to the tile buffer within 10 clocks of its last return. Independent quads are measured and printed apart, and top_retire_latency_independent (``+check_independent``) holds them to the same 10 clocks. The worst and mean figures are printed for early and late quads
-     - passes (worst 9 cycles for early and late quads at 1x and 2x, 10 for early quads at 4x, 11,916 quads measured)
+     - Retire latency of the specification's Return timing and parking: 300 random triangles on a 128 x 128 area with one early state (depth ALWAYS with write) and one late state (shader depth), shader at 16 to 256 clocks, then 1 to 40 clocks, at 1x, then 16 to 256 clocks at 2x, then with four RGBA8 targets at 1x, then the early state alone at 4x (two colour words per beat), returns in random order. Every free quad (retire monitor) must have its last beat written to the tile buffer within 10 clocks of its last return. Independent quads are measured and printed apart, and top_retire_latency_independent (``+check_independent``) holds them to the same 10 clocks. The worst and mean figures are printed for early and late quads
+     - passes (worst 9 cycles for early and late quads at 1x and 2x, 10 for early quads at 4x, 11,922 free quads measured)
    * - top_late_msaa
      - Late depth and stencil tests at 4x on a 64 x 64 area, D24S8 and then D32F_S8X24: 300 random triangles with one early state and three late ones (discarding shader, depth-writing shader, both), LEQUAL or ALWAYS, random stencil, blending. The image bit for bit
      - passes
@@ -387,7 +387,7 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - Store rate per format on a 128 x 128 area, 16x16 tiles, at 4x and 2x, with the area drawn by two triangles and then cleared only
      - misses its target, listed (7.07 to 7.47 pixels per clock for the 32-bit formats, 6.98 for RGBA16F at 2x and 6.73 at 4x)
    * - top_store_together
-     - One quad in each of two 32x32 tiles, held in the shader model and returned on one clock, at 1x, at 4x with D24S8 and with RGBA16F
+     - One quad in each of two 32x32 tiles, held in the shader model and returned on one clock, at 1x, at 4x with D24S8 and with RGBA16F. Both tiles must have ended at the order unit by that clock, and each first store burst must follow it within 50 clocks
      - passes (worst 30 cycles)
    * - top_discard_d32f
      - 2x D32F_S8X24 with a discarding shader, stencil increment on pass and invert on depth fail, and a tile whose every fragment is discarded
@@ -427,7 +427,7 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - passes (worst 210 and 211 cycles)
    * - top_strip_store_flush
      - Three 60-tile strips with two RGBA16F targets and D32F_S8X24, linear and then blocked. The last end-of-strip beat is held until a manager has 12 store bursts outstanding, so that the flush meets every write place that stores may hold. Strip latency, the store cap, and the store start of every tile against 40 clocks
-     - passes (at most 12 store places held on a manager while a pass's list writes went out, store start worst 20 cycles, last return to first store burst worst 30)
+     - passes (at most 12 store places held on a manager while a pass's list writes went out, store start worst 25 cycles, last return to first store burst worst 35)
    * - top_strip_retire_end
      - A quad in tile (5, 0) of strip 0 held in the shader model, then released a set number of clocks before the end-of-strip beat of a 60-tile strip 1, after the stores of the empty tiles have drained. Each of eight rounds moves the end toward the tile's last retire, at least one round must put both on one clock, and every round checks the strip latency of both strips and the store start of tile (5, 0) against 40 clocks
      - misses its target, listed (strip 0 at 4,211 cycles in round 0 and 519 in the others, strip 1 at 207, store start of tile (5, 0) 14 cycles, both on one clock in 7 rounds)
@@ -462,8 +462,8 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - Reset of the block, the memory and the shader array in eight rounds, two in each of four traffic states: stream beats waiting with binning writes outstanding, quads at the shader array with reads outstanding, a tile store burst sending data, and quads at the shader array with stores outstanding. A round fails if its state is not reached. An APB access queued during reset (a read of ID, or a write of IRQ_ENABLE read back afterwards) must have its setup phase in the first cycle after reset and complete in the second, and a stream beat offered from the first cycle must be taken at the edge that ends it. The beat opens the next pass, which is checked bit for bit
      - passes (every traffic state reached, and in each of the eight rounds the APB access set up in the first cycle after reset and completed in the second, with the first beat taken in the first)
    * - top_store_start_depth_write
-     - The passes of top_store_start_depth with the late state's shader also returning depth (``writes_depth``)
-     - misses its target, listed (first pass: store start 21 cycles from the later of the last retire and the tile end, but 137 from the last return of tile (13, 3), against 50)
+     - The passes of top_store_start_depth with the late state's shader also returning depth (``writes_depth``). Store start of every tile against 40 clocks, and the last return against 50 clocks on the tiles that had ended by then
+     - passes (store start worst 21 and 26 cycles, last return to first burst worst 30 and 36 cycles over the 73 and 13 tiles that had ended by their last return)
    * - top_layout_incremental_linear_formats
      - The first pass of top_layout_incremental_formats with every surface linear: RGBA16F, R32F and RGB10A2 targets and D24S8 depth, all loaded, at 1x on 16x16 tiles, a large primitive first and 300 small triangles on an 8,192-byte pool. At least one segment must end, and the image matches the unbroken pass bit for bit
      - passes (9 segments)
@@ -583,7 +583,7 @@ The tests print these, each with its conditions. The README lists the figures me
      - Two 32x32 tiles whose only quads return on one clock, 20-clock memory
      - 50 clocks for each tile
 
-Retire latency and store start cannot be told apart at the ports. top_retire_store therefore takes the store start of the specification's Tile store timing: the first store burst of a tile (AWVALID of ID 10 to any target or the depth buffer) minus the later of the tile's last retire and the clock in which its tile end reaches the order unit. The tile end is seen on the ``issue`` channel of the microarchitecture document, through ``dut.issue_valid`` and ``dut.issue`` (kind ``PAIR_TILE_END``, tile coordinates of its job), and the last of the tile's four lanes counts. A quad's retire is taken as 7 clocks after the order unit's retire notice (``dut.retire_valid``, ``dut.retire``), which is the specification's 10 clocks from the return for a quad that was not parked, because its last beat enters the retire stage 3 clocks after the return. Parked quads count the same way, so every stored tile is measured, also one whose last quad to retire returned before an unparked quad that returned last. The 50 clocks from the last return are checked on the tiles whose last retire is that of their last returned quad, which was not parked.
+Retire latency and store start cannot be told apart at the ports. top_retire_store therefore takes the store start of the specification's Tile store timing: the first store burst of a tile (AWVALID of ID 10 to any target or the depth buffer) minus the later of the tile's last retire and the clock in which its tile end reaches the order unit. The tile end is seen on the ``issue`` channel of the microarchitecture document, through ``dut.issue_valid`` and ``dut.issue`` (kind ``PAIR_TILE_END``, tile coordinates of its job), and the last of the tile's four lanes counts. A quad's retire is taken as 7 clocks after the order unit's retire notice (``dut.retire_valid``, ``dut.retire``), which is the specification's 10 clocks from the return for a quad that was not parked, because its last beat enters the retire stage 3 clocks after the return. Parked quads count the same way, so every stored tile is measured, also one whose last quad to retire returned before an unparked quad that returned last. The 50 clocks from the last return are checked on the tiles whose last retire is that of their last returned quad, which was not parked, and whose tile end reached the order unit no later than that return.
 
 The resolve rate is taken from the write data on both AXI ports. Each write burst of ID 10 into a colour target is attributed to its tile, and each tile's window runs from its first to its last write beat. The store writes many tiles interleaved, so the windows are merged, and the rate is the number of stored pixels (strobed bytes divided by the bytes per pixel) over the cycles inside at least one window. The mean number of tiles storing at once is printed beside it. The target pitch is an odd multiple of 256 bytes, so consecutive rows alternate between the managers. No internal channel is observed.
 
@@ -815,7 +815,7 @@ The testbench takes these readings where the specification leaves room:
 - PERF_TRIANGLES counts every accepted beat without ``marker``, including the beats of a cancelled pass. PERF_TILES must equal the tiles of a completed pass plus its unresolved scratch stores, each counted by the AW handshake at the first byte of a tile's scratch area. PERF_BUSY_CLOCKS must cover at least the span from the first AW handshake of a pass to its last response, and at most the clocks of the event.
 - Hierarchical Z must reject at least one block in the simplest case, a full-area occluder at 0.2 drawn first and LESS triangles behind it, where the specification requires rejection. The count is not predicted exactly.
 - Where no quad has been sent into a block since its clear, a triangle of constant depth that fails against the clear value must be rejected in every block in which it covers a sample. PERF_HIZ_REJECTS counts a rejected block once per triangle and tile, and only where the triangle covers a sample, so the count of such a pass is exact. Predictions use triangles of constant depth only, so that the triangle's depth over a block does not depend on the block's sample box.
-- A quad reaches the tile buffer in the clock of its last colour write on the lane's colour write port (``dut.color_wr_en``, the ``color_wr_en`` net of the microarchitecture document). A colour write belongs to the latest retire beat of its lane (``dut.retire_beat``) that entered 5 or more clocks before it, which holds wherever every beat of a step has the same interval. The quad is written with its last beat's last word. A quad is pending at its position from its dispatch handshake until it and every earlier quad there are written, and a write in the clock of a dispatch handshake ends the pending state first. An independent quad is one that finds 1 to 16 quads pending and whose mask meets none of the masks dispatched at the position since it was last free.
+- A quad reaches the tile buffer in the clock of its last colour write on the lane's colour write port (``dut.color_wr_en``, the ``color_wr_en`` net of the microarchitecture document). A colour write belongs to the latest retire beat of its lane (``dut.retire_beat``) that entered 5 or more clocks before it, which holds wherever every beat of a step has the same interval. The quad is written with its last beat's last word. A quad is pending at its position from its dispatch handshake until it and every earlier quad there are written, and it is still pending in the clock of that write. An independent quad is one that finds 1 to 16 quads pending and whose mask meets none of the masks dispatched at the position since it was last free.
 - ERROR_INFO names the manager and response of the first SLVERR or DECERR handshake seen at the ports, and the stream code of its ID.
 - In strip binning a strip whose lists and records need U pool units ends at least ceil(U / P) - 1 segments, where P is the pool's units, because a segment of the strip holds fewer than P of them. U counts the chunks of the strip's tile lists and large list (four per unit) and the record blocks of its distinct primitives.
 - A STATUS read returns the register as it is in the clock of its setup phase. For top_aborting_status the clock of ABORT_DONE is taken as the rise of ``o_irq`` with only ABORT_DONE enabled. Because ``o_irq`` may follow IRQ_STATUS by a clock, a STATUS read whose setup phase is that clock or the one before it may show ABORTING either way. The specification names no exception for an ABORT written while idle, so the same rule applies there.

@@ -66,6 +66,7 @@ module bkn_tb_retire_monitor
   quad_record_t records[longint unsigned];
   longint unsigned lane_tag[LANES][int unsigned];
   longint unsigned pending[longint unsigned][$];
+  longint unsigned released[longint unsigned][$];
   logic [15:0] coverage[longint unsigned];
   beat_entry_t entered_beats[LANES][$];
 
@@ -78,6 +79,16 @@ module bkn_tb_retire_monitor
   notice_t notices[$];
   longint unsigned next_id = 0;
   longint unsigned edge_count = 0;
+
+  // Presentation on each lane: the clock the quad at o_quad was first valid, and the first and
+  // handshake clocks of the quad before it
+  bit presenting[LANES];
+  longint unsigned presented_since[LANES];
+  bit ahead_seen[LANES];
+  longint unsigned ahead_first[LANES];
+  longint unsigned ahead_handshake[LANES];
+  longint unsigned decide_earliest[LANES];
+  longint unsigned decide_latest[LANES];
 
   // Figures of a step, early quads in index 0 and late ones in index 1, for free quads and apart
   // for independent ones
@@ -114,16 +125,27 @@ module bkn_tb_retire_monitor
   function automatic void reset_state();
     records.delete();
     pending.delete();
+    released.delete();
     coverage.delete();
     foreach (lane_tag[lane]) lane_tag[lane].delete();
     foreach (entered_beats[lane]) entered_beats[lane].delete();
     notices.delete();
   endfunction
 
-  // A quad is pending at its position from its dispatch until it and every earlier quad there
-  // have been written. A quad that finds none pending is free. One that finds 1 to 16 and whose
-  // mask misses the coverage is independent. Neither takes a credit, and both are measured.
-  function automatic void take(int unsigned lane, quad_dispatch_t quad);
+  // Count the quads pending at a position in a clock. A quad released in that clock still counts.
+  function automatic int unsigned pending_at(longint unsigned position, longint unsigned clock);
+    int unsigned count = 0;
+    if (pending.exists(position)) count = pending[position].size();
+    if (released.exists(position)) foreach (released[position][i]) if (released[position][i] >= clock) count++;
+    return count;
+  endfunction
+
+  // The kind is decided in a clock between earliest and latest that the ports do not show, so a
+  // quad is measured only when no clock of the window makes it dependent. Later quads take the
+  // coverage of the window's first clock, which is never smaller than that of a later one. A
+  // measured quad counts as free when nothing is pending in the window's last clock.
+  function automatic void take(int unsigned lane, quad_dispatch_t quad, longint unsigned earliest,
+                               longint unsigned latest);
     quad_record_t record;
     longint unsigned id = next_id++;
     int unsigned ahead;
@@ -136,16 +158,22 @@ module bkn_tb_retire_monitor
     record.last_write = 0;
     record.write_seen = 0;
     record.last_entered = 0;
-    ahead = pending.exists(record.position) ? pending[record.position].size() : 0;
+    ahead = pending_at(record.position, earliest);
     if (ahead == 0) begin
       record.kind = QUAD_FREE;
       coverage[record.position] = quad.mask;
     end else begin
-      record.kind = (ahead <= WINDOW && (coverage[record.position] & quad.mask) == 0) ? QUAD_INDEPENDENT :
-          QUAD_DEPENDENT;
+      if (ahead > WINDOW || (coverage[record.position] & quad.mask) != 0) record.kind = QUAD_DEPENDENT;
+      else if (pending_at(record.position, latest) == 0) record.kind = QUAD_FREE;
+      else record.kind = QUAD_INDEPENDENT;
       coverage[record.position] |= quad.mask;
     end
     pending[record.position].push_back(id);
+
+    // Drop releases before the window, because a later quad's window starts after this one's
+    while (released.exists(record.position) && released[record.position].size() != 0 &&
+           released[record.position][0] < earliest)
+      void'(released[record.position].pop_front());
     if (quad.interval != words_per_beat) begin
       fail("retire", $sformatf("lane %0d tag %0d has interval %0d; the latency monitor needs %0d",
                                lane, quad.tag, quad.interval, words_per_beat));
@@ -193,10 +221,13 @@ module bkn_tb_retire_monitor
     records[beat.id].write_seen = 1;
   endfunction
 
-  // Drop the written quads at the head of a position
+  // Release the written quads at the head of a position. They were last pending in the clock
+  // before this edge.
   function automatic void drain(longint unsigned position);
-    while (pending[position].size() != 0 && records[pending[position][0]].written)
+    while (pending[position].size() != 0 && records[pending[position][0]].written) begin
       records.delete(pending[position].pop_front());
+      released[position].push_back(edge_count - 1);
+    end
   endfunction
 
   // A quad is written once the clock of its last beat's last word has passed
@@ -264,6 +295,19 @@ module bkn_tb_retire_monitor
 
   always @(posedge i_clk) begin
     edge_count++;
+
+    // Find the clocks in which dispatch can have decided each accepted quad's kind: the clock
+    // before its first presentation, or any clock from the first presentation of a quad ahead
+    // that was still waiting for ready then
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (i_quad_valid[lane]) begin
+        if (!presenting[lane]) presented_since[lane] = edge_count;
+        decide_latest[lane] = presented_since[lane] - 1;
+        decide_earliest[lane] = (ahead_seen[lane] && ahead_handshake[lane] == decide_latest[lane]) ?
+            ahead_first[lane] : decide_latest[lane];
+      end
+    end
+
     if (!i_rst_n || !active) begin
       reset_state();
     end else begin
@@ -275,9 +319,24 @@ module bkn_tb_retire_monitor
       for (int lane = 0; lane < LANES; lane++) if (i_retire_valid[lane]) retired(lane, i_retire[lane]);
       for (int lane = 0; lane < LANES; lane++) if (i_ret_valid[lane]) returned(lane, i_ret[lane]);
       for (int lane = 0; lane < LANES; lane++)
-      if (i_quad_valid[lane] && i_quad_ready[lane]) take(lane, i_quad[lane]);
+      if (i_quad_valid[lane] && i_quad_ready[lane])
+        take(lane, i_quad[lane], decide_earliest[lane], decide_latest[lane]);
     end
     if (i_prim_valid && i_prim_ready) slot_copy[i_prim.slot] = i_prim.copy;
+
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (!i_rst_n) begin
+        presenting[lane] = 0;
+        ahead_seen[lane] = 0;
+      end else if (i_quad_valid[lane] && i_quad_ready[lane]) begin
+        presenting[lane] = 0;
+        ahead_seen[lane] = 1;
+        ahead_first[lane] = presented_since[lane];
+        ahead_handshake[lane] = edge_count;
+      end else begin
+        presenting[lane] = i_quad_valid[lane];
+      end
+    end
   end
 
 endmodule

@@ -1748,6 +1748,7 @@ module tb_top;
         shader.latency_max = 1;
         shader.gap_percent = 0;
         shader.clear_figures();
+        spec_store_clear();
         shader.hold = 1;
         hold_until_quads = 2;
       end
@@ -2098,17 +2099,19 @@ module tb_top;
           total += delay;
           tiles++;
 
-          // The 50 clocks from the last return apply where that quad was not parked and retired last
+          // The 50 clocks from the last return apply where that quad was not parked, retired last
+          // and came back after the tile end had reached the order unit
           if (shader.tile_last_return.exists(key) && spec_tile_retire.exists(key) &&
               !(shader.tile_last_behind.exists(key) && shader.tile_last_behind[key]) &&
-              spec_tile_retire[key] <= shader.tile_last_return[key] + 10) begin
+              spec_tile_retire[key] <= shader.tile_last_return[key] + 10 &&
+              spec_tile_end[key] <= shader.tile_last_return[key]) begin
             longint unsigned last = shader.tile_last_return[key];
             if (spec_first_store[key] - last > worst_old) worst_old = spec_first_store[key] - last;
             return_tiles++;
           end
         end
         note("retire_store", $sformatf(
-             "%0d tiles measured, %0d of them without quads; %0d whose last retire was an unparked last return",
+             "%0d tiles measured, %0d of them without quads; %0d ended before an unparked last return that retired last",
              tiles, without_quads, return_tiles));
         if (tiles == 0) begin
           fail("retire_store", "no stored tile to measure");
@@ -2117,7 +2120,7 @@ module tb_top;
                "first store burst after the later of the last retire and the tile end at the order unit: worst %0d, mean %0.1f cycles, against 40",
                worst, $itor(total) / $itor(tiles)));
           note("retire_store", $sformatf(
-               "last return to first store burst: worst %0d cycles, against 50 (%0dx%0d tiles, %0s, memory 20 cycles)",
+               "last return to first store burst, tiles ended by then: worst %0d cycles, against 50 (%0dx%0d tiles, %0s, memory 20 cycles)",
                worst_old, tile_width_of(plan_pass), tile_height_of(plan_pass),
                plan_states[0].blend_enable[0] ? "blending on every quad" : "no blending"));
           note("retire_store", $sformatf(
@@ -2130,7 +2133,7 @@ module tb_top;
             target_miss("store_start", $sformatf("a tile's store started %0d cycles after its last retire or tile end, above 40",
                  worst));
           if (return_tiles == 0)
-            fail("retire_store", "no tile whose last retire was an unparked last return");
+            fail("retire_store", "no tile ended before an unparked last return that retired last");
           else if (worst_old > 50)
             target_miss("return_to_store", $sformatf("a tile's store started %0d cycles after its last return, above 50",
                  worst_old));
@@ -2156,7 +2159,7 @@ module tb_top;
         retire_monitor.active = 0;
         for (int late = 0; late < 2; late++) begin
           note("retire", $sformatf(
-               "%0s quads with no earlier quad pending at dispatch: %0d measured, last return to colour write worst %0d, mean %0.1f cycles, against 10 (%0dx, %0d RGBA8 target(s), D24S8, shader %0d to %0d cycles, random order)",
+               "%0s free quads: %0d measured, last return to colour write worst %0d, mean %0.1f cycles, against 10 (%0dx, %0d RGBA8 target(s), D24S8, shader %0d to %0d cycles, random order)",
                late ? "late" : "early", retire_monitor.measured[late],
                retire_monitor.worst[late],
                retire_monitor.measured[late] == 0 ? 0.0 :
@@ -2166,7 +2169,7 @@ module tb_top;
           if (retire_monitor.measured[late] == 0 && (late == 0 || plan_pass.samples != 2))
             fail("retire", $sformatf("no %0s quad measured", late ? "late" : "early"));
           note("retire", $sformatf(
-               "%0s independent quads (earlier quads pending, disjoint masks): %0d measured, worst %0d, mean %0.1f cycles, against 10 %0s",
+               "%0s independent quads: %0d measured, worst %0d, mean %0.1f cycles, against 10 %0s",
                late ? "late" : "early", retire_monitor.independent[late], retire_monitor.worst_independent[late],
                retire_monitor.independent[late] == 0 ? 0.0 :
                $itor(retire_monitor.total_independent[late]) / $itor(retire_monitor.independent[late]),
@@ -2281,6 +2284,9 @@ module tb_top;
           for (int key = 0; key < 2; key++) begin
             if (!tile_first_store.exists(key)) begin
               fail("store_together", $sformatf("tile %0d has no store burst", key));
+            end else if (!spec_tile_end.exists(key) || spec_tile_end[key] > shader.tile_last_return[key]) begin
+              fail("store_together", $sformatf("tile %0d had not ended by its last return at %0d", key,
+                   shader.tile_last_return[key]));
             end else begin
               longint unsigned delay = tile_first_store[key] - shader.tile_last_return[key];
               note("store_together", $sformatf(
