@@ -844,12 +844,12 @@ Build options
 
 A coverage build (``VTEST_COVERAGE=1``) has its own build folder, so it never replaces the plain build of the same sources. Its counters slow the model severalfold, so its wall-clock limits are doubled.
 
-Each test prints its wall-clock time and limit, and the summary lists the ten slowest and every test that used more than a third of its limit. The wall-clock limit is only a safety net, because the cycle watchdog of each testbench finds a hang. It is 1800 s by default and 2700 s or 3600 s for the longest incremental-render tests, at least three times each test's time in the run below. A test that runs past about eight minutes is split by step with ``+first_step`` and ``+last_step``: top_incremental runs as three tests, each 4x step alone with its own seed, and top_incremental_hits as three tests (step 0, step 1, steps 2 and 3) with one seed, where each part draws and drops the scenes of the steps before its first, so that every step keeps the scene of a full run. Steps that take several minutes on their own (top_incremental_4x and top_incremental_4x_records) set the shortest time a run can take after the top-level build.
+Each test prints its wall-clock time and limit, and the summary lists the ten slowest and every test that used more than a third of its limit. Its ``cpu:`` line gives the CPU time of the tests and that of the simulator builds made in the run, each with its count, and ``.ci/run`` repeats it. The wall-clock limit is only a safety net, because the cycle watchdog of each testbench finds a hang. It is 1800 s by default and 2700 s or 3600 s for the longest incremental-render tests, at least three times each test's time in the run below. A test that runs past about eight minutes is split by step with ``+first_step`` and ``+last_step``: top_incremental runs as three tests, each 4x step alone with its own seed, and top_incremental_hits as three tests (step 0, step 1, steps 2 and 3) with one seed, where each part draws and drops the scenes of the steps before its first, so that every step keeps the scene of a full run. Steps that take several minutes on their own (top_incremental_4x and top_incremental_4x_records) set the shortest time a run can take after the top-level build.
 
 Run time
 ^^^^^^^^
 
-The table below gives the ten slowest tests of the last complete ``.ci/run``, in a clean clone with an empty HOME on eight cores. The run took 3,024 s (50.4 minutes), of which ``make test`` took 2,492 s and the mutants the rest. The top-level build took 373 s with eight compile jobs (verilation 193 s of it). Lint took 152 s beside the tests, and elaboration, at a lower priority beside them, ended 2,170 s into the run. The tests used 11,468 s of CPU, against 6,660 s in the run before this revision, so ``make test`` alone would take about 96 minutes on two cores; why the tests of this revision take more CPU has not been analysed. The two longest tests are 4x incremental-render steps, which cannot be split further because each is one step.
+The table below gives the ten slowest tests of the last complete ``.ci/run``, in a clean clone with an empty HOME on eight cores. The run took 3,024 s (50.4 minutes), of which ``make test`` took 2,492 s and the mutants the rest. The top-level build took 373 s with eight compile jobs (verilation 193 s of it). Lint took 152 s beside the tests, and elaboration, at a lower priority beside them, ended 2,170 s into the run. Its tests and builds together used 11,468 s of CPU, against 9,898 s in the run before this revision (6,660 s for the tests and 3,238 s for the builds), so ``make test`` alone would take about 96 minutes on two cores. The split of the 11,468 s between tests and builds was not recorded. The wall time of top_incremental_4x in that run is 1.8 times the CPU time that the test takes on a lightly loaded machine (829 s against 459 s), against 1.15 in the run before (512 s against 447 s), so the machine was shared with other work during the run. The two longest tests are 4x incremental-render steps, which cannot be split further because each is one step.
 
 ================================  =======  =======
 Test                              Seconds  Limit
@@ -901,6 +901,51 @@ The pieces below, for a ``.ci/run`` with coverage builds, proofs and every mutan
      - killed in 162 s, almost all of it the build of ``tb_blend``
 
 The test program is 59 s of CPU at -O0 in a top-level build of about 1,500 s of CPU, so splitting it into several simulators would repeat the rest of the build, which is the model, once per simulator. It is not split. The profile leaves little to gain in the testbench: the largest item is the shader model's scan of its quads in flight, which a queue ordered by return time would remove, at most 8% of a top-level test.
+
+CPU time against the previous revision
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The tests in the first table below were run at this revision and at the one before it, each from its own build of ``tb_top`` with the options of ``scripts/vtest.sh`` and two compile jobs, one or two tests at a time on the shared eight-core machine. CPU is user and system time. The clocks are the simulated time of Verilator's closing report divided by the clock period.
+
+================================  ==========  ========  =============  ==========
+Test                              CPU before  CPU now   Clocks before  Clocks now
+================================  ==========  ========  =============  ==========
+top_regs                          0.2 s       0.2 s     487            487
+top_pass_directed                 9.0 s       7.9 s     21,708         19,038
+top_order_reverse                 4.8 s       4.0 s     13,556         10,729
+top_reset_traffic                 13.4 s      11.4 s    34,994         28,086
+top_abort                         34.7 s      25.1 s    92,384         62,996
+top_msaa_4x                       21.7 s      20.8 s    54,898         50,815
+top_strip_sizes_32x16             66.3 s      67.9 s    173,720        170,047
+top_incremental_split             195.0 s     195.9 s   487,870        485,676
+top_incremental_4x                447.5 s     459.4 s   1,173,703      1,171,618
+================================  ==========  ========  =============  ==========
+
+The nine tests take 792.6 s of CPU before and 792.5 s now. This revision runs fewer clocks in every test that resets the block or aborts a pass, because the list writer now clears its tail table in the background, whereas the revision before held the first pass after each reset or abort for the 4,096 clocks of the clear. The CPU time per clock is 0 to 6% higher now, which is within the spread of repeated runs given below. A ``perf record`` profile of top_pass_directed is spread over the same kinds of functions at both revisions (clocked evaluation of the model, the shader model's map lookups, assertion sampling), none above 6%. The 44 unit tests of the list writer and the order unit take 139.5 s of CPU before and 137.8 s now. The top-level build takes 599 s of CPU now against 512 s before.
+
+The tests that this revision adds take 245 s of CPU in all.
+
+================================  =======
+Test                              CPU
+================================  =======
+top_reset_one_edge                46.9 s
+top_reset_two_clocks              52.2 s
+top_reset_three_clocks            47.7 s
+top_reset_four_clocks             52.9 s
+top_reset_power_up                4.8 s
+top_reset_power_up_other_state    4.8 s
+top_reset_power_up_two_edges      5.7 s
+top_strip_latency_restart         12.7 s
+top_return_dispatch_clock         6.3 s
+top_return_dispatch_clock_b       5.8 s
+list_writer_clear                 0.5 s
+list_writer_clear_strip           0.1 s
+quad_order_issue_clock            4.2 s
+================================  =======
+
+The CPU time of a test on this machine depends on the other work that runs beside it. top_strip_sizes_32x16 took 66.3 s and 67.9 s of CPU with little else running, and 79.3 s and 88.9 s (revision before) and 78.4 s and 90.4 s (now) when both revisions ran it at once while two other simulations and two compile jobs shared the machine. CPU sums of two CI runs can therefore be compared only when the machine carried the same load, and you should measure a change between revisions by running both at once.
+
+In the conditions of the run before, the tests of this revision would take about 6,900 s of CPU (6,660 s plus 245 s for the new tests) and the builds about 3,330 s (3,238 s plus 87 s for the larger top-level build). That is 10,230 s of the 11,468 s of the last run. The remaining 1,240 s (12%) were not seen on a lightly loaded machine. They fit the sharing that the wall times of that run show, but its load was not recorded. The measurements show no rise from slower simulation or from longer tests, so no testbench or build option was changed for it.
 
 Estimate
 ^^^^^^^^
