@@ -257,6 +257,12 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
    * - top_strip_latency_restart
      - The first strip pass after the power-up reset and the strip pass posted right after ABORT_DONE of an aborted frame pass (960 x 32, 16x16 tiles, two 60-tile strips of three one-tile triangles, memory 100 cycles, READY high, shader 20 to 60 cycles): each strip's latency against 320, lists and image against the model. It also prints the clocks from the descriptor read to the first list write of a frame pass after a reset and after an abort, for which the specification states no bound
      - misses its target, listed (first strips 535 cycles, second strips 179, after the reset and after the abort; frame pass descriptor read to first list write 399 and 401 cycles)
+   * - top_strip_far_ahead
+     - A strip pass of 960 x 1,024 (16x16 tiles, ``strip_rows`` 1, 64 strips of 60 tiles, one RGBA8 target stored linear, no depth), memory 100 clocks with READY high, shader 20 to 60 clocks. Each strip has one small triangle in each of its tiles 0, 1 and 2, the last with ``end_of_strip``, and every beat is offered back to back from the start, so binning runs far ahead of the tile stores. Every strip's latency against 320 clocks, with the clocks of TREADY low, and the lists and the image bit for bit
+     - misses its target, listed (worst 36,549 cycles, mean 26,047.3, 61 of 64 strips above 320, TREADY low for 188,003 clocks)
+   * - top_strip_far_ahead_depth
+     - As top_strip_far_ahead with six triangles per strip, in tiles 0 to 5, and D24S8 stored beside the target (LESS with depth writes)
+     - misses its target, listed (worst 44,229 cycles, mean 32,528.8, 60 of 64 strips above 320, TREADY low for 390,178 clocks)
    * - top_strip_rate_mesh
      - Binning rate in strip binning (8 strips of 4 tile rows) with triangles in mesh order, as top_bin_rate_mesh, and every strip's lists
      - misses its target, listed (0.874 triangles per clock)
@@ -589,7 +595,7 @@ The resolve rate is taken from the write data on both AXI ports. Each write burs
 
 The raster scenes measure from the first to the last dispatch handshake. Open tiles are not visible at the ports, so the tests print instead the mean number of tiles that have quads at the shader array, counted by tag from the dispatch to the last returned beat. The credits come from the performance counters: PERF_PARKED over the pass, as a share of the quads, and PERF_CREDIT_STALLS as a share of the measured clocks. Beside them the tests count the clocks in which no lane offers a quad and the clocks in which a manager has 16 writes outstanding. A scene below its target names the first of these that holds: credit stalls in 20% of the clocks or more (parking credits), 16 writes outstanding in 30% or more (write places, which the tile stores fill), no quad offered in 30% or more (nothing to dispatch, whose cause the counters do not resolve).
 
-The strip tests reuse the strip latency measure of top_strip_latency and, for the held end-of-strip beat, read the lists after PASS_DONE, because the last strip's flush then comes late. The read log of the header check is cleared at each step, so a step compares only its own reads with its own write responses. The store cap is counted after each step from the memory models' logs of both managers. For each strip they print the last list write to be acknowledged (its ID, address and area), which names the write that a late strip waited for. With ``+strip_trace``, top_strip_latency also prints each strip's list writer steps, the places that each write ID held on each manager at the end-of-strip beat, and every write of both managers from that beat to the strip's last response.
+The strip tests reuse the strip latency measure of top_strip_latency and, for the held end-of-strip beat, read the lists after PASS_DONE, because the last strip's flush then comes late. The read log of the header check is cleared at each step, so a step compares only its own reads with its own write responses. The store cap is counted after each step from the memory models' logs of both managers. For each strip they print the last list write to be acknowledged (its ID, address and area), which names the write that a late strip waited for. top_strip_far_ahead and its depth variant report a miss for every strip above 320 clocks, and print for each strip the clocks from its end-of-strip handshake to its first list write and to the first store burst into its rows. With ``+strip_trace``, top_strip_latency also prints each strip's list writer steps, the places that each write ID held on each manager at the end-of-strip beat, and every write of both managers from that beat to the strip's last response.
 
 Cover points
 ------------

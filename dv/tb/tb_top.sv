@@ -971,12 +971,7 @@ module tb_top;
         end
         set_memory(100, 100, 100, 0);
         vertex.gap_percent = 0;
-        strip_end_cycles.delete();
-        read_log.delete();
-        gen_memory[0].memory.write_log.delete();
-        gen_memory[1].memory.write_log.delete();
-        gen_memory[0].memory.log_writes = 1;
-        gen_memory[1].memory.log_writes = 1;
+        strip_log_start();
       end
       "strip_rate_mesh": begin
         if (step > 0) return 0;
@@ -2013,49 +2008,13 @@ module tb_top;
       end
       "strip_latency": begin
         int unsigned strips = tiles_y_of(plan_pass) / plan_pass.strip_rows;
-        int unsigned stride = (32 + 8 * tiles_x_of(plan_pass) * plan_pass.strip_rows + 255) / 256 * 256;
+        longint unsigned latencies[$];
         longint unsigned worst = 0;
         longint unsigned total = 0;
-        if (strip_end_cycles.size() < strips)
-          fail("strip_latency", $sformatf("%0d end_of_strip beats seen, expected %0d",
-               strip_end_cycles.size(), strips));
-        for (int strip = 0; strip < strips && strip < strip_end_cycles.size(); strip++) begin
-          bit lines[addr_t];
-          addr_t header_low = plan_pass.header_base + addr_t'(strip * stride);
-          addr_t header_high = header_low + addr_t'(32 + 8 * tiles_x_of(plan_pass) * plan_pass.strip_rows);
-          longint unsigned last_ack = 0;
-          longint unsigned last_entry_request = 0;
-          longint unsigned first_header_request = '1;
-          longint unsigned first_header_read = '1;
-          longint unsigned latency;
-          scoreboard::domain_lines(plan_pass, strip, lines);
-          scoreboard::domain_write_times(gen_memory[0].memory.write_log, lines, header_low,
-                                         header_high, last_ack, last_entry_request,
-                                         first_header_request);
-          scoreboard::domain_write_times(gen_memory[1].memory.write_log, lines, header_low,
-                                         header_high, last_ack, last_entry_request,
-                                         first_header_request);
-          latency = (last_ack > strip_end_cycles[strip]) ? last_ack - strip_end_cycles[strip] : 0;
-          note("strip_latency", $sformatf(
-               "strip %0d: %0d lines, last write acknowledged %0d cycles after its end_of_strip beat",
-               strip, lines.size(), latency));
-          // Headers go out beside the entries, so the order that matters is that of the
-          // renderer: no header of the strip is read before its last write response
-          foreach (read_log[i]) begin
-            if (read_log[i].addr + 32 > header_low && read_log[i].addr < header_high &&
-                read_log[i].cycle < first_header_read)
-              first_header_read = read_log[i].cycle;
-          end
-          if (first_header_request == '1)
-            fail("strip_latency", $sformatf("strip %0d: no header write logged", strip));
-          else if (first_header_read == '1)
-            fail("strip_latency", $sformatf("strip %0d: no header read logged", strip));
-          else if (first_header_read <= last_ack)
-            fail("strip_latency", $sformatf(
-                 "strip %0d: header read at cycle %0d before the last write response at %0d",
-                 strip, first_header_read, last_ack));
-          if (latency > worst) worst = latency;
-          total += latency;
+        strip_each_latency(latencies);
+        foreach (latencies[strip]) begin
+          if (latencies[strip] > worst) worst = latencies[strip];
+          total += latencies[strip];
         end
         note("strip_latency", $sformatf(
              "worst %0d cycles, mean %0.1f over %0d strips, against 320 (60-tile strips, memory 100 cycles, tiles loading and storing)",
@@ -4426,6 +4385,7 @@ module tb_top;
   `include "tb_top_perf.svh"
   `include "tb_top_layout.svh"
   `include "tb_top_strip.svh"
+  `include "tb_top_strip_ahead.svh"
   `include "tb_top_pass.svh"
   `include "tb_top_strip_trace.svh"
   `include "tb_top_open.svh"
@@ -4494,6 +4454,8 @@ module tb_top;
       scene_steps(test_name);
     end else if (strip_test(test_name)) begin
       strip_steps(test_name);
+    end else if (strip_ahead_test(test_name)) begin
+      strip_ahead_steps(test_name);
     end else if (slots_test(test_name)) begin
       slots_steps(test_name);
     end else if (test_name == "slots_pass_change") begin

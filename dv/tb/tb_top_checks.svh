@@ -667,16 +667,16 @@
     vertex.gap_percent = 0;
   endfunction
 
-  // Strip pass of 960 x 32 on 16x16 tiles, one RGBA8 target and no depth: two strips of 60
-  // tiles, each with one small triangle in each of its tiles 0, 1 and 2
-  function automatic void checks_restart_strip_plan();
-    plan_defaults(960, 32, 0, 0);
+  // Strip pass 960 pixels wide on 16x16 tiles, one RGBA8 target and no depth: strips of 60
+  // tiles, each with one small triangle in each of its first tiles
+  function automatic void checks_restart_strip_plan(int unsigned strips, int unsigned tiles);
+    plan_defaults(960, 16 * strips, 0, 0);
     plan_pass.strip_mode = 1;
     plan_pass.strip_rows = 1;
     plan_pass.tile_order = 1;
     plan_pass.header_bytes = header_area_bytes(plan_pass);
-    for (int row = 0; row < 2; row++) begin
-      for (int tile = 0; tile < 3; tile++)
+    for (int row = 0; row < strips; row++) begin
+      for (int tile = 0; tile < tiles; tile++)
       scene_builder::push_small_triangle(random, (16 * tile + random.range(0, 8)) * PIXEL,
                                          (16 * row + random.range(0, 8)) * PIXEL, 0, plan_beats);
       plan_beats[$].tuser[38] = 1'b1;
@@ -687,14 +687,9 @@
   // Run the strip pass, then give each strip's latency from its end_of_strip handshake, which
   // the strip latency measurement holds to the specification's 320, and from the given event
   task automatic checks_restart_strip(string what, longint unsigned since, string since_what);
-    checks_restart_strip_plan();
-    strip_end_cycles.delete();
+    checks_restart_strip_plan(2, 3);
+    strip_log_start();
     checks_strip_ends.delete();
-    read_log.delete();
-    gen_memory[0].memory.write_log.delete();
-    gen_memory[1].memory.write_log.delete();
-    gen_memory[0].memory.log_writes = 1;
-    gen_memory[1].memory.log_writes = 1;
     checks_place_start();
     checks_place_watch(plan_pass);
     checks_descriptor_watch();

@@ -81,6 +81,64 @@
     end
   endfunction
 
+  // Start the logs of end_of_strip handshakes, reads and writes that the strip latency reads
+  function automatic void strip_log_start();
+    strip_end_cycles.delete();
+    read_log.delete();
+    gen_memory[0].memory.write_log.delete();
+    gen_memory[1].memory.write_log.delete();
+    gen_memory[0].memory.log_writes = 1;
+    gen_memory[1].memory.log_writes = 1;
+  endfunction
+
+  // Latency of each strip of the planned pass, from its end_of_strip handshake to the last
+  // response of its list writes, with no header of the strip read before that response
+  function automatic void strip_each_latency(ref longint unsigned latencies[$]);
+    int unsigned strips = tiles_y_of(plan_pass) / plan_pass.strip_rows;
+    int unsigned stride = (32 + 8 * tiles_x_of(plan_pass) * plan_pass.strip_rows + 255) / 256 * 256;
+    latencies.delete();
+    if (strip_end_cycles.size() < strips)
+      fail("strip_latency", $sformatf("%0d end_of_strip beats seen, expected %0d",
+           strip_end_cycles.size(), strips));
+    for (int strip = 0; strip < strips && strip < strip_end_cycles.size(); strip++) begin
+      bit lines[addr_t];
+      addr_t header_low = plan_pass.header_base + addr_t'(strip * stride);
+      addr_t header_high = header_low + addr_t'(32 + 8 * tiles_x_of(plan_pass) * plan_pass.strip_rows);
+      longint unsigned last_ack = 0;
+      longint unsigned last_entry_request = 0;
+      longint unsigned first_header_request = '1;
+      longint unsigned first_header_read = '1;
+      longint unsigned latency;
+      scoreboard::domain_lines(plan_pass, strip, lines);
+      scoreboard::domain_write_times(gen_memory[0].memory.write_log, lines, header_low,
+                                     header_high, last_ack, last_entry_request,
+                                     first_header_request);
+      scoreboard::domain_write_times(gen_memory[1].memory.write_log, lines, header_low,
+                                     header_high, last_ack, last_entry_request,
+                                     first_header_request);
+      latency = (last_ack > strip_end_cycles[strip]) ? last_ack - strip_end_cycles[strip] : 0;
+      note("strip_latency", $sformatf(
+           "strip %0d: %0d lines, last write acknowledged %0d cycles after its end_of_strip beat",
+           strip, lines.size(), latency));
+      // Headers go out beside the entries, so the order that matters is that of the
+      // renderer: no header of the strip is read before its last write response
+      foreach (read_log[i]) begin
+        if (read_log[i].addr + 32 > header_low && read_log[i].addr < header_high &&
+            read_log[i].cycle < first_header_read)
+          first_header_read = read_log[i].cycle;
+      end
+      if (first_header_request == '1)
+        fail("strip_latency", $sformatf("strip %0d: no header write logged", strip));
+      else if (first_header_read == '1)
+        fail("strip_latency", $sformatf("strip %0d: no header read logged", strip));
+      else if (first_header_read <= last_ack)
+        fail("strip_latency", $sformatf(
+             "strip %0d: header read at cycle %0d before the last write response at %0d",
+             strip, first_header_read, last_ack));
+      latencies.push_back(latency);
+    end
+  endfunction
+
   // Strip binning of 60-tile strips with loads and stores, 100-clock memory
   function automatic void strip_plan(int unsigned tile_size, int unsigned rows, int unsigned strips);
     int unsigned tile_width = (tile_size == 0) ? 16 : 32;
@@ -96,12 +154,7 @@
     vertex.gap_percent = 0;
     shader.clear_figures();
     spec_store_clear();
-    strip_end_cycles.delete();
-    read_log.delete();
-    gen_memory[0].memory.write_log.delete();
-    gen_memory[1].memory.write_log.delete();
-    gen_memory[0].memory.log_writes = 1;
-    gen_memory[1].memory.log_writes = 1;
+    strip_log_start();
     strip_store_most = 0;
     strip_store_at_end = 0;
     strip_stores_granted = 0;
