@@ -48,7 +48,9 @@ The testbench checks these protocol rules as the tests run, and a violation fail
 - Quad dispatch: the lane matches the position class, the mask is not empty and has no sample beyond the pass's count, the tag is not in flight on its lane, the slot's planes were delivered on an earlier clock, the quad lies in the tile of its planes, ``targets_m1`` matches the pass, ``late`` is set for a state with ``writes_depth`` or ``may_discard``, and the interval equals the specification's formula.
 - Side channel: a slot gets new planes only when none of its quads is in flight.
 - Parking credits: the credits that are surely in use never exceed 128 (see Quad ordering monitor).
-- Reset: every valid and ready output and ``o_irq`` are low in each cycle after an edge that sampled reset, PREADY, BREADY and RREADY are high outside reset, and TREADY is high in the first cycle after reset.
+- Reset: every valid and ready output and ``o_irq`` are low in each cycle after an edge that sampled reset, PREADY, BREADY and RREADY are high outside reset, and TREADY is low in the first cycle after reset, because no pass can be open before a descriptor has been read.
+
+The stream rule of the specification is checked at the ports by ``dv/tb/tb_top_strip_start.svh`` in the tests that arm it (the strip start tests and the reset tests). The monitor knows each pass from the AR handshake of its descriptor read (ID 0 inside the ring), takes the state table's address and record count from that descriptor, and marks the pass open from the clock after the R handshake of the last beat of its state table. Passes take beats in fetch order, and each TLAST handshake moves the stream on to the next pass. While the pass that takes beats is not open, TREADY high is an error, and so is a beat taken, so no beat is taken before its pass's state table has been read in full, nor between a TLAST handshake and that point of the next pass. For each pass the tests print the clocks of its descriptor read, the end of its state table read, the first clock of TREADY high, its first beat and its TLAST, counted from the RING_TAIL write that posted it. The monitor does not model a rejected descriptor or a pass cancelled before its state table read, so the tests that arm it have neither.
 
 Every test prints its progress and measured figures. A check of a rate or latency target of the specification reports a figure short of its target as ``TARGET MISSED [<source>] <figure>``, and every other check reports a failure as an error (``ERROR [<source>] <message>``). Misses are counted apart from errors, so a miss neither stops the test nor keeps a later check from running. A test stops at 40 errors. Its last line is one of these verdicts:
 
@@ -192,16 +194,16 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - Reset value of every register, read 0 with PSLVERR on undefined addresses, refused writes to read-only registers, field widths, PSTRB, RING_TAIL and the ring locks, ABORT while idle, W1C and ``o_irq``
      - passes
    * - top_reset_traffic
-     - Reset 300 and 4,000 clocks into a pass, outputs low during reset, an APB access, a stream beat and ready response channels right after it, then a clean pass
+     - Reset 300 and 4,000 clocks into a pass, outputs low during reset, an APB access and ready response channels right after it, and a stream beat offered from the first cycle after it. The beat must wait until its pass has been posted and has opened (stream rule), and the clean pass that follows starts with it
      - passes
    * - top_reset_one_edge
-     - A reset of one edge at five points of a pass: binning with beats waiting and binning writes outstanding, rendering with list reads, loads, stores and quads in flight, the same with AWREADY and ARREADY held low for the 150 clocks before it, and at 2x and 4x with a W burst part-way and load beats arriving (four tries each). After each reset, 400 clocks without an APB access in which no AR, AW or W valid, quad or planes valid, ``o_irq`` or PSEL may rise, every register and counter at its reset value, then a pass bit for bit
+     - A reset of one edge at five points of a pass: binning with beats waiting and binning writes outstanding, rendering with list reads, loads, stores and quads in flight, the same with AWREADY and ARREADY held low for the 150 clocks before it, and at 2x and 4x with a W burst part-way and load beats arriving (four tries each). After each reset a stream beat is offered from the first cycle on. Then 400 clocks pass without an APB access, in which no AR, AW or W valid, quad or planes valid, ``o_irq`` or PSEL may rise and the beat may not be taken. Every register and counter must be at its reset value, except PERF_STREAM_STALLS, which must count the clocks that the beat has waited as the ports show them. Then a pass that starts with the waiting beat is checked bit for bit, and the stream rule holds the beat until that pass opens
      - passes (every point reached, no request, quad, planes or interrupt in any window)
    * - top_reset_two_clocks, top_reset_three_clocks, top_reset_four_clocks
      - The same with resets of two, three and four clocks
      - pass
    * - top_reset_power_up, top_reset_power_up_other_state, top_reset_power_up_two_edges
-     - Power-up with ``i_rst_n`` low at one rising edge, from two random initial states, and at two edges, each followed by the window above, the registers and a 128 x 128 pass. The block's assertions are held off only up to the first rising edge, before which no flop has a value
+     - Power-up with ``i_rst_n`` low at one rising edge, from two random initial states, and at two edges, each followed by the beat, the window and the registers above and a 128 x 128 pass that starts with the beat. The block's assertions are held off only up to the first rising edge, before which no flop has a value
      - pass
    * - top_bin_limits
      - Triangles with vertices at the coordinate limits over a 2048 x 2048 area, listed in every tile, then in the large list, and a triangle that hits no tile
@@ -459,7 +461,7 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - A pass that loads and blends onto the RGBA8 target that the pass before it stores, submitted back to back, the second on 32x16 and then 16x16 tiles. Every store burst of the first pass must be acknowledged before the second pass's first load read and before its first store burst, and both images are checked
      - passes (the first load read 70 and 58 cycles after the first pass's last store response)
    * - top_reset_first_cycle
-     - Reset of the block, the memory and the shader array in eight rounds, two in each of four traffic states: stream beats waiting with binning writes outstanding, quads at the shader array with reads outstanding, a tile store burst sending data, and quads at the shader array with stores outstanding. A round fails if its state is not reached. An APB access queued during reset (a read of ID, or a write of IRQ_ENABLE read back afterwards) must have its setup phase in the first cycle after reset and complete in the second, and a stream beat offered from the first cycle must be taken at the edge that ends it. The beat opens the next pass, which is checked bit for bit
+     - Reset of the block, the memory and the shader array in eight rounds, two in each of four traffic states: stream beats waiting with binning writes outstanding, quads at the shader array with reads outstanding, a tile store burst sending data, and quads at the shader array with stores outstanding. A round fails if its state is not reached. An APB access queued during reset (a read of ID, or a write of IRQ_ENABLE read back afterwards) must have its setup phase in the first cycle after reset and complete in the second. A stream beat offered from the first cycle may not be taken before its pass has been posted and has opened (stream rule). The beat is the first of the next pass, which is checked bit for bit
      - passes (every traffic state reached, and in each of the eight rounds the APB access set up in the first cycle after reset and completed in the second, with the first beat taken in the first)
    * - top_store_start_depth_write
      - The passes of top_store_start_depth with the late state's shader also returning depth (``writes_depth``)

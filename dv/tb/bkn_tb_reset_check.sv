@@ -60,9 +60,10 @@ module bkn_tb_reset_check
              i_bready,
              i_rready
              ));
+      // No pass can be open to the stream before a descriptor has been read
       if (reset_2) begin
         first_cycles_checked++;
-        if (!i_tri_tready) fail("reset", "TREADY low in the first cycle after reset");
+        if (i_tri_tready) fail("reset", "TREADY high in the first cycle after reset");
       end
     end
     reset_2 = reset_1;

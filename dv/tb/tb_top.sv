@@ -499,8 +499,6 @@ module tb_top;
   bit plan_images;
   int unsigned plan_stop_after;
   int unsigned plan_quiet;
-  bit plan_prefix_valid;
-  stream_beat_t plan_prefix;
 
   function automatic void plan_defaults(int unsigned width, int unsigned height,
                                         int unsigned tile_size, int unsigned depth_format);
@@ -514,7 +512,6 @@ module tb_top;
     plan_images = 1;
     plan_stop_after = 0;
     plan_quiet = 500;
-    plan_prefix_valid = 0;
   endfunction
 
   function automatic void set_memory(int unsigned latency_min, int unsigned latency_max,
@@ -625,8 +622,6 @@ module tb_top;
     refused = pass_builder::load(plan_pass, plan_states, ring_tail, random);
     if (refused != 0) fail("test", $sformatf("the model refused the descriptor (0x%0h)", refused));
 
-    // A beat that the block took before the pass existed comes first
-    if (plan_prefix_valid) void'(bkn_dpi_push_beat(plan_prefix.tdata, plan_prefix.tuser, 0));
     shader.set_modes(0, plan_pass, plan_states);
     shader.set_modes(1, plan_pass, plan_states);
     shader.tile_width  = tile_width_of(plan_pass);
@@ -3732,9 +3727,8 @@ module tb_top;
     note("regs", $sformatf("%0d APB accesses", apb.accesses));
   endtask
 
-  // Reset in mid-traffic, then an access on every port as reset ends
   // Reset the block, the memory and the shader array together in mid-traffic, check the first
-  // cycle after it on every port, then run a clean pass that starts with the beat taken there
+  // cycle after it on every port, then run a clean pass that starts with the beat offered there
   task automatic reset_and_resume();
     stream_beat_t first_beat;
     logic [31:0] data;
@@ -3758,20 +3752,22 @@ module tb_top;
     first_beat = plan_beats.pop_front();
     vertex.gap_percent = 0;
     vertex.push(first_beat);
+    stream_rule_arm();
     rst_n <= 1'b1;
     apb.read(REG_ID, data, error);
     if (error || data != BKN_ID_VALUE) fail("reset", "ID read right after reset");
-    if (vertex.accepted.size() == 0 || vertex.accepted[$] != first_beat)
-      fail("reset", "stream beat not taken right after reset");
+    if (vertex.pending.size() == 0 || vertex.pending[0] != first_beat)
+      fail("reset", "stream beat taken right after reset, before a pass was posted");
     register_read(REG_PASS_DONE_COUNT, data);
     if (data != 0) fail("reset", "PASS_DONE_COUNT not reset");
 
-    // The beat taken after reset opens the next pass, which must complete normally
+    // The beat offered after reset is the first of the next pass, which must complete normally
     model_enabled = 1;
-    plan_prefix_valid = 1;
-    plan_prefix = first_beat;
     setup_ring();
     execute_plan();
+    stream_rule_report("pass after the reset");
+    stream_reset_report("pass after the reset");
+    stream_rule_disarm();
   endtask
 
   task automatic test_reset_traffic();
@@ -4432,6 +4428,7 @@ module tb_top;
   `include "tb_top_slots.svh"
   `include "tb_top_closure.svh"
   `include "tb_top_checks.svh"
+  `include "tb_top_strip_start.svh"
   `include "tb_top_reset.svh"
 
   initial begin
@@ -4504,6 +4501,8 @@ module tb_top;
       closure_steps(test_name);
     end else if (checks_test(test_name)) begin
       checks_steps(test_name);
+    end else if (strip_start_test(test_name)) begin
+      strip_start_steps(test_name);
     end else if (reset_test(test_name)) begin
       reset_steps(test_name);
     end else begin

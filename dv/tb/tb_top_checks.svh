@@ -684,10 +684,8 @@
     plan_beats[$].tlast = 1'b1;
   endfunction
 
-  // Run the strip pass, then give each strip's latency from its end_of_strip handshake, which
-  // the strip latency measurement holds to the specification's 320, and from the given event
-  task automatic checks_restart_strip(string what, longint unsigned since, string since_what);
-    checks_restart_strip_plan();
+  // Log the end_of_strip handshakes, reads and list writes that time the strips of plan_pass
+  function automatic void checks_strip_log_start();
     strip_end_cycles.delete();
     checks_strip_ends.delete();
     read_log.delete();
@@ -695,30 +693,23 @@
     gen_memory[1].memory.write_log.delete();
     gen_memory[0].memory.log_writes = 1;
     gen_memory[1].memory.log_writes = 1;
-    checks_place_start();
-    checks_place_watch(plan_pass);
-    checks_descriptor_watch();
-    note("restart", $sformatf("strip pass %0s: two strips of 60 tiles, three triangles each",
-         what));
-    execute_plan();
-    checks_place_stop(what);
-    if (checks_descriptor_read == 0) fail("restart", $sformatf("%s: no descriptor read seen", what));
-    if (checks_strip_ends.size() != 2 || strip_end_cycles.size() != 2) begin
-      fail("restart", $sformatf("%s: %0d end_of_strip handshakes, expected 2", what,
-           checks_strip_ends.size()));
-      return;
+  endfunction
+
+  // Give each strip's latency from its end_of_strip handshake, which the strip latency
+  // measurement holds to the specification's 320, and from the given event
+  function automatic bit checks_strip_figures(string what, longint unsigned since,
+                                              string since_what);
+    int unsigned strips = (tiles_y_of(plan_pass) + plan_pass.strip_rows - 1) / plan_pass.strip_rows;
+    int unsigned header_size = 32 + 8 * tiles_x_of(plan_pass) * plan_pass.strip_rows;
+    if (checks_strip_ends.size() != strips || strip_end_cycles.size() != strips) begin
+      fail("strip", $sformatf("%s: %0d end_of_strip handshakes, expected %0d", what,
+           checks_strip_ends.size(), strips));
+      return 0;
     end
-    note("restart", $sformatf(
-         "%s: descriptor read in clock %0d, end_of_strip handshakes in clocks %0d and %0d, first list write in clock %0d, counted from %0s",
-         what, longint'(checks_descriptor_read) - longint'(since),
-         longint'(checks_strip_ends[0]) - longint'(since),
-         longint'(checks_strip_ends[1]) - longint'(since),
-         longint'(checks_first_list[0]) - longint'(since), since_what));
 
     // Last acknowledged write of each strip, in the memory model's clocks
-    for (int strip = 0; strip < 2; strip++) begin
+    for (int strip = 0; strip < strips; strip++) begin
       bit lines[addr_t];
-      int unsigned header_size = 32 + 8 * tiles_x_of(plan_pass);
       addr_t header_low = plan_pass.header_base + addr_t'(strip * ((header_size + 255) / 256 * 256));
       longint unsigned last_ack = 0;
       longint unsigned last_entry = 0;
@@ -732,11 +723,31 @@
                                      header_low + addr_t'(header_size), last_ack, last_entry,
                                      first_header);
       latency = longint'(last_ack) - longint'(strip_end_cycles[strip]);
-      note("restart", $sformatf(
-           "%s: strip %0d acknowledged %0d clocks after its end_of_strip handshake and %0d after %0s, against 320 from the handshake",
-           what, strip, latency,
+      note("strip", $sformatf(
+           "%s: strip %0d: end_of_strip handshake in clock %0d after %0s, acknowledged %0d clocks after the handshake and %0d after %0s, against 320 from the handshake",
+           what, strip, longint'(checks_strip_ends[strip]) - longint'(since), since_what, latency,
            latency + longint'(checks_strip_ends[strip]) - longint'(since), since_what));
     end
+    return 1;
+  endfunction
+
+  // Run the strip pass, then give each strip's latency
+  task automatic checks_restart_strip(string what, longint unsigned since, string since_what);
+    checks_restart_strip_plan();
+    checks_strip_log_start();
+    checks_place_start();
+    checks_place_watch(plan_pass);
+    checks_descriptor_watch();
+    note("restart", $sformatf("strip pass %0s: two strips of 60 tiles, three triangles each",
+         what));
+    execute_plan();
+    checks_place_stop(what);
+    if (checks_descriptor_read == 0) fail("restart", $sformatf("%s: no descriptor read seen", what));
+    if (!checks_strip_figures(what, since, since_what)) return;
+    note("restart", $sformatf(
+         "%s: descriptor read in clock %0d and first list write in clock %0d, counted from %0s",
+         what, longint'(checks_descriptor_read) - longint'(since),
+         longint'(checks_first_list[0]) - longint'(since), since_what));
     measure("strip_latency");
   endtask
 

@@ -464,6 +464,7 @@
       first_beat = plan_beats.pop_front();
       vertex.gap_percent = 0;
       vertex.push(first_beat);
+      stream_rule_arm();
 
       // Queue the APB access in reset, so that its setup phase is the first cycle after reset
       ticket = apb.post(round % 2, (round % 2) ? REG_IRQ_ENABLE : REG_ID, 32'h55);
@@ -475,12 +476,13 @@
       apb.result_data.delete(ticket);
       apb.result_error.delete(ticket);
       repeat (2) @(posedge clk);
-      note("reset", $sformatf("released at cycle %0d: APB setup phase at %0d, access completed at %0d, first beat taken at %0d",
-           open_release_cycle, open_first_setup, open_first_apb, open_first_beat));
+      note("reset", $sformatf("released at cycle %0d: APB setup phase at %0d, access completed at %0d",
+           open_release_cycle, open_first_setup, open_first_apb));
       if (open_first_setup != open_release_cycle + 1 || open_first_apb != open_release_cycle + 2)
         fail("reset", "the first APB access did not take the first two cycles after reset");
-      if (open_first_beat != open_release_cycle + 1)
-        fail("reset", "no stream beat taken in the first cycle after reset");
+      if (open_first_beat != 0)
+        fail("reset", $sformatf("stream beat taken at cycle %0d, before a pass was posted",
+             open_first_beat));
       if (error) fail("reset", "PSLVERR on the first access after reset");
       if (round % 2) begin
         register_read(REG_IRQ_ENABLE, data);
@@ -493,12 +495,13 @@
       register_read(REG_STATUS, data);
       if (data != 0) fail("reset", $sformatf("STATUS 0x%02h after reset", data));
 
-      // The beat taken after reset opens the next pass, which must complete normally
+      // The beat offered after reset is the first of the next pass, which must complete normally
       model_enabled = 1;
-      plan_prefix_valid = 1;
-      plan_prefix = first_beat;
       setup_ring();
       execute_plan();
+      stream_rule_report($sformatf("round %0d", round));
+      stream_reset_report($sformatf("round %0d", round));
+      stream_rule_disarm();
       vertex.gap_percent = 20;
     end
     if (reset_check.first_cycles_checked < 8) fail("reset", "reset checks did not run");

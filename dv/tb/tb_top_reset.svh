@@ -133,35 +133,55 @@
              REGISTERS[i].address, data, REGISTERS[i].reset_value));
     end
     for (int i = 0; i < SPEC_PERF_COUNTERS; i++) begin
+      longint unsigned stalls_before = spec_port_count[PERF_STREAM_STALLS];
       register_read(SPEC_PERF_BASE + 12'(4 * i), data);
-      if (data != 0)
+
+      // The beat offered since the first cycle after reset waits, so its clocks are counted
+      if (i == PERF_STREAM_STALLS) begin
+        if (data < stalls_before || data > spec_port_count[PERF_STREAM_STALLS])
+          fail("reset", $sformatf("%s: %s reads %0d, the ports show %0d to %0d", what,
+               perf_names[i], data, stalls_before, spec_port_count[PERF_STREAM_STALLS]));
+      end else if (data != 0) begin
         fail("reset", $sformatf("%s: %s reads 0x%08h after reset", what, perf_names[i], data));
+      end
     end
   endtask
 
-  // A pass posted after the window, checked in full against the model
-  task automatic reset_fresh_pass(int unsigned size, int unsigned triangles);
-    model_enabled = 1;
-    set_memory(20, 120, 80, 10);
-    vertex.gap_percent = 20;
+  // Plan the pass that follows a reset and offer its first beat from the first cycle after the
+  // reset. The beat must wait until the pass has been posted and has opened.
+  function automatic void reset_offer_beat(int unsigned size, int unsigned triangles);
     plan_defaults(size, size, 0, 1);
     plan_states[0].depth_enable = 1;
     plan_states[0].depth_func = 1;
     plan_states[0].depth_write = 1;
     random_scene(random, triangles, size, size, 16, 800, 1, plan_beats);
+    vertex.gap_percent = 0;
+    vertex.push(plan_beats.pop_front());
+    stream_rule_arm();
+  endfunction
+
+  // Post the planned pass after the window, and check it in full against the model
+  task automatic reset_fresh_pass(string what);
+    model_enabled = 1;
+    set_memory(20, 120, 80, 10);
+    vertex.gap_percent = 20;
     setup_ring();
     execute_plan();
+    stream_rule_report(what);
+    stream_reset_report(what);
+    stream_rule_disarm();
   endtask
 
   // Power-up: the reset of the initial block, its length given by +power_up_edges
   task automatic reset_power_up();
     note("reset", $sformatf("power-up reset of %0d edges, then %0d clocks with no APB access",
          power_up_edges, RESET_QUIET_CLOCKS));
+    reset_offer_beat(128, 150);
     reset_quiet_seen.delete();
     reset_quiet_left = RESET_QUIET_CLOCKS;
     reset_quiet_end("power-up");
     note("reset", "pass after power-up");
-    reset_fresh_pass(128, 150);
+    reset_fresh_pass("power-up");
     if (reset_check.reset_cycles_checked < power_up_edges ||
         reset_check.first_cycles_checked < 1)
       fail("reset", "reset checks did not run");
@@ -264,14 +284,15 @@
     bkn_dpi_reset();
     ring_tail = 0;
     passes_done++;
+    if (bursts) reset_offer_beat(64, 60);
+    else reset_offer_beat(128, 150);
     reset_quiet_end(what);
     if (reset_check.reset_cycles_checked - reset_clocks_before < clocks ||
         reset_check.first_cycles_checked - first_cycles_before != 1)
       fail("reset", $sformatf("%s: reset checks did not run", what));
 
     note("reset", "pass after the reset");
-    if (bursts) reset_fresh_pass(64, 60);
-    else reset_fresh_pass(128, 150);
+    reset_fresh_pass(what);
   endtask
 
   // Resets of one length at every point; +first_step and +last_step choose the points
