@@ -201,23 +201,28 @@ module bkn_bin_setup
       .o_clear (abort_r.clear)
   );
 
-  // Clear the stages and the output on an abort; the input buffer and the pass state stay,
-  // because the buffer can hold beats of a pass that has not started.
+  // Clear the stages and the output on an abort. The input buffer and the pass state stay,
+  // because a cancelled pass goes on dropping its beats up to its TLAST.
   assign pipe_rst_n = i_rst_n && !abort_r.clear;
 
   // Buffer the stream
   beat_t in_beat, head;
   logic in_push_ready, head_valid, head_pop;
+  logic stream_open_r, stream_push, last_push;
   // The input buffer is filled against its ready, so its count is not read
   /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(IN_DEPTH+1)-1:0] in_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign in_beat = {i_tri_tlast, i_tri_tuser, i_tri_tdata};
-  // The buffer holds its ready low in reset, so TREADY is low in every reset clock
-  assign o_tri_tready = in_push_ready;
 
-  // Offer a beat to the buffer only when it has room, because the buffer's hold checks would fail
+  // Take beats only for the started pass and only up to its TLAST, so the buffer never holds a
+  // beat of a pass that cannot bin yet. The buffer holds its ready low in reset.
+  assign o_tri_tready = stream_open_r && in_push_ready;
+  assign stream_push = i_tri_tvalid && o_tri_tready;
+  assign last_push = stream_push && i_tri_tlast;
+
+  // Offer a beat to the buffer only when it is taken, because the buffer's hold checks would fail
   // on a beat that the source drops in the clock before the first reset edge, while this unit still
   // runs. The stream's hold rule is checked at the end of the module instead.
   bkn_fifo #(
@@ -226,7 +231,7 @@ module bkn_bin_setup
   ) u_in_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_push_valid(i_tri_tvalid && in_push_ready),
+      .i_push_valid(stream_push),
       .o_push_ready(in_push_ready),
       .i_push_data (in_beat),
       .o_pop_valid (head_valid),
@@ -264,6 +269,13 @@ module bkn_bin_setup
   assign pass_strip_height = (i_bin_pass.desc.tile_size == TILE_32X32) ?
       STRIP_WIDTH'({i_bin_pass.desc.strip_rows, 5'd0}) :
       STRIP_WIDTH'({i_bin_pass.desc.strip_rows, 4'd0});
+
+  // Open the stream at the pass start and close it at the TLAST push
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) stream_open_r <= 1'b0;
+    else if (pass_start) stream_open_r <= 1'b1;
+    else if (last_push) stream_open_r <= 1'b0;
+  end
 
   always_ff @(posedge i_clk) begin
     if (pass_start) begin
@@ -636,6 +648,25 @@ module bkn_bin_setup
 
   a_stream_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !stream_broken_r);
+
+  // Check that beats are taken only for a started pass, up to one TLAST
+  logic pass_last_taken_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || pass_start) pass_last_taken_r <= 1'b0;
+    else if (last_push) pass_last_taken_r <= 1'b1;
+  end
+
+  a_stream_in_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stream_push |-> (pass_state_r == PASS_RUN || pass_state_r == PASS_DROP) && !pass_last_taken_r);
+  a_stream_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stream_open_r == ((pass_state_r == PASS_RUN || pass_state_r == PASS_DROP) && !pass_last_taken_r));
+  a_start_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_start |-> !head_valid);
+  a_end_after_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_end |-> pass_last_taken_r);
 
   // Check the output handshake
   a_out_hold :
