@@ -5,13 +5,28 @@
 import bkn_pkg::*;
 import tb_bin_model_pkg::*;
 
+// Abort of a pass, and the point at which it comes
+typedef enum int {
+  ABORT_NONE,
+  ABORT_IDLE,
+  ABORT_LOADING,
+  ABORT_RUNNING,
+  ABORT_RUNNING_PAUSED,
+  ABORT_LAST_TAKEN
+} abort_plan_e;
+
 // Stimulus and expected results of one run between resets
 class tb_setup_scenario;
   tb_rng rng;
   tb_beat stream_q[$];
   tb_pass pass_q[$];
+  abort_plan_e plan_q[$];
+  int plan_beats_q[$];
+  int hold_q[$];
   bin_tri_t expect_q[$];
   string expect_note_q[$];
+  int expect_pass_q[$];
+  int pass_count;
   int expect_triangles;
   int expect_culled;
   int errors;
@@ -29,12 +44,19 @@ class tb_setup_scenario;
     kept_large = 0;
     strip_tokens = 0;
     dropped_passes = 0;
+    pass_count = 0;
     if (!$value$plusargs("strip_percent=%d", strip_percent)) strip_percent = 40;
   endfunction
 
   function void fail(string message);
     $display("ERROR: %s", message);
     errors++;
+  endfunction
+
+  function void push_expect(bin_tri_t item, string note);
+    expect_q.push_back(item);
+    expect_note_q.push_back(note);
+    expect_pass_q.push_back(pass_count);
   endfunction
 
   // Expected output of one pass from the Binning rules
@@ -59,33 +81,36 @@ class tb_setup_scenario;
           reasons[r.reason]++;
         end else begin
           if (r.large_prim) kept_large++;
-          expect_q.push_back(binned_beat(r));
-          expect_note_q.push_back($sformatf("triangle %08x", b.prim_id));
+          push_expect(binned_beat(r), $sformatf("triangle %08x", b.prim_id));
         end
       end
       if (p.strip_mode && (b.end_of_strip || b.last) && strip < p.strips()) begin
-        expect_q.push_back(token_beat(BIN_END_STRIP));
-        expect_note_q.push_back($sformatf("end of strip %0d", strip));
+        push_expect(token_beat(BIN_END_STRIP), $sformatf("end of strip %0d", strip));
         strip_tokens++;
         strip++;
       end
       if (p.strip_mode && b.last) begin
         while (strip < p.strips()) begin
-          expect_q.push_back(token_beat(BIN_END_STRIP));
-          expect_note_q.push_back($sformatf("end of empty strip %0d", strip));
+          push_expect(token_beat(BIN_END_STRIP), $sformatf("end of empty strip %0d", strip));
           strip_tokens++;
           strip++;
         end
       end
       if (b.last) begin
-        expect_q.push_back(token_beat(BIN_END_PASS));
-        expect_note_q.push_back("end of pass");
+        push_expect(token_beat(BIN_END_PASS), "end of pass");
       end
     end
   endfunction
 
-  function void add_pass(tb_pass p, tb_beat beats[$]);
+  // Queue a pass, its beats and how the testbench presents it. The hold delays the pass's state
+  // writes while its beats are already offered.
+  function void add_pass(tb_pass p, tb_beat beats[$], abort_plan_e abort = ABORT_NONE,
+                         int abort_beats = 0, int hold = 0);
+    pass_count++;
     pass_q.push_back(p);
+    plan_q.push_back(abort);
+    plan_beats_q.push_back(abort_beats);
+    hold_q.push_back(hold);
     foreach (beats[i]) stream_q.push_back(beats[i]);
     expect_pass(p, beats);
   endfunction
@@ -435,6 +460,99 @@ class tb_setup_scenario;
     add_pass(p, beats);
   endfunction
 
+  // Triangle of 16 x 16 pixels that no rule culls in a plain pass
+  function tb_beat visible_triangle(int index);
+    longint x, y;
+    x = longint'((index * 40) % 1800) * 256;
+    y = longint'((index * 56) % 1800) * 256;
+    return make_triangle(x, y, x + 4096, y, x, y + 4096, 0);
+  endfunction
+
+  function void visible_beats(int count, bit marker_last, ref tb_beat beats[$]);
+    beats = {};
+    for (int i = 0; i < count; i++) beats.push_back(visible_triangle(i));
+    if (marker_last) beats.push_back(marker_beat(1'b0, 1'b1));
+    else beats[$].last = 1'b1;
+  endfunction
+
+  // Passes held back while their beats wait, a rejected pass, and an abort at each point of a pass
+  function void build_stream();
+    tb_pass p;
+    tb_beat beats[$];
+
+    // Frame pass held back after reset, ended by a marker beat
+    p = plain_pass();
+    p.state_count = 2;
+    p.cull[1] = 2;
+    beats = {};
+    for (int i = 0; i < 6; i++) beats.push_back(random_triangle(rng, p, 0, p.height));
+    beats.push_back(marker_beat(1'b0, 1'b1));
+    add_pass(p, beats, ABORT_NONE, 0, 40);
+
+    // Two strips of three one-tile triangles, held back after the previous TLAST
+    p = plain_pass();
+    p.width = 960;
+    p.height = 32;
+    p.strip_mode = 1;
+    p.strip_rows = 1;
+    beats = {};
+    for (int strip = 0; strip < 2; strip++) begin
+      for (int tile = 0; tile < 3; tile++) begin
+        tb_beat b;
+        longint x, y;
+        x = longint'(tile * 16 + 4) * 256;
+        y = longint'(strip * 16 + 4) * 256;
+        b = make_triangle(x, y, x + 2048, y, x, y + 2048, 0);
+        b.end_of_strip = tile == 2;
+        beats.push_back(b);
+      end
+    end
+    beats[$].last = 1'b1;
+    add_pass(p, beats, ABORT_NONE, 0, 60);
+
+    // Rejected descriptor
+    p = plain_pass();
+    p.drop = 1;
+    visible_beats(6, 1'b1, beats);
+    beats[$].end_of_strip = 1'b1;
+    add_pass(p, beats, ABORT_NONE, 0, 20);
+
+    // Abort after three beats, the rest sent after the clear
+    p = plain_pass();
+    visible_beats(10, 1'b1, beats);
+    add_pass(p, beats, ABORT_RUNNING_PAUSED, 3);
+
+    // Abort after four beats, TLAST taken during cancel
+    p = plain_pass();
+    visible_beats(12, 1'b1, beats);
+    add_pass(p, beats, ABORT_RUNNING, 4);
+
+    // Abort with TLAST in the input buffer behind a stalled output. Eight triangles take every
+    // credit, so the ninth waits at the head and the buffer's four places end with TLAST.
+    p = plain_pass();
+    visible_beats(11, 1'b1, beats);
+    add_pass(p, beats, ABORT_LAST_TAKEN);
+
+    // Abort while the state table is written, so the pass is dropped
+    p = plain_pass();
+    p.drop = 1;
+    visible_beats(5, 1'b0, beats);
+    add_pass(p, beats, ABORT_LOADING);
+
+    // Abort with no pass, then a pass that must bin its own beats
+    p = plain_pass();
+    beats = {};
+    for (int i = 0; i < 8; i++) beats.push_back(random_triangle(rng, p, 0, p.height));
+    beats[$].last = 1'b1;
+    add_pass(p, beats, ABORT_IDLE, 0, 10);
+
+    // Empty pass
+    p = plain_pass();
+    beats = {};
+    beats.push_back(marker_beat(1'b0, 1'b1));
+    add_pass(p, beats);
+  endfunction
+
   function state_write_t state_record(tb_pass p, int index, bit bin_copy);
     state_write_t w;
     logic [64*NOISE_WORDS-1:0] noise;
@@ -453,6 +571,10 @@ endclass
 module tb_bin_setup;
 
   localparam int unsigned WATCHDOG_CYCLES = 400000;
+  // The real sequencer holds cancel for at least 17 clocks
+  localparam int CANCEL_CLOCKS = 20;
+  // Allow the previous pass's last token to leave the pipeline before a presented pass opens
+  localparam int OPEN_MARGIN = 12;
 
   // Clock and reset
   logic clk = 1'b0;
@@ -471,6 +593,7 @@ module tb_bin_setup;
   logic bin_tri_valid, bin_tri_ready;
   bin_tri_t bin_tri;
   logic perf_triangle, perf_culled;
+  abort_t abort_in;
 
   bkn_bin_setup dut (
       .i_clk              (clk),
@@ -485,7 +608,7 @@ module tb_bin_setup;
       .i_bin_pass         (bin_pass),
       .i_bin_drop         (bin_drop),
       .o_bin_pass_end     (bin_pass_end),
-      .i_abort            ('0),
+      .i_abort            (abort_in),
       .i_state_write_valid(state_write_valid),
       .i_state_write      (state_write),
       .o_bin_tri_valid    (bin_tri_valid),
@@ -522,6 +645,19 @@ module tb_bin_setup;
   bit in_reset, check_first_ready;
   int first_beat_cycle, first_out_cycle, last_out_cycle, accepted_beats;
 
+  // Stream rule bookkeeping. A pass counts as presented from the drive that raises its bin_valid
+  // or bin_drop, and TREADY may be high only from the next clock until its TLAST is taken.
+  int presented_count, presented_before, last_taken_count;
+  bit pass_presented, open_reported;
+  int pass_index, pass_beats, presented_cycle;
+  int first_offer_cycle;
+
+  // Abort and its effect on the command queue's outputs
+  abort_plan_e open_plan;
+  int open_abort_beats, abort_clocks, aborts;
+  bit abort_pending, after_clear, cleared_open;
+  bit source_paused, output_stalled, stream_report;
+
   function automatic void fail(string message);
     $display("ERROR at cycle %0d: %s", cycle, message);
     errors++;
@@ -535,9 +671,46 @@ module tb_bin_setup;
   // Drive the inputs of one cycle
   //--------------------------------------------------------------------------
   function automatic void drive();
-    // Stream, holding a beat until it is taken
+    bit gap, aborting;
+
+    // Abort phases, cancel for CANCEL_CLOCKS and then clear for one clock
+    after_clear = abort_in.clear;
+    abort_in.clear = 1'b0;
+    if (abort_pending) begin
+      abort_pending = 0;
+      abort_in.cancel = 1'b1;
+      abort_clocks = CANCEL_CLOCKS;
+      aborts++;
+      if (stream_report) $display("[%0d] abort: cancel rises", cycle);
+    end else if (abort_in.cancel) begin
+      abort_clocks--;
+      if (abort_clocks == 0) begin
+        abort_in.cancel = 1'b0;
+        abort_in.clear  = 1'b1;
+        if (stream_report) $display("[%0d] abort: clear", cycle);
+      end
+    end
+    aborting = abort_in.cancel || abort_in.clear || abort_pending;
+
+    // Take the clear into the pass state as the command queue does
+    if (after_clear) begin
+      source_paused  = 0;
+      output_stalled = 0;
+      case (control)
+        CTL_OPEN: cleared_open = 1;
+        CTL_CLOSE: begin
+          control = CTL_GAP;
+          control_wait = 0;
+        end
+        CTL_WRITE: control = CTL_OPEN;
+        default: ;
+      endcase
+    end
+
+    // Stream, holding a beat until it is taken. The first cycle after reset always offers one.
     if (!holding) begin
-      if (scn.stream_q.size() > 0 && !rng.chance(gap_percent)) begin
+      gap = rng.chance(gap_percent);
+      if (scn.stream_q.size() > 0 && !source_paused && (check_first_ready || !gap)) begin
         tri_tvalid = 1'b1;
         tri_tdata  = scn.stream_q[0].tdata();
         tri_tuser  = scn.stream_q[0].tuser();
@@ -551,30 +724,56 @@ module tb_bin_setup;
     end
 
     // Output backpressure
-    bin_tri_ready = !rng.chance(stall_percent);
+    bin_tri_ready = !rng.chance(stall_percent) && !output_stalled;
 
     // Pass state and the state table
     state_write_valid = 1'b0;
     state_write = scn.state_record(scn.plain_pass(), 0, 1'b0);
     case (control)
       CTL_GAP: begin
+        // Fetch no pass during an abort
         if (control_wait > 0) control_wait--;
+        else if (aborting) ;
         else if (scn.pass_q.size() == 0) control = CTL_DONE;
-        else begin
+        else if (scn.hold_q[0] > 0) begin
+          control_wait = scn.hold_q[0] - 1;
+          scn.hold_q[0] = 0;
+        end else if (scn.plan_q[0] == ABORT_IDLE) begin
+          scn.plan_q[0] = ABORT_NONE;
+          abort_pending = 1;
+          if (stream_report) $display("[%0d] abort with no pass open", cycle);
+        end else begin
           open_pass = scn.pass_q.pop_front();
+          open_plan = scn.plan_q.pop_front();
+          open_abort_beats = scn.plan_beats_q.pop_front();
+          void'(scn.hold_q.pop_front());
           bin_pass = pass_state(open_pass, rng);
           write_index = 0;
-          control = open_pass.drop ? CTL_OPEN : CTL_WRITE;
+          pass_index++;
+          pass_presented = 0;
+          open_reported = 0;
+          pass_beats = 0;
+          cleared_open = 0;
+          output_stalled = open_plan == ABORT_LAST_TAKEN;
+          control = (open_pass.drop && open_plan != ABORT_LOADING) ? CTL_OPEN : CTL_WRITE;
         end
       end
       CTL_WRITE: begin
-        state_write_valid = 1'b1;
-        if (rng.chance(20)) begin
-          // A rendering copy's record, which bin setup must ignore
-          state_write = scn.state_record(scn.plain_pass(), rng.below(STATES), 1'b0);
-        end else begin
-          state_write = scn.state_record(open_pass, write_index, 1'b1);
-          write_index++;
+        // Stop the state reads on an abort; the pass is then dropped
+        if (!aborting) begin
+          state_write_valid = 1'b1;
+          if (rng.chance(20)) begin
+            // A rendering copy's record, which bin setup must ignore
+            state_write = scn.state_record(scn.plain_pass(), rng.below(STATES), 1'b0);
+          end else begin
+            state_write = scn.state_record(open_pass, write_index, 1'b1);
+            write_index++;
+          end
+          if (open_plan == ABORT_LOADING && write_index == STATES / 3) begin
+            open_plan = ABORT_NONE;
+            abort_pending = 1;
+            if (stream_report) $display("[%0d] abort while the state table is written", cycle);
+          end
         end
         if (write_index == STATES) control = CTL_OPEN;
         if (control == CTL_OPEN) begin
@@ -596,6 +795,18 @@ module tb_bin_setup;
     if (control == CTL_OPEN || control == CTL_CLOSE) begin
       bin_valid = !open_pass.drop || rng.chance(50);
       bin_drop  = open_pass.drop;
+      if (cleared_open) begin
+        bin_valid = 1'b0;
+        bin_drop  = 1'b1;
+      end
+      if (!pass_presented) begin
+        pass_presented = 1;
+        presented_count++;
+        presented_cycle = int'(cycle);
+        if (stream_report)
+          $display("[%0d] pass %0d presented (%s), %0d beats waiting", cycle, pass_index,
+                   bin_drop ? "dropped" : "binning", scn.stream_q.size());
+      end
       if (!state_write_valid && rng.chance(10)) begin
         state_write_valid = 1'b1;
         state_write = scn.state_record(scn.plain_pass(), rng.below(STATES), 1'b0);
@@ -618,19 +829,68 @@ module tb_bin_setup;
       return;
     end
     if (check_first_ready) begin
-      if (!tri_tready) fail("TREADY is low in the first cycle after reset");
+      if (!tri_tvalid) fail("no beat offered in the first cycle after reset");
+      if (tri_tready) fail("TREADY is high in the first cycle after reset, with no pass open");
+      first_offer_cycle = int'(cycle);
       check_first_ready = 0;
+    end
+
+    // Stream rule: TREADY only from the clock after a pass is presented up to its TLAST
+    if (tri_tready && last_taken_count >= presented_before)
+      fail($sformatf("TREADY high with no pass open (%0d passes presented, %0d TLASTs taken)",
+                     presented_before, last_taken_count));
+    if (pass_presented && pass_beats == 0 && tri_tvalid && !tri_tready && !source_paused &&
+        !open_reported && int'(cycle) - presented_cycle > OPEN_MARGIN) begin
+      fail($sformatf("pass %0d presented at cycle %0d takes no beat", pass_index, presented_cycle));
+      open_reported = 1;
     end
 
     // Stream handshake
     if (tri_tvalid && tri_tready) begin
-      if (first_beat_cycle < 0) first_beat_cycle = int'(cycle);
+      if (first_beat_cycle < 0) begin
+        first_beat_cycle = int'(cycle);
+        if (first_offer_cycle >= 0) begin
+          if (stream_report)
+            $display("[%0d] beat offered in the first cycle after reset (%0d) taken, pass presented at %0d",
+                     cycle, first_offer_cycle, presented_cycle);
+          if (first_beat_cycle <= presented_cycle)
+            fail("the beat offered after reset was taken before its pass was presented");
+          first_offer_cycle = -1;
+        end
+      end
       accepted_beats++;
+      pass_beats++;
       void'(scn.stream_q.pop_front());
       holding = 0;
+      if (tri_tlast) begin
+        last_taken_count++;
+        if (stream_report)
+          $display("[%0d] pass %0d TLAST taken, beat %0d of the pass", cycle, pass_index, pass_beats);
+      end
+
+      // Start an abort at its planned beat
+      if ((open_plan == ABORT_RUNNING || open_plan == ABORT_RUNNING_PAUSED) && !tri_tlast &&
+          pass_beats == open_abort_beats) begin
+        abort_pending = 1;
+        source_paused = open_plan == ABORT_RUNNING_PAUSED;
+        if (stream_report && source_paused)
+          $display("[%0d] abort of pass %0d after %0d beats, TLAST not taken, source paused", cycle,
+                   pass_index, pass_beats);
+        else if (stream_report)
+          $display("[%0d] abort of pass %0d after %0d beats, TLAST not taken, source running", cycle,
+                   pass_index, pass_beats);
+        open_plan = ABORT_NONE;
+      end else if (open_plan == ABORT_LAST_TAKEN && tri_tlast) begin
+        abort_pending = 1;
+        if (stream_report)
+          $display("[%0d] abort of pass %0d with its TLAST taken and the output stalled", cycle,
+                   pass_index);
+        open_plan = ABORT_NONE;
+      end
     end else begin
       holding = tri_tvalid;
     end
+    presented_before = presented_count;
 
     // Output comparison
     if (bin_tri_valid && bin_tri_ready) begin
@@ -644,6 +904,7 @@ module tb_bin_setup;
         string note;
         expected = scn.expect_q.pop_front();
         note = scn.expect_note_q.pop_front();
+        void'(scn.expect_pass_q.pop_front());
         if (bin_tri !== expected)
           fail($sformatf(
                "%s:\n  got      %s\n  expected %s",
@@ -658,10 +919,24 @@ module tb_bin_setup;
       end
     end
 
+    // Forget the rest of every started pass's output at the clear, because it resets the output
+    if (abort_in.clear) begin
+      int dropped;
+      dropped = 0;
+      while (scn.expect_pass_q.size() > 0 && scn.expect_pass_q[0] <= pass_index) begin
+        void'(scn.expect_q.pop_front());
+        void'(scn.expect_note_q.pop_front());
+        void'(scn.expect_pass_q.pop_front());
+        dropped++;
+      end
+      if (stream_report) $display("[%0d] clear: %0d expected outputs cut off", cycle, dropped);
+    end
+
     // Pass end and performance pulses
     if (bin_pass_end) begin
       if (control != CTL_OPEN) fail("pass end while no pass is open");
       else begin
+        if (stream_report) $display("[%0d] pass %0d ends", cycle, pass_index);
         passes_ended++;
         control = CTL_CLOSE;
         control_wait = rng.below(3);
@@ -699,6 +974,10 @@ module tb_bin_setup;
     first_out_cycle = -1;
     last_out_cycle = -1;
     accepted_beats = 0;
+    pass_index = 0;
+    pass_presented = 0;
+    open_plan = ABORT_NONE;
+    aborts = 0;
   endtask
 
   // Run until every beat and pass is done, or stop early to reset in mid-traffic
@@ -722,9 +1001,11 @@ module tb_bin_setup;
       fail($sformatf("%0d triangle pulses, expected %0d", seen_triangles, scn.expect_triangles));
     if (seen_culled != scn.expect_culled)
       fail($sformatf("%0d cull pulses, expected %0d", seen_culled, scn.expect_culled));
+    if (presented_count != last_taken_count)
+      fail($sformatf("%0d TLASTs taken for %0d passes presented", last_taken_count, presented_count));
     $display(
-        "[%0d] %s: %0d passes (%0d rejected), %0d triangles, %0d culled, %0d outputs checked (%0d large, %0d strip ends)",
-        cycle, name, passes, scn.dropped_passes, scn.expect_triangles, scn.expect_culled,
+        "[%0d] %s: %0d passes (%0d rejected, %0d aborts), %0d triangles, %0d culled, %0d outputs checked (%0d large, %0d strip ends)",
+        cycle, name, passes, scn.dropped_passes, aborts, scn.expect_triangles, scn.expect_culled,
         seen_outputs, scn.kept_large, scn.strip_tokens);
     foreach (scn.reasons[reason]) $display("    culled for%s: %0d", reason, scn.reasons[reason]);
   endtask
@@ -738,7 +1019,16 @@ module tb_bin_setup;
     bin_drop = 1'b0;
     state_write_valid = 1'b0;
     bin_tri_ready = 1'b1;
+    abort_in = '0;
+    abort_pending = 0;
+    source_paused = 0;
+    output_stalled = 0;
     holding = 0;
+    presented_count = 0;
+    presented_before = 0;
+    last_taken_count = 0;
+    pass_presented = 0;
+    first_offer_cycle = -1;
     repeat (edges) @(ticked);
     rst_n = 1'b1;
     in_reset = 0;
@@ -756,6 +1046,8 @@ module tb_bin_setup;
     stall_percent = 25;
     in_reset = 1;
     check_first_ready = 0;
+    stream_report = 0;
+    abort_in = '0;
     $display("bin setup test, mode %s, seed %s", mode, seed_name);
 
     rst_n = 1'b0;
@@ -805,6 +1097,19 @@ module tb_bin_setup;
           end
           run_epoch($sformatf("random %0d", epoch), 0);
         end
+      end
+      "stream": begin
+        stream_report = 1;
+        gap_percent   = 0;
+        stall_percent = 0;
+        scn.build_stream();
+        apply_reset(3);
+        run_epoch("stream rule", 0);
+        gap_percent   = 30;
+        stall_percent = 30;
+        start_epoch();
+        scn.build_stream();
+        run_epoch("stream rule, with gaps and stalls", 0);
       end
       "rate": begin
         count = 3000;

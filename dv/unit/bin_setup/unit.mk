@@ -25,3 +25,8 @@ UNIT_TESTS += bin_setup_rate
 bin_setup_rate_TOP   := tb_bin_setup
 bin_setup_rate_FILES := $(BIN_SETUP_FILES)
 bin_setup_rate_ARGS  := +seed_name=setup_full_rate +mode=rate
+
+UNIT_TESTS += bin_setup_stream_rule
+bin_setup_stream_rule_TOP   := tb_bin_setup
+bin_setup_stream_rule_FILES := $(BIN_SETUP_FILES)
+bin_setup_stream_rule_ARGS  := +seed_name=setup_stream_rule +mode=stream
