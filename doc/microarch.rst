@@ -79,7 +79,7 @@ Pass state reaches the units as levels: ``o_bin_pass`` (``pass_t``) with ``o_bin
 Payload conventions
 ^^^^^^^^^^^^^^^^^^^
 
-- The command queue raises ``o_bin_valid`` only after every state record of the pass has been written, and holds ``o_bin_pass`` steady while the pass is open. A rejected descriptor is shown as ``o_bin_drop`` high with ``o_bin_valid`` low, held until bin setup reports the pass's TLAST. Both drop for at least one clock between passes. Records with ``bin_copy`` set arrive only while no binning pass is open.
+- The command queue raises ``o_bin_valid`` only after every state record of the pass has been written, and holds ``o_bin_pass`` steady while the pass is open. A rejected descriptor, and a fetch cancelled by an abort, is shown as ``o_bin_drop`` high with ``o_bin_valid`` low, held until bin setup reports the pass's TLAST. Both drop for at least one clock between passes. Bin setup raises TREADY only from the clock after it starts a pass on either signal until that pass's TLAST enters its input buffer, so the buffer holds beats of the started pass only. Records with ``bin_copy`` set arrive only while no binning pass is open.
 - ``o_rnd_pass[c]`` is valid only after its state records are written. Sizes and counts in ``desc_t`` hold real values. ``tile_slot_stride`` is 65,536 divided by ``slots_per_bank``, in colour bytes.
 - ``bin_hits.hit_tile`` is the pass-wide raster tile index. A triangle with no hits produces no beat, and its last beat may carry no hits. Tokens and large primitives are one beat each, with ``first`` and ``last`` set. A large primitive's beat carries its tile box in ``hit_tile`` (x0, y0, x1, y1 in elements 0 to 3) with ``hit_valid`` clear, and the list writer widens the domain's ``large_x0`` to ``large_y1`` with it when the primitive enters the large list.
 - ``edge_t.origin`` is the exact edge value at the first sample reference of the tile (the centre of its first pixel). ``step_x`` and ``step_y`` are per 1/256 pixel, so a pixel step is the step shifted left by 8. The pixel box of ``setup_t`` is inclusive, in tile pixel coordinates, and an empty box has x0 greater than x1. For D24 passes the planes carry the scaled plane. ``planes.slot`` is assigned by dispatch.
@@ -275,13 +275,13 @@ Port                                                   Unit                   Ou
 =====================================================  =====================  ==================================================================================
 ``o_pready``                                           ``bkn_regs``           The unit's reset
 ``o_irq``                                              ``bkn_regs``           Interrupt flop AND reset
-``o_tri_tready``                                       ``bkn_bin_setup``      Ready of the input buffer, which ``bkn_fifo`` gates with its reset
+``o_tri_tready``                                       ``bkn_bin_setup``      Stream-open flop AND the input buffer's ready, which ``bkn_fifo`` gates with reset
 ``o_mN_axi_awvalid``, ``wvalid``, ``arvalid``          ``bkn_mem_port``       Valid register of the write or read unit AND reset
 ``o_mN_axi_bready``, ``o_mN_axi_rready``               ``bkn_mem_port``       The unit's reset, which also gates BVALID and RVALID inside the unit
 ``o_quad_valid``, ``o_prim_valid``                     ``bkn_quad_dispatch``  Valid of the output skid buffer, which ``bkn_skid`` gates with the unit's reset and the abort clear
 =====================================================  =====================  ==================================================================================
 
-Each of these is low in the clock after every edge at which ``i_rst_n`` is low. In the first clock after reset every reset flop is high and every unit holds its reset state, so PREADY, BREADY, RREADY and TREADY are high, and the setup phase of the first APB access and a stream beat in that clock are taken at the edge that ends it. The order unit's frame count resets to position 0, so that its frames start with the block's first clock after reset, as the shader array's do.
+Each of these is low in the clock after every edge at which ``i_rst_n`` is low. In the first clock after reset every reset flop is high and every unit holds its reset state, so PREADY, BREADY and RREADY are high, and the setup phase of the first APB access in that clock is taken at the edge that ends it. TREADY stays low until bin setup starts the first pass, because the stream-open flop resets low. The order unit's frame count resets to position 0, so that its frames start with the block's first clock after reset, as the shader array's do.
 
 The flops of the units that an abort clears also take ``clear`` (see Abort). A ``clear`` that the sequencer shows while it is itself in reset is dropped, because after a reset of one edge it would keep the cleared units in reset one clock longer than the others. Assertions at the end of ``bkn_top`` check that the flops of each group agree, that the cleared units leave reset with the others except after a ``clear``, and the port outputs in and out of reset. Yosys merges flops with the same input, so a flow that synthesizes ``bkn_top`` flat must keep the reset flops apart to place one at each unit.
 
