@@ -1035,6 +1035,23 @@ module tb_bin_setup;
     check_first_ready = 1;
   endtask
 
+  function automatic void build_fixed();
+    if (mode == "stream") scn.build_stream();
+    else scn.build_directed();
+  endfunction
+
+  // Run a fixed scenario after reset, then again with other gap and stall figures
+  task automatic run_twice(string name, int reset_edges, int gap, int stall, string second_name);
+    build_fixed();
+    apply_reset(reset_edges);
+    run_epoch(name, 0);
+    gap_percent   = gap;
+    stall_percent = stall;
+    start_epoch();
+    build_fixed();
+    run_epoch(second_name, 0);
+  endtask
+
   initial begin
     int count;
     if (!$value$plusargs("seed_name=%s", seed_name)) seed_name = "bin_setup";
@@ -1065,16 +1082,7 @@ module tb_bin_setup;
 
     start_epoch();
     case (mode)
-      "directed": begin
-        scn.build_directed();
-        apply_reset(4);
-        run_epoch("directed", 0);
-        gap_percent   = 0;
-        stall_percent = 0;
-        start_epoch();
-        scn.build_directed();
-        run_epoch("directed, no gaps or stalls", 0);
-      end
+      "directed": run_twice("directed", 4, 0, 0, "directed, no gaps or stalls");
       "wide_boxes": begin
         scn.build_wide_boxes();
         apply_reset(4);
@@ -1102,14 +1110,7 @@ module tb_bin_setup;
         stream_report = 1;
         gap_percent   = 0;
         stall_percent = 0;
-        scn.build_stream();
-        apply_reset(3);
-        run_epoch("stream rule", 0);
-        gap_percent   = 30;
-        stall_percent = 30;
-        start_epoch();
-        scn.build_stream();
-        run_epoch("stream rule, with gaps and stalls", 0);
+        run_twice("stream rule", 3, 30, 30, "stream rule, with gaps and stalls");
       end
       "rate": begin
         count = 3000;
