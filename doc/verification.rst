@@ -195,16 +195,16 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - passes
    * - top_reset_traffic
      - Reset 300 and 4,000 clocks into a pass, outputs low during reset, an APB access and ready response channels right after it, and a stream beat offered from the first cycle after it. The beat must wait until its pass has been posted and has opened (stream rule), and the clean pass that follows starts with it
-     - passes
+     - passes in its own run on this revision, not yet in a full CI run (the beat taken 308 and 347 clocks after the first cycle after reset)
    * - top_reset_one_edge
      - A reset of one edge at five points of a pass: binning with beats waiting and binning writes outstanding, rendering with list reads, loads, stores and quads in flight, the same with AWREADY and ARREADY held low for the 150 clocks before it, and at 2x and 4x with a W burst part-way and load beats arriving (four tries each). After each reset a stream beat is offered from the first cycle on. Then 400 clocks pass without an APB access, in which no AR, AW or W valid, quad or planes valid, ``o_irq`` or PSEL may rise and the beat may not be taken. Every register and counter must be at its reset value, except PERF_STREAM_STALLS, which must count the clocks that the beat has waited as the ports show them. Then a pass that starts with the waiting beat is checked bit for bit, and the stream rule holds the beat until that pass opens
-     - passes (every point reached, no request, quad, planes or interrupt in any window)
+     - passes in its own run on this revision, not yet in a full CI run (every point reached, no request, quad, planes or interrupt in any window, and each waiting beat taken 132 clocks after its pass's state table was read in full)
    * - top_reset_two_clocks, top_reset_three_clocks, top_reset_four_clocks
      - The same with resets of two, three and four clocks
-     - pass
+     - pass in their own runs on this revision, not yet in a full CI run
    * - top_reset_power_up, top_reset_power_up_other_state, top_reset_power_up_two_edges
      - Power-up with ``i_rst_n`` low at one rising edge, from two random initial states, and at two edges, each followed by the beat, the window and the registers above and a 128 x 128 pass that starts with the beat. The block's assertions are held off only up to the first rising edge, before which no flop has a value
-     - pass
+     - pass in their own runs on this revision, not yet in a full CI run
    * - top_bin_limits
      - Triangles with vertices at the coordinate limits over a 2048 x 2048 area, listed in every tile, then in the large list, and a triangle that hits no tile
      - passes
@@ -258,7 +258,13 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - misses its target, listed (worst 368 cycles at 32x16, 355 at 32x32 and 352 for the 16x16 strips that end in every tile)
    * - top_strip_latency_restart
      - The first strip pass after the power-up reset and the strip pass posted right after ABORT_DONE of an aborted frame pass (960 x 32, 16x16 tiles, two 60-tile strips of three one-tile triangles, memory 100 cycles, READY high, shader 20 to 60 cycles): each strip's latency against 320, lists and image against the model. It also prints the clocks from the descriptor read to the first list write of a frame pass after a reset and after an abort, for which the specification states no bound
-     - misses its target, listed (first strips 535 cycles, second strips 179, after the reset and after the abort; frame pass descriptor read to first list write 399 and 401 cycles)
+     - passes in its own run on this revision, not yet in a full CI run (strips 172 and 177 cycles after the reset and after the abort; frame pass descriptor read to first list write 400 and 402 cycles)
+   * - top_strip_start_idle
+     - The strip pass of top_strip_latency_restart, its beats sent from the RING_TAIL write on, in three phases: right after the power-up reset, on a block idle for 6,000 clocks after a 128 x 96 frame pass, and right after ABORT_DONE of a frame pass aborted while it renders. Each strip's latency against 320, the stream rule on every pass of the test, and the lists and images against the model
+     - passes in its own run on this revision, not yet in a full CI run (strips 172 and 177 cycles in each phase, each strip pass opening 366 clocks after its RING_TAIL write and 132 after its state table was read in full)
+   * - top_strip_start_queued, top_strip_start_queued_b, top_strip_start_queued_c, top_strip_start_queued_d
+     - Two frame passes of 128 x 128 (16x16 tiles, one RGBA8 target, no depth, 150 random triangles of 20 to 800 pixels, shader 64 to 256 cycles) and the strip pass of top_strip_latency_restart, posted by one RING_TAIL write, the strip pass's beats right behind the second frame pass's TLAST, one scene each. The strip pass's descriptor is read only once the first frame pass has freed its pass copy. Each strip's latency against 320, also printed from the second frame pass's TLAST, the stream rule on the three passes, the three images and the strip pass's lists against the model
+     - top_strip_start_queued misses its target, listed (strips 322 and 329 cycles). The other three pass (298 and 303, 308 and 317, 252 and 317 cycles). Each strip pass's first beat is taken 5,325 to 5,711 clocks after the second frame pass's TLAST. Run on this revision alone, not yet in a full CI run
    * - top_strip_rate_mesh
      - Binning rate in strip binning (8 strips of 4 tile rows) with triangles in mesh order, as top_bin_rate_mesh, and every strip's lists
      - misses its target, listed (0.874 triangles per clock)
@@ -279,7 +285,7 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - passes
    * - top_reset_modes
      - Reset in mid-traffic during strip binning, an incremental render, an abort and two passes in flight, each followed by the first-cycle checks of top_reset_traffic and a clean pass
-     - passes
+     - passes in its own run on this revision, not yet in a full CI run
    * - top_order_reverse
      - 64 quads at one quad position (three-pixel triangles over quad (5, 3)), every return held until dispatch has been quiet for 300 clocks and then returned newest first, in four steps: one target early, one target late, four targets early, four targets late. Order-dependent blending, stencil INCR_WRAP and a depth write make any reordering visible in the image. At least 63 quads with one target, and 32 with four (one pool of credits), must be dispatched behind an earlier quad, and with four targets the quads return newest first in batches that the pool allows
      - passes (63 quads behind an earlier quad in every step)
@@ -300,7 +306,7 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - passes (free quads worst 3 cycles to the last retire beat and 9 to the last colour write, early and late)
    * - top_retire_latency_independent, top_order_late_retire_independent
      - top_retire_latency and top_order_late_retire with ``+check_independent``, which holds independent quads to the same 10 clocks
-     - top_retire_latency_independent misses its target, listed (a late independent quad 33 cycles after its last return); top_order_late_retire_independent passes (independent quads worst 9 cycles)
+     - top_retire_latency_independent passes in its own run on this revision, not yet in a full CI run (independent quads worst 9 cycles); top_order_late_retire_independent passes (independent quads worst 9 cycles)
    * - top_order_disjoint
      - Quads of disjoint coverage returned newest first, each image bit for bit: the four pixels of quad (5, 3) at 1x, the same at quads (5, 3) and (7, 3) of one lane, the sixteen samples of quad (5, 3) at 4x, those sixteen and then a quad on sample 0 (dependent, woken when the run of sixteen has retired), and review row R3-1 at 1x (A on pixel 0, B on pixel 1, C on both, returned B, C 20 clocks later, A 40 clocks after that). PERF_PARKED must rise by 0, 0, 0, 1 and 1, and every quad without credits reaches the tile buffer within 10 clocks of its last return
      - passes (PERF_PARKED rose by 0, 0, 0, 1 and 1, worst 10 cycles to the tile buffer)
@@ -462,7 +468,7 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - passes (the first load read 70 and 58 cycles after the first pass's last store response)
    * - top_reset_first_cycle
      - Reset of the block, the memory and the shader array in eight rounds, two in each of four traffic states: stream beats waiting with binning writes outstanding, quads at the shader array with reads outstanding, a tile store burst sending data, and quads at the shader array with stores outstanding. A round fails if its state is not reached. An APB access queued during reset (a read of ID, or a write of IRQ_ENABLE read back afterwards) must have its setup phase in the first cycle after reset and complete in the second. A stream beat offered from the first cycle may not be taken before its pass has been posted and has opened (stream rule). The beat is the first of the next pass, which is checked bit for bit
-     - passes (every traffic state reached, and in each of the eight rounds the APB access set up in the first cycle after reset and completed in the second, with the first beat taken in the first)
+     - passes in its own run on this revision, not yet in a full CI run (every traffic state reached, and in each of the eight rounds the APB access set up in the first cycle after reset and completed in the second, and the beat offered there taken 277 to 392 clocks after it, 132 clocks after its pass's state table was read in full)
    * - top_store_start_depth_write
      - The passes of top_store_start_depth with the late state's shader also returning depth (``writes_depth``)
      - misses its target, listed (first pass: store start 21 cycles from the later of the last retire and the tile end, but 137 from the last return of tile (13, 3), against 50)
@@ -677,6 +683,8 @@ The tests also count some conditions themselves and fail when they are not reach
      - top_return_dispatch_clock, top_return_dispatch_clock_b, and the unit test quad_order_issue_clock
    * - An empty strip, and TLAST before the last strip
      - top_strip_bin
+   * - A strip pass posted right after the power-up reset, on a block idle for 6,000 clocks, right after ABORT_DONE, and behind two frame passes that hold both pass copies
+     - top_strip_start_idle, top_strip_start_queued and its three variants (the stream rule checked on every pass)
    * - An error response on each stream kind and on each manager
      - top_abort
    * - SLVERR and DECERR on each manager, chosen by address range

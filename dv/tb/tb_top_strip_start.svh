@@ -41,7 +41,7 @@
   int unsigned stream_described = 0;
   bit stream_first_cycle_valid = 0;
 
-  // Errors are raised only while armed; passes are tracked in every test
+  // Passes are tracked in every test, and errors raised only while armed
   bit stream_rule_on = 0;
   int unsigned stream_rule_first = 0;
   int unsigned stream_early_beats = 0;
@@ -67,7 +67,7 @@
     if (pass.loaded == 0)
       return $sformatf("its state table read has not completed (descriptor read in clock %0d)",
                        pass.fetched);
-    return $sformatf("its state table's last R beat is taken in the same clock");
+    return "its state table's last R beat is taken in the same clock";
   endfunction
 
   // Mark a beat of a state table read, and the table complete with its last one
