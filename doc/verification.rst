@@ -48,7 +48,9 @@ The testbench checks these protocol rules as the tests run, and a violation fail
 - Quad dispatch: the lane matches the position class, the mask is not empty and has no sample beyond the pass's count, the tag is not in flight on its lane, the slot's planes were delivered on an earlier clock, the quad lies in the tile of its planes, ``targets_m1`` matches the pass, ``late`` is set for a state with ``writes_depth`` or ``may_discard``, and the interval equals the specification's formula.
 - Side channel: a slot gets new planes only when none of its quads is in flight.
 - Parking credits: the credits that are surely in use never exceed 128 (see Quad ordering monitor).
-- Reset: every valid and ready output and ``o_irq`` are low in each cycle after an edge that sampled reset, PREADY, BREADY and RREADY are high outside reset, and TREADY is high in the first cycle after reset.
+- Reset: every valid and ready output and ``o_irq`` are low in each cycle after an edge that sampled reset, PREADY, BREADY and RREADY are high outside reset, and TREADY is low in the first cycle after reset, because no pass can be open before a descriptor has been read.
+
+The stream rule of the specification is checked at the ports by ``dv/tb/tb_top_strip_start.svh`` in the tests that arm it (the strip start tests and the reset tests). The monitor knows each pass from the AR handshake of its descriptor read (ID 0 inside the ring), takes the state table's address and record count from that descriptor, and marks the pass open from the clock after the R handshake of the last beat of its state table. Passes take beats in fetch order, and each TLAST handshake moves the stream on to the next pass. While the pass that takes beats is not open, TREADY high is an error, and so is a beat taken, so no beat is taken before its pass's state table has been read in full, nor between a TLAST handshake and that point of the next pass. For each pass the tests print the clocks of its descriptor read, the end of its state table read, the first clock of TREADY high, its first beat and its TLAST, counted from the RING_TAIL write that posted it. The monitor does not model a rejected descriptor or a pass cancelled before its state table read, so the tests that arm it have neither.
 
 Every test prints its progress and measured figures. A check of a rate or latency target of the specification reports a figure short of its target as ``TARGET MISSED [<source>] <figure>``, and every other check reports a failure as an error (``ERROR [<source>] <message>``). Misses are counted apart from errors, so a miss neither stops the test nor keeps a later check from running. A test stops at 40 errors. Its last line is one of these verdicts:
 
@@ -192,17 +194,17 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - Reset value of every register, read 0 with PSLVERR on undefined addresses, refused writes to read-only registers, field widths, PSTRB, RING_TAIL and the ring locks, ABORT while idle, W1C and ``o_irq``
      - passes
    * - top_reset_traffic
-     - Reset 300 and 4,000 clocks into a pass, outputs low during reset, an APB access, a stream beat and ready response channels right after it, then a clean pass
-     - passes
+     - Reset 300 and 4,000 clocks into a pass, outputs low during reset, an APB access and ready response channels right after it, and a stream beat offered from the first cycle after it. The beat must wait until its pass has been posted and has opened (stream rule), and the clean pass that follows starts with it
+     - passes in its own run on this revision, not yet in a full CI run (the beat taken 308 and 347 clocks after the first cycle after reset)
    * - top_reset_one_edge
-     - A reset of one edge at five points of a pass: binning with beats waiting and binning writes outstanding, rendering with list reads, loads, stores and quads in flight, the same with AWREADY and ARREADY held low for the 150 clocks before it, and at 2x and 4x with a W burst part-way and load beats arriving (four tries each). After each reset, 400 clocks without an APB access in which no AR, AW or W valid, quad or planes valid, ``o_irq`` or PSEL may rise, every register and counter at its reset value, then a pass bit for bit
-     - passes (every point reached, no request, quad, planes or interrupt in any window)
+     - A reset of one edge at five points of a pass: binning with beats waiting and binning writes outstanding, rendering with list reads, loads, stores and quads in flight, the same with AWREADY and ARREADY held low for the 150 clocks before it, and at 2x and 4x with a W burst part-way and load beats arriving (four tries each). After each reset a stream beat is offered from the first cycle on. Then 400 clocks pass without an APB access, in which no AR, AW or W valid, quad or planes valid, ``o_irq`` or PSEL may rise and the beat may not be taken. Every register and counter must be at its reset value, except PERF_STREAM_STALLS, which must count the clocks that the beat has waited as the ports show them. Then a pass that starts with the waiting beat is checked bit for bit, and the stream rule holds the beat until that pass opens
+     - passes in its own run on this revision, not yet in a full CI run (every point reached, no request, quad, planes or interrupt in any window, and each waiting beat taken 132 clocks after its pass's state table was read in full)
    * - top_reset_two_clocks, top_reset_three_clocks, top_reset_four_clocks
      - The same with resets of two, three and four clocks
-     - pass
+     - pass in their own runs on this revision, not yet in a full CI run
    * - top_reset_power_up, top_reset_power_up_other_state, top_reset_power_up_two_edges
-     - Power-up with ``i_rst_n`` low at one rising edge, from two random initial states, and at two edges, each followed by the window above, the registers and a 128 x 128 pass. The block's assertions are held off only up to the first rising edge, before which no flop has a value
-     - pass
+     - Power-up with ``i_rst_n`` low at one rising edge, from two random initial states, and at two edges, each followed by the beat, the window and the registers above and a 128 x 128 pass that starts with the beat. The block's assertions are held off only up to the first rising edge, before which no flop has a value
+     - pass in their own runs on this revision, not yet in a full CI run
    * - top_bin_limits
      - Triangles with vertices at the coordinate limits over a 2048 x 2048 area, listed in every tile, then in the large list, and a triangle that hits no tile
      - passes
@@ -256,7 +258,13 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - misses its target, listed (worst 368 cycles at 32x16, 355 at 32x32 and 352 for the 16x16 strips that end in every tile)
    * - top_strip_latency_restart
      - The first strip pass after the power-up reset and the strip pass posted right after ABORT_DONE of an aborted frame pass (960 x 32, 16x16 tiles, two 60-tile strips of three one-tile triangles, memory 100 cycles, READY high, shader 20 to 60 cycles): each strip's latency against 320, lists and image against the model. It also prints the clocks from the descriptor read to the first list write of a frame pass after a reset and after an abort, for which the specification states no bound
-     - misses its target, listed (first strips 535 cycles, second strips 179, after the reset and after the abort; frame pass descriptor read to first list write 399 and 401 cycles)
+     - passes in its own run on this revision, not yet in a full CI run (strips 172 and 177 cycles after the reset and after the abort; frame pass descriptor read to first list write 400 and 402 cycles)
+   * - top_strip_start_idle
+     - The strip pass of top_strip_latency_restart, its beats sent from the RING_TAIL write on, in three phases: right after the power-up reset, on a block idle for 6,000 clocks after a 128 x 96 frame pass, and right after ABORT_DONE of a frame pass aborted while it renders. Each strip's latency against 320, the stream rule on every pass of the test, and the lists and images against the model
+     - passes in its own run on this revision, not yet in a full CI run (strips 172 and 177 cycles in each phase, each strip pass opening 366 clocks after its RING_TAIL write and 132 after its state table was read in full)
+   * - top_strip_start_queued, top_strip_start_queued_b, top_strip_start_queued_c, top_strip_start_queued_d
+     - Two frame passes of 128 x 128 (16x16 tiles, one RGBA8 target, no depth, 150 random triangles of 20 to 800 pixels, shader 64 to 256 cycles) and the strip pass of top_strip_latency_restart, posted by one RING_TAIL write, the strip pass's beats right behind the second frame pass's TLAST, one scene each. The strip pass's descriptor is read only once the first frame pass has freed its pass copy. Each strip's latency against 320, also printed from the second frame pass's TLAST, the stream rule on the three passes, the three images and the strip pass's lists against the model
+     - top_strip_start_queued misses its target, listed (strips 322 and 329 cycles). The other three pass (298 and 303, 308 and 317, 252 and 317 cycles). Each strip pass's first beat is taken 5,325 to 5,711 clocks after the second frame pass's TLAST. Run on this revision alone, not yet in a full CI run
    * - top_strip_far_ahead
      - A strip pass of 960 x 1,024 (16x16 tiles, ``strip_rows`` 1, 64 strips of 60 tiles, one RGBA8 target stored linear, no depth), memory 100 clocks with READY high, shader 20 to 60 clocks. Each strip has one small triangle in each of its tiles 0, 1 and 2, the last with ``end_of_strip``, and every beat is offered back to back from the start, so binning runs far ahead of the tile stores. Every strip's latency against 320 clocks, with the clocks of TREADY low, and the lists and the image bit for bit
      - misses its target, listed (worst 36,549 cycles, mean 26,047.3, 61 of 64 strips above 320, TREADY low for 188,003 clocks)
@@ -283,7 +291,7 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - passes
    * - top_reset_modes
      - Reset in mid-traffic during strip binning, an incremental render, an abort and two passes in flight, each followed by the first-cycle checks of top_reset_traffic and a clean pass
-     - passes
+     - passes in its own run on this revision, not yet in a full CI run
    * - top_order_reverse
      - 64 quads at one quad position (three-pixel triangles over quad (5, 3)), every return held until dispatch has been quiet for 300 clocks and then returned newest first, in four steps: one target early, one target late, four targets early, four targets late. Order-dependent blending, stencil INCR_WRAP and a depth write make any reordering visible in the image. At least 63 quads with one target, and 32 with four (one pool of credits), must be dispatched behind an earlier quad, and with four targets the quads return newest first in batches that the pool allows
      - passes (63 quads behind an earlier quad in every step)
@@ -465,8 +473,8 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - A pass that loads and blends onto the RGBA8 target that the pass before it stores, submitted back to back, the second on 32x16 and then 16x16 tiles. Every store burst of the first pass must be acknowledged before the second pass's first load read and before its first store burst, and both images are checked
      - passes (the first load read 70 and 58 cycles after the first pass's last store response)
    * - top_reset_first_cycle
-     - Reset of the block, the memory and the shader array in eight rounds, two in each of four traffic states: stream beats waiting with binning writes outstanding, quads at the shader array with reads outstanding, a tile store burst sending data, and quads at the shader array with stores outstanding. A round fails if its state is not reached. An APB access queued during reset (a read of ID, or a write of IRQ_ENABLE read back afterwards) must have its setup phase in the first cycle after reset and complete in the second, and a stream beat offered from the first cycle must be taken at the edge that ends it. The beat opens the next pass, which is checked bit for bit
-     - passes (every traffic state reached, and in each of the eight rounds the APB access set up in the first cycle after reset and completed in the second, with the first beat taken in the first)
+     - Reset of the block, the memory and the shader array in eight rounds, two in each of four traffic states: stream beats waiting with binning writes outstanding, quads at the shader array with reads outstanding, a tile store burst sending data, and quads at the shader array with stores outstanding. A round fails if its state is not reached. An APB access queued during reset (a read of ID, or a write of IRQ_ENABLE read back afterwards) must have its setup phase in the first cycle after reset and complete in the second. A stream beat offered from the first cycle may not be taken before its pass has been posted and has opened (stream rule). The beat is the first of the next pass, which is checked bit for bit
+     - passes in its own run on this revision, not yet in a full CI run (every traffic state reached, and in each of the eight rounds the APB access set up in the first cycle after reset and completed in the second, and the beat offered there taken 277 to 392 clocks after it, 132 clocks after its pass's state table was read in full)
    * - top_store_start_depth_write
      - The passes of top_store_start_depth with the late state's shader also returning depth (``writes_depth``). Store start of every tile against 40 clocks, and the last return against 50 clocks on the tiles that had ended by then
      - passes (store start worst 21 and 26 cycles, last return to first burst worst 30 and 36 cycles over the 73 and 13 tiles that had ended by their last return)
@@ -681,6 +689,8 @@ The tests also count some conditions themselves and fail when they are not reach
      - top_return_dispatch_clock, top_return_dispatch_clock_b, and the unit test quad_order_issue_clock
    * - An empty strip, and TLAST before the last strip
      - top_strip_bin
+   * - A strip pass posted right after the power-up reset, on a block idle for 6,000 clocks, right after ABORT_DONE, and behind two frame passes that hold both pass copies
+     - top_strip_start_idle, top_strip_start_queued and its three variants (the stream rule checked on every pass)
    * - An error response on each stream kind and on each manager
      - top_abort
    * - SLVERR and DECERR on each manager, chosen by address range
