@@ -32,6 +32,9 @@ module bkn_bin_setup
     // Only the cull fields of each record are kept
     input  state_write_t                       i_state_write,
     /* verilator lint_on UNUSEDSIGNAL */
+    // Domain slots of the list writer
+    input  logic                         [2:0] i_slots_idle,
+    input  logic                               i_strip_opened,
     // Triangles and tokens to tile overlap
     output logic                               o_bin_tri_valid,
     input  logic                               i_bin_tri_ready,
@@ -213,9 +216,11 @@ module bkn_bin_setup
   logic [$clog2(IN_DEPTH+1)-1:0] in_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  logic strip_reserved_r;
+
   assign in_beat = {i_tri_tlast, i_tri_tuser, i_tri_tdata};
   // The buffer holds its ready low in reset, so TREADY is low in every reset clock
-  assign o_tri_tready = in_push_ready;
+  assign o_tri_tready = in_push_ready && strip_reserved_r;
 
   // Offer a beat to the buffer only when it has room, because the buffer's hold checks would fail
   // on a beat that the source drops in the clock before the first reset edge, while this unit still
@@ -226,7 +231,7 @@ module bkn_bin_setup
   ) u_in_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_push_valid(i_tri_tvalid && in_push_ready),
+      .i_push_valid(i_tri_tvalid && o_tri_tready),
       .o_push_ready(in_push_ready),
       .i_push_data (in_beat),
       .o_pop_valid (head_valid),
@@ -283,6 +288,49 @@ module bkn_bin_setup
       ) - 1'b1;
       height_r <= STRIP_WIDTH'(i_bin_pass.desc.height);
       strip_height_r <= pass_strip_height;
+    end
+  end
+
+  // Reserve a list writer slot for each strip before its beats are taken, so that a strip's
+  // end_of_strip handshake never waits for a slot that only rendering frees. Slots are used in
+  // ring order, so a strip has an idle slot when the idle count exceeds the opens still owed:
+  // strips reserved and strips that a TLAST ended empty. The next strip is reserved in the
+  // clock of the handshake when it can be, so a free slot costs no clock at a strip change.
+  localparam int unsigned OWED_WIDTH = TILE_COORD_WIDTH + 1;
+
+  logic [OWED_WIDTH-1:0] opens_owed_r, strips_left_r;
+  logic stream_push, strip_running, strip_advance, slot_room, reserve, owed_start;
+
+  assign stream_push = i_tri_tvalid && o_tri_tready;
+  assign strip_running = pass_state_r == PASS_RUN && strip_mode_r && !abort_r.cancel;
+  assign strip_advance = stream_push && strip_running && in_beat.user.end_of_strip &&
+      !i_tri_tlast && strips_left_r != '0;
+  assign slot_room = OWED_WIDTH'(i_slots_idle) + OWED_WIDTH'(i_strip_opened) > opens_owed_r;
+  assign reserve = strip_running && (strip_advance || !strip_reserved_r) && slot_room;
+  assign owed_start = pass_start && i_bin_pass.desc.strip_mode && !i_bin_drop;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      strip_reserved_r <= 1'b1;
+    end else if (pass_start || abort_r.cancel) begin
+      strip_reserved_r <= 1'b1;
+    end else if (strip_advance || reserve) begin
+      strip_reserved_r <= reserve;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pass_start) strips_left_r <= i_bin_pass.derived.strips - 1'b1;
+    else if (strip_advance) strips_left_r <= strips_left_r - 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!pipe_rst_n) begin
+      opens_owed_r <= '0;
+    end else begin
+      opens_owed_r <= opens_owed_r + OWED_WIDTH'(owed_start) + OWED_WIDTH'(reserve) +
+          ((stream_push && i_tri_tlast && strip_running) ? strips_left_r : '0) -
+          OWED_WIDTH'(i_strip_opened);
     end
   end
 
@@ -580,7 +628,6 @@ module bkn_bin_setup
       stage4_valid_r  <= 1'b0;
       stage5_valid_r  <= 1'b0;
       stage6_valid_r  <= 1'b0;
-      o_perf_triangle <= 1'b0;
     end else begin
       stage1_valid_r <= emit;
       stage2_valid_r <= stage1_valid_r;
@@ -588,8 +635,17 @@ module bkn_bin_setup
       stage4_valid_r <= stage3_valid_r;
       stage5_valid_r <= stage4_valid_r;
       stage6_valid_r <= stage5_valid_r;
+    end
+  end
+
+  // Count each triangle beat once, when its triangle goes out or when it is dropped unsent. The
+  // pulse is kept out of the abort clear, because a drop can remove a beat in the clear clock.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_perf_triangle <= 1'b0;
+    end else begin
       o_perf_triangle <= (emit && emit_kind == BIN_TRIANGLE) ||
-          (dropping && head_valid && !head.user.marker);
+          (dropping && head_valid && !head.user.marker && !tri_sent_r);
     end
   end
 
@@ -636,6 +692,15 @@ module bkn_bin_setup
 
   a_stream_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !stream_broken_r);
+
+  // Check the strip reservations against the list writer's slots
+  a_open_owed :
+  assert property (@(posedge i_clk) disable iff (!pipe_rst_n) i_strip_opened |-> opens_owed_r != '0);
+  a_owed_start :
+  assert property (@(posedge i_clk) disable iff (!pipe_rst_n) owed_start |-> opens_owed_r == '0);
+  a_strip_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !strip_reserved_r && !abort_r.cancel |-> strip_running && !slot_room);
 
   // Check the output handshake
   a_out_hold :

@@ -41,6 +41,9 @@ module bkn_list_writer
     // Pass end and status
     output logic             o_bin_done,
     output logic             o_strip_binning,
+    // Domain slots for the strip reservations of bin setup
+    output logic       [2:0] o_slots_idle,
+    output logic             o_strip_opened,
     output logic             o_pool_exhausted,
     output logic       [2:0] o_perf_hits
 );
@@ -509,6 +512,21 @@ module bkn_list_writer
   assign o_bin_done = domain_fire && o_domain.final_segment;
   assign o_strip_binning = pass_active_r && strip_mode_r;
 
+  // Report idle slots and strip opens from the same slot state, so that the
+  // pulse and the count change at the same edge. A segment opens no strip.
+  logic strip_opened_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) strip_opened_r <= 1'b0;
+    else strip_opened_r <= (start && i_bin_pass.desc.strip_mode) || (token_close && next_starts);
+  end
+
+  always_comb begin
+    o_slots_idle = '0;
+    for (int d = 0; d < DOMAIN_SLOTS; d++) o_slots_idle = o_slots_idle + 3'(dom_state_r[d] == DOMAIN_IDLE);
+  end
+  assign o_strip_opened = strip_opened_r;
+
   // -------------------------------------------------------------------------
   // Connect the blocks
 
@@ -858,6 +876,15 @@ module bkn_list_writer
   // Reserved units cover every slice in the pipeline
   a_reserve_floor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) reserve_sub <= reserve_r);
+
+  // A strip open takes exactly one idle slot
+  a_open_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_strip_opened && $past(i_rst_n) && !$past(done_push) |-> o_slots_idle + 1'b1 == $past(o_slots_idle));
+
+  a_idle_slots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !pass_active_r |-> o_slots_idle == 3'(DOMAIN_SLOTS));
 
   // Nothing moves between passes
   a_pass_idle :

@@ -176,6 +176,8 @@ module bkn_top
   logic bin_drop;
   logic bin_pass_end;
   logic bin_done;
+  logic [2:0] slots_idle;
+  logic strip_opened;
   logic [PASS_COPIES-1:0] rnd_valid;
   pass_t [PASS_COPIES-1:0] rnd_pass;
   logic state_write_valid;
@@ -646,6 +648,8 @@ module bkn_top
       .i_abort            (abort_seq),
       .i_state_write_valid(state_write_valid),
       .i_state_write      (state_write),
+      .i_slots_idle       (slots_idle),
+      .i_strip_opened     (strip_opened),
       .o_bin_tri_valid    (bin_tri_valid),
       .i_bin_tri_ready    (bin_tri_ready),
       .o_bin_tri          (bin_tri),
@@ -690,6 +694,8 @@ module bkn_top
       .i_release          (release_pool),
       .o_bin_done         (bin_done),
       .o_strip_binning    (strip_binning),
+      .o_slots_idle       (slots_idle),
+      .o_strip_opened     (strip_opened),
       .o_pool_exhausted   (pool_exhausted),
       .o_perf_hits        (perf_hits)
   );
