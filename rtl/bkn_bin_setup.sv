@@ -731,7 +731,7 @@ module bkn_bin_setup
   assert property (@(posedge i_clk) disable iff (!pipe_rst_n) owed_start |-> opens_owed_r == '0);
   a_strip_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !strip_reserved_r && !abort_r.cancel |-> strip_running && !slot_room);
+    !strip_reserved_r && !abort_r.cancel |-> strip_running && $past(!slot_room));
 
   // Check the output handshake
   a_out_hold :

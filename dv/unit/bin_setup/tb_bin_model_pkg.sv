@@ -393,6 +393,7 @@ package tb_bin_model_pkg;
     s.desc.scissor_y1 = 13'(p.scissor_y1);
     s.desc.large_threshold = 16'(p.large_threshold);
     s.desc.state_count = 7'(p.state_count);
+    s.derived.strips = p.strip_mode ? (TILE_COORD_WIDTH + 1)'(p.strips()) : (TILE_COORD_WIDTH + 1)'(1);
     return s;
   endfunction
 

@@ -553,6 +553,123 @@ class tb_setup_scenario;
     add_pass(p, beats);
   endfunction
 
+  // Strip pass of 960 pixels and the given height, 16x16 tiles, one tile row per strip
+  function tb_pass strip_pass(int height);
+    tb_pass p;
+    p = plain_pass();
+    p.width = 960;
+    p.height = height;
+    p.strip_mode = 1;
+    p.strip_rows = 1;
+    return p;
+  endfunction
+
+  // One-tile triangle in tile (tile, strip) of a 16x16 strip pass
+  function tb_beat tile_triangle(int tile, int strip);
+    longint x, y;
+    x = longint'(tile * 16 + 4) * 256;
+    y = longint'(strip * 16 + 4) * 256;
+    return make_triangle(x, y, x + 2048, y, x, y + 2048, 0);
+  endfunction
+
+  // Strips of three triangles in tiles 0 to 2, the third with end_of_strip, TLAST on the last
+  // beat of strip last_strip
+  function void strip_beats(int last_strip, ref tb_beat beats[$]);
+    beats = {};
+    for (int strip = 0; strip <= last_strip; strip++) begin
+      for (int tile = 0; tile < 3; tile++) beats.push_back(tile_triangle(tile, strip));
+      beats[$].end_of_strip = 1'b1;
+    end
+    beats[$].last = 1'b1;
+  endfunction
+
+  // Strip passes that outrun the list writer's slots, strips ended empty, an abort with
+  // reservations outstanding, end_of_strip after the last strip and an empty strip pass
+  function void build_slots();
+    tb_pass p;
+    tb_beat beats[$];
+
+    // 64 strips of 60 tiles sent back to back
+    p = strip_pass(1024);
+    strip_beats(63, beats);
+    add_pass(p, beats);
+
+    // TLAST in strip 2 of 64 without end_of_strip, so 61 strips end empty
+    p = strip_pass(1024);
+    strip_beats(2, beats);
+    beats[$].end_of_strip = 1'b0;
+    add_pass(p, beats);
+
+    // Abort after 30 beats (strip 9) with the source running
+    p = strip_pass(1024);
+    strip_beats(20, beats);
+    add_pass(p, beats, ABORT_RUNNING, 30);
+
+    // A strip pass right after the abort
+    p = strip_pass(512);
+    strip_beats(31, beats);
+    add_pass(p, beats);
+
+    // end_of_strip after the last of 2 strips, then a triangle and TLAST
+    p = strip_pass(32);
+    strip_beats(1, beats);
+    beats[$].last = 1'b0;
+    beats.push_back(marker_beat(1'b1, 1'b0));
+    beats.push_back(tile_triangle(5, 1));
+    beats[$].end_of_strip = 1'b1;
+    beats.push_back(marker_beat(1'b1, 1'b1));
+    add_pass(p, beats);
+
+    // Empty strip pass of 8 strips
+    p = strip_pass(128);
+    beats = {};
+    beats.push_back(marker_beat(1'b0, 1'b1));
+    add_pass(p, beats);
+
+    // Frame pass between strip passes, then 10 more strips
+    p = plain_pass();
+    visible_beats(20, 1'b1, beats);
+    add_pass(p, beats);
+    p = strip_pass(160);
+    strip_beats(9, beats);
+    add_pass(p, beats);
+  endfunction
+
+  // PERF_TRIANGLES through an abort: a beat dropped in the clock of the clear, and a triangle
+  // beat with end_of_strip whose triangle went out before the cancel
+  function void build_perf();
+    tb_pass p;
+    tb_beat beats[$];
+
+    // 40 triangles, cancel after 4; the drop runs past the clear at one beat per clock
+    p = plain_pass();
+    visible_beats(40, 1'b1, beats);
+    add_pass(p, beats, ABORT_RUNNING, 4);
+
+    // Output stalled: 8 triangles take every credit, the 8th carries end_of_strip and waits at
+    // the head for its strip token, and TLAST enters the buffer behind it
+    p = strip_pass(32);
+    beats = {};
+    for (int tile = 0; tile < 8; tile++) beats.push_back(tile_triangle(tile, 0));
+    beats[$].end_of_strip = 1'b1;
+    beats.push_back(tile_triangle(0, 1));
+    beats.push_back(tile_triangle(1, 1));
+    beats.push_back(marker_beat(1'b1, 1'b1));
+    add_pass(p, beats, ABORT_LAST_TAKEN);
+
+    // The same with TLAST on the triangle beat that waits for its tokens
+    p = strip_pass(32);
+    beats = {};
+    for (int tile = 0; tile < 8; tile++) beats.push_back(tile_triangle(tile, 0));
+    beats[$].last = 1'b1;
+    add_pass(p, beats, ABORT_LAST_TAKEN);
+
+    // A plain pass after the aborts
+    p = plain_pass();
+    visible_beats(12, 1'b0, beats);
+    add_pass(p, beats);
+  endfunction
+
   function state_write_t state_record(tb_pass p, int index, bit bin_copy);
     state_write_t w;
     logic [64*NOISE_WORDS-1:0] noise;
@@ -594,6 +711,8 @@ module tb_bin_setup;
   bin_tri_t bin_tri;
   logic perf_triangle, perf_culled;
   abort_t abort_in;
+  logic [2:0] slots_idle;
+  logic strip_opened;
 
   bkn_bin_setup dut (
       .i_clk              (clk),
@@ -611,6 +730,8 @@ module tb_bin_setup;
       .i_abort            (abort_in),
       .i_state_write_valid(state_write_valid),
       .i_state_write      (state_write),
+      .i_slots_idle       (slots_idle),
+      .i_strip_opened     (strip_opened),
       .o_bin_tri_valid    (bin_tri_valid),
       .i_bin_tri_ready    (bin_tri_ready),
       .o_bin_tri          (bin_tri),
@@ -668,6 +789,133 @@ module tb_bin_setup;
   endfunction
 
   //--------------------------------------------------------------------------
+  // List writer slot model
+  //--------------------------------------------------------------------------
+  // Four domain slots taken in order. A strip's slot opens OPEN_DELAY clocks after the token that
+  // opens it leaves bin setup (or its pass's first item, for strip 0) and once a slot is idle. It
+  // frees a render time after both its open and its own end token, oldest first. A binning pass
+  // stays in the model until its end token is out and its slots are free, as the command queue
+  // holds bin_valid until the list writer is done.
+  localparam int SLOTS = 4;
+  localparam int OPEN_DELAY = 24;
+
+  int slot_strip_q[$], slot_open_q[$], slot_render_q[$];
+  int open_due_q[$], open_strip_q[$];
+  int strip_end_cycle[int];
+  bit model_busy, out_first, out_done, out_strip_mode;
+  int out_strips, out_strip;
+  bit port_strip_mode;
+  int port_strips, port_strip, port_taken;
+  int render_min, render_max;
+  int model_opens, unreserved_waits, stall_clocks;
+  bit slot_reported;
+
+  function automatic void model_reset();
+    slot_strip_q = {};
+    slot_open_q = {};
+    slot_render_q = {};
+    open_due_q = {};
+    open_strip_q = {};
+    strip_end_cycle.delete();
+    model_busy = 0;
+    out_first = 0;
+    out_done = 0;
+    out_strip_mode = 0;
+    port_strip_mode = 0;
+    port_strip = 0;
+    port_taken = -1;
+    slot_reported = 0;
+    slots_idle = 3'(SLOTS);
+    strip_opened = 1'b0;
+  endfunction
+
+  // A binning pass is presented: it takes the model until its end
+  function automatic void model_present(tb_pass p);
+    if (p.drop) return;
+    model_busy = 1;
+    out_first = 1;
+    out_done = 0;
+    out_strip_mode = p.strip_mode;
+    out_strips = p.strips();
+    out_strip = 0;
+    port_strip_mode = p.strip_mode;
+    port_strips = p.strips();
+    port_strip = 0;
+    port_taken = -1;
+    strip_end_cycle.delete();
+  endfunction
+
+  function automatic void model_queue_open(int strip);
+    open_due_q.push_back(int'(cycle) + OPEN_DELAY);
+    open_strip_q.push_back(strip);
+  endfunction
+
+  // Open, free and report in one clock. A freed slot shows idle for a clock before an open takes
+  // it, as in the list writer, whose waiting token sees the slot's new state a clock later.
+  function automatic void model_step();
+    strip_opened = 1'b0;
+    if (open_due_q.size() > 0 && open_due_q[0] <= int'(cycle)) begin
+      if (slot_strip_q.size() < SLOTS) begin
+        slot_strip_q.push_back(open_strip_q.pop_front());
+        slot_open_q.push_back(int'(cycle));
+        slot_render_q.push_back(int'(rng.range(render_min, render_max)));
+        void'(open_due_q.pop_front());
+        strip_opened = 1'b1;
+        model_opens++;
+        slot_reported = 0;
+      end else if (!slot_reported) begin
+        // A strip whose beats were taken must find its slot idle. A strip with no beat taken yet, or
+        // ended empty by TLAST, may wait.
+        if (open_strip_q[0] <= port_taken) begin
+          fail($sformatf("strip %0d, whose beats were taken, finds every slot taken at its open",
+                         open_strip_q[0]));
+        end else begin
+          unreserved_waits++;
+        end
+        slot_reported = 1;
+      end
+    end
+    while (slot_strip_q.size() > 0 && strip_end_cycle.exists(slot_strip_q[0])) begin
+      int ready;
+      ready = (slot_open_q[0] > strip_end_cycle[slot_strip_q[0]]) ? slot_open_q[0] :
+          strip_end_cycle[slot_strip_q[0]];
+      if (int'(cycle) < ready + slot_render_q[0]) break;
+      void'(slot_strip_q.pop_front());
+      void'(slot_open_q.pop_front());
+      void'(slot_render_q.pop_front());
+    end
+    slots_idle = 3'(SLOTS - slot_strip_q.size());
+    if (model_busy && out_done && open_due_q.size() == 0 && slot_strip_q.size() == 0) model_busy = 0;
+  endfunction
+
+  // Bin setup's output: strip opens and strip ends
+  function automatic void model_output(bin_tri_t item);
+    if (!out_strip_mode) begin
+      if (item.kind == BIN_END_PASS) out_done = 1;
+      return;
+    end
+    if (out_first) begin
+      model_queue_open(0);
+      out_first = 0;
+    end
+    if (item.kind == BIN_END_STRIP) begin
+      strip_end_cycle[out_strip] = int'(cycle);
+      out_strip++;
+      if (out_strip < out_strips) model_queue_open(out_strip);
+    end
+    if (item.kind == BIN_END_PASS) out_done = 1;
+  endfunction
+
+  // The stream port: strips whose beats are taken
+  function automatic void model_port(logic [TRI_TUSER_WIDTH-1:0] user, logic last);
+    tri_user_t fields;
+    fields = user;
+    if (!port_strip_mode || open_pass.drop || cleared_open) return;
+    port_taken = port_strip;
+    if (fields.end_of_strip && !last && port_strip < port_strips - 1) port_strip++;
+  endfunction
+
+  //--------------------------------------------------------------------------
   // Drive the inputs of one cycle
   //--------------------------------------------------------------------------
   function automatic void drive();
@@ -706,6 +954,9 @@ module tb_bin_setup;
         default: ;
       endcase
     end
+
+    if (after_clear) model_reset();
+    model_step();
 
     // Stream, holding a beat until it is taken. The first cycle after reset always offers one.
     if (!holding) begin
@@ -785,7 +1036,7 @@ module tb_bin_setup;
       end
       CTL_CLOSE: begin
         if (control_wait > 0) control_wait--;
-        else begin
+        else if (!model_busy) begin
           control = CTL_GAP;
           control_wait = rng.below(4);
         end
@@ -803,6 +1054,7 @@ module tb_bin_setup;
         pass_presented = 1;
         presented_count++;
         presented_cycle = int'(cycle);
+        model_present(open_pass);
         if (stream_report)
           $display("[%0d] pass %0d presented (%s), %0d beats waiting", cycle, pass_index,
                    bin_drop ? "dropped" : "binning", scn.stream_q.size());
@@ -845,6 +1097,8 @@ module tb_bin_setup;
       open_reported = 1;
     end
 
+    if (tri_tvalid && !tri_tready) stall_clocks++;
+
     // Stream handshake
     if (tri_tvalid && tri_tready) begin
       if (first_beat_cycle < 0) begin
@@ -860,6 +1114,7 @@ module tb_bin_setup;
       end
       accepted_beats++;
       pass_beats++;
+      model_port(tri_tuser, tri_tlast);
       void'(scn.stream_q.pop_front());
       holding = 0;
       if (tri_tlast) begin
@@ -894,6 +1149,7 @@ module tb_bin_setup;
 
     // Output comparison
     if (bin_tri_valid && bin_tri_ready) begin
+      model_output(bin_tri);
       seen_outputs++;
       if (first_out_cycle < 0) first_out_cycle = int'(cycle);
       last_out_cycle = int'(cycle);
@@ -978,6 +1234,9 @@ module tb_bin_setup;
     pass_presented = 0;
     open_plan = ABORT_NONE;
     aborts = 0;
+    model_opens = 0;
+    unreserved_waits = 0;
+    stall_clocks = 0;
   endtask
 
   // Run until every beat and pass is done, or stop early to reset in mid-traffic
@@ -1008,6 +1267,8 @@ module tb_bin_setup;
         cycle, name, passes, scn.dropped_passes, aborts, scn.expect_triangles, scn.expect_culled,
         seen_outputs, scn.kept_large, scn.strip_tokens);
     foreach (scn.reasons[reason]) $display("    culled for%s: %0d", reason, scn.reasons[reason]);
+    $display("    slot model: %0d strip opens, %0d opens of strips with no beat taken waited for a slot, %0d clocks TREADY low with a beat offered",
+             model_opens, unreserved_waits, stall_clocks);
   endtask
 
   // Reset for some edges, then release with the first beat offered at once
@@ -1029,6 +1290,7 @@ module tb_bin_setup;
     last_taken_count = 0;
     pass_presented = 0;
     first_offer_cycle = -1;
+    model_reset();
     repeat (edges) @(ticked);
     rst_n = 1'b1;
     in_reset = 0;
@@ -1043,6 +1305,8 @@ module tb_bin_setup;
     errors = 0;
     cycle = 0;
     gap_percent = 20;
+    if (!$value$plusargs("render_min=%d", render_min)) render_min = 10;
+    if (!$value$plusargs("render_max=%d", render_max)) render_max = 120;
     stall_percent = 25;
     in_reset = 1;
     check_first_ready = 0;
@@ -1097,6 +1361,35 @@ module tb_bin_setup;
           end
           run_epoch($sformatf("random %0d", epoch), 0);
         end
+      end
+      "slots": begin
+        stream_report = 1;
+        gap_percent   = 0;
+        stall_percent = 0;
+        scn.build_slots();
+        apply_reset(3);
+        run_epoch("strip slots, slow renderer", 0);
+        stream_report = 0;
+        gap_percent   = 20;
+        stall_percent = 30;
+        render_min    = 0;
+        render_max    = 40;
+        start_epoch();
+        scn.build_slots();
+        run_epoch("strip slots, fast renderer, gaps and stalls", 0);
+      end
+      "perf": begin
+        stream_report = 1;
+        gap_percent   = 0;
+        stall_percent = 0;
+        scn.build_perf();
+        apply_reset(3);
+        run_epoch("triangle count through aborts", 0);
+        gap_percent   = 30;
+        stall_percent = 30;
+        start_epoch();
+        scn.build_perf();
+        run_epoch("triangle count through aborts, gaps and stalls", 0);
       end
       "stream": begin
         stream_report = 1;

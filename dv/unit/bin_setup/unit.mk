@@ -30,3 +30,13 @@ UNIT_TESTS += bin_setup_stream_rule
 bin_setup_stream_rule_TOP   := tb_bin_setup
 bin_setup_stream_rule_FILES := $(BIN_SETUP_FILES)
 bin_setup_stream_rule_ARGS  := +seed_name=setup_stream_rule +mode=stream
+
+UNIT_TESTS += bin_setup_strip_slots
+bin_setup_strip_slots_TOP   := tb_bin_setup
+bin_setup_strip_slots_FILES := $(BIN_SETUP_FILES)
+bin_setup_strip_slots_ARGS  := +seed_name=setup_slow_renderer +mode=slots +render_min=300 +render_max=700
+
+UNIT_TESTS += bin_setup_perf_abort
+bin_setup_perf_abort_TOP   := tb_bin_setup
+bin_setup_perf_abort_FILES := $(BIN_SETUP_FILES)
+bin_setup_perf_abort_ARGS  := +seed_name=setup_counts_through_aborts +mode=perf

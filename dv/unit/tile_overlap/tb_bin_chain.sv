@@ -135,6 +135,8 @@ module tb_bin_chain;
   logic bin_hits_valid, bin_hits_ready;
   bin_hits_t bin_hits;
   logic perf_triangle, perf_culled;
+  logic [2:0] slots_idle;
+  logic strip_opened;
 
   bkn_bin_setup u_bin_setup (
       .i_clk              (clk),
@@ -152,6 +154,8 @@ module tb_bin_chain;
       .i_abort            ('0),
       .i_state_write_valid(state_write_valid),
       .i_state_write      (state_write),
+      .i_slots_idle       (slots_idle),
+      .i_strip_opened     (strip_opened),
       .o_bin_tri_valid    (bin_tri_valid),
       .i_bin_tri_ready    (bin_tri_ready),
       .o_bin_tri          (bin_tri),
@@ -219,8 +223,62 @@ module tb_bin_chain;
     return w;
   endfunction
 
+  // List writer stand-in: four domain slots, opened one per clock for the strips that the chain's
+  // tokens start and freed FREE_DELAY clocks after their strip's end token
+  localparam int SLOTS = 4;
+  localparam int FREE_DELAY = 30;
+
+  int slot_free_q[$];
+  int opens_pending, ends_pending, chain_strip, chain_strips;
+  bit chain_first;
+
+  function automatic void slots_reset();
+    slot_free_q = {};
+    opens_pending = 0;
+    ends_pending = 0;
+    chain_first = 0;
+    slots_idle = 3'(SLOTS);
+    strip_opened = 1'b0;
+  endfunction
+
+  function automatic void slots_step();
+    strip_opened = 1'b0;
+    if (opens_pending > 0 && slot_free_q.size() < SLOTS) begin
+      if (ends_pending > 0) begin
+        slot_free_q.push_back(int'(cycle) + FREE_DELAY);
+        ends_pending--;
+      end else begin
+        slot_free_q.push_back(-1);
+      end
+      opens_pending--;
+      strip_opened = 1'b1;
+    end
+    while (slot_free_q.size() > 0 && slot_free_q[0] >= 0 && slot_free_q[0] <= int'(cycle))
+      void'(slot_free_q.pop_front());
+    slots_idle = 3'(SLOTS - slot_free_q.size());
+  endfunction
+
+  // Strip 0 opens with the pass's first beat, each later strip with the token that ends the one before
+  function automatic void slots_beat();
+    if (!open_pass.strip_mode) return;
+    if (chain_first) begin
+      opens_pending++;
+      chain_first = 0;
+    end
+    if (bin_hits.kind == BIN_END_STRIP) begin
+      int ended;
+      ended = -1;
+      foreach (slot_free_q[i]) if (ended < 0 && slot_free_q[i] < 0) ended = i;
+      if (ended >= 0) slot_free_q[ended] = int'(cycle) + FREE_DELAY;
+      else ends_pending++;
+      chain_strip++;
+      if (chain_strip < chain_strips) opens_pending++;
+    end
+  endfunction
+
   // Drive the stream, the pass state and the state table for one cycle
   function automatic void drive();
+    slots_step();
     if (!holding) begin
       tri_tvalid = scn.stream_q.size() > 0 && !rng.chance(gap_percent);
       if (tri_tvalid) begin
@@ -235,11 +293,16 @@ module tb_bin_chain;
     case (control)
       CTL_GAP: begin
         bin_valid = 1'b0;
+        // Wait for the list writer's slots, as the command queue waits for its pass to be done
         if (control_wait > 0) control_wait--;
+        else if (opens_pending > 0 || slot_free_q.size() > 0) control_wait = 0;
         else if (scn.pass_q.size() == 0) control = CTL_DONE;
         else begin
           open_pass = scn.pass_q.pop_front();
           bin_pass = pass_state(open_pass, rng);
+          chain_first = open_pass.strip_mode;
+          chain_strip = 0;
+          chain_strips = open_pass.strips();
           write_index = 0;
           control = CTL_WRITE;
         end
@@ -328,7 +391,10 @@ module tb_bin_chain;
       if (control != CTL_OPEN) fail("pass end while no pass is open");
       control = CTL_DRAIN;
     end
-    if (bin_hits_valid && bin_hits_ready) check_beat();
+    if (bin_hits_valid && bin_hits_ready) begin
+      slots_beat();
+      check_beat();
+    end
     if (perf_triangle) triangle_pulses++;
     if (perf_culled) culled_pulses++;
   endfunction
@@ -397,6 +463,7 @@ module tb_bin_chain;
     state_write = '0;
     bin_hits_ready = 1'b1;
     control = CTL_DONE;
+    slots_reset();
     scn = new(rng);
     repeat (4) @(ticked);
     rst_n = 1'b1;
