@@ -15,7 +15,7 @@ Port          Dir    Description
 ``i_rst_n``   in     Synchronous reset, active low.
 ============  =====  ==============================================================
 
-There is one clock domain, so a reset always resets the whole block. While ``i_rst_n`` is low at a rising edge, every valid and ready output of the block is low at the next edge and stays low until reset ends, ``o_irq`` is low, and every register returns to its reset value. Outstanding AXI transactions and quads in the shader array are forgotten, so the system must reset the memory and the shader array together with the block. The first cycle after reset is the clock period that follows the first rising edge at which ``i_rst_n`` is high. A manager must hold ``i_psel`` low while ``i_rst_n`` is low, so the setup phase of the first APB access is the first cycle after reset, and its access phase in the next cycle completes with PREADY high and no wait state. In the first cycle after reset the block accepts AXI responses (BREADY and RREADY high), each completing at the edge that ends the cycle. TREADY stays low until the first pass opens to the stream (see Triangle stream), so a stream beat offered in that cycle waits at the source.
+There is one clock domain, so a reset always resets the whole block. While ``i_rst_n`` is low at a rising edge, every valid and ready output of the block is low at the next edge and stays low until reset ends, ``o_irq`` is low, and every register returns to its reset value. Outstanding AXI transactions and quads in the shader array are forgotten, so the system must reset the memory and the shader array together with the block. A reset in the middle of a pass forgets that pass too, and the beats of it that are still at the source would be taken as beats of the next pass, so the stream source must also be reset with the block, or restart at the first beat of a pass. The first cycle after reset is the clock period that follows the first rising edge at which ``i_rst_n`` is high. A manager must hold ``i_psel`` low while ``i_rst_n`` is low, so the setup phase of the first APB access is the first cycle after reset, and its access phase in the next cycle completes with PREADY high and no wait state. In the first cycle after reset the block accepts AXI responses (BREADY and RREADY high), each completing at the edge that ends the cycle. TREADY stays low until the first pass opens to the stream (see Triangle stream), so a stream beat offered in that cycle waits at the source.
 
 The block is specified for a clock of 320 MHz (3,125 ps). The table gives the timing budget of the ports, measured from the rising edge of ``i_clk`` at the block. The latest arrival of an input is the time by which it must be stable, and the earliest change of an input is the time before which it must keep the value of the previous cycle. For an output the block meets the same figures, so an output is stable 1,562.5 ps after the edge and holds its previous value for 31.25 ps.
 
@@ -80,7 +80,15 @@ marker            [39]         The beat carries no triangle
 
 Each beat is one triangle, in submission order, unless ``marker`` is set. A marker beat exists only to carry ``end_of_strip`` or TLAST, so that an empty strip or an empty pass can be ended. Beats belong to the oldest started pass whose TLAST has not been accepted.
 
-TREADY is high only while a pass is open to the stream and the input buffer has room. A pass opens when bin setup starts it, once the previous pass's TLAST has left the input buffer and the pass can bin. A pass can bin when its descriptor has been checked and its whole state table has been read and loaded, which is after the last read beat of the state table has been accepted on the R channel. A pass whose descriptor was rejected, or that an abort has cancelled, opens in the same turn without a state table read, and its beats are consumed and dropped up to and including TLAST. From the handshake of a pass's TLAST until the next pass opens, TREADY is low, and after reset it is low until the first pass opens. A beat is therefore never taken for a pass that cannot bin it yet. While CTRL.ENABLE is low or no pass is posted, TREADY stays low and beats wait at the source.
+TREADY is high exactly while a pass is open to the stream, the input buffer has room and, in strip binning, the current strip holds a domain slot (below). A pass opens when bin setup starts it, once the previous pass's TLAST has left the input buffer and the pass can bin. A pass can bin when its descriptor has been checked and its whole state table has been read and loaded, which is after the last read beat of the state table has been accepted on the R channel. A pass whose descriptor was rejected, or that an abort has cancelled, opens in the same turn without a state table read, and its beats are consumed and dropped up to and including TLAST. From the handshake of a pass's TLAST until the next pass opens, TREADY is low, and after reset it is low until the first pass opens. A beat is therefore never taken for a pass that cannot bin it yet. While CTRL.ENABLE is low or no pass is posted, TREADY stays low and beats wait at the source.
+
+In strip binning the block holds at most four ordering domains of the pass (strips, or segments of a strip) from their first hit until they enter the 8-deep queue of domains to rendering, one domain slot each. A slot is idle from the clock after its domain enters that queue, which is after every write of the domain has been acknowledged and the queue had room, and it is taken again when the next domain starts to bin in it, in slot order. A strip's beats are taken only once a slot is reserved for the strip:
+
+- Strip 0 holds a slot from the clock in which its pass opens, because a binning pass starts only after every domain of the previous binning pass has entered the queue.
+- A later strip is reserved in the clock of the handshake of the ``end_of_strip`` beat that ends the strip before it, or in the first later clock, in which the idle slots outnumber the strips that are reserved, or that a TLAST has ended empty, and that have not yet started to bin.
+- A segment that pool exhaustion ends takes the next slot without a reservation, so the strip after it can wait longer.
+
+With a slot idle, the first beat of the next strip is therefore taken in the clock after the ``end_of_strip`` handshake, and TREADY is low between strips only while the four slots are taken. The beats of a rejected or cancelled pass are dropped without a reservation.
 
 In frame binning ``end_of_strip`` is ignored. In strip binning the render area is cut into strips of ``strip_rows`` tile rows, numbered from the top. The vertex stage sends every strip's triangles as one group, in strip order, and ends each group with a beat that has ``end_of_strip`` set, repeating a triangle in every strip that it crosses. The last strip's final beat carries both ``end_of_strip`` and TLAST. If TLAST arrives before the last strip has been ended, the strips that remain are ended empty. An ``end_of_strip`` after the last strip has no effect, and triangles that follow the end of the last strip are culled.
 
@@ -436,7 +444,7 @@ At ``L`` = 100 the two managers hold 32 places, so one triangle per clock leaves
 Strip latency
 ^^^^^^^^^^^^^
 
-In strip binning every write of a strip (its records, chunks and headers) is acknowledged within 320 clocks of the handshake of the strip's ``end_of_strip`` beat. That handshake comes only once the strip's pass is open to the stream (see Triangle stream), so the pass's descriptor and state table reads lie before it. The figure holds for strips of 60 tiles, with the testbench memory model at a latency setting of 100, READY always high, and tiles of earlier strips loading and storing at the same time. Binning goes on into the next strip meanwhile. A strip's tiles are queued for rendering, behind those of earlier strips, as soon as its writes are acknowledged, and its pool range is released once the lists of its last tile have been read.
+In strip binning every write of a strip (its records, chunks and headers) is acknowledged within 320 clocks of the handshake of the strip's ``end_of_strip`` beat. That handshake comes only once the strip's pass is open to the stream and the strip holds a domain slot (see Triangle stream), so neither the pass's descriptor and state table reads nor the rendering of earlier strips, which frees slots, lie inside the measured time. The figure holds for strips of 60 tiles, with the testbench memory model at a latency setting of 100, READY always high, and tiles of earlier strips loading and storing at the same time. Binning goes on into the next strip meanwhile. A strip's tiles are queued for rendering, behind those of earlier strips, as soon as its writes are acknowledged, and its pool range is released once the lists of its last tile have been read.
 
 After a reset or an abort the list writer clears its table of list tails in the background, from tile 0 in raster order at four tiles a clock. A pass waits for a tile's entry at most until the clear reaches it, so a strip pass waits only in its first clocks, and in frame binning a hit of tile ``t`` waits until about ``t`` / 4 clocks after reset.
 

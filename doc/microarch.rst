@@ -42,6 +42,8 @@ Channel             Producer                 Consumer                  Payload  
 ``bin_tri``         bin_setup                tile_overlap              ``bin_tri_t``       Triangles and end-of-strip and end-of-pass tokens
 ``bin_hits``        tile_overlap             list_writer               ``bin_hits_t``      Up to four hits per beat. ``first`` on the triangle's first beat
 ``domain``          list_writer              tile_sched                ``domain_t``        A strip or segment whose writes are all acknowledged
+``slots_idle``      list_writer              bin_setup                 3-bit count         Level. Domain slots in ``DOMAIN_IDLE``
+``strip_opened``    list_writer              bin_setup                 --                  Pulse. A strip domain started, at the edge that also moved ``slots_idle``
 ``release``         list_reader              list_writer               ``release_t``       Pulse. Pool units up to ``pool_end`` may be reused
 ``job``             tile_sched               list_reader               ``tile_job_t``      Tiles in visit order, each with its slot
 ``job_mark``        tile_sched               list_reader               ``job_mark_t``      Beside ``job``: last tile of its domain, last tile of its pass
@@ -190,6 +192,23 @@ A pass starts at once. A hit names the pass-wide raster index of its tile for ev
 
 Staged writes could keep the clear out for as long as binning goes on among tiles already cleared, so the clear is given a share. After 8 clocks in a row without a step it lowers the table's ready (``o_ready``), so that the update pipeline starts no tail read or write and the walk starts no granule until the clear has taken its next step. A walk granule already started still finishes, so the clear waits at most 26 clocks for a step. The unit asserts that no read, write, walk read or walked-entry clear reaches an entry at or beyond the cleared count, that the count only rises, by four tiles in every clock in which the clear writes, and that the clear ends within that bound per step.
 
+Strip slot reservation
+----------------------
+
+The list writer names every strip and segment of a pass by one of ``DOMAIN_SLOTS`` (4) domain slots, taken in ring order at ``cur_slot_r + 1`` and freed in the same order at ``out_slot_r`` when the domain enters the 8-deep domain queue (``done_push``). The idle slots are therefore always the next ones to be taken. The hits of a strip wait in the list writer until its slot is idle, so without a limit at the stream port a strip's few beats can be taken, ``end_of_strip`` included, while 12 or more strips wait ahead of it for rendering, and its writes are acknowledged thousands of clocks after the handshake.
+
+Bin setup therefore takes a strip's beats only against a reservation. The list writer reports ``o_slots_idle``, the count of idle slots, and ``o_strip_opened``, a registered pulse for each strip domain that starts (at its pass start for strip 0, and at ``token_close`` with ``next_starts``). The pulse is set at the edge at which the slot leaves ``DOMAIN_IDLE``, so in its clock ``o_slots_idle`` already excludes the slot. Bin setup keeps:
+
+======================  ==================================================================================
+Register                Contents
+======================  ==================================================================================
+``opens_owed_r``        Strip opens that the list writer still owes: strips reserved and strips that a TLAST ended empty, less each ``i_strip_opened``
+``strip_reserved_r``    The stream's current strip holds a reservation, or none is needed (frame binning, a dropped pass, ``cancel``)
+``strips_left_r``       Strips of the pass after the stream's current strip, from ``derived.strips`` at the pass start, counted down at each ``end_of_strip`` handshake that leaves one
+======================  ==================================================================================
+
+TREADY is ANDed with ``strip_reserved_r``. Strip 0 is reserved at the pass start, because the command queue holds ``o_bin_valid`` until ``i_bin_done``, so a strip pass starts only with every slot idle and nothing owed (asserted). A later strip is reserved when ``i_slots_idle + i_strip_opened`` is above ``opens_owed_r``, in the clock of the ``end_of_strip`` handshake when it can be. While a slot is idle the next strip's first beat therefore never waits for the 24 clocks that the end token takes to reach the list writer. At TLAST the strips that remain are added to ``opens_owed_r``, because the list writer opens each of them empty. A segment takes a slot without a pulse, so the count does not drift, and the strip behind it waits until a slot frees. The clear phase of an abort resets ``opens_owed_r`` in the clock in which the list writer is reset, and ``cancel`` sets ``strip_reserved_r`` so that the cancelled pass's beats are dropped at once. Assertions check that no pulse comes while nothing is owed and that TREADY is held only after a clock without room.
+
 Incremental render
 ------------------
 
@@ -275,7 +294,7 @@ Port                                                   Unit                   Ou
 =====================================================  =====================  ==================================================================================
 ``o_pready``                                           ``bkn_regs``           The unit's reset
 ``o_irq``                                              ``bkn_regs``           Interrupt flop AND reset
-``o_tri_tready``                                       ``bkn_bin_setup``      Stream-open flop AND the input buffer's ready, which ``bkn_fifo`` gates with reset
+``o_tri_tready``                                       ``bkn_bin_setup``      Stream-open flop AND strip reservation flop AND the input buffer's ready, which ``bkn_fifo`` gates with reset
 ``o_mN_axi_awvalid``, ``wvalid``, ``arvalid``          ``bkn_mem_port``       Valid register of the write or read unit AND reset
 ``o_mN_axi_bready``, ``o_mN_axi_rready``               ``bkn_mem_port``       The unit's reset, which also gates BVALID and RVALID inside the unit
 ``o_quad_valid``, ``o_prim_valid``                     ``bkn_quad_dispatch``  Valid of the output skid buffer, which ``bkn_skid`` gates with the unit's reset and the abort clear

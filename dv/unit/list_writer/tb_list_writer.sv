@@ -84,6 +84,8 @@ module tb_list_writer;
   logic rel_valid;
   release_t rel;
   logic bin_done, pool_exhausted;
+  logic [2:0] slots_idle;
+  logic strip_opened;
   logic [2:0] perf_hits;
 
   initial begin
@@ -124,6 +126,8 @@ module tb_list_writer;
       // verilator lint_off PINCONNECTEMPTY
       .o_strip_binning    (),
       // verilator lint_on PINCONNECTEMPTY
+      .o_slots_idle       (slots_idle),
+      .o_strip_opened     (strip_opened),
       .o_pool_exhausted   (pool_exhausted),
       .o_perf_hits        (perf_hits)
   );
@@ -807,6 +811,7 @@ module tb_list_writer;
   int next_domain;
   bit pass_done;
   int perf_sum;
+  int strip_opens;
   longint unsigned domain_first_valid;
   bit domain_waiting;
   longint unsigned max_strip_latency, sum_strip_latency;
@@ -1099,6 +1104,19 @@ module tb_list_writer;
     if (rst_n && !reset_pending) perf_sum <= perf_sum + int'(perf_hits);
   end
 
+  // Count strip opens, and check that an open comes with a slot taken and that every slot is
+  // idle while no pass is in the unit
+  always @(posedge clk) begin
+    if (rst_n && !reset_pending) begin
+      if (strip_opened) begin
+        strip_opens <= strip_opens + 1;
+        if (slots_idle == 3'd4) fail("strip open pulse with every slot idle");
+      end
+      if (!bin_valid && slots_idle != 3'd4)
+        fail($sformatf("%0d slots idle with no pass in the unit", slots_idle));
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Test sequence, stepped on the falling edge so that it never races the clocked models
 
@@ -1114,6 +1132,7 @@ module tb_list_writer;
     pass_bursts     = 0;
     pass_beats      = 0;
     perf_sum        = 0;
+    strip_opens     = 0;
     accept_cycle.delete();
     pool_writes.delete();
     expected_pool_start = 0;
@@ -1289,6 +1308,12 @@ module tb_list_writer;
         if (exhaust_pulses != pass_segments)
           fail($sformatf("%0d exhaustion pulses for %0d segments", exhaust_pulses, pass_segments));
       end
+
+      // A strip pass opens each of its strips once, a frame pass none
+      $display("[%0d] pass %0d: %0d strip opens for %0d strips", cycle, number, strip_opens,
+               cur.strip ? cur.strips : 0);
+      if (strip_opens != (cur.strip ? cur.strips : 0))
+        fail($sformatf("%0d strip opens, expected %0d", strip_opens, cur.strip ? cur.strips : 0));
 
       // PERF_HITS counts every entry written, in tile lists and large lists alike
       $display("[%0d] pass %0d: hit count %0d for %0d tile-list and %0d large-list entries", cycle,
