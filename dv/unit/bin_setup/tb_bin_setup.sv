@@ -1297,6 +1297,33 @@ module tb_bin_setup;
     check_first_ready = 1;
   endtask
 
+  function automatic void build_named(string name);
+    case (name)
+      "slots": scn.build_slots();
+      "perf": scn.build_perf();
+      default: scn.build_stream();
+    endcase
+  endfunction
+
+  // Run a directed scenario after a reset without gaps or stalls, then again with both
+  task automatic run_twice(string name, string first_title, string second_title, bit fast_renderer);
+    stream_report = 1;
+    gap_percent   = 0;
+    stall_percent = 0;
+    build_named(name);
+    apply_reset(3);
+    run_epoch(first_title, 0);
+    gap_percent   = 30;
+    stall_percent = 30;
+    if (fast_renderer) begin
+      render_min = 0;
+      render_max = 40;
+    end
+    start_epoch();
+    build_named(name);
+    run_epoch(second_title, 0);
+  endtask
+
   initial begin
     int count;
     if (!$value$plusargs("seed_name=%s", seed_name)) seed_name = "bin_setup";
@@ -1362,48 +1389,11 @@ module tb_bin_setup;
           run_epoch($sformatf("random %0d", epoch), 0);
         end
       end
-      "slots": begin
-        stream_report = 1;
-        gap_percent   = 0;
-        stall_percent = 0;
-        scn.build_slots();
-        apply_reset(3);
-        run_epoch("strip slots, slow renderer", 0);
-        stream_report = 0;
-        gap_percent   = 20;
-        stall_percent = 30;
-        render_min    = 0;
-        render_max    = 40;
-        start_epoch();
-        scn.build_slots();
-        run_epoch("strip slots, fast renderer, gaps and stalls", 0);
-      end
-      "perf": begin
-        stream_report = 1;
-        gap_percent   = 0;
-        stall_percent = 0;
-        scn.build_perf();
-        apply_reset(3);
-        run_epoch("triangle count through aborts", 0);
-        gap_percent   = 30;
-        stall_percent = 30;
-        start_epoch();
-        scn.build_perf();
-        run_epoch("triangle count through aborts, gaps and stalls", 0);
-      end
-      "stream": begin
-        stream_report = 1;
-        gap_percent   = 0;
-        stall_percent = 0;
-        scn.build_stream();
-        apply_reset(3);
-        run_epoch("stream rule", 0);
-        gap_percent   = 30;
-        stall_percent = 30;
-        start_epoch();
-        scn.build_stream();
-        run_epoch("stream rule, with gaps and stalls", 0);
-      end
+      "slots": run_twice("slots", "strip slots, slow renderer",
+                         "strip slots, fast renderer, gaps and stalls", 1);
+      "perf": run_twice("perf", "triangle count through aborts",
+                        "triangle count through aborts, gaps and stalls", 0);
+      "stream": run_twice("stream", "stream rule", "stream rule, with gaps and stalls", 0);
       "rate": begin
         count = 3000;
         gap_percent = 0;
