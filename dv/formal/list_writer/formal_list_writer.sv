@@ -178,6 +178,8 @@ module formal_list_writer
       .o_bin_done         (bin_done),
       // verilator lint_off PINCONNECTEMPTY
       .o_strip_binning    (),
+      .o_slots_idle       (),
+      .o_strip_opened     (),
       // verilator lint_on PINCONNECTEMPTY
       .o_pool_exhausted   (pool_exhausted),
       .o_perf_hits        (perf_hits)
