@@ -1297,31 +1297,29 @@ module tb_bin_setup;
     check_first_ready = 1;
   endtask
 
-  function automatic void build_named(string name);
-    case (name)
+  function automatic void build_fixed();
+    case (mode)
+      "stream": scn.build_stream();
       "slots": scn.build_slots();
       "perf": scn.build_perf();
-      default: scn.build_stream();
+      default: scn.build_directed();
     endcase
   endfunction
 
-  // Run a directed scenario after a reset without gaps or stalls, then again with both
-  task automatic run_twice(string name, string first_title, string second_title, bit fast_renderer);
-    stream_report = 1;
-    gap_percent   = 0;
-    stall_percent = 0;
-    build_named(name);
-    apply_reset(3);
-    run_epoch(first_title, 0);
-    gap_percent   = 30;
-    stall_percent = 30;
-    if (fast_renderer) begin
+  // Run a fixed scenario after reset, then again with other gap and stall figures
+  task automatic run_twice(string name, int reset_edges, int gap, int stall, string second_name);
+    build_fixed();
+    apply_reset(reset_edges);
+    run_epoch(name, 0);
+    gap_percent   = gap;
+    stall_percent = stall;
+    if (mode == "slots") begin
       render_min = 0;
       render_max = 40;
     end
     start_epoch();
-    build_named(name);
-    run_epoch(second_title, 0);
+    build_fixed();
+    run_epoch(second_name, 0);
   endtask
 
   initial begin
@@ -1356,16 +1354,7 @@ module tb_bin_setup;
 
     start_epoch();
     case (mode)
-      "directed": begin
-        scn.build_directed();
-        apply_reset(4);
-        run_epoch("directed", 0);
-        gap_percent   = 0;
-        stall_percent = 0;
-        start_epoch();
-        scn.build_directed();
-        run_epoch("directed, no gaps or stalls", 0);
-      end
+      "directed": run_twice("directed", 4, 0, 0, "directed, no gaps or stalls");
       "wide_boxes": begin
         scn.build_wide_boxes();
         apply_reset(4);
@@ -1389,11 +1378,18 @@ module tb_bin_setup;
           run_epoch($sformatf("random %0d", epoch), 0);
         end
       end
-      "slots": run_twice("slots", "strip slots, slow renderer",
-                         "strip slots, fast renderer, gaps and stalls", 1);
-      "perf": run_twice("perf", "triangle count through aborts",
-                        "triangle count through aborts, gaps and stalls", 0);
-      "stream": run_twice("stream", "stream rule", "stream rule, with gaps and stalls", 0);
+      "slots", "perf", "stream": begin
+        stream_report = 1;
+        gap_percent   = 0;
+        stall_percent = 0;
+        if (mode == "slots")
+          run_twice("strip slots, slow renderer", 3, 30, 30,
+                    "strip slots, fast renderer, gaps and stalls");
+        else if (mode == "perf")
+          run_twice("triangle count through aborts", 3, 30, 30,
+                    "triangle count through aborts, gaps and stalls");
+        else run_twice("stream rule", 3, 30, 30, "stream rule, with gaps and stalls");
+      end
       "rate": begin
         count = 3000;
         gap_percent = 0;
