@@ -304,30 +304,42 @@ module bkn_bin_setup
     end
   end
 
-  // Reserve a list writer slot for each strip before its beats are taken, so that a strip's
-  // end_of_strip handshake never waits for a slot that only rendering frees. Slots are used in
-  // ring order, so a strip has an idle slot when the idle count exceeds the opens still owed:
-  // strips reserved and strips that a TLAST ended empty. The next strip is reserved in the
-  // clock of the handshake when it can be, so a free slot costs no clock at a strip change.
+  // Take a strip's beats only while the list writer slots of the strip and of the strip after it
+  // are reserved. The list writer closes a strip only together with the open of the next one, so
+  // without the second slot a strip's end token waits there for a slot that only rendering frees.
+  // Slots are used in ring order, so a strip has an idle slot when the idle count exceeds the
+  // opens still owed: strips reserved and strips that a TLAST ended empty. The strip after next is
+  // reserved in the clock of the end_of_strip handshake when it can be, so a free slot costs no
+  // clock at a strip change.
   localparam int unsigned OWED_WIDTH = TILE_COORD_WIDTH + 1;
 
-  logic [OWED_WIDTH-1:0] opens_owed_r, strips_left_r;
-  logic strip_running, strip_advance, slot_room, reserve, owed_start;
+  logic [OWED_WIDTH-1:0] opens_owed_r, strips_left_r, owed_start, owed_last;
+  logic strip_running, strip_advance, slot_room, reserve;
 
   assign strip_running = pass_state_r == PASS_RUN && strip_mode_r && !abort_r.cancel;
   assign strip_advance = stream_push && strip_running && in_beat.user.end_of_strip &&
       !i_tri_tlast && strips_left_r != '0;
   assign slot_room = OWED_WIDTH'(i_slots_idle) + OWED_WIDTH'(i_strip_opened) > opens_owed_r;
-  assign reserve = strip_running && (strip_advance || !strip_reserved_r) && slot_room;
-  assign owed_start = pass_start && i_bin_pass.desc.strip_mode && !i_bin_drop;
+  assign reserve = strip_running && slot_room &&
+      (strip_advance ? strips_left_r > OWED_WIDTH'(1) : !strip_reserved_r);
+
+  // Reserve strips 0 and 1 at a pass start, which finds every slot idle
+  assign owed_start = (pass_start && i_bin_pass.desc.strip_mode && !i_bin_drop) ?
+      ((i_bin_pass.derived.strips > OWED_WIDTH'(1)) ? OWED_WIDTH'(2) : OWED_WIDTH'(1)) : '0;
+
+  // Count the strips that a TLAST ends empty, beyond the reserved next one
+  assign owed_last = (stream_push && i_tri_tlast && strip_running && strips_left_r != '0) ?
+      strips_left_r - 1'b1 : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       strip_reserved_r <= 1'b1;
     end else if (pass_start || abort_r.cancel) begin
       strip_reserved_r <= 1'b1;
-    end else if (strip_advance || reserve) begin
-      strip_reserved_r <= reserve;
+    end else if (strip_advance) begin
+      strip_reserved_r <= reserve || strips_left_r == OWED_WIDTH'(1);
+    end else if (reserve) begin
+      strip_reserved_r <= 1'b1;
     end
   end
 
@@ -340,8 +352,7 @@ module bkn_bin_setup
     if (!pipe_rst_n) begin
       opens_owed_r <= '0;
     end else begin
-      opens_owed_r <= opens_owed_r + OWED_WIDTH'(owed_start) + OWED_WIDTH'(reserve) +
-          ((stream_push && i_tri_tlast && strip_running) ? strips_left_r : '0) -
+      opens_owed_r <= opens_owed_r + owed_start + OWED_WIDTH'(reserve) + owed_last -
           OWED_WIDTH'(i_strip_opened);
     end
   end
@@ -728,7 +739,7 @@ module bkn_bin_setup
   a_open_owed :
   assert property (@(posedge i_clk) disable iff (!pipe_rst_n) i_strip_opened |-> opens_owed_r != '0);
   a_owed_start :
-  assert property (@(posedge i_clk) disable iff (!pipe_rst_n) owed_start |-> opens_owed_r == '0);
+  assert property (@(posedge i_clk) disable iff (!pipe_rst_n) owed_start != '0 |-> opens_owed_r == '0);
   a_strip_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !strip_reserved_r && !abort_r.cancel |-> strip_running && $past(!slot_room));

@@ -805,7 +805,7 @@ module tb_bin_setup;
   bit model_busy, out_first, out_done, out_strip_mode;
   int out_strips, out_strip;
   bit port_strip_mode;
-  int port_strips, port_strip, port_taken;
+  int port_strips, port_strip, port_ended;
   int render_min, render_max;
   int model_opens, unreserved_waits, stall_clocks;
   bit slot_reported;
@@ -823,7 +823,7 @@ module tb_bin_setup;
     out_strip_mode = 0;
     port_strip_mode = 0;
     port_strip = 0;
-    port_taken = -1;
+    port_ended = 0;
     slot_reported = 0;
     slots_idle = 3'(SLOTS);
     strip_opened = 1'b0;
@@ -841,7 +841,7 @@ module tb_bin_setup;
     port_strip_mode = p.strip_mode;
     port_strips = p.strips();
     port_strip = 0;
-    port_taken = -1;
+    port_ended = 0;
     strip_end_cycle.delete();
   endfunction
 
@@ -864,10 +864,10 @@ module tb_bin_setup;
         model_opens++;
         slot_reported = 0;
       end else if (!slot_reported) begin
-        // A strip whose beats were taken must find its slot idle. A strip with no beat taken yet, or
-        // ended empty by TLAST, may wait.
-        if (open_strip_q[0] <= port_taken) begin
-          fail($sformatf("strip %0d, whose beats were taken, finds every slot taken at its open",
+        // A strip whose predecessor's end was taken at the port must find its slot idle, so that
+        // the end token that opens it is not held. A later strip ended empty by TLAST may wait.
+        if (open_strip_q[0] <= port_ended) begin
+          fail($sformatf("strip %0d, whose predecessor's end was taken, finds every slot taken at its open",
                          open_strip_q[0]));
         end else begin
           unreserved_waits++;
@@ -911,8 +911,8 @@ module tb_bin_setup;
     tri_user_t fields;
     fields = user;
     if (!port_strip_mode || open_pass.drop || cleared_open) return;
-    port_taken = port_strip;
     if (fields.end_of_strip && !last && port_strip < port_strips - 1) port_strip++;
+    port_ended = (last && port_strip < port_strips - 1) ? port_strip + 1 : port_strip;
   endfunction
 
   //--------------------------------------------------------------------------
@@ -1267,7 +1267,7 @@ module tb_bin_setup;
         cycle, name, passes, scn.dropped_passes, aborts, scn.expect_triangles, scn.expect_culled,
         seen_outputs, scn.kept_large, scn.strip_tokens);
     foreach (scn.reasons[reason]) $display("    culled for%s: %0d", reason, scn.reasons[reason]);
-    $display("    slot model: %0d strip opens, %0d opens of strips with no beat taken waited for a slot, %0d clocks TREADY low with a beat offered",
+    $display("    slot model: %0d strip opens, %0d opens of strips ended empty waited for a slot, %0d clocks TREADY low with a beat offered",
              model_opens, unreserved_waits, stall_clocks);
   endtask
 
