@@ -82,13 +82,13 @@ Each beat is one triangle, in submission order, unless ``marker`` is set. A mark
 
 TREADY is high exactly while a pass is open to the stream, the input buffer has room and, in strip binning, the current strip holds a domain slot (below). A pass opens when bin setup starts it, once the previous pass's TLAST has left the input buffer and the pass can bin. A pass can bin when its descriptor has been checked and its whole state table has been read and loaded, which is after the last read beat of the state table has been accepted on the R channel. A pass whose descriptor was rejected, or that an abort has cancelled, opens in the same turn without a state table read, and its beats are consumed and dropped up to and including TLAST. From the handshake of a pass's TLAST until the next pass opens, TREADY is low, and after reset it is low until the first pass opens. A beat is therefore never taken for a pass that cannot bin it yet. While CTRL.ENABLE is low or no pass is posted, TREADY stays low and beats wait at the source.
 
-In strip binning the block holds at most four ordering domains of the pass (strips, or segments of a strip) from their first hit until they enter the 8-deep queue of domains to rendering, one domain slot each. A slot is idle from the clock after its domain enters that queue, which is after every write of the domain has been acknowledged and the queue had room, and it is taken again when the next domain starts to bin in it, in slot order. A strip's beats are taken only once a slot is reserved for the strip:
+In strip binning the block holds at most four ordering domains of the pass (strips, or segments of a strip) from their first hit until they enter the 8-deep queue of domains to rendering, one domain slot each. A slot is idle from the clock after its domain enters that queue, which is after every write of the domain has been acknowledged and the queue had room, and it is taken again when the next domain starts to bin in it, in slot order. A strip's beats are taken only while a slot is reserved for the strip and, unless it is the pass's last strip, for the strip after it, because a strip ends and the next one starts to bin in the same step:
 
-- Strip 0 holds a slot from the clock in which its pass opens, because a binning pass starts only after every domain of the previous binning pass has entered the queue.
-- A later strip is reserved in the clock of the handshake of the ``end_of_strip`` beat that ends the strip before it, or in the first later clock, in which the idle slots outnumber the strips that are reserved, or that a TLAST has ended empty, and that have not yet started to bin.
-- A segment that pool exhaustion ends takes the next slot without a reservation, so the strip after it can wait longer.
+- Strips 0 and 1 are reserved in the clock in which their pass opens, because a binning pass starts only after every domain of the previous binning pass has entered the queue.
+- Each later strip is reserved in the clock of the handshake of the ``end_of_strip`` beat that ends the strip two before it, or in the first later clock, in which the idle slots outnumber the strips that are reserved, or that a TLAST has ended empty, and that have not yet started to bin.
+- A segment that pool exhaustion ends takes the next slot without a reservation, so the strips after it can wait longer.
 
-With a slot idle, the first beat of the next strip is therefore taken in the clock after the ``end_of_strip`` handshake, and TREADY is low between strips only while the four slots are taken. The beats of a rejected or cancelled pass are dropped without a reservation.
+With a slot idle, the first beat of the next strip is therefore taken in the clock after the ``end_of_strip`` handshake, and TREADY is low between strips only while the four slots are taken or reserved. The beats of a rejected or cancelled pass are dropped without a reservation.
 
 In frame binning ``end_of_strip`` is ignored. In strip binning the render area is cut into strips of ``strip_rows`` tile rows, numbered from the top. The vertex stage sends every strip's triangles as one group, in strip order, and ends each group with a beat that has ``end_of_strip`` set, repeating a triangle in every strip that it crosses. The last strip's final beat carries both ``end_of_strip`` and TLAST. If TLAST arrives before the last strip has been ended, the strips that remain are ended empty. An ``end_of_strip`` after the last strip has no effect, and triangles that follow the end of the last strip are culled.
 

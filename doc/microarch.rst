@@ -203,11 +203,11 @@ Bin setup therefore takes a strip's beats only against a reservation. The list w
 Register                Contents
 ======================  ==================================================================================
 ``opens_owed_r``        Strip opens that the list writer still owes: strips reserved and strips that a TLAST ended empty, less each ``i_strip_opened``
-``strip_reserved_r``    The stream's current strip holds a reservation, or none is needed (frame binning, a dropped pass, ``cancel``)
+``strip_reserved_r``    The strip after the stream's current one holds a reservation, or none is needed (the pass's last strip, frame binning, a dropped pass, ``cancel``)
 ``strips_left_r``       Strips of the pass after the stream's current strip, from ``derived.strips`` at the pass start, counted down at each ``end_of_strip`` handshake that leaves one
 ======================  ==================================================================================
 
-TREADY is ANDed with ``strip_reserved_r``. Strip 0 is reserved at the pass start, because the command queue holds ``o_bin_valid`` until ``i_bin_done``, so a strip pass starts only with every slot idle and nothing owed (asserted). A later strip is reserved when ``i_slots_idle + i_strip_opened`` is above ``opens_owed_r``, in the clock of the ``end_of_strip`` handshake when it can be. While a slot is idle the next strip's first beat therefore never waits for the 24 clocks that the end token takes to reach the list writer. At TLAST the strips that remain are added to ``opens_owed_r``, because the list writer opens each of them empty. A segment takes a slot without a pulse, so the count does not drift, and the strip behind it waits until a slot frees. The clear phase of an abort resets ``opens_owed_r`` in the clock in which the list writer is reset, and ``cancel`` sets ``strip_reserved_r`` so that the cancelled pass's beats are dropped at once. Assertions check that no pulse comes while nothing is owed and that TREADY is held only after a clock without room.
+TREADY is ANDed with ``strip_reserved_r``. The reservation runs one strip ahead of the stream because the update stage closes a strip only in the step that opens the next one (``token_step`` waits for ``dom_state_r[next_slot]`` to be idle), so a strip's end token that found no idle slot would hold the strip's flush and headers until rendering frees one. Strips 0 and 1 are reserved at the pass start, because the command queue holds ``o_bin_valid`` until ``i_bin_done``, so a strip pass starts only with every slot idle and nothing owed (asserted). A later strip is reserved when ``i_slots_idle + i_strip_opened`` is above ``opens_owed_r``, in the clock of the ``end_of_strip`` handshake when it can be. While a slot is idle the next strip's first beat therefore never waits for the 24 clocks that the end token takes to reach the list writer. At TLAST the strips that remain beyond the reserved next one are added to ``opens_owed_r``, because the list writer opens each of them empty. A segment takes a slot without a pulse, so the count does not drift, and the strip behind it waits until a slot frees. The clear phase of an abort resets ``opens_owed_r`` in the clock in which the list writer is reset, and ``cancel`` sets ``strip_reserved_r`` so that the cancelled pass's beats are dropped at once. Assertions check that no pulse comes while nothing is owed and that TREADY is held only after a clock without room.
 
 Incremental render
 ------------------
