@@ -32,6 +32,9 @@ module bkn_bin_setup
     // Only the cull fields of each record are kept
     input  state_write_t                       i_state_write,
     /* verilator lint_on UNUSEDSIGNAL */
+    // Domain slots of the list writer
+    input  logic                         [2:0] i_slots_idle,
+    input  logic                               i_strip_opened,
     // Triangles and tokens to tile overlap
     output logic                               o_bin_tri_valid,
     input  logic                               i_bin_tri_ready,
@@ -214,11 +217,14 @@ module bkn_bin_setup
   logic [$clog2(IN_DEPTH+1)-1:0] in_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  logic strip_reserved_r;
+
   assign in_beat = {i_tri_tlast, i_tri_tuser, i_tri_tdata};
 
-  // Take beats only for the started pass and only up to its TLAST, so the buffer never holds a
-  // beat of a pass that cannot bin yet. The buffer holds its ready low in reset.
-  assign o_tri_tready = stream_open_r && in_push_ready;
+  // Take beats only for the started pass, up to its TLAST, and in strip binning only for a
+  // strip that holds a list writer slot, so the buffer never holds a beat that cannot bin yet.
+  // The buffer holds its ready low in reset.
+  assign o_tri_tready = stream_open_r && in_push_ready && strip_reserved_r;
   assign stream_push = i_tri_tvalid && o_tri_tready;
   assign last_push = stream_push && i_tri_tlast;
 
@@ -295,6 +301,59 @@ module bkn_bin_setup
       ) - 1'b1;
       height_r <= STRIP_WIDTH'(i_bin_pass.desc.height);
       strip_height_r <= pass_strip_height;
+    end
+  end
+
+  // Take a strip's beats only while the list writer slots of the strip and of the strip after it
+  // are reserved. The list writer closes a strip only together with the open of the next one, so
+  // without the second slot a strip's end token waits there for a slot that only rendering frees.
+  // Slots are used in ring order, so a strip has an idle slot when the idle count exceeds the
+  // opens still owed: strips reserved and strips that a TLAST ended empty. The strip after next is
+  // reserved in the clock of the end_of_strip handshake when it can be, so a free slot costs no
+  // clock at a strip change.
+  localparam int unsigned OWED_WIDTH = TILE_COORD_WIDTH + 1;
+
+  logic [OWED_WIDTH-1:0] opens_owed_r, strips_left_r, owed_start, owed_last;
+  logic strip_running, strip_advance, slot_room, reserve;
+
+  assign strip_running = pass_state_r == PASS_RUN && strip_mode_r && !abort_r.cancel;
+  assign strip_advance = stream_push && strip_running && in_beat.user.end_of_strip &&
+      !i_tri_tlast && strips_left_r != '0;
+  assign slot_room = OWED_WIDTH'(i_slots_idle) + OWED_WIDTH'(i_strip_opened) > opens_owed_r;
+  assign reserve = strip_running && slot_room &&
+      (strip_advance ? strips_left_r > OWED_WIDTH'(1) : !strip_reserved_r);
+
+  // Reserve strips 0 and 1 at a pass start, which finds every slot idle
+  assign owed_start = (pass_start && i_bin_pass.desc.strip_mode && !i_bin_drop) ?
+      ((i_bin_pass.derived.strips > OWED_WIDTH'(1)) ? OWED_WIDTH'(2) : OWED_WIDTH'(1)) : '0;
+
+  // Count the strips that a TLAST ends empty, beyond the reserved next one
+  assign owed_last = (stream_push && i_tri_tlast && strip_running && strips_left_r != '0) ?
+      strips_left_r - 1'b1 : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      strip_reserved_r <= 1'b1;
+    end else if (pass_start || abort_r.cancel) begin
+      strip_reserved_r <= 1'b1;
+    end else if (strip_advance) begin
+      strip_reserved_r <= reserve || strips_left_r == OWED_WIDTH'(1);
+    end else if (reserve) begin
+      strip_reserved_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pass_start) strips_left_r <= i_bin_pass.derived.strips - 1'b1;
+    else if (strip_advance) strips_left_r <= strips_left_r - 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!pipe_rst_n) begin
+      opens_owed_r <= '0;
+    end else begin
+      opens_owed_r <= opens_owed_r + owed_start + OWED_WIDTH'(reserve) + owed_last -
+          OWED_WIDTH'(i_strip_opened);
     end
   end
 
@@ -592,7 +651,6 @@ module bkn_bin_setup
       stage4_valid_r  <= 1'b0;
       stage5_valid_r  <= 1'b0;
       stage6_valid_r  <= 1'b0;
-      o_perf_triangle <= 1'b0;
     end else begin
       stage1_valid_r <= emit;
       stage2_valid_r <= stage1_valid_r;
@@ -600,8 +658,17 @@ module bkn_bin_setup
       stage4_valid_r <= stage3_valid_r;
       stage5_valid_r <= stage4_valid_r;
       stage6_valid_r <= stage5_valid_r;
+    end
+  end
+
+  // Count each triangle beat once, when its triangle goes out or when it is dropped unsent. The
+  // pulse is kept out of the abort clear, because a drop can remove a beat in the clear clock.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_perf_triangle <= 1'b0;
+    end else begin
       o_perf_triangle <= (emit && emit_kind == BIN_TRIANGLE) ||
-          (dropping && head_valid && !head.user.marker);
+          (dropping && head_valid && !head.user.marker && !tri_sent_r);
     end
   end
 
@@ -667,6 +734,15 @@ module bkn_bin_setup
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_start |-> !head_valid);
   a_end_after_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_end |-> pass_last_taken_r);
+
+  // Check the strip reservations against the list writer's slots
+  a_open_owed :
+  assert property (@(posedge i_clk) disable iff (!pipe_rst_n) i_strip_opened |-> opens_owed_r != '0);
+  a_owed_start :
+  assert property (@(posedge i_clk) disable iff (!pipe_rst_n) owed_start != '0 |-> opens_owed_r == '0);
+  a_strip_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !strip_reserved_r && !abort_r.cancel |-> strip_running && $past(!slot_room));
 
   // Check the output handshake
   a_out_hold :
