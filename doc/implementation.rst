@@ -712,6 +712,16 @@ Earlier layouts
 The following runs, on earlier revisions and at minimum port delays of 5% of
 the period, did not finish:
 
+* ``bkn_tile_sched`` (RTL unchanged since), at the port delays above, stopped in
+  clock tree synthesis. Hold repair reached the resizer's buffer limit
+  (RSZ-0060) after 4,881 buffers with a worst hold slack of -103.6 ps left, on
+  flops loaded straight from input ports (``header_base_r``,
+  ``header_stride_r`` and ``u_hold.stage_base_r``). A minimum input delay of 1%
+  of the period does not cover the insertion delay of the unit's clock tree,
+  which drives eight RAM macros. A minimum input delay that includes the
+  insertion delay of the driving unit would remove these paths, and would
+  change the constraints of every laid-out unit.
+
 * ``bkn_tile_overlap`` (82,460 cells) reached global routing with a setup
   slack of +955.7 ps and no hold violation after repair, and was stopped in
   detailed routing when it reached 17 GB.

@@ -252,10 +252,10 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - passes
    * - top_strip_latency
      - Eight 60-tile strips (960 x 128, 16x16, one row each), memory at 100 clocks, the renderer loading target and depth and storing while later strips bin. Per strip, from its end-of-strip beat to the last write response of its headers, chunks and record blocks, and no read of the strip's header area before that response
-     - misses its target, listed (worst 381 cycles, mean 351.5 over 8 strips)
+     - misses its target, listed (worst 371 cycles, mean 341.5 over 8 strips)
    * - top_strip_latency_cases
      - As top_strip_latency with the 60-tile strips of 32x16 tiles (1920 x 96) and of 32x32 tiles (1920 x 128), and with 16x16 strips that end with a triangle in each of their 60 tiles, so that every tile has a partial chunk to write
-     - misses its target, listed (worst 368 cycles at 32x16, 355 at 32x32 and 352 for the 16x16 strips that end in every tile)
+     - misses its target, listed (worst 358 cycles at 32x16, 359 at 32x32 and 360 for the 16x16 strips that end in every tile)
    * - top_strip_latency_restart
      - The first strip pass after the power-up reset and the strip pass posted right after ABORT_DONE of an aborted frame pass (960 x 32, 16x16 tiles, two 60-tile strips of three one-tile triangles, memory 100 cycles, READY high, shader 20 to 60 cycles): each strip's latency against 320, lists and image against the model. It also prints the clocks from the descriptor read to the first list write of a frame pass after a reset and after an abort, for which the specification states no bound
      - passes in its own run on this revision, not yet in a full CI run (strips 172 and 177 cycles after the reset and after the abort; frame pass descriptor read to first list write 400 and 402 cycles)
@@ -267,13 +267,13 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - top_strip_start_queued misses its target, listed (strips 322 and 329 cycles). The other three pass (298 and 303, 308 and 317, 252 and 317 cycles). Each strip pass's first beat is taken 5,325 to 5,711 clocks after the second frame pass's TLAST. Run on this revision alone, not yet in a full CI run
    * - top_strip_far_ahead
      - A strip pass of 960 x 1,024 (16x16 tiles, ``strip_rows`` 1, 64 strips of 60 tiles, one RGBA8 target stored linear, no depth), memory 100 clocks with READY high, shader 20 to 60 clocks. Each strip has one small triangle in each of its tiles 0, 1 and 2, the last with ``end_of_strip``, and every beat is offered back to back from the start, so binning runs far ahead of the tile stores. Every strip's latency against 320 clocks, with the clocks of TREADY low, and the lists and the image bit for bit
-     - misses its target, listed (worst 36,549 cycles, mean 26,047.3, 61 of 64 strips above 320, TREADY low for 188,003 clocks)
+     - passes (worst 198 cycles, mean 161.5 over 64 strips, TREADY low for 219,391 clocks while a beat was offered, because the stream waits for domain slots that the renderer frees)
    * - top_strip_far_ahead_depth
      - As top_strip_far_ahead with six triangles per strip, in tiles 0 to 5, and D24S8 stored beside the target (LESS with depth writes)
-     - misses its target, listed (worst 44,229 cycles, mean 32,528.8, 60 of 64 strips above 320, TREADY low for 390,178 clocks)
+     - passes (worst 206 cycles, mean 175.1 over 64 strips, TREADY low for 425,128 clocks while a beat was offered)
    * - top_strip_rate_mesh
      - Binning rate in strip binning (8 strips of 4 tile rows) with triangles in mesh order, as top_bin_rate_mesh, and every strip's lists
-     - misses its target, listed (0.874 triangles per clock)
+     - misses its target, listed (0.871 triangles per clock)
    * - top_incremental, top_incremental_4x, top_incremental_4x_records
      - Pool of 8,192 bytes (16 units): chunks run out inside triangles of 2,000 to 12,000 pixels (steps 0 and 2) and record blocks among 700 small triangles (steps 1 and 3), at 1x D24S8, 1x D32F_S8X24, 4x D32F_S8X24 and 4x D24S8, with stencil increments and two large primitives over the whole area, one of them in the first segment. The image bit for bit against the unbroken pass, SEGMENT_DONE, and SEGMENT_COUNT at least the pool units that the model's lists need divided by the pool units, minus one
      - pass. top_incremental runs steps 0 and 1 (10 and 21 segments), top_incremental_4x step 2 (11 segments) and top_incremental_4x_records step 3 (22 segments), each 4x step alone with its own seed
@@ -510,7 +510,7 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - passes (worst 225 cycles, for strip 0, whose last write was the header granule of its empty tiles)
    * - top_strip_held_end
      - Four 60-tile strips, each of 120 small triangles followed by 12 triangles of 24 to 30 tiles right before its end-of-strip beat, so that about 330 hits are in flight behind the end. Strip latency against 320 clocks, with the clocks of TREADY low printed
-     - misses its target, listed (worst 1,392 cycles, TREADY low for 8,615 clocks of the pass)
+     - misses its target, listed (worst 1,424 cycles, mean 1,326.5, TREADY low for 4,946 clocks while a beat was offered)
    * - top_strip_largest
      - Three 60-tile strips at each tile size (16x16, 32x16 and 32x32) with two RGBA16F targets and D32F_S8X24, all loaded and stored linear. Each end-of-strip beat after the first is held until a manager has 12 store bursts outstanding. Strip latency against 320 clocks, the store cap, and the store places held at every end
      - passes (worst 240 cycles, every held end at 12 store places, at most 12 held on a manager while a pass's list writes went out)
@@ -525,7 +525,7 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - misses its target, listed (RGBA16F 5.34 and 5.28 pixels per clock drawn, 5.34 and 5.41 cleared, and 14.37 to 15.21 for the 32-bit formats)
    * - top_strip_rate_mesh_stores
      - The scene of top_strip_rate_mesh rendered in full, once with the target discarded and no depth and once with RGBA8 and D24S8 stored, so that stores run while later strips bin. Binning rate against one triangle per clock, and the store bursts granted while the stream was binned
-     - misses its target, listed (0.879 triangles per clock without stores, 0.661 with stores running, 564 store bursts granted while the stream was binned)
+     - misses its target, listed (0.872 triangles per clock without stores, 0.647 with stores running, 580 store bursts granted while the stream was binned)
    * - top_perf_hits_large
      - PERF_HITS over passes with large primitives: the scene ``perf_hits_large.scene`` (64 x 64, 16x16 tiles, ``large_threshold`` 2, one tile-list entry and two large-list entries), three random frame passes of 200 triangles of up to 4,000 pixels at each tile size with a threshold of 3 to 8 tiles, and a strip pass of two-row strips with a threshold of 4. The rise of PERF_HITS over each pass must equal the entries of the model's tile lists and large lists. Lists and images bit for bit
      - passes (PERF_HITS rose by 3, 322, 579, 388 and 397, the tile-list and large-list entries of each pass)
