@@ -400,7 +400,9 @@ to ``o_store_wr_data_ready[0]`` (-377.5 ps) and ``i_m1_axi_wready`` to
 ``o_store_wr_data_ready[1]`` (-345.9 ps). Its worst path between flops has
 +1275.6 ps. In the same run ``bkn_bin_setup`` passes at +848.8 ps (45,658
 cells), and ``bkn_list_writer`` did not finish within the 1,500 s limit on a
-machine loaded with a CI run.
+machine loaded with a CI run. With its stream held to open passes and reserved
+strip slots, ``bkn_bin_setup`` passes at +856.1 ps (46,689 cells), its worst
+path from ``i_bin_pass`` to ``clip_x1_r[12]`` and +2043.8 ps between flops.
 
 The abort phases already leave ``bkn_cmdq_abort`` from flops, so one more
 register in ``bkn_top`` would shorten no real path, and a unit timed alone

@@ -130,7 +130,7 @@ The software register header is `sw/include/bkn_regs.h`.
 | Layout of `bkn_tile_overlap` on ASAP7, up to global route | 320 MHz | setup slack +955.7 ps (fmax 461 MHz) after global route, no hold violation after repair, 82,460 cells; detailed routing was stopped at 17 GB | slow corner | `make pnr PNR_UNITS=bkn_tile_overlap` |
 | Layout of `bkn_tile_load` on ASAP7, up to global route | 320 MHz | setup slack +11.4 ps, no hold violation after global route, 27,467 instances at 10% utilization (6,457 ports); detailed routing ended by the memory limit at 50% | slow and fast corners, port delays 30% (an earlier revision) | `make pnr PNR_UNITS=bkn_tile_load` |
 | Layout of `bkn_cmdq` on ASAP7, up to global route | 320 MHz | after global route (read from its database with OpenSTA by hand) setup slack +361.2 ps (slow) and +866.1 ps (fast), hold slack +33.9 ps and +26.4 ps, no overflow, 27,358 cells at 25% utilization; detailed routing was ended by the memory limit at 9.9 GB, halfway through its first pass | slow and fast corners, port delays of half the period (maximum) and 5% (minimum) | `make pnr PNR_UNITS=bkn_cmdq` |
-| Timing of each unit before placement, port delays of half the period, paths from the reset input not timed because its net is not buffered before placement | 320 MHz | passing: `bkn_regs` +1072.8 ps (before its PREADY and IRQ change, laid out since), `bkn_tile_overlap` +968.6, `bkn_cmdq` +875.6, `bkn_bin_setup` +848.8, `bkn_tri_setup` +523.6, `bkn_hiz` +491.8, `bkn_zs_late` +302.0, `bkn_raster` +237.5; failing: `bkn_mem_port` -1262.5 (4 endpoints, input to output paths of the store requests: `i_strip_binning` to `o_store_wr_req_ready`, and `i_store_wr_data_valid` and `i_m1_axi_wready` to `o_store_wr_data_ready`), `bkn_quad_dispatch` -124.8 (4 endpoints, `i_quad_ready` to `o_issue_valid`), `bkn_list_writer` -316.0 (between flops, before the background clear of its tail table; the run of this RTL was stopped at the 1,500 s limit), `bkn_blend` -350.9 (137 endpoints, tile-buffer read data through the last-write merge into the R32F alignment), `bkn_zs_lane` -785.4 and `bkn_zs` -813.7 (tile-buffer read data through the early test to the hierarchical-Z report); not timed on this RTL: `bkn_quad_order`, `bkn_resolve_store` and `bkn_tile_buffer` (ABC reached the 6 GB memory limit), `bkn_tile_sched`, `bkn_tile_load` and `bkn_list_reader` (`doc/implementation.rst`) | slow corner, full size, RAMs on macros, each unit alone, pre-placement buffering | `make synth`, `syn/synth.sh <unit>` |
+| Timing of each unit before placement, port delays of half the period, paths from the reset input not timed because its net is not buffered before placement | 320 MHz | passing: `bkn_regs` +1072.8 ps (before its PREADY and IRQ change, laid out since), `bkn_tile_overlap` +968.6, `bkn_cmdq` +875.6, `bkn_bin_setup` +856.1, `bkn_tri_setup` +523.6, `bkn_hiz` +491.8, `bkn_zs_late` +302.0, `bkn_raster` +237.5; failing: `bkn_mem_port` -1262.5 (4 endpoints, input to output paths of the store requests: `i_strip_binning` to `o_store_wr_req_ready`, and `i_store_wr_data_valid` and `i_m1_axi_wready` to `o_store_wr_data_ready`), `bkn_quad_dispatch` -124.8 (4 endpoints, `i_quad_ready` to `o_issue_valid`), `bkn_list_writer` -316.0 (between flops, before the background clear of its tail table; the run of this RTL was stopped at the 1,500 s limit), `bkn_blend` -350.9 (137 endpoints, tile-buffer read data through the last-write merge into the R32F alignment), `bkn_zs_lane` -785.4 and `bkn_zs` -813.7 (tile-buffer read data through the early test to the hierarchical-Z report); not timed on this RTL: `bkn_quad_order`, `bkn_resolve_store` and `bkn_tile_buffer` (ABC reached the 6 GB memory limit), `bkn_tile_sched`, `bkn_tile_load` and `bkn_list_reader` (`doc/implementation.rst`) | slow corner, full size, RAMs on macros, each unit alone, pre-placement buffering | `make synth`, `syn/synth.sh <unit>` |
 
 Mutants: `dv/mutants/mutants.tsv` holds 32 deliberate one-line test bugs (30 drawn, and 2 brought back as M36 and M37 on the lines that now do the jobs of M07 and M14, whose lines were rewritten), and CI runs every row. None is waived. In the last CI run 29 rows were killed by unit tests, among them M01 by `bin_setup_wide_boxes` and M06 by `list_reader_large`, and 3 (M09, M13, M15) were proved equivalent with eqy (`dv/formal/eqy/`). eqy, sby, yosys-smtbmc and Bitwuzla are not Debian packages: CI finds them on PATH, and a row that cannot be proved counts as not run.
 
