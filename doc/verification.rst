@@ -195,16 +195,16 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - passes
    * - top_reset_traffic
      - Reset 300 and 4,000 clocks into a pass, outputs low during reset, an APB access and ready response channels right after it, and a stream beat offered from the first cycle after it. The beat must wait until its pass has been posted and has opened (stream rule), and the clean pass that follows starts with it
-     - passes in its own run on this revision, not yet in a full CI run (the beat taken 308 and 347 clocks after the first cycle after reset)
+     - passes (the beat taken 308 and 347 clocks after the first cycle after reset)
    * - top_reset_one_edge
      - A reset of one edge at five points of a pass: binning with beats waiting and binning writes outstanding, rendering with list reads, loads, stores and quads in flight, the same with AWREADY and ARREADY held low for the 150 clocks before it, and at 2x and 4x with a W burst part-way and load beats arriving (four tries each). After each reset a stream beat is offered from the first cycle on. Then 400 clocks pass without an APB access, in which no AR, AW or W valid, quad or planes valid, ``o_irq`` or PSEL may rise and the beat may not be taken. Every register and counter must be at its reset value, except PERF_STREAM_STALLS, which must count the clocks that the beat has waited as the ports show them. Then a pass that starts with the waiting beat is checked bit for bit, and the stream rule holds the beat until that pass opens
-     - passes in its own run on this revision, not yet in a full CI run (every point reached, no request, quad, planes or interrupt in any window, and each waiting beat taken 132 clocks after its pass's state table was read in full)
+     - passes (every point reached, no request, quad, planes or interrupt in any window, and each waiting beat taken 132 clocks after its pass's state table was read in full)
    * - top_reset_two_clocks, top_reset_three_clocks, top_reset_four_clocks
      - The same with resets of two, three and four clocks
-     - pass in their own runs on this revision, not yet in a full CI run
+     - pass
    * - top_reset_power_up, top_reset_power_up_other_state, top_reset_power_up_two_edges
      - Power-up with ``i_rst_n`` low at one rising edge, from two random initial states, and at two edges, each followed by the beat, the window and the registers above and a 128 x 128 pass that starts with the beat. The block's assertions are held off only up to the first rising edge, before which no flop has a value
-     - pass in their own runs on this revision, not yet in a full CI run
+     - pass
    * - top_bin_limits
      - Triangles with vertices at the coordinate limits over a 2048 x 2048 area, listed in every tile, then in the large list, and a triangle that hits no tile
      - passes
@@ -258,13 +258,13 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - misses its target, listed (worst 358 cycles at 32x16, 359 at 32x32 and 360 for the 16x16 strips that end in every tile)
    * - top_strip_latency_restart
      - The first strip pass after the power-up reset and the strip pass posted right after ABORT_DONE of an aborted frame pass (960 x 32, 16x16 tiles, two 60-tile strips of three one-tile triangles, memory 100 cycles, READY high, shader 20 to 60 cycles): each strip's latency against 320, lists and image against the model. It also prints the clocks from the descriptor read to the first list write of a frame pass after a reset and after an abort, for which the specification states no bound
-     - passes in its own run on this revision, not yet in a full CI run (strips 172 and 177 cycles after the reset and after the abort; frame pass descriptor read to first list write 400 and 402 cycles)
+     - passes (strips 172 and 177 cycles after the reset and after the abort; frame pass descriptor read to first list write 400 and 402 cycles)
    * - top_strip_start_idle
      - The strip pass of top_strip_latency_restart, its beats sent from the RING_TAIL write on, in three phases: right after the power-up reset, on a block idle for 6,000 clocks after a 128 x 96 frame pass, and right after ABORT_DONE of a frame pass aborted while it renders. Each strip's latency against 320, the stream rule on every pass of the test, and the lists and images against the model
-     - passes in its own run on this revision, not yet in a full CI run (strips 172 and 177 cycles in each phase, each strip pass opening 366 clocks after its RING_TAIL write and 132 after its state table was read in full)
+     - passes (strips 172 and 177 cycles in each phase, each strip pass opening 366 clocks after its RING_TAIL write and 132 after its state table was read in full)
    * - top_strip_start_queued, top_strip_start_queued_b, top_strip_start_queued_c, top_strip_start_queued_d
      - Two frame passes of 128 x 128 (16x16 tiles, one RGBA8 target, no depth, 150 random triangles of 20 to 800 pixels, shader 64 to 256 cycles) and the strip pass of top_strip_latency_restart, posted by one RING_TAIL write, the strip pass's beats right behind the second frame pass's TLAST, one scene each. The strip pass's descriptor is read only once the first frame pass has freed its pass copy. Each strip's latency against 320, also printed from the second frame pass's TLAST, the stream rule on the three passes, the three images and the strip pass's lists against the model
-     - top_strip_start_queued misses its target, listed (strips 322 and 329 cycles). The other three pass (298 and 303, 308 and 317, 252 and 317 cycles). Each strip pass's first beat is taken 5,325 to 5,711 clocks after the second frame pass's TLAST. Run on this revision alone, not yet in a full CI run
+     - top_strip_start_queued misses its target, listed (strips 322 and 329 cycles). The other three pass (298 and 303, 308 and 317, 252 and 317 cycles). Each strip pass's first beat is taken 5,325 to 5,711 clocks after the second frame pass's TLAST.
    * - top_strip_far_ahead
      - A strip pass of 960 x 1,024 (16x16 tiles, ``strip_rows`` 1, 64 strips of 60 tiles, one RGBA8 target stored linear, no depth), memory 100 clocks with READY high, shader 20 to 60 clocks. Each strip has one small triangle in each of its tiles 0, 1 and 2, the last with ``end_of_strip``, and every beat is offered back to back from the start, so binning runs far ahead of the tile stores. Every strip's latency against 320 clocks, with the clocks of TREADY low, and the lists and the image bit for bit
      - passes (worst 198 cycles, mean 161.5 over 64 strips, TREADY low for 219,391 clocks while a beat was offered, because the stream waits for domain slots that the renderer frees)
@@ -291,7 +291,7 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - passes
    * - top_reset_modes
      - Reset in mid-traffic during strip binning, an incremental render, an abort and two passes in flight, each followed by the first-cycle checks of top_reset_traffic and a clean pass
-     - passes in its own run on this revision, not yet in a full CI run
+     - passes
    * - top_order_reverse
      - 64 quads at one quad position (three-pixel triangles over quad (5, 3)), every return held until dispatch has been quiet for 300 clocks and then returned newest first, in four steps: one target early, one target late, four targets early, four targets late. Order-dependent blending, stencil INCR_WRAP and a depth write make any reordering visible in the image. At least 63 quads with one target, and 32 with four (one pool of credits), must be dispatched behind an earlier quad, and with four targets the quads return newest first in batches that the pool allows
      - passes (63 quads behind an earlier quad in every step)
@@ -444,7 +444,7 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - passes (at most 12 store places held on a manager while a pass's list writes went out, store start worst 25 cycles, last return to first store burst worst 35)
    * - top_strip_retire_end
      - A quad in tile (5, 0) of strip 0 held in the shader model, then released a set number of clocks before the end-of-strip beat of a 60-tile strip 1, after the stores of the empty tiles have drained. Each of eight rounds moves the end toward the tile's last retire, at least one round must put both on one clock, and every round checks the strip latency of both strips and the store start of tile (5, 0) against 40 clocks
-     - misses its target, listed (strip 0 at 4,211 cycles in round 0 and 519 in the others, strip 1 at 207, store start of tile (5, 0) 14 cycles, both on one clock in 7 rounds)
+     - passes (strip 0 at 156 cycles and strip 1 at 207 in every round, store start of tile (5, 0) 14 cycles, both on one clock in 7 rounds)
    * - top_store_start_depth
      - Depth-only passes (target discarded, depth stored), 16x16 D24S8 and 32x32 D32F_S8X24, 20-clock memory, with a late-tested state (``may_discard``) on about half the triangles, so late quads retire in the other slots of the bank while tiles finish. Store start of every tile against 40 clocks
      - passes (worst 22 and 26 cycles)
@@ -474,7 +474,7 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - passes (the first load read 70 and 58 cycles after the first pass's last store response)
    * - top_reset_first_cycle
      - Reset of the block, the memory and the shader array in eight rounds, two in each of four traffic states: stream beats waiting with binning writes outstanding, quads at the shader array with reads outstanding, a tile store burst sending data, and quads at the shader array with stores outstanding. A round fails if its state is not reached. An APB access queued during reset (a read of ID, or a write of IRQ_ENABLE read back afterwards) must have its setup phase in the first cycle after reset and complete in the second. A stream beat offered from the first cycle may not be taken before its pass has been posted and has opened (stream rule). The beat is the first of the next pass, which is checked bit for bit
-     - passes in its own run on this revision, not yet in a full CI run (every traffic state reached, and in each of the eight rounds the APB access set up in the first cycle after reset and completed in the second, and the beat offered there taken 277 to 392 clocks after it, 132 clocks after its pass's state table was read in full)
+     - passes (every traffic state reached, and in each of the eight rounds the APB access set up in the first cycle after reset and completed in the second, and the beat offered there taken 277 to 392 clocks after it, 132 clocks after its pass's state table was read in full)
    * - top_store_start_depth_write
      - The passes of top_store_start_depth with the late state's shader also returning depth (``writes_depth``). Store start of every tile against 40 clocks, and the last return against 50 clocks on the tiles that had ended by then
      - passes (store start worst 21 and 26 cycles, last return to first burst worst 30 and 36 cycles over the 73 and 13 tiles that had ended by their last return)
@@ -515,8 +515,8 @@ The mode tests (top_msaa_2x to top_pass_change) run several passes each, one the
      - Three 60-tile strips at each tile size (16x16, 32x16 and 32x32) with two RGBA16F targets and D32F_S8X24, all loaded and stored linear. Each end-of-strip beat after the first is held until a manager has 12 store bursts outstanding. Strip latency against 320 clocks, the store cap, and the store places held at every end
      - passes (worst 240 cycles, every held end at 12 store places, at most 12 held on a manager while a pass's list writes went out)
    * - top_strip_retire_clock
-     - Two 60-tile strips with three triangles in every tile and shader latency 1. The end-of-strip beat of strip 1 is moved from round to round toward the last retire of tile 59 of strip 0, the last tile that strip 0 renders. At least one round must put both within 2 clocks, and every round checks the strip latency of both strips
-     - passes (both on one clock in the second of two rounds, worst strip latency 225 cycles)
+     - Two 60-tile strips with three triangles in every tile and shader latency 1. The end-of-strip beat of strip 1 is moved from round to round toward the last retire of tile 59 of strip 0, the last tile that strip 0 renders, by half the distance after an overshoot, in up to eight rounds. At least one round must put both within 2 clocks, and every round checks the strip latency of both strips
+     - passes in its own run after the CI run below (both on one clock in the sixth round, worst strip latency 225 cycles). In the CI run, with full steps, the rounds came 4, 3, 5, 4 and 4 clocks apart and the test failed
    * - top_resolve_rate_cleared
      - The conditions of top_resolve_rate with tiles only cleared, for every format at 2x and 4x on 16x16 tiles, against 8 pixels per clock
      - misses its target, listed (7.47 pixels per clock for the 32-bit formats, 7.03 for RGBA16F at 2x and 6.90 at 4x)
@@ -865,21 +865,21 @@ Each test prints its wall-clock time and limit, and the summary lists the ten sl
 Run time
 ^^^^^^^^
 
-The table below gives the ten slowest tests of the last complete ``.ci/run``, in a clean clone with an empty HOME on eight cores. The run took 3,024 s (50.4 minutes), of which ``make test`` took 2,492 s and the mutants the rest. The top-level build took 373 s with eight compile jobs (verilation 193 s of it). Lint took 152 s beside the tests, and elaboration, at a lower priority beside them, ended 2,170 s into the run. Its tests and builds together used 11,468 s of CPU, against 9,898 s in the run before this revision (6,660 s for the tests and 3,238 s for the builds), so ``make test`` alone would take about 96 minutes on two cores. The split of the 11,468 s between tests and builds was not recorded. The wall time of top_incremental_4x in that run is 1.8 times the CPU time that the test takes on a lightly loaded machine (829 s against 459 s), against 1.15 in the run before (512 s against 447 s), so the machine was shared with other work during the run. The two longest tests are 4x incremental-render steps, which cannot be split further because each is one step.
+The table below gives the ten slowest tests of the last complete ``.ci/run``, in a clean clone with an empty HOME on eight cores, on the revision before the last change to top_strip_retire_clock. The run took 1,963 s (32.7 minutes), of which ``make test`` took 1,642 s and the mutants the rest. The top-level build took 264 s with eight compile jobs (verilation 132 s of it). Lint took 99 s beside the tests, and elaboration, at a lower priority beside them, ended 1,372 s into the run. The 299 tests used 7,664 s of CPU and the 40 simulator builds 2,982 s, so ``make test`` alone would take about 89 minutes on two cores, and elaboration and the mutants add to that. The run counted 309 checks passed, 1 failed (top_strip_retire_clock, whose aim at the last retire oscillated, since mended) and 25 known failures, with all 32 mutant rows killed (3 proved by eqy) and none waived.
 
 ================================  =======  =======
 Test                              Seconds  Limit
 ================================  =======  =======
-top_incremental_4x_records        830      3600
-top_incremental_4x                829      3600
-top_incremental_hits_4x           465      2700
-top_layout_incremental_formats    427      2700
-top_incremental                   412      2700
-top_incremental_strip             405      2700
-top_incremental_split             361      1800
-top_strip_rate_mesh_stores        334      1800
-top_strip_largest                 331      1800
-top_slots_incremental             318      2700
+top_incremental_4x                538      3600
+top_incremental_4x_records        534      3600
+top_incremental_hits_4x           298      2700
+top_layout_incremental_formats    291      2700
+top_strip_far_ahead_depth         284      1800
+top_incremental                   268      2700
+top_incremental_strip             266      2700
+top_incremental_split             224      1800
+top_slots_incremental             218      2700
+top_strip_rate_mesh_stores        205      1800
 ================================  =======  =======
 
 The pieces below, for a ``.ci/run`` with coverage builds, proofs and every mutant row (see CI), were measured one by one on the shared eight-core machine at a load of 16 to 27, so a wall time is an upper bound and the CPU time (user and system) is the figure to use.
@@ -921,7 +921,7 @@ The test program is 59 s of CPU at -O0 in a top-level build of about 1,500 s of 
 CPU time against the previous revision
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The tests in the first table below were run at this revision and at the one before it, each from its own build of ``tb_top`` with the options of ``scripts/vtest.sh`` and two compile jobs, one or two tests at a time on the shared eight-core machine. CPU is user and system time. The clocks are the simulated time of Verilator's closing report divided by the clock period.
+This section compares the revision that brought the per-unit reset flops and the background clear of the list writer's tail table (now) with the revision before it (before), whose CI runs used 11,468 s and 9,898 s of CPU for tests and builds. The tests in the first table below were run at both revisions, each from its own build of ``tb_top`` with the options of ``scripts/vtest.sh`` and two compile jobs, one or two tests at a time on the shared eight-core machine. CPU is user and system time. The clocks are the simulated time of Verilator's closing report divided by the clock period.
 
 ================================  ==========  ========  =============  ==========
 Test                              CPU before  CPU now   Clocks before  Clocks now
@@ -937,9 +937,9 @@ top_incremental_split             195.0 s     195.9 s   487,870        485,676
 top_incremental_4x                447.5 s     459.4 s   1,173,703      1,171,618
 ================================  ==========  ========  =============  ==========
 
-The nine tests take 792.6 s of CPU before and 792.5 s now. This revision runs fewer clocks in every test that resets the block or aborts a pass, because the list writer now clears its tail table in the background, whereas the revision before held the first pass after each reset or abort for the 4,096 clocks of the clear. The CPU time per clock is 0 to 6% higher now, which is within the spread of repeated runs given below. A ``perf record`` profile of top_pass_directed is spread over the same kinds of functions at both revisions (clocked evaluation of the model, the shader model's map lookups, assertion sampling), none above 6%. The 44 unit tests of the list writer and the order unit take 139.5 s of CPU before and 137.8 s now. The top-level build takes 599 s of CPU now against 512 s before.
+The nine tests take 792.6 s of CPU before and 792.5 s now. The later revision runs fewer clocks in every test that resets the block or aborts a pass, because the list writer now clears its tail table in the background, whereas the revision before held the first pass after each reset or abort for the 4,096 clocks of the clear. The CPU time per clock is 0 to 6% higher now, which is within the spread of repeated runs given below. A ``perf record`` profile of top_pass_directed is spread over the same kinds of functions at both revisions (clocked evaluation of the model, the shader model's map lookups, assertion sampling), none above 6%. The 44 unit tests of the list writer and the order unit take 139.5 s of CPU before and 137.8 s now. The top-level build takes 599 s of CPU now against 512 s before.
 
-The tests that this revision adds take 245 s of CPU in all.
+The tests that the later revision adds take 245 s of CPU in all.
 
 ================================  =======
 Test                              CPU
@@ -961,7 +961,7 @@ quad_order_issue_clock            4.2 s
 
 The CPU time of a test on this machine depends on the other work that runs beside it. top_strip_sizes_32x16 took 66.3 s and 67.9 s of CPU with little else running, and 79.3 s and 88.9 s (revision before) and 78.4 s and 90.4 s (now) when both revisions ran it at once while two other simulations and two compile jobs shared the machine. CPU sums of two CI runs can therefore be compared only when the machine carried the same load, and you should measure a change between revisions by running both at once.
 
-In the conditions of the run before, the tests of this revision would take about 6,900 s of CPU (6,660 s plus 245 s for the new tests) and the builds about 3,330 s (3,238 s plus 87 s for the larger top-level build). That is 10,230 s of the 11,468 s of the last run. The remaining 1,240 s (12%) were not seen on a lightly loaded machine. They fit the sharing that the wall times of that run show, but its load was not recorded. The measurements show no rise from slower simulation or from longer tests, so no testbench or build option was changed for it.
+In the conditions of the run before, the tests of the later revision would take about 6,900 s of CPU (6,660 s plus 245 s for the new tests) and the builds about 3,330 s (3,238 s plus 87 s for the larger top-level build). That is 10,230 s of the 11,468 s of its CI run. The remaining 1,240 s (12%) were not seen on a lightly loaded machine. They fit the sharing that the wall times of that CI run show, but its load was not recorded. The measurements show no rise from slower simulation or from longer tests, so no testbench or build option was changed for it.
 
 Estimate
 ^^^^^^^^

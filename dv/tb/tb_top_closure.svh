@@ -542,7 +542,7 @@
         strip_frame(4, 1);
       end
       "strip_retire_clock": begin
-        if (step > 5) return 0;
+        if (step > 7) return 0;
         strip_plan(0, 1, 2);
         strip_retire_clock_scene();
         shader.latency_min = 1;
@@ -564,6 +564,7 @@
   task automatic strip_closure_steps(string name);
     int unsigned delay = (name == "strip_empty_tail") ? 3000 : ((name == "strip_held_end") ? 0 : 900);
     longint signed closest = 64'sd1_000_000;
+    longint signed previous_offset = 0;
     setup_ring();
     for (int step = 0; strip_closure_prepare(name, step); step++) begin
       longint unsigned held_before = closure_stream_held;
@@ -599,6 +600,11 @@
         if (strip_watch_tile_retire == 0) fail("strip", "tile 59 retired no quad");
         if ((offset < 0 ? -offset : offset) < (closest < 0 ? -closest : closest)) closest = offset;
         if (offset == 0) break;
+
+        // Halve the step after an overshoot, because the retire moves a little with the end
+        if (step > 0 && (offset < 0) != (previous_offset < 0))
+          offset = (offset < 0) ? -((1 - offset) / 2) : (offset + 1) / 2;
+        previous_offset = offset;
         if (offset > 0 || -offset < delay) delay = int'(longint'(delay) + offset);
       end
     end

@@ -143,11 +143,11 @@ A test that misses a target of the specification, and fails no other check, is l
 - Binning rate with scattered triangles: 0.194 triangles per clock against 1 (`top_bin_rate`). The reference model's lists of that scene need 1,912 chunks and 286 record blocks, at least 2,484 write bursts of 12,224 beats for 4,000 triangles. At a memory latency of 100 and 16 write places per manager, the specification's Binning rate section bounds any list writer to 0.482 triangles per clock for them, because the 5,684 hits leave 2.8 entries per tile on average, far short of the 13 per chunk that one triangle per clock needs. The block reaches 40.3% of that bound. It issues 1.54 write bursts per triangle, of 2.6 beats on average, against the 0.62 that the lists need.
 - List reader: 0.826 triangle pairs per clock in mesh order (`list_reader_rate`) and 0.405 with scattered triangles (`list_reader_rate_random`), against the 0.85 that 16-pixel triangles need at the raster target, both with the memory port's 32 reads per manager modelled. Scattered triangles give record groups of 2.35 entries, each with its own ID read, and the ID beats and records 8 to 13 of every record block lie on manager 1, so the 32 read places of that manager bind (Microarchitecture, Read bound with scattered triangles).
 - Raster rate at the top level is below its target in almost every scene. In the target's conditions (blocked colour stored, depth discarded) the mixed scene gives 7.52 px/clock at 1x, 4.65 at 2x and 2.44 at 4x, with 4.8, 2.4 and 1.0 tiles open (`top_raster_mixed`, `top_raster_mixed_2x`, `top_raster_mixed_4x`). Meshes give 9.5 to 12.8 px/clock, and reach 13.94 and 14.99 with 256- and 1,024-pixel triangles at 32x32 tiles. Random triangles at depth complexity 2 give 6.3 to 11.9. With linear targets and depth stored (`top_raster_rate`, 2.77 px/clock) all 16 write places of each manager are taken in 98.7% of the clocks. Most often no quad is there to dispatch. At 4x with 32x32 tiles no pair is offered in 95.3% of the clocks, both depth-stencil slots are always taken, and the next tile's first pair comes a mean of 266 clocks after a list ends, because each tile reads its header, chunk and records only once it has its slots; reading tiles ahead of their slots is not built. With 16-pixel triangles the list reader binds (above). At depth complexity 2 above 16 pixels the 128 parking credits bind. With 1,024-pixel triangles most depth-stencil slots in use belong to tiles merged but still waiting in the list reader's item queue behind credit stalls, so only about 2.4 tiles interleave.
-- Strip latency: worst 371 cycles (mean 341.5) against 320 (`top_strip_latency`), and 358 to 360 cycles in `top_strip_latency_cases`. The flush budget in the specification counts from the `end_of_strip` beat reaching the list writer, but for about 125 cycles after its handshake the triangles still in bin setup and tile overlap reach the list writer only as binning write places free. Flush priority from the stream handshake is not built, and a binning write already in the memory port's input buffer is not raised to flush priority when its strip ends. With 12 triangles of 24 to 30 tiles right before every `end_of_strip` the latency is 1,424 cycles (`top_strip_held_end`), because nothing bounds the hits in flight between the stream port and the list writer, and the budget assumes at most 4 hits per manager in flight at the end. A strip whose last 32 tiles are empty gets the second granule of its header area written 519 cycles after its end, and 4,211 when the next strip ends late (`top_strip_retire_end`). A strip pass posted behind two frame passes takes up to 329 cycles in one of four scenes (`top_strip_start_queued`), after its pass has opened and with the second frame pass storing beside it; the cause has not been analysed. A segment that pool exhaustion ends takes the next domain slot without a reservation, so the strips after it can wait for that segment's render, and strips that an early TLAST ends empty open one by one through the four slots; the specification gives the strip latency for neither.
+- Strip latency: worst 371 cycles (mean 341.5) against 320 (`top_strip_latency`), and 358 to 360 cycles in `top_strip_latency_cases`. The flush budget in the specification counts from the `end_of_strip` beat reaching the list writer, but for about 125 cycles after its handshake the triangles still in bin setup and tile overlap reach the list writer only as binning write places free. Flush priority from the stream handshake is not built, and a binning write already in the memory port's input buffer is not raised to flush priority when its strip ends. With 12 triangles of 24 to 30 tiles right before every `end_of_strip` the latency is 1,424 cycles (`top_strip_held_end`), because nothing bounds the hits in flight between the stream port and the list writer, and the budget assumes at most 4 hits per manager in flight at the end. A strip pass posted behind two frame passes takes up to 329 cycles in one of four scenes (`top_strip_start_queued`), after its pass has opened and with the second frame pass storing beside it; the cause has not been analysed. A segment that pool exhaustion ends takes the next domain slot without a reservation, so the strips after it can wait for that segment's render, and strips that an early TLAST ends empty open one by one through the four slots; the specification gives the strip latency for neither.
 - Strip binning runs at 0.871 triangles per clock against 1 (`top_strip_rate_mesh`), because the next strip's writes wait until the ended strip's last write has been launched and write-backs under the dirty-line cap stall the update stage. With RGBA8 and D24S8 stored while later strips bin it gives 0.647 (`top_strip_rate_mesh_stores`), which has not been analysed.
 - Resolve rate against 8 px/clock: 7.07 to 7.45 for the 32-bit formats drawn, 6.98 (2x) and 6.73 (4x) for RGBA16F at 16x16 tiles (`top_resolve_rate`), 7.47 with tiles only cleared (7.03 and 6.90 for RGBA16F, `top_resolve_rate_cleared`), and at 32x32 tiles RGBA16F 5.28 to 5.41 while the 32-bit formats reach 14.4 to 15.2 (`top_resolve_rate_32x32`). A 16x16 slot of a 4-byte format at 2x or 4x lies in one part RAM, so its second store port is always refused and each engine takes two clocks a beat. The two engines then read exactly 8 px/clock, and every clock without a read is lost (about 2.3 clocks per cleared tile while a new slot settles). RGBA16F at 8 px/clock needs a beat on both store data channels in every clock, and a channel waits while the other engine's burst holds the same manager. Spreading every slot over a pair of parts is not built.
 - Proofs: the order lane proofs run at 2 tile slots. Independent quads are left out of the induction proofs (with them the invariants, which assume in-order retire, fail at once) and are checked to 16 clocks in the lane and 17 with dispatch. The dispatch unit's issue rules are bounded to 17 clocks. The list contents are bounded to 13 clocks, which reach no completed list, and assume that no segment ends; a watched-tile proof is not written. The list writer's pool properties with segment ends are bounded to 14 clocks, which reach no chunk handed out after a segment end (`doc/formal.rst`).
 - Timing at 320 MHz before placement (`make synth`, `doc/implementation.rst`): `bkn_mem_port` fails by 1262.5 ps on four paths from an input straight to an output of its store requests (`i_strip_binning` through the strip store-place check to `o_store_wr_req_ready`, and the store data valid and `i_m1_axi_wready` to `o_store_wr_data_ready`), which need a register between the store engines and the memory port that does not hide a new tile's first burst; `bkn_blend` fails by 350.9 ps on 137 endpoints (tile-buffer read data through the last-write merge into the R32F alignment, a path the old R32F rounding miss hid), `bkn_list_writer` by 316.0 ps between flops (the cache's first-stage tile through the victim choice to the tail-table write address, measured before its tail table was cleared in the background; the run of the current RTL did not finish within its 1,500 s limit), `bkn_quad_dispatch` by 124.8 ps on `i_quad_ready` to `o_issue_valid` (removing it needs the order unit to take the issue notice a clock later, with same-clock forwarding in its tag table), and `bkn_zs_lane` and `bkn_zs` by 785.4 and 813.7 ps (tile-buffer read data through the early test to the hierarchical-Z report). An early lane that registers its read words before the test timed at -52.1 ps alone and +727.3 ps inside `bkn_zs`, but with it a late quad of disjoint coverage reached the tile buffer 13 cycles after its last return (`top_retire_latency_independent`), so it is not in this revision. `bkn_quad_order`, `bkn_resolve_store` and `bkn_tile_buffer` could not be synthesized within the flow's 6 GB memory limit for ABC, and `bkn_tile_sched`, `bkn_tile_load` and `bkn_list_reader` have no run on this RTL. `bkn_quad_order` did synthesize in the layout flow at 573,277 cells (120,142 um2) on the revision before its dispatch-clock check; its layout was stopped before placement, because routing at that size is far beyond the machine's memory.
 - Layout: on this revision `bkn_regs` and `bkn_cmdq_abort` are laid out to the end and pass at both corners, and their netlists pass `make netlist-reset`. `bkn_depth_sum`, laid out alone, misses setup by 472.3 ps from an input port, because the units' port delays give its inputs half the period (`doc/implementation.rst`). `bkn_mem_port` (59,120 cells after the layout flow's synthesis), `bkn_bin_setup`, `bkn_list_writer` and `bkn_quad_order` (573,277 cells) and every other unit are not laid out, because detailed routing of 27,000 cells and more has ended at the machine's memory limit: `bkn_cmdq` (27,358 cells, global routing with positive slack at both corners at minimum port delays of 5%, detailed routing ended at 9.9 GB in two attempts), and `bkn_bin_setup`, `bkn_tile_overlap` and `bkn_tile_load` on earlier revisions. `bkn_tile_sched` (one attempt, on the revision before this one, whose RTL of that unit this revision does not change) stopped in clock tree synthesis: hold repair reached the resizer's buffer limit after 4,881 buffers with -103.6 ps left, on flops loaded straight from input ports (`header_base_r`, `u_hold.stage_base_r`), whose minimum input delay of 1% of the period does not cover the insertion delay of the unit's clock tree. No unit is laid out at a reduced size, and `bkn_top` has no size parameters to reduce it, so `make netlist-reset` on `bkn_top` fails (no netlist). The reset flops in `bkn_top`, one per unit, are therefore not placed or timed in a layout, and a flat synthesis of `bkn_top` would merge them (Yosys merges flops with the same input). The RAM macros' collision rule (a read of the word being written returns the old word) is assumed, because their LIB states none.
-- CI run time: the last complete `.ci/run`, in a clean clone of this revision with an empty HOME on eight cores, took 50.4 minutes (make test 2,492 s, then the mutants), over the 30-minute aim, and counted 297 checks passed, 0 failed and 28 known failures, with all 32 mutant rows killed (3 proved by eqy) and none waived. Its builds and tests used 11,468 s of CPU, so `make test` alone would take about 96 minutes on two cores, and lint, elaboration and the mutants add to that, so a two-core run would likely exceed the 120-minute limit; a two-core run has not been made. The tests used 72% more CPU than in the run before this revision (6,660 s), which has not been analysed. A `.ci/run` that also ran every test in a coverage build, the proofs and every mutant row beside the tests was stopped after 92 minutes with 115 tests done, so `.ci/run` runs lint, test, elab and mutants only.
+- CI run time: the last complete `.ci/run`, in a clean clone with an empty HOME on eight cores, on the revision before the last change to `top_strip_retire_clock`, took 32.7 minutes (make test 1,642 s, then the mutants), just over the 30-minute aim, and counted 309 checks passed, 1 failed and 25 known failures, with all 32 mutant rows killed (3 proved by eqy) and none waived. The failure was `top_strip_retire_clock`, whose aim of the end_of_strip beat at the last retire overshot from round to round (4, 3, 5, 4 and 4 clocks apart against 2) after the stream rules shifted its timing. Its aim now halves its step after an overshoot, and it passes in its own run (0 clocks apart in the sixth round); no full `.ci/run` has been made since. The tests used 7,664 s of CPU and the simulator builds 2,982 s, so `make test` alone would take about 89 minutes on two cores, and elaboration and the mutants add to that, so a two-core run may exceed the 120-minute limit; a two-core run has not been made. Measured side by side, tests common to two revisions take the same CPU, and a test's CPU time varies by up to about 35% with the other work on the machine (verification document, section CPU time against the previous revision). A `.ci/run` that also ran every test in a coverage build, the proofs and every mutant row beside the tests was stopped after 92 minutes with 115 tests done, so `.ci/run` runs lint, test, elab and mutants only.
 - Coverage and the proofs are not run in CI (see above). `make coverage` builds every test with line and branch coverage and the test plan's cover points (`dv/tb/bkn_tb_cover.sv`) and checks 90% per unit, but it has not been run over the whole suite: five top-level tests together reached 95.0% of the lines, 93.0% of the branches and 36 of the 55 cover points. All 14 proof tasks pass on this revision's RTL, run outside CI (see above).
