@@ -144,6 +144,7 @@ A test that misses a target of the specification, and fails no other check, is l
 - List reader: 0.826 triangle pairs per clock in mesh order (`list_reader_rate`) and 0.405 with scattered triangles (`list_reader_rate_random`), against the 0.85 that 16-pixel triangles need at the raster target, both with the memory port's 32 reads per manager modelled. Scattered triangles give record groups of 2.35 entries, each with its own ID read, and the ID beats and records 8 to 13 of every record block lie on manager 1, so the 32 read places of that manager bind (Microarchitecture, Read bound with scattered triangles).
 - Raster rate at the top level is below its target in almost every scene. In the target's conditions (blocked colour stored, depth discarded) the mixed scene gives 7.52 px/clock at 1x, 4.65 at 2x and 2.44 at 4x, with 4.8, 2.4 and 1.0 tiles open (`top_raster_mixed`, `top_raster_mixed_2x`, `top_raster_mixed_4x`). Meshes give 9.5 to 12.8 px/clock, and reach 13.94 and 14.99 with 256- and 1,024-pixel triangles at 32x32 tiles. Random triangles at depth complexity 2 give 6.3 to 11.9. With linear targets and depth stored (`top_raster_rate`, 2.77 px/clock) all 16 write places of each manager are taken in 98.7% of the clocks. Most often no quad is there to dispatch. At 4x with 32x32 tiles no pair is offered in 95.3% of the clocks, both depth-stencil slots are always taken, and the next tile's first pair comes a mean of 266 clocks after a list ends, because each tile reads its header, chunk and records only once it has its slots; reading tiles ahead of their slots is not built. With 16-pixel triangles the list reader binds (above). At depth complexity 2 above 16 pixels the 128 parking credits bind. With 1,024-pixel triangles most depth-stencil slots in use belong to tiles merged but still waiting in the list reader's item queue behind credit stalls, so only about 2.4 tiles interleave.
 - Strip latency: worst 371 cycles (mean 341.5) against 320 (`top_strip_latency`), and 358 to 360 cycles in `top_strip_latency_cases`. The flush budget in the specification counts from the `end_of_strip` beat reaching the list writer, but for about 125 cycles after its handshake the triangles still in bin setup and tile overlap reach the list writer only as binning write places free. Flush priority from the stream handshake is not built, and a binning write already in the memory port's input buffer is not raised to flush priority when its strip ends. With 12 triangles of 24 to 30 tiles right before every `end_of_strip` the latency is 1,424 cycles (`top_strip_held_end`), because nothing bounds the hits in flight between the stream port and the list writer, and the budget assumes at most 4 hits per manager in flight at the end. A strip pass posted behind two frame passes takes up to 329 cycles in one of four scenes (`top_strip_start_queued`), after its pass has opened and with the second frame pass storing beside it; the cause has not been analysed. A segment that pool exhaustion ends takes the next domain slot without a reservation, so the strips after it can wait for that segment's render, and strips that an early TLAST ends empty open one by one through the four slots; the specification gives the strip latency for neither.
+- STATUS.FETCHING: the specification sets it while a descriptor or its state table is being read, but the command queue shows it from the fetch start until the pass opens, also while a fetched pass waits for the previous one to finish binning and while unused state IDs are filled. This was found by reading the RTL and is not covered by a test.
 - Strip binning runs at 0.871 triangles per clock against 1 (`top_strip_rate_mesh`), because the next strip's writes wait until the ended strip's last write has been launched and write-backs under the dirty-line cap stall the update stage. With RGBA8 and D24S8 stored while later strips bin it gives 0.647 (`top_strip_rate_mesh_stores`), which has not been analysed.
 - Resolve rate against 8 px/clock: 7.07 to 7.45 for the 32-bit formats drawn, 6.98 (2x) and 6.73 (4x) for RGBA16F at 16x16 tiles (`top_resolve_rate`), 7.47 with tiles only cleared (7.03 and 6.90 for RGBA16F, `top_resolve_rate_cleared`), and at 32x32 tiles RGBA16F 5.28 to 5.41 while the 32-bit formats reach 14.4 to 15.2 (`top_resolve_rate_32x32`). A 16x16 slot of a 4-byte format at 2x or 4x lies in one part RAM, so its second store port is always refused and each engine takes two clocks a beat. The two engines then read exactly 8 px/clock, and every clock without a read is lost (about 2.3 clocks per cleared tile while a new slot settles). RGBA16F at 8 px/clock needs a beat on both store data channels in every clock, and a channel waits while the other engine's burst holds the same manager. Spreading every slot over a pair of parts is not built.
 - Proofs: the order lane proofs run at 2 tile slots. Independent quads are left out of the induction proofs (with them the invariants, which assume in-order retire, fail at once) and are checked to 16 clocks in the lane and 17 with dispatch. The dispatch unit's issue rules are bounded to 17 clocks. The list contents are bounded to 13 clocks, which reach no completed list, and assume that no segment ends; a watched-tile proof is not written. The list writer's pool properties with segment ends are bounded to 14 clocks, which reach no chunk handed out after a segment end (`doc/formal.rst`).
