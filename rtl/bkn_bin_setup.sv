@@ -33,7 +33,7 @@ module bkn_bin_setup
     input  state_write_t                       i_state_write,
     /* verilator lint_on UNUSEDSIGNAL */
     // Domain slots of the list writer
-    input  logic                         [2:0] i_slots_idle,
+    input  slot_count_t                        i_slots_idle,
     input  logic                               i_strip_opened,
     // Triangles and tokens to tile overlap
     output logic                               o_bin_tri_valid,

@@ -42,7 +42,7 @@ module bkn_list_writer
     output logic             o_bin_done,
     output logic             o_strip_binning,
     // Domain slots for the strip reservations of bin setup
-    output logic       [2:0] o_slots_idle,
+    output slot_count_t      o_slots_idle,
     output logic             o_strip_opened,
     output logic             o_pool_exhausted,
     output logic       [2:0] o_perf_hits
@@ -523,7 +523,7 @@ module bkn_list_writer
 
   always_comb begin
     o_slots_idle = '0;
-    for (int d = 0; d < DOMAIN_SLOTS; d++) o_slots_idle = o_slots_idle + 3'(dom_state_r[d] == DOMAIN_IDLE);
+    for (int d = 0; d < DOMAIN_SLOTS; d++) o_slots_idle = o_slots_idle + slot_count_t'(dom_state_r[d] == DOMAIN_IDLE);
   end
   assign o_strip_opened = strip_opened_r;
 
@@ -884,7 +884,7 @@ module bkn_list_writer
 
   a_idle_slots :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !pass_active_r |-> o_slots_idle == 3'(DOMAIN_SLOTS));
+    !pass_active_r |-> o_slots_idle == slot_count_t'(DOMAIN_SLOTS));
 
   // Nothing moves between passes
   a_pass_idle :

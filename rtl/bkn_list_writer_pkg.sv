@@ -19,7 +19,6 @@ package bkn_list_writer_pkg;
 
   // Update lanes, domains in flight and table banks
   localparam int unsigned HIT_LANES = 2;
-  localparam int unsigned DOMAIN_SLOTS = 4;
   localparam int unsigned DOMAIN_SLOT_WIDTH = 2;
   localparam int unsigned TAIL_BANKS = 4;
 

@@ -88,6 +88,10 @@ package bkn_pkg;
   typedef logic [TILE_SLOT_WIDTH-1:0] tile_slot_t;
   typedef logic [INTERVAL_WIDTH-1:0] interval_t;
   typedef logic [$clog2(PASS_COPIES)-1:0] copy_t;
+
+  // Ordering domains that the list writer holds at once, and a count of them
+  localparam int unsigned DOMAIN_SLOTS = 4;
+  typedef logic [$clog2(DOMAIN_SLOTS+1)-1:0] slot_count_t;
   typedef logic [31:0] fp32_t;
   typedef logic [15:0] fp16_t;
 

@@ -176,7 +176,7 @@ module bkn_top
   logic bin_drop;
   logic bin_pass_end;
   logic bin_done;
-  logic [2:0] slots_idle;
+  slot_count_t slots_idle;
   logic strip_opened;
   logic [PASS_COPIES-1:0] rnd_valid;
   pass_t [PASS_COPIES-1:0] rnd_pass;

@@ -711,7 +711,7 @@ module tb_bin_setup;
   bin_tri_t bin_tri;
   logic perf_triangle, perf_culled;
   abort_t abort_in;
-  logic [2:0] slots_idle;
+  slot_count_t slots_idle;
   logic strip_opened;
 
   bkn_bin_setup dut (
@@ -825,7 +825,7 @@ module tb_bin_setup;
     port_strip = 0;
     port_ended = 0;
     slot_reported = 0;
-    slots_idle = 3'(SLOTS);
+    slots_idle = slot_count_t'(SLOTS);
     strip_opened = 1'b0;
   endfunction
 
@@ -884,7 +884,7 @@ module tb_bin_setup;
       void'(slot_open_q.pop_front());
       void'(slot_render_q.pop_front());
     end
-    slots_idle = 3'(SLOTS - slot_strip_q.size());
+    slots_idle = slot_count_t'(SLOTS - slot_strip_q.size());
     if (model_busy && out_done && open_due_q.size() == 0 && slot_strip_q.size() == 0) model_busy = 0;
   endfunction
 

@@ -84,7 +84,7 @@ module tb_list_writer;
   logic rel_valid;
   release_t rel;
   logic bin_done, pool_exhausted;
-  logic [2:0] slots_idle;
+  slot_count_t slots_idle;
   logic strip_opened;
   logic [2:0] perf_hits;
 
@@ -1110,9 +1110,9 @@ module tb_list_writer;
     if (rst_n && !reset_pending) begin
       if (strip_opened) begin
         strip_opens <= strip_opens + 1;
-        if (slots_idle == 3'd4) fail("strip open pulse with every slot idle");
+        if (slots_idle == slot_count_t'(DOMAIN_SLOTS)) fail("strip open pulse with every slot idle");
       end
-      if (!bin_valid && slots_idle != 3'd4)
+      if (!bin_valid && slots_idle != slot_count_t'(DOMAIN_SLOTS))
         fail($sformatf("%0d slots idle with no pass in the unit", slots_idle));
     end
   end

@@ -135,7 +135,7 @@ module tb_bin_chain;
   logic bin_hits_valid, bin_hits_ready;
   bin_hits_t bin_hits;
   logic perf_triangle, perf_culled;
-  logic [2:0] slots_idle;
+  slot_count_t slots_idle;
   logic strip_opened;
 
   bkn_bin_setup u_bin_setup (
@@ -237,7 +237,7 @@ module tb_bin_chain;
     opens_pending = 0;
     ends_pending = 0;
     chain_first = 0;
-    slots_idle = 3'(SLOTS);
+    slots_idle = slot_count_t'(SLOTS);
     strip_opened = 1'b0;
   endfunction
 
@@ -255,7 +255,7 @@ module tb_bin_chain;
     end
     while (slot_free_q.size() > 0 && slot_free_q[0] >= 0 && slot_free_q[0] <= int'(cycle))
       void'(slot_free_q.pop_front());
-    slots_idle = 3'(SLOTS - slot_free_q.size());
+    slots_idle = slot_count_t'(SLOTS - slot_free_q.size());
   endfunction
 
   // Strip 0 opens with the pass's first beat, each later strip with the token that ends the one before
